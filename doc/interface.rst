@@ -1,0 +1,876 @@
+Interface specification
+=======================
+
+Sciacca-LBIST connects the chip's test pins (an IEEE 1149.1 TAP, four
+low-pin-count channels and two response pins) to the 128 scan chains of the
+circuit under test (CUT) and to the functional side (APB4 host, quiesce
+handshake, safety controller). This document defines everything that is seen
+at the ports of ``sc_top``: timing, the TAP instructions and data registers,
+the configuration and status registers, the stream and codeword formats, the
+arithmetic of the ring generator, phase shifter, CRC, compactor and MISR, and
+the behavior under errors and resets. It is written so that a testbench and a
+reference model can be built from it without the RTL.
+
+Sizes used throughout: 128 chains in 16 groups of 8, 4 channels, a 64-bit ring
+generator, 8 compactor outputs, a 64-bit MISR, chains of at most 1,200 cells.
+Numbers are decimal unless written as ``16'h..`` or ``0x..``.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - core
+     - ``i_clk``, 80 MHz
+     - ``i_rst_n``, active low, synchronous; passed through a two-flop
+       synchronizer in the top
+     - every unit except the TAP controller
+   * - TAP
+     - ``i_tck``, up to 20 MHz, asynchronous to ``i_clk``
+     - ``i_trst_n``, asynchronous assertion, released synchronously to TCK;
+       the Test-Logic-Reset state also counts as a TAP reset
+     - TAP controller, IR, BYPASS, IDCODE, boundary-scan control, DR shift
+       registers
+
+Counting rising edges of ``i_clk`` from the first edge at which ``i_rst_n`` is
+sampled high as edge 0, the core logic leaves reset at edge 2. Every core
+register takes its reset value while ``i_rst_n`` is low and for the two edges
+after.
+
+Scan shift runs at 40 MHz. The CUT clock ``o_cut_clk`` is ``i_clk`` passed
+through a latch-based clock gate, so every shift, launch and capture pulse is
+a whole ``i_clk`` high phase and the chain ports are single-cycle paths.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - 
+     - core clock, 80 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - ``i_clk``
+     - core reset, active low
+   * - ``i_tck``
+     - in
+     - 1
+     - 
+     - test clock, up to 20 MHz
+   * - ``i_trst_n``
+     - in
+     - 1
+     - async
+     - TAP reset, active low
+   * - ``i_tms``
+     - in
+     - 1
+     - ``i_tck`` rising
+     - test mode select
+   * - ``i_tdi``
+     - in
+     - 1
+     - ``i_tck`` rising
+     - test data in; also feeds the boundary-scan register
+   * - ``o_tdo``
+     - out
+     - 1
+     - ``i_tck`` falling
+     - test data out
+   * - ``o_tdo_en``
+     - out
+     - 1
+     - ``i_tck`` falling
+     - high while the controller is in Shift-DR or Shift-IR
+   * - ``o_bsr_capture``
+     - out
+     - 1
+     - ``i_tck``
+     - boundary-scan register selected and state Capture-DR
+   * - ``o_bsr_shift``
+     - out
+     - 1
+     - ``i_tck``
+     - boundary-scan register selected and state Shift-DR
+   * - ``o_bsr_update``
+     - out
+     - 1
+     - ``i_tck``
+     - boundary-scan register selected and state Update-DR
+   * - ``o_bsr_extest``
+     - out
+     - 1
+     - ``i_tck``
+     - EXTEST is the current instruction, the boundary cells drive the pins
+   * - ``i_bsr_tdo``
+     - in
+     - 1
+     - ``i_tck``
+     - serial output of the boundary-scan register
+   * - ``i_chan``
+     - in
+     - 4
+     - ``i_clk``
+     - low-pin-count channels, one nibble per shift cycle
+   * - ``o_resp``
+     - out
+     - 2
+     - ``i_clk``
+     - response pins
+   * - ``o_chain_si``
+     - out
+     - 128
+     - ``i_clk``
+     - scan-in of chain ``c`` on bit ``c``, registered
+   * - ``i_chain_so``
+     - in
+     - 128
+     - ``i_clk``
+     - scan-out of chain ``c`` on bit ``c``
+   * - ``o_scan_en``
+     - out
+     - 1
+     - ``i_clk``
+     - scan enable of the CUT, registered
+   * - ``o_cut_clk``
+     - out
+     - 1
+     - 
+     - gated ``i_clk`` for the CUT
+   * - ``o_cut_rst_n``
+     - out
+     - 1
+     - ``i_clk``
+     - CUT functional reset, active low, registered
+   * - ``o_quiesce_req``
+     - out
+     - 1
+     - ``i_clk``
+     - asks the functional side to reach a quiet state
+   * - ``i_quiesce_ack``
+     - in
+     - 1
+     - ``i_clk``
+     - functional side is quiet; held while the request is held
+   * - ``i_wake_req``
+     - in
+     - 1
+     - ``i_clk``
+     - functional side needs the CUT back (LBIST abort)
+   * - ``i_lbist_start``
+     - in
+     - 1
+     - ``i_clk``
+     - starts the LBIST sessions
+   * - ``i_psel`` ... ``i_pprot``
+     - in
+     - 1, 1, 1, 12, 32, 4, 3
+     - ``i_clk``
+     - APB4 requester signals ``PSEL``, ``PENABLE``, ``PWRITE``,
+       ``PADDR``, ``PWDATA``, ``PSTRB``, ``PPROT``
+   * - ``o_pready``, ``o_prdata``, ``o_pslverr``
+     - out
+     - 1, 32, 1
+     - ``i_clk``
+     - APB4 completer signals
+   * - ``o_fault``
+     - out
+     - 1
+     - ``i_clk``
+     - fault line to the safety controller
+   * - ``o_irq``
+     - out
+     - 1
+     - ``i_clk``
+     - interrupt, level
+
+``sc_top`` has two parameters: ``IDCODE_VALUE`` (32 bits, default
+``32'h1a5c_c54b``, bit 0 must be 1) and ``CHAIN_LENGTHS``, an array of 128
+lengths of 11 bits, one per chain, each at most 1,200 (default 1,200 for every
+chain).
+
+The LBIST manager and the fault detection unit are not built yet. Until they
+are, the following ports sit at fixed values: ``o_pready`` is 1,
+``o_prdata`` is 0 and ``o_pslverr`` is 1, so every APB access completes at
+once with an error and no effect. ``o_fault`` and ``o_irq`` are 0.
+``i_lbist_start`` and ``i_wake_req`` are ignored. A register access through
+the LBIST instruction completes with the error bit set.
+
+TAP controller
+--------------
+
+The controller is the 16-state machine of IEEE 1149.1, clocked on the rising
+edge of TCK. ``i_trst_n`` low forces Test-Logic-Reset at once. Five TCK with
+TMS high reach Test-Logic-Reset from every state. In Test-Logic-Reset the
+instruction is IDCODE. ``o_tdo`` and ``o_tdo_en`` change on the falling edge
+of TCK. ``o_tdo_en`` is high in the half cycles that follow a rising edge
+spent in Shift-DR or Shift-IR. Data shift from TDI toward TDO, least
+significant bit first, in every register.
+
+The instruction register is 8 bits wide. Capture-IR loads ``8'h01``. A new
+instruction takes effect in Update-IR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Code
+     - Data register
+     - Length
+   * - EXTEST
+     - ``8'h00``
+     - boundary-scan register, ``o_bsr_extest`` high
+     - external
+   * - SAMPLE/PRELOAD
+     - ``8'h01``
+     - boundary-scan register
+     - external
+   * - IDCODE
+     - ``8'h02``
+     - IDCODE, captures ``IDCODE_VALUE``
+     - 32
+   * - CWDATA
+     - ``8'h10``
+     - compressed stream into the core
+     - 4
+   * - CONFIG
+     - ``8'h11``
+     - access to the configuration registers
+     - 40
+   * - LBIST
+     - ``8'h12``
+     - access to the LBIST register file
+     - 40
+   * - STATUS
+     - ``8'h13``
+     - snapshot of the results
+     - 192
+   * - BYPASS
+     - ``8'hff``, and every other code
+     - BYPASS, captures 0
+     - 1
+
+While the boundary-scan register is selected (EXTEST or SAMPLE/PRELOAD),
+``o_bsr_capture``, ``o_bsr_shift`` and ``o_bsr_update`` are high in the
+corresponding TCK states, and TDO carries ``i_bsr_tdo``. The register model
+captures or shifts on the rising TCK edge that ends Capture-DR or Shift-DR and
+updates its output latches on the falling TCK edge in Update-DR.
+``o_bsr_extest`` is high while EXTEST is the current instruction.
+
+CWDATA register
+~~~~~~~~~~~~~~~
+
+CWDATA packs TDI into nibbles for the core. A bit counter is cleared in
+Capture-DR. Every fourth bit shifted in Shift-DR completes a nibble, the first
+bit of the four being nibble bit 0, and the nibble is written into the
+TCK-to-core FIFO. A partial nibble is dropped when the controller leaves
+Shift-DR. A nibble is dropped, and the sticky overrun flag set, when the core
+is in reset, when the tester does not own the scan path, or when the FIFO is
+full. Capture-DR loads the four capture bits below and then clears the
+overrun flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Capture value
+   * - 0
+     - core ready (the core is out of reset)
+   * - 1
+     - the tester owns the scan path
+   * - 2
+     - overrun: a nibble was dropped since the last capture
+   * - 3
+     - FIFO full
+
+CONFIG and LBIST registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both instructions use the same 40-bit access register. The bits shifted in
+describe an access, which Update-DR sends to the core. Capture-DR loads the
+result of the last access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Shifted in
+     - Captured
+   * - 31:0
+     - write data
+     - read data of the last completed access
+   * - 37:32
+     - register address
+     - bit 32: done, the last access completed; bit 33: error, the last
+       access was refused; bit 34: core ready; bit 35: dropped, an access was
+       dropped since the last capture; bits 37:36 zero
+   * - 38
+     - 1 write, 0 read
+     - 0
+   * - 39
+     - 1 no access (the scan only reads the captured result)
+     - 0
+
+An access is dropped, and the dropped flag set, when Update-DR comes while the
+previous access is still in flight or while the core is in reset. A read
+returns its data in the capture of a later scan. The tester polls the done bit
+with scans that have bit 39 set. A write returns done with the read data
+undefined, and the error bit reports a refused write.
+
+STATUS register
+~~~~~~~~~~~~~~~
+
+STATUS is 192 bits long. Capture-DR loads the latest snapshot of the core's
+status. The core refreshes the snapshot continuously through a handshake
+across the clock domains, so a capture is never more than a few TCK and core
+cycles old. While the core is in reset the capture is all zeros. The bits
+shifted in are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - core ready
+   * - 1
+     - owned: the tester owns the scan path
+   * - 2
+     - compare done: at least one signature compare has taken place
+   * - 3
+     - fail: a signature compare mismatched (sticky)
+   * - 4
+     - load error (sticky)
+   * - 5
+     - frame error (sticky)
+   * - 6
+     - control error (sticky)
+   * - 7
+     - resume wait: the receiver drops frames until a RESUME frame
+   * - 8
+     - overrun: the channel input FIFO overflowed, or stream data arrived
+       without ownership (sticky)
+   * - 9
+     - alarm of the fault detection unit (0 until it is built)
+   * - 10
+     - refused: an ownership request was refused (sticky)
+   * - 15:11
+     - zero
+   * - 31:16
+     - capture count: captured patterns
+   * - 47:32
+     - first failing index (valid when fail is set)
+   * - 63:48
+     - mismatch count
+   * - 79:64
+     - load error count
+   * - 95:80
+     - frame error count
+   * - 103:96
+     - control commit count, modulo 256
+   * - 111:104
+     - control error count
+   * - 127:112
+     - snapshot sequence number, incremented with every snapshot
+   * - 191:128
+     - MISR signature
+
+Counters saturate at their maximum.
+
+Configuration registers
+-----------------------
+
+The configuration registers are 32 bits wide and sit in the core domain. They
+are reached through the CONFIG instruction. Unlisted addresses refuse the
+access. Bits not listed read as 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Fields
+     - Reset
+   * - ``6'h00``
+     - CTRL
+     - 0 ATE_EN: the tester requests the scan path.
+       1 CHAN_EN: frames come from the channels; 0 selects the CWDATA FIFO.
+       2 DIAG_EN: ``o_resp`` carries two compactor outputs.
+       3 CLEAR: writing 1 clears the sticky flags, the counters, the MISR and
+       the first failing index; reads 0
+     - 0
+   * - ``6'h01``
+     - CHAIN_LEN
+     - 10:0 L, load shifts per pattern, 1 to 1,200
+     - 1,200
+   * - ``6'h02``
+     - WARMUP
+     - 3:0 W, warm-up nibbles of a LINEAR frame, 1 to 15
+     - 8
+   * - ``6'h03``
+     - CAPTURE
+     - 3:0 FALL_SETTLE cycles, 7:4 RISE_SETTLE cycles, each 1 to 15;
+       8 DOUBLE: launch-on-capture double pulse (1) or single pulse (0)
+     - fall 4, rise 4, double 1
+   * - ``6'h04``
+     - DIAG
+     - 2:0 SEL0, compactor output on ``o_resp[0]``;
+       6:4 SEL1, compactor output on ``o_resp[1]``
+     - 0
+   * - ``6'h05``
+     - MASK
+     - 15:0 the mask register (bit ``g`` set masks group ``g``)
+     - 0
+   * - ``6'h3f``
+     - VERSION
+     - read only, ``32'h0001_0000``
+     - 
+
+Writes to CHAIN_LEN, WARMUP and CAPTURE are refused while ATE_EN is set, so
+the test parameters never change under a running stream. A value out of range
+is refused. Every configuration register carries an even parity bit over its
+stored fields, kept for the fault detection unit.
+
+Scan-path ownership
+-------------------
+
+The scan path (chains, ring, mask, compactor, MISR and clock controller) has
+one owner at a time: none (functional mode), the tester or the LBIST manager.
+Setting CTRL.ATE_EN asks for the path. When the path has no owner, the core
+raises ``o_quiesce_req`` and waits for ``i_quiesce_ack`` without a time limit.
+With the acknowledge, it stops the CUT clock, raises ``o_scan_en``, waits
+RISE_SETTLE cycles and reports the path owned. The first unload after taking
+the path carries no captured response. Clearing ATE_EN aborts a frame in
+progress without further shifts, lets a launch-capture pair in progress
+finish, lowers ``o_scan_en``, waits FALL_SETTLE cycles, returns the CUT clock
+to pass-through and drops ``o_quiesce_req``.
+
+``o_scan_en`` rises only while ``i_quiesce_ack`` is high. If the acknowledge
+falls while the tester owns the path, ``o_scan_en`` falls at once, the path is
+released as above and the refused flag is set. A request for the path while
+another owner holds it is refused and flagged.
+
+In functional mode ``o_cut_clk`` follows ``i_clk``, ``o_scan_en`` is 0 and
+``o_chain_si`` is 0. ``o_cut_rst_n`` is low while the core is in reset and for
+16 cycles after it leaves reset, with the CUT clock running and
+``o_scan_en`` low, so a core reset in mid-test never releases the CUT with scan
+data in its flops.
+
+Channels
+--------
+
+The channel port carries one nibble per shift cycle. Nibble bit ``k`` is on
+``i_chan[k]``. The receiver samples ``i_chan`` every second rising edge of
+``i_clk``, at edges 3, 5, 7 and so on, counted as in the reset section. The
+tester therefore holds each nibble for two cycles and changes it after the
+even edges. The channels are read only while CTRL.CHAN_EN is set and the tester
+owns the path. Otherwise they are ignored.
+
+Stream format
+-------------
+
+The stream is a sequence of nibbles and is the same from the channels and from
+CWDATA. Frames are separated by any number of IDLE nibbles, including none.
+Header nibbles come from an even-parity code, so one flipped bit never turns
+one header into another or into IDLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nibble
+     - Meaning
+   * - ``4'h0``
+     - IDLE
+   * - ``4'h3``
+     - LINEAR, mask mode hold
+   * - ``4'h5``
+     - LINEAR, mask mode new (from the ring)
+   * - ``4'h6``
+     - LINEAR, mask mode full
+   * - ``4'h9``
+     - CODEWORD
+   * - ``4'ha``
+     - CONTROL
+   * - ``4'hc``
+     - RESUME
+   * - any other
+     - frame error
+
+Multi-nibble fields are sent most significant nibble first. A header check
+nibble is ``4'h5`` XOR all the field nibbles it protects.
+
+LINEAR frame
+~~~~~~~~~~~~
+
+A LINEAR frame is one header nibble, W warm-up nibbles, L load nibbles and 4
+CRC nibbles, with W and L from the configuration registers. The ring
+generator is cleared to zero at the header. Every warm-up and load nibble
+steps the ring with that nibble injected. Every load nibble also shifts the
+chains once, with the slice that the phase shifter computes from the ring
+state after that step. Load nibble ``j`` (from 0) therefore puts bit ``c`` of
+slice ``j`` into chain ``c``, and after L shifts the bit of slice 0 sits L
+cells from the scan-in end of every chain of length L.
+
+When the header's mask mode is new, the 16 mask outputs of the phase shifter
+(outputs 128 to 143) are latched after the last load step. The CRC nibbles
+carry the CRC-16 of the L slices. If the CRC matches, the pattern is captured
+and counted, and the header's mask mode is applied to the mask register: hold
+leaves it, new loads the latched bits, full sets all 16 bits. If the CRC
+mismatches, the capture is suppressed and the mode is not applied.
+
+The header and warm-up of the next frame may arrive while this frame's CRC is
+checked and its capture runs, because the ring is free after the last load
+step. The chains wait for the capture window to close before the next load
+shift. With continuous channels and W = C + 3, where C is the capture window
+in shift cycles (FALL_SETTLE, the pulses and RISE_SETTLE), a pattern takes
+L + 4 + 1 + W shift cycles.
+
+CONTROL frame
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nibbles
+     - Field
+   * - 1
+     - header ``4'ha``
+   * - 3
+     - P, payload length in nibbles, 1 to 4,095
+   * - 1
+     - check over the three length nibbles
+   * - P
+     - payload: control codewords and PAD
+   * - 4
+     - CRC-16 over the payload bits in stream order
+
+Payload bits are taken from each nibble bit 3 first. The codewords are decoded
+as they arrive and their effects are staged. When the CRC matches, the frame
+commits: the effects take place in payload order, the control commit count is
+incremented, and all of it happens after the capture decision of the
+preceding LINEAR or CODEWORD pattern and before the first shift of any later
+frame. When the CRC mismatches, or the payload holds an illegal or incomplete
+codeword, nothing is committed and the frame is a control error. Up to three
+bits left at the end of the payload must be zero. A CONTROL frame may carry
+MASK, EXPECT_LO, EXPECT_HI, MISR_RESET, DICT_WRITE and PAD codewords.
+
+CODEWORD frame
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nibbles
+     - Field
+   * - 1
+     - header ``4'h9``
+   * - 1
+     - destination and mode: bit 0 destination (0 chains, 1 ring injectors),
+       bit 1 reserved 0, bits 3:2 mask mode (0 hold, 1 new, 2 full)
+   * - 4
+     - P, payload length in nibbles
+   * - 1
+     - check over the five preceding field nibbles
+   * - P
+     - payload: codewords
+
+With the chains as destination, every L x 128 decoded bits form one pattern
+load, bit ``c`` of each 128-bit slice going to chain ``c``. With the ring as
+destination, every (W + L) x 4 decoded bits form the warm-up and load nibbles
+of one linear pattern, bit 0 of each nibble first. The codeword after a
+completed load must be that load's CRC codeword. CODEWORD frames are decoded
+by the codeword decompressor, which is not built yet; until it is, a
+CODEWORD header with a correct check starts a frame that is skipped by its
+length and counted as a load error.
+
+RESUME frame
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nibbles
+     - Field
+   * - 1
+     - header ``4'hc``
+   * - 4
+     - pattern index: the capture count the tester expects
+   * - 2
+     - control count: the control commit count modulo 256 the tester expects
+   * - 1
+     - check over the six preceding field nibbles
+
+A RESUME frame is accepted when its check holds and both counts equal the
+receiver's. Otherwise it is a frame error.
+
+Codewords
+---------
+
+The payload of CONTROL and CODEWORD frames is a bit stream, each nibble bit 3
+first, cut into prefix codewords. Fields inside a codeword are also sent most
+significant bit first. Data bits of a dictionary entry or a literal are output
+in the order they appear in the stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Prefix
+     - Codeword
+     - Fields after the prefix
+     - Output
+   * - ``0iii``
+     - dictionary entry ``i`` (0 to 7)
+     - none
+     - the entry's bits
+   * - ``11ii``
+     - dictionary entry ``8 + i`` (8 to 11)
+     - none
+     - the entry's bits
+   * - ``1000``
+     - literal
+     - 5-bit length n - 1, then n data bits (n from 1 to 32)
+     - the n data bits
+   * - ``1001``
+     - run
+     - 11-bit length n - 1, then the value bit (n from 1 to 2,048)
+     - n copies of the value bit
+   * - ``1010``
+     - control
+     - 4-bit opcode, then its fields
+     - none
+   * - ``1011``
+     - PAD
+     - none
+     - none
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Fields
+     - Effect
+   * - ``4'h1``
+     - MASK
+     - 16 bits
+     - sets the mask register
+   * - ``4'h2``
+     - EXPECT_LO
+     - 32 bits
+     - loads bits 31:0 of the expected signature
+   * - ``4'h3``
+     - EXPECT_HI
+     - 32 bits
+     - loads bits 63:32 of the expected signature and compares
+   * - ``4'h4``
+     - MISR_RESET
+     - none
+     - clears the MISR
+   * - ``4'h5``
+     - DICT_WRITE
+     - 4-bit entry, 5-bit length n - 1, n data bits
+     - rewrites one dictionary entry
+   * - ``4'h6``
+     - CRC
+     - 16 bits
+     - CRC of the load just completed (CODEWORD frames only)
+   * - others
+     - 
+     - 
+     - illegal
+
+The dictionary has 12 entries of 1 to 32 bits. After reset entry ``i`` holds
+32 bits, all zero for even ``i`` and all one for odd ``i``. The longest
+codeword is 49 bits (DICT_WRITE with 32 data bits) and the shortest 4 bits.
+
+Ring generator and phase shifter
+--------------------------------
+
+The ring state ``R`` has 64 bits. One step computes ``R'`` as follows: bit
+``i`` of ``R'`` is bit ``i - 1`` of ``R`` (bit 0 takes bit 63); then for every
+feedback tap, bit ``dst`` of ``R'`` is XORed with bit ``src`` of ``R``; then
+injector ``k`` XORs channel bit ``k`` into bit ``RING_INJECTOR[k]`` of ``R'``.
+The feedback taps and injector positions are in the constant table package
+``sc_tables_pkg``. The taps are (src, dst) = (29, 17), (46, 30), (9, 37) and
+(16, 38), the injectors are bits 3, 19, 35 and 51, and the characteristic
+polynomial is ``x^64 + x^51 + x^47 + x^34 + x^27 + x^21 + x^14 + x^8 + 1``
+(``65'h1_0008_8004_0820_4101``), which is primitive.
+
+The phase shifter has 144 outputs. Output ``o`` is the XOR of the three ring
+bits set in ``PS_ROW[o]`` of the table. Outputs 0 to 127 feed chains 0 to 127.
+Outputs 128 to 143 are the 16 mask bits of mask mode new, output ``128 + g``
+for group ``g``. No two rows share more than one ring bit.
+
+In LBIST the ring is loaded with a session seed and stepped with the
+injectors at zero.
+
+CRC-16
+------
+
+The CRC uses the polynomial ``x^16 + x^12 + x^5 + 1`` (``16'h1021``), an
+initial value of ``16'hffff``, no reflection and no final XOR. Bits enter most
+significant first in the usual shift form. For a pattern load the bits are the
+slices in shift order, and within a slice chain 0 first. For a CONTROL payload
+the bits are the payload bits in stream order. The CRC nibbles carry bits
+15:12 first.
+
+Unload, mask and compactor
+--------------------------
+
+Each load shift also unloads one bit of every chain. Unload bit ``j`` of chain
+``c`` is the value of ``i_chain_so[c]`` before load shift ``j``. For a chain
+whose length ``len[c]`` (from ``CHAIN_LENGTHS``) is less than L, unload bits
+``j >= len[c]`` are forced to zero, because they are bits of the load that has
+just passed through the chain.
+
+The mask register holds one bit per group. Group ``g`` is chains ``8g`` to
+``8g + 7``. A set bit forces the group's unload bits to zero. The mask used for
+an unload is the value of the mask register at its first shift. An unload that
+carries no captured response (the first unload after taking the path, and the
+unload after a suppressed capture) is fully masked whatever the register
+holds.
+
+The compactor maps chain ``c`` to the 8-bit column ``CMP_COLUMN[c]``, which is
+the ``c``-th value, in increasing order, of the 8-bit numbers with an odd
+number of ones. Output ``k`` of a shift is the XOR of the masked unload bits of
+the chains whose column has bit ``k`` set. In diagnostic mode (CTRL.DIAG_EN)
+``o_resp[0]`` carries output SEL0 and ``o_resp[1]`` output SEL1, a fixed
+number of cycles after the shift.
+
+MISR and compare
+----------------
+
+The MISR state ``M`` has 64 bits and the polynomial
+``x^64 + x^4 + x^3 + x + 1``. One MISR step with compactor outputs ``d``
+computes ``M'`` as: bit ``i`` of ``M'`` is bit ``i - 1`` of ``M`` (bit 0 takes
+0), then bits 0, 1, 3 and 4 are XORed with bit 63 of ``M``, then bit ``8k`` is
+XORed with ``d[k]`` for ``k`` from 0 to 7.
+
+The MISR steps once for every unload shift that carries a captured response,
+and holds through every unload shift that does not. It is cleared at core
+reset, by CTRL.CLEAR and by MISR_RESET.
+
+EXPECT_HI compares the MISR with the expected signature after every unload
+shift issued before the CONTROL frame's header has entered the MISR. A
+mismatch sets the sticky fail flag and increments the mismatch count. The
+first mismatch also records the first failing index, which is the number of
+captured responses that had been compacted into the MISR at that compare.
+The response of the most recently captured pattern is still in the chains at
+that point and enters the MISR during the next load, so the stream ends a
+test with one more LINEAR pattern, whose capture is not compared, before the
+final compare.
+
+Capture window
+--------------
+
+After the last load shift of a pattern ``o_scan_en`` falls at once, whatever
+the CRC. After FALL_SETTLE cycles and the CRC decision, a captured pattern
+gets one CUT clock pulse (CAPTURE.DOUBLE clear) or two pulses on consecutive
+cycles (DOUBLE set). A suppressed pattern gets none. ``o_scan_en`` then rises
+and the next load shift comes no earlier than RISE_SETTLE cycles later.
+Shift pulses are at least two cycles apart. A launch-capture pair is never
+split.
+
+Error behavior
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - header nibble not in the code, a header check that fails, a RESUME
+       with wrong counts
+     - frame error: flag and count, then resume wait
+   * - CRC mismatch, FIFO overflow, a TAP reset during a TAP-sourced load
+     - load error: capture suppressed, pattern not counted, flag and count,
+       then resume wait. If the error comes before the last load shift, the
+       remaining shifts of the load are run with zero slices, so the previous
+       response is still unloaded in full. The next unload is fully masked and
+       the MISR holds through it
+   * - CONTROL frame CRC mismatch, illegal or incomplete codeword
+     - control error: staged effects dropped, flag and count, then resume
+       wait. The next unload is not affected
+   * - stream data without ownership, or while the core is in reset
+     - data dropped, overrun flag
+   * - signature mismatch
+     - sticky fail, first failing index kept, mismatch count incremented
+
+In resume wait ``o_resp[0]`` is high and the receiver drops every nibble. It
+leaves resume wait only through a RESUME frame, which it recognizes after at
+least two IDLE nibbles, so a header nibble inside a dropped payload never
+starts a frame. The tester sends at least two IDLE nibbles and a RESUME frame
+carrying the capture count and the control commit count it had read or
+expected, and then resends from the first pattern or CONTROL frame that was
+not taken. A RESUME outside resume wait is checked the same way and is a
+no-op when it matches. Frames already in flight are dropped, so patterns are
+captured exactly once and in order, and a retry never changes a signature.
+
+When DIAG_EN is clear, ``o_resp[0]`` shows resume wait and ``o_resp[1]`` the
+sticky fail flag.
+
+Reset of one domain alone
+-------------------------
+
+A TAP reset (``i_trst_n`` low, or the controller in Test-Logic-Reset) resets
+the TAP side only: the instruction returns to IDCODE, a partial CWDATA nibble
+and an access in flight are dropped. The core learns of it through a
+synchronized indication, asserted and released through synchronizer flops in
+the core clock domain. While the indication is set, the core ignores the
+crossing. It aborts a TAP-sourced frame as a load error, clears the nibbles in
+the FIFO and goes straight to resume wait, without waiting for the rest of the
+frame. When the indication falls, the core realigns its FIFO read pointer and
+its handshake toggles to the synchronized TAP values, without a transfer.
+Configuration, counters and MISR are unchanged.
+
+A core reset resets every core register: configuration, counters, MISR,
+ownership (the CUT returns to functional mode through the CUT reset above)
+and the receiver. The TAP learns of it through a synchronized indication and
+reports the core as not ready in the capture bits of CWDATA, CONFIG, LBIST and
+STATUS. CWDATA nibbles and register accesses are dropped meanwhile. When the
+core leaves reset it loads its FIFO read pointer and toggles from the
+synchronized TAP values before it takes any transfer, so a request made
+before the reset is never repeated. The TAP keeps its own pointer and toggles.
+
+Pointer and toggle synchronizers have three stages and the reset indications
+two, so an indication always arrives no later than any pointer or toggle
+movement caused by the same reset. The first access after either reset ends is
+an ordinary access.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting requests
+     - Outcome
+   * - CONFIG write to MASK and a mask update from the stream in one cycle
+     - the stream's update wins
+   * - CTRL.CLEAR and a counter increment, a MISR step or a compare in one
+       cycle
+     - the clear wins; the increment, step or compare result is lost
+   * - CONFIG write to CHAIN_LEN, WARMUP or CAPTURE while ATE_EN is set
+     - refused
+   * - ATE_EN cleared while a frame is in progress
+     - the frame is aborted without further shifts; a launch-capture pair in
+       progress completes first
+   * - Update-DR of CONFIG or LBIST while an access is in flight
+     - the new access is dropped and flagged
+   * - TAP reset and core reset at once
+     - each side resets, and both realign when both indications are released

@@ -1,0 +1,540 @@
+// Sciacca-LBIST top level
+
+module sc_top
+  import sc_pkg::*;
+#(
+    parameter logic [31:0] IDCODE_VALUE = IDCODE_DEFAULT,
+    parameter len_t CHAIN_LENGTHS[NUM_CHAINS] = '{default: len_t'(MAX_CHAIN_LEN)}
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // TAP
+    input  logic i_tck,
+    input  logic i_trst_n,
+    input  logic i_tms,
+    input  logic i_tdi,
+    output logic o_tdo,
+    output logic o_tdo_en,
+
+    // Boundary-scan register control
+    output logic o_bsr_capture,
+    output logic o_bsr_shift,
+    output logic o_bsr_update,
+    output logic o_bsr_extest,
+    input  logic i_bsr_tdo,
+
+    // Low-pin-count channels
+    input  logic [NUM_CHANNELS-1:0] i_chan,
+    output logic [             1:0] o_resp,
+
+    // Scan chains of the CUT
+    output logic [NUM_CHAINS-1:0] o_chain_si,
+    input  logic [NUM_CHAINS-1:0] i_chain_so,
+    output logic                  o_scan_en,
+    output logic                  o_cut_clk,
+    output logic                  o_cut_rst_n,
+
+    // Functional side
+    output logic o_quiesce_req,
+    input  logic i_quiesce_ack,
+    input  logic i_wake_req,
+    input  logic i_lbist_start,
+
+    // APB4 completer
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic        o_pready,
+    output logic [31:0] o_prdata,
+    output logic        o_pslverr,
+
+    // Safety controller and host
+    output logic o_fault,
+    output logic o_irq
+);
+
+  // Core reset synchronizer
+  logic rst_n;
+
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(1'b0)
+  ) u_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(1'b1),
+      .i_d    (i_rst_n),
+      .o_q    (rst_n)
+  );
+
+  // Reset indications across the domains
+  logic tap_reset;
+  logic tap_reset_core;
+  logic core_reset_tck;
+
+  sc_sync_rst #(
+      .STAGES     (2),
+      .ASYNC_RESET(1'b0)
+  ) u_tap_reset_sync (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_peer_rst_n(~tap_reset),
+      .o_peer_reset(tap_reset_core)
+  );
+
+  sc_sync_rst #(
+      .STAGES     (2),
+      .ASYNC_RESET(1'b1)
+  ) u_core_reset_sync (
+      .i_clk       (i_tck),
+      .i_rst_n     (i_trst_n),
+      .i_peer_rst_n(rst_n),
+      .o_peer_reset(core_reset_tck)
+  );
+
+  // Ownership seen from the TAP
+  owner_e owner;
+  logic   owned_core;
+  logic   owned_tck;
+
+  assign owned_core = (owner == OWNER_ATE);
+
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(1'b1)
+  ) u_owned_sync (
+      .i_clk  (i_tck),
+      .i_rst_n(i_trst_n),
+      .i_d    (owned_core),
+      .o_q    (owned_tck)
+  );
+
+  // TAP controller
+  logic     tap_nib_valid;
+  nibble_t  tap_nib_data;
+  logic     tap_nib_ready;
+  logic     tap_req_valid;
+  reg_req_t tap_req;
+  logic     tap_req_ready;
+  logic     tap_rsp_valid;
+  reg_rsp_t tap_rsp;
+  logic     tap_snap_valid;
+  status_t  tap_snap;
+
+  sc_tap #(
+      .IDCODE_VALUE(IDCODE_VALUE)
+  ) u_tap (
+      .i_tck        (i_tck),
+      .i_trst_n     (i_trst_n),
+      .i_tms        (i_tms),
+      .i_tdi        (i_tdi),
+      .o_tdo        (o_tdo),
+      .o_tdo_en     (o_tdo_en),
+      .o_bsr_capture(o_bsr_capture),
+      .o_bsr_shift  (o_bsr_shift),
+      .o_bsr_update (o_bsr_update),
+      .o_bsr_extest (o_bsr_extest),
+      .i_bsr_tdo    (i_bsr_tdo),
+      .o_tap_reset  (tap_reset),
+      .i_core_reset (core_reset_tck),
+      .i_owned      (owned_tck),
+      .o_nib_valid  (tap_nib_valid),
+      .o_nib_data   (tap_nib_data),
+      .i_nib_ready  (tap_nib_ready),
+      .o_req_valid  (tap_req_valid),
+      .o_req        (tap_req),
+      .i_req_ready  (tap_req_ready),
+      .i_rsp_valid  (tap_rsp_valid),
+      .i_rsp        (tap_rsp),
+      .i_snap_valid (tap_snap_valid),
+      .i_snap       (tap_snap)
+  );
+
+  // Compressed stream crossing
+  logic    fifo_valid;
+  nibble_t fifo_data;
+  logic    fifo_ready;
+
+  sc_afifo #(
+      .WIDTH            (4),
+      .DEPTH_LOG2       (3),
+      .SYNC_STAGES      (3),
+      .WRITE_ASYNC_RESET(1'b1),
+      .READ_ASYNC_RESET (1'b0)
+  ) u_stream_fifo (
+      .i_wclk       (i_tck),
+      .i_wrst_n     (i_trst_n),
+      .i_wpeer_reset(core_reset_tck),
+      .i_wvalid     (tap_nib_valid),
+      .i_wdata      (tap_nib_data),
+      .o_wready     (tap_nib_ready),
+      .i_rclk       (i_clk),
+      .i_rrst_n     (rst_n),
+      .i_rpeer_reset(tap_reset_core),
+      .o_rvalid     (fifo_valid),
+      .o_rdata      (fifo_data),
+      .i_rready     (fifo_ready)
+  );
+
+  // Register access crossings
+  logic     core_req_valid;
+  reg_req_t core_req;
+  logic     core_rsp_valid;
+  reg_rsp_t core_rsp;
+  logic     core_rsp_ready;
+
+  sc_xhs #(
+      .WIDTH          ($bits(reg_req_t)),
+      .SYNC_STAGES    (3),
+      .SRC_ASYNC_RESET(1'b1),
+      .DST_ASYNC_RESET(1'b0)
+  ) u_req_xhs (
+      .i_src_clk       (i_tck),
+      .i_src_rst_n     (i_trst_n),
+      .i_src_peer_reset(core_reset_tck),
+      .i_src_valid     (tap_req_valid),
+      .i_src_data      (tap_req),
+      .o_src_ready     (tap_req_ready),
+      .i_dst_clk       (i_clk),
+      .i_dst_rst_n     (rst_n),
+      .i_dst_peer_reset(tap_reset_core),
+      .o_dst_valid     (core_req_valid),
+      .o_dst_data      (core_req)
+  );
+
+  sc_xhs #(
+      .WIDTH          ($bits(reg_rsp_t)),
+      .SYNC_STAGES    (3),
+      .SRC_ASYNC_RESET(1'b0),
+      .DST_ASYNC_RESET(1'b1)
+  ) u_rsp_xhs (
+      .i_src_clk       (i_clk),
+      .i_src_rst_n     (rst_n),
+      .i_src_peer_reset(tap_reset_core),
+      .i_src_valid     (core_rsp_valid),
+      .i_src_data      (core_rsp),
+      .o_src_ready     (core_rsp_ready),
+      .i_dst_clk       (i_tck),
+      .i_dst_rst_n     (i_trst_n),
+      .i_dst_peer_reset(core_reset_tck),
+      .o_dst_valid     (tap_rsp_valid),
+      .o_dst_data      (tap_rsp)
+  );
+
+  // Status snapshot crossing
+  logic    core_snap_valid;
+  status_t core_snap;
+  logic    core_snap_ready;
+
+  sc_xhs #(
+      .WIDTH          ($bits(status_t)),
+      .SYNC_STAGES    (3),
+      .SRC_ASYNC_RESET(1'b0),
+      .DST_ASYNC_RESET(1'b1)
+  ) u_snap_xhs (
+      .i_src_clk       (i_clk),
+      .i_src_rst_n     (rst_n),
+      .i_src_peer_reset(tap_reset_core),
+      .i_src_valid     (core_snap_valid),
+      .i_src_data      (core_snap),
+      .o_src_ready     (core_snap_ready),
+      .i_dst_clk       (i_tck),
+      .i_dst_rst_n     (i_trst_n),
+      .i_dst_peer_reset(core_reset_tck),
+      .o_dst_valid     (tap_snap_valid),
+      .o_dst_data      (tap_snap)
+  );
+
+  // LBIST register file is not built; accesses complete with an error
+  logic     lbist_req_valid;
+  reg_req_t lbist_req;
+  reg_rsp_t lbist_rsp;
+
+  assign lbist_rsp = '{error: 1'b1, rdata: '0};
+
+  // Codeword decoder
+  logic                    cw_flush;
+  logic                    cw_dict_direct;
+  logic                    cw_nib_valid;
+  nibble_t                 cw_nib_data;
+  logic                    cw_nib_last;
+  logic                    cw_nib_ready;
+  logic                    cw_seg_valid;
+  logic [             6:0] cw_seg_len;
+  logic [   SEG_WIDTH-1:0] cw_seg_data;
+  logic                    cw_seg_ready;
+  logic                    cw_ctl_valid;
+  ctl_op_e                 cw_ctl_op;
+  logic [            31:0] cw_ctl_data;
+  logic [             3:0] cw_ctl_entry;
+  logic [             4:0] cw_ctl_len;
+  logic                    cw_done;
+  logic                    cw_error;
+  logic                    cw_dict_write;
+  logic [             3:0] cw_dict_entry;
+  logic [             4:0] cw_dict_len;
+  logic [            31:0] cw_dict_data;
+  logic [DICT_ENTRIES-1:0] cw_dict_parity_error;
+
+  sc_cwdec u_cwdec (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_flush            (cw_flush),
+      .i_dict_direct      (cw_dict_direct),
+      .i_nib_valid        (cw_nib_valid),
+      .i_nib_data         (cw_nib_data),
+      .i_nib_last         (cw_nib_last),
+      .o_nib_ready        (cw_nib_ready),
+      .o_seg_valid        (cw_seg_valid),
+      .o_seg_len          (cw_seg_len),
+      .o_seg_data         (cw_seg_data),
+      .i_seg_ready        (cw_seg_ready),
+      .o_ctl_valid        (cw_ctl_valid),
+      .o_ctl_op           (cw_ctl_op),
+      .o_ctl_data         (cw_ctl_data),
+      .o_ctl_entry        (cw_ctl_entry),
+      .o_ctl_len          (cw_ctl_len),
+      .o_done             (cw_done),
+      .o_error            (cw_error),
+      .i_dict_write       (cw_dict_write),
+      .i_dict_entry       (cw_dict_entry),
+      .i_dict_len         (cw_dict_len),
+      .i_dict_data        (cw_dict_data),
+      .o_dict_parity_error(cw_dict_parity_error)
+  );
+
+  // Ring generator and phase shifter
+  logic                  ring_clear;
+  logic                  ring_step;
+  nibble_t               ring_inject;
+  logic [RING_WIDTH-1:0] ring_state;
+  slice_t                ring_slice;
+  mask_t                 ring_mask_bits;
+
+  sc_ring u_ring (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_clear    (ring_clear),
+      .i_seed_load(1'b0),
+      .i_seed     ('0),
+      .i_step     (ring_step),
+      .i_inject   (ring_inject),
+      .o_state    (ring_state),
+      .o_slice    (ring_slice),
+      .o_mask_bits(ring_mask_bits)
+  );
+
+  // Clock controller and ownership
+  logic         ate_req;
+  logic         path_ready;
+  logic         refused;
+  capture_cfg_t capture_cfg;
+  logic         slice_valid;
+  logic         shift_pulse;
+  logic         capture_start;
+  logic         capture_decide;
+  logic         capture_take;
+  logic         capture_done;
+
+  sc_occ u_occ (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_ate_req       (ate_req),
+      .i_lbist_req     (1'b0),
+      .o_owner         (owner),
+      .o_path_ready    (path_ready),
+      .o_refused       (refused),
+      .o_quiesce_req   (o_quiesce_req),
+      .i_quiesce_ack   (i_quiesce_ack),
+      .i_capture_cfg   (capture_cfg),
+      .i_slice_valid   (slice_valid),
+      .o_shift_pulse   (shift_pulse),
+      .i_capture_start (capture_start),
+      .i_capture_decide(capture_decide),
+      .i_capture_take  (capture_take),
+      .o_capture_done  (capture_done),
+      .o_cut_clk       (o_cut_clk),
+      .o_scan_en       (o_scan_en),
+      .o_cut_rst_n     (o_cut_rst_n)
+  );
+
+  // Receiver and hybrid controller
+  len_t                  unload_index;
+  logic                  unload_has_response;
+  logic                  unload_last;
+  logic                  mask_write;
+  mask_t                 mask_value;
+  mask_t                 mask;
+  logic [           2:0] diag_sel0;
+  logic [           2:0] diag_sel1;
+  logic [           1:0] diag;
+  logic                  misr_clear;
+  logic                  misr_compare;
+  logic [MISR_WIDTH-1:0] misr_expected;
+  logic [MISR_WIDTH-1:0] misr_signature;
+  logic                  misr_compare_done;
+  logic                  misr_fail;
+  count_t                misr_first_fail_index;
+  count_t                misr_mismatch_count;
+  count_t                misr_response_count;
+  logic [           5:0] cfg_parity_error;
+
+  sc_lpct u_lpct (
+      .i_clk                  (i_clk),
+      .i_rst_n                (rst_n),
+      .i_tap_reset            (tap_reset_core),
+      .i_fifo_valid           (fifo_valid),
+      .i_fifo_data            (fifo_data),
+      .o_fifo_ready           (fifo_ready),
+      .i_req_valid            (core_req_valid),
+      .i_req                  (core_req),
+      .o_rsp_valid            (core_rsp_valid),
+      .o_rsp                  (core_rsp),
+      .i_rsp_ready            (core_rsp_ready),
+      .o_snap_valid           (core_snap_valid),
+      .o_snap                 (core_snap),
+      .i_snap_ready           (core_snap_ready),
+      .i_chan                 (i_chan),
+      .o_resp                 (o_resp),
+      .o_lbist_req_valid      (lbist_req_valid),
+      .o_lbist_req            (lbist_req),
+      .i_lbist_rsp_valid      (lbist_req_valid),
+      .i_lbist_rsp            (lbist_rsp),
+      .o_cw_flush             (cw_flush),
+      .o_cw_dict_direct       (cw_dict_direct),
+      .o_cw_nib_valid         (cw_nib_valid),
+      .o_cw_nib_data          (cw_nib_data),
+      .o_cw_nib_last          (cw_nib_last),
+      .i_cw_nib_ready         (cw_nib_ready),
+      .i_cw_seg_valid         (cw_seg_valid),
+      .i_cw_seg_len           (cw_seg_len),
+      .i_cw_seg_data          (cw_seg_data),
+      .o_cw_seg_ready         (cw_seg_ready),
+      .i_cw_ctl_valid         (cw_ctl_valid),
+      .i_cw_ctl_op            (cw_ctl_op),
+      .i_cw_ctl_data          (cw_ctl_data),
+      .i_cw_ctl_entry         (cw_ctl_entry),
+      .i_cw_ctl_len           (cw_ctl_len),
+      .i_cw_done              (cw_done),
+      .i_cw_error             (cw_error),
+      .o_cw_dict_write        (cw_dict_write),
+      .o_cw_dict_entry        (cw_dict_entry),
+      .o_cw_dict_len          (cw_dict_len),
+      .o_cw_dict_data         (cw_dict_data),
+      .o_ring_clear           (ring_clear),
+      .o_ring_step            (ring_step),
+      .o_ring_inject          (ring_inject),
+      .i_ring_slice           (ring_slice),
+      .i_ring_mask_bits       (ring_mask_bits),
+      .o_chain_si             (o_chain_si),
+      .o_ate_req              (ate_req),
+      .i_owner                (owner),
+      .i_path_ready           (path_ready),
+      .i_refused              (refused),
+      .o_capture_cfg          (capture_cfg),
+      .o_slice_valid          (slice_valid),
+      .i_shift_pulse          (shift_pulse),
+      .o_capture_start        (capture_start),
+      .o_capture_decide       (capture_decide),
+      .o_capture_take         (capture_take),
+      .i_capture_done         (capture_done),
+      .o_unload_index         (unload_index),
+      .o_unload_has_response  (unload_has_response),
+      .o_unload_last          (unload_last),
+      .o_mask_write           (mask_write),
+      .o_mask_value           (mask_value),
+      .i_mask                 (mask),
+      .o_diag_sel0            (diag_sel0),
+      .o_diag_sel1            (diag_sel1),
+      .i_diag                 (diag),
+      .o_misr_clear           (misr_clear),
+      .o_misr_compare         (misr_compare),
+      .o_misr_expected        (misr_expected),
+      .i_misr_signature       (misr_signature),
+      .i_misr_compare_done    (misr_compare_done),
+      .i_misr_fail            (misr_fail),
+      .i_misr_first_fail_index(misr_first_fail_index),
+      .i_misr_mismatch_count  (misr_mismatch_count),
+      .i_alarm                (1'b0),
+      .o_cfg_parity_error     (cfg_parity_error)
+  );
+
+  // Unload path: capture and mask, compactor, MISR
+  logic                 xm_valid;
+  slice_t               xm_data;
+  logic                 xm_has_response;
+  logic                 xm_last;
+  logic                 cmp_valid;
+  logic [CMP_WIDTH-1:0] cmp_data;
+  logic                 cmp_has_response;
+  logic                 cmp_last;
+
+  sc_xmask #(
+      .CHAIN_LENGTHS(CHAIN_LENGTHS)
+  ) u_xmask (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_mask_write  (mask_write),
+      .i_mask_value  (mask_value),
+      .o_mask        (mask),
+      .i_sample      (shift_pulse),
+      .i_so          (i_chain_so),
+      .i_index       (unload_index),
+      .i_has_response(unload_has_response),
+      .i_last        (unload_last),
+      .o_valid       (xm_valid),
+      .o_data        (xm_data),
+      .o_has_response(xm_has_response),
+      .o_last        (xm_last)
+  );
+
+  sc_cmp u_cmp (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_valid       (xm_valid),
+      .i_data        (xm_data),
+      .i_has_response(xm_has_response),
+      .i_last        (xm_last),
+      .i_diag_sel0   (diag_sel0),
+      .i_diag_sel1   (diag_sel1),
+      .o_valid       (cmp_valid),
+      .o_data        (cmp_data),
+      .o_has_response(cmp_has_response),
+      .o_last        (cmp_last),
+      .o_diag        (diag)
+  );
+
+  sc_misr u_misr (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_clear           (misr_clear),
+      .i_valid           (cmp_valid),
+      .i_data            (cmp_data),
+      .i_has_response    (cmp_has_response),
+      .i_last            (cmp_last),
+      .i_compare         (misr_compare),
+      .i_expected        (misr_expected),
+      .o_signature       (misr_signature),
+      .o_compare_done    (misr_compare_done),
+      .o_fail            (misr_fail),
+      .o_first_fail_index(misr_first_fail_index),
+      .o_mismatch_count  (misr_mismatch_count),
+      .o_response_count  (misr_response_count)
+  );
+
+  // Ports of units not built yet, at their documented idle values
+  assign o_pready  = 1'b1;
+  assign o_prdata  = '0;
+  assign o_pslverr = 1'b1;
+  assign o_fault   = 1'b0;
+  assign o_irq     = 1'b0;
+
+endmodule
