@@ -566,7 +566,8 @@ incremented, and all of it happens after the capture decision of the
 preceding LINEAR or CODEWORD pattern and before the first shift of any later
 frame. When the CRC mismatches, or the payload holds an illegal or incomplete
 codeword, nothing is committed and the frame is a control error. Up to three
-bits left at the end of the payload must be zero. A CONTROL frame may carry
+bits left at the end of the payload must be zero. A frame can stage up to four
+DICT_WRITE codewords, and a fifth is a control error. A CONTROL frame may carry
 MASK, EXPECT_LO, EXPECT_HI, MISR_RESET, DICT_WRITE and PAD codewords.
 
 CODEWORD frame

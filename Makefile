@@ -1,0 +1,42 @@
+# Sciacca-LBIST build and test entry points
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+export TMPDIR ?= /tmp
+
+BUILD ?= build
+RTL_F := rtl/sc_top.f
+RTL_FILES := $(shell cat $(RTL_F))
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+SEED ?= 1
+
+# Simulation flags shared by every Verilator testbench
+SIM_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
+SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Each fragment appends its targets to TEST_TARGETS
+TEST_TARGETS :=
+
+.PHONY: all test lint elab clean tables-check
+
+all: lint elab test
+
+include mk/unit.mk
+include mk/model.mk
+include mk/top.mk
+include mk/lint.mk
+include mk/syn.mk
+include mk/mutants.mk
+
+test: $(TEST_TARGETS)
+	@echo "test: all $(words $(TEST_TARGETS)) targets passed"
+
+tables-check:
+	$(PYTHON) scripts/gen_tables.py --check
+
+clean:
+	rm -rf $(BUILD)
