@@ -31,6 +31,7 @@ include mk/top.mk
 include mk/lint.mk
 include mk/syn.mk
 include mk/mutants.mk
+include mk/jtag.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"
