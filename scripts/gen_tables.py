@@ -13,9 +13,16 @@ import sys
 from pathlib import Path
 
 RING_BITS = 64
-INJECTORS = (3, 19, 35, 51)
+FEEDBACK_COUNT = 8
+PS_MAX_SHARED = 2
+INJECTORS_PER_CHANNEL = 4
+INJECTOR_BASE = (3, 19, 35, 51)
+INJECTOR_SETS = tuple(
+    tuple((base + i * (16 // INJECTORS_PER_CHANNEL)) % 64 for i in range(INJECTORS_PER_CHANNEL))
+    for base in INJECTOR_BASE)
+INJECTORS = tuple(p for group in INJECTOR_SETS for p in group)
 PS_OUTPUTS = 144
-PS_TAPS = 3
+PS_TAPS = 7
 CHAINS = 128
 CMP_OUTPUTS = 8
 MISR_POLY_TAPS = (0, 1, 3, 4)
@@ -98,7 +105,7 @@ def draw_ring(rng):
     while True:
         feedback = []
         used_dst = set(INJECTORS)
-        while len(feedback) < 4:
+        while len(feedback) < FEEDBACK_COUNT:
             src = rng.randrange(RING_BITS)
             dst = (src + rng.randrange(8, 56)) % RING_BITS
             if dst in used_dst or dst == (src + 1) % RING_BITS:
@@ -115,13 +122,31 @@ def draw_phase_shifter(rng):
     seen = set()
     while len(taps) < PS_OUTPUTS:
         triple = tuple(sorted(rng.sample(range(RING_BITS), PS_TAPS)))
+        # Reject a row that is another row moved along the ring, because the
+        # two outputs would then repeat each other a few shifts apart
+        if any(is_rotation(triple, t) for t in taps):
+            continue
         if triple in seen:
             continue
-        if any(len(set(triple) & set(t)) > 1 for t in taps):
+        if any(len(set(triple) & set(t)) > PS_MAX_SHARED for t in taps):
             continue
         seen.add(triple)
         taps.append(triple)
     return taps
+
+
+def injector_mask(group):
+    mask = 0
+    for position in group:
+        mask |= 1 << position
+    return mask
+
+
+def is_rotation(row, other):
+    for shift in range(1, RING_BITS):
+        if tuple(sorted((p + shift) % RING_BITS for p in other)) == row:
+            return True
+    return False
 
 
 def compactor_columns():
@@ -157,9 +182,9 @@ def emit_sv(feedback, ring_poly, ps_taps, columns):
     out.append("    " + ", ".join(str(d) for _, d in feedback))
     out.append("  };")
     out.append("")
-    out.append("  // Injector positions, one per channel bit")
-    out.append("  localparam int unsigned RING_INJECTOR[4] = '{" +
-               ", ".join(str(i) for i in INJECTORS) + "};")
+    out.append("  // Injected ring bits of each channel bit")
+    out.append("  localparam logic [63:0] RING_INJECTOR_MASK[4] = '{" +
+               ", ".join(f"64'h{injector_mask(g):016x}" for g in INJECTOR_SETS) + "};")
     out.append("")
     out.append("  // Phase shifter: output o is the XOR of the ring bits set in row o")
     out.append("  localparam logic [63:0] PS_ROW[PS_OUTPUT_COUNT] = '{")
@@ -203,8 +228,8 @@ def emit_c(feedback, ring_poly, ps_taps, columns):
                ", ".join(str(s) for s, _ in feedback) + "};")
     out.append("static const unsigned sc_ring_feedback_dst[SC_RING_FEEDBACK_COUNT] = {" +
                ", ".join(str(d) for _, d in feedback) + "};")
-    out.append("static const unsigned sc_ring_injector[4] = {" +
-               ", ".join(str(i) for i in INJECTORS) + "};")
+    out.append("static const uint64_t sc_ring_injector_mask[4] = {" +
+               ", ".join(f"0x{injector_mask(g):016x}ULL" for g in INJECTOR_SETS) + "};")
     out.append("")
     out.append("static const uint64_t sc_ps_row[SC_PS_OUTPUT_COUNT] = {")
     rows = []

@@ -1,0 +1,3 @@
+rtl/sc_pkg.sv
+rtl/sc_misr.sv
+dv/unit/misr/tb_misr.sv

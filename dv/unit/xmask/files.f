@@ -1,0 +1,4 @@
+rtl/sc_pkg.sv
+rtl/sc_tables_pkg.sv
+rtl/sc_xmask.sv
+dv/unit/xmask/tb_xmask.sv
