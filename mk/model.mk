@@ -1,1 +1,45 @@
-# Filled in by its owner
+# Reference model: self-test, polynomial check and encoder target runs
+
+MODEL_DIR := dv/model
+MODEL_BUILD := $(BUILD)/model
+MODEL_CC ?= gcc
+MODEL_CFLAGS := -std=c11 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
+MODEL_SRCS := $(MODEL_DIR)/sc_model.c $(MODEL_DIR)/sc_model_build.c $(MODEL_DIR)/sc_encoder.c
+MODEL_DEPS := $(MODEL_SRCS) $(MODEL_DIR)/sc_model.h $(MODEL_DIR)/sc_model_internal.h \
+	$(MODEL_DIR)/sc_tables.h
+
+# Encoder target: 4 channels, L = 1,200, W = 8
+ENCODER_SAMPLE_PATTERNS := 40
+ENCODER_FULL_PATTERNS := 500
+
+TEST_TARGETS += model-test polys-check encoder-sample
+
+.PHONY: model-test polys-check encoder-sample encoder-full
+
+$(MODEL_BUILD)/%: $(MODEL_DIR)/%.c $(MODEL_DEPS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) $(MODEL_SRCS) $< -o $@
+
+model-test: $(MODEL_BUILD)/test_model
+	@echo "== model self-test"
+	$(MODEL_BUILD)/test_model | tee $(MODEL_BUILD)/test_model.log
+	@grep -q "TEST PASSED" $(MODEL_BUILD)/test_model.log
+
+polys-check: $(MODEL_BUILD)/sc_model_cli
+	@echo "== ring and MISR polynomials"
+	$(PYTHON) scripts/check_polys.py $(MODEL_BUILD)/sc_model_cli
+
+# Run both densities before failing, so every figure is printed
+encoder-sample: $(MODEL_BUILD)/encoder_run
+	@echo "== encoder sample"
+	two=0; three=0; \
+	$(MODEL_BUILD)/encoder_run 2 $(ENCODER_SAMPLE_PATTERNS) encoder-sample-two-percent 95 || two=1; \
+	$(MODEL_BUILD)/encoder_run 3 $(ENCODER_SAMPLE_PATTERNS) encoder-sample-three-percent 80 || three=1; \
+	test $$two -eq 0 -a $$three -eq 0
+
+encoder-full: $(MODEL_BUILD)/encoder_run
+	@echo "== encoder target run"
+	two=0; three=0; \
+	$(MODEL_BUILD)/encoder_run 2 $(ENCODER_FULL_PATTERNS) encoder-full-two-percent 95 || two=1; \
+	$(MODEL_BUILD)/encoder_run 3 $(ENCODER_FULL_PATTERNS) encoder-full-three-percent 80 || three=1; \
+	test $$two -eq 0 -a $$three -eq 0
