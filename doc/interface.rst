@@ -705,17 +705,36 @@ Ring generator and phase shifter
 The ring state ``R`` has 64 bits. One step computes ``R'`` as follows: bit
 ``i`` of ``R'`` is bit ``i - 1`` of ``R`` (bit 0 takes bit 63); then for every
 feedback tap, bit ``dst`` of ``R'`` is XORed with bit ``src`` of ``R``; then
-injector ``k`` XORs channel bit ``k`` into bit ``RING_INJECTOR[k]`` of ``R'``.
-The feedback taps and injector positions are in the constant table package
-``sc_tables_pkg``. The taps are (src, dst) = (29, 17), (46, 30), (9, 37) and
-(16, 38), the injectors are bits 3, 19, 35 and 51, and the characteristic
-polynomial is ``x^64 + x^51 + x^47 + x^34 + x^27 + x^21 + x^14 + x^8 + 1``
-(``65'h1_0008_8004_0820_4101``), which is primitive.
+channel bit ``k`` is XORed into the four ring bits of its injector mask. The
+constant table package ``sc_tables_pkg`` holds the values, which are:
 
-The phase shifter has 144 outputs. Output ``o`` is the XOR of the three ring
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - feedback taps (src, dst)
+     - (43, 10), (27, 17), (53, 25), (57, 29), (25, 36), (35, 48), (43, 60),
+       (13, 62)
+   * - injected bits of channel ``k``
+     - ``16k + 3``, ``16k + 7``, ``16k + 11``, ``16k + 15``
+   * - characteristic polynomial
+     - ``x^64 + x^53 + x^48 + x^45 + x^40 + x^37 + x^36 + x^30 + x^29 + x^26
+       + x^24 + x^23 + x^20 + x^16 + x^12 + x^10 + x^9 + x^8 + 1``
+       (``65'h1_0021_2130_6591_1701``), primitive
+
+The phase shifter has 144 outputs. Output ``o`` is the XOR of the seven ring
 bits set in ``PS_ROW[o]`` of the table. Outputs 0 to 127 feed chains 0 to 127.
 Outputs 128 to 143 are the 16 mask bits of mask mode new, output ``128 + g``
-for group ``g``. No two rows share more than one ring bit.
+for group ``g``. No two rows share more than two ring bits, and no row is
+another row rotated along the ring, so no two outputs repeat each other a few
+shifts apart.
+
+Eight feedback taps, four injected bits per channel and seven-input phase
+shifter XORs are needed for the encoder target at 3% care bits. With four
+taps, one injected bit per channel and three-input XORs, no pattern of a
+sample at 3% could be encoded, because the equations of neighbouring slices
+become dependent while free variables remain.
 
 In LBIST the ring is loaded with a session seed and stepped with the
 injectors at zero.
