@@ -411,8 +411,9 @@ access. Bits not listed read as 0 and ignore writes.
      - 0 ATE_EN: the tester requests the scan path.
        1 CHAN_EN: frames come from the channels; 0 selects the CWDATA FIFO.
        2 DIAG_EN: ``o_resp`` carries two compactor outputs.
-       3 CLEAR: writing 1 clears the sticky flags, the counters, the MISR and
-       the first failing index; reads 0
+       3 CLEAR: writing 1 clears the sticky flags, every counter (the
+       control commit count included), the MISR and the first failing index;
+       reads 0
      - 0
    * - ``6'h01``
      - CHAIN_LEN
@@ -567,7 +568,11 @@ preceding LINEAR or CODEWORD pattern and before the first shift of any later
 frame. When the CRC mismatches, or the payload holds an illegal or incomplete
 codeword, nothing is committed and the frame is a control error. Up to three
 bits left at the end of the payload must be zero. A frame can stage up to four
-DICT_WRITE codewords, and a fifth is a control error. A CONTROL frame may carry
+DICT_WRITE codewords, and a fifth is a control error. The receiver always
+takes the frame to its end by its length before it decides, because the
+length is protected by the header check. A length of 0 fails the header
+check. Data codewords, CRC, a DICT_WRITE to an entry above 11 and unknown
+opcodes are illegal in a CONTROL frame. A CONTROL frame may carry
 MASK, EXPECT_LO, EXPECT_HI, MISR_RESET, DICT_WRITE and PAD codewords.
 
 CODEWORD frame
@@ -594,10 +599,10 @@ With the chains as destination, every L x 128 decoded bits form one pattern
 load, bit ``c`` of each 128-bit slice going to chain ``c``. With the ring as
 destination, every (W + L) x 4 decoded bits form the warm-up and load nibbles
 of one linear pattern, bit 0 of each nibble first. The codeword after a
-completed load must be that load's CRC codeword. CODEWORD frames are decoded
-by the codeword decompressor, which is not built yet; until it is, a
-CODEWORD header with a correct check starts a frame that is skipped by its
-length and counted as a load error.
+completed load must be that load's CRC codeword. The decoder's data path into
+the chains and the ring is not built yet. Until it is, a CODEWORD header is
+a frame error, whether its check holds or not: the chains are not touched and
+the receiver goes to resume wait.
 
 RESUME frame
 ~~~~~~~~~~~~
@@ -760,7 +765,8 @@ just passed through the chain.
 
 The mask register holds one bit per group. Group ``g`` is chains ``8g`` to
 ``8g + 7``. A set bit forces the group's unload bits to zero. The mask used for
-an unload is the value of the mask register at its first shift. An unload that
+an unload is the value of the mask register at its first shift. A mask
+write in the cycle of that first shift applies from the next unload. An unload that
 carries no captured response (the first unload after taking the path, and the
 unload after a suppressed capture) is fully masked whatever the register
 holds.
@@ -789,7 +795,10 @@ EXPECT_HI compares the MISR with the expected signature after every unload
 shift issued before the CONTROL frame's header has entered the MISR. A
 mismatch sets the sticky fail flag and increments the mismatch count. The
 first mismatch also records the first failing index, which is the number of
-captured responses that had been compacted into the MISR at that compare.
+captured responses that had been compacted into the MISR at that compare,
+counted since reset or CTRL.CLEAR (MISR_RESET does not restart the count).
+A compare sees the signature held in its cycle, and a MISR step on the same
+edge counts after it.
 The response of the most recently captured pattern is still in the chains at
 that point and enters the MISR during the next load, so the stream ends a
 test with one more LINEAR pattern, whose capture is not compared, before the
@@ -815,15 +824,18 @@ Error behavior
    * - Event
      - Action
    * - header nibble not in the code, a header check that fails, a RESUME
-       with wrong counts
+       with wrong counts, a CODEWORD header, a TAP reset during a TAP-sourced
+       RESUME frame
      - frame error: flag and count, then resume wait
-   * - CRC mismatch, FIFO overflow, a TAP reset during a TAP-sourced load
+   * - CRC mismatch, FIFO overflow, a TAP reset during a TAP-sourced LINEAR
+       frame
      - load error: capture suppressed, pattern not counted, flag and count,
        then resume wait. If the error comes before the last load shift, the
        remaining shifts of the load are run with zero slices, so the previous
        response is still unloaded in full. The next unload is fully masked and
        the MISR holds through it
-   * - CONTROL frame CRC mismatch, illegal or incomplete codeword
+   * - CONTROL frame CRC mismatch, illegal or incomplete codeword, a TAP
+       reset during a TAP-sourced CONTROL frame
      - control error: staged effects dropped, flag and count, then resume
        wait. The next unload is not affected
    * - stream data without ownership, or while the core is in reset

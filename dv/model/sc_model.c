@@ -27,7 +27,6 @@ enum parse_state {
   PARSE_CONTROL_PAYLOAD,
   PARSE_CONTROL_CRC,
   PARSE_CODEWORD_HEADER,
-  PARSE_CODEWORD_SKIP,
   PARSE_RESUME
 };
 
@@ -748,36 +747,14 @@ static int control_nibble(int nibble) {
   return 0;
 }
 
-/* CODEWORD frame, skipped by its length until the decoder exists */
+/* CODEWORD frame: not taken until the decoder's data path exists */
 
 static int codeword_nibble(int nibble) {
-  int check;
-  if (model.state == PARSE_CODEWORD_HEADER) {
-    model.field[model.count++] = nibble;
-    if (model.count < 6) {
-      return 0;
-    }
-    check = HEADER_SALT;
-    for (int i = 0; i < 5; i++) {
-      check ^= model.field[i];
-    }
-    if (check != model.field[5]) {
-      return frame_error();
-    }
-    model.payload_length = (model.field[1] << 12) | (model.field[2] << 8) | (model.field[3] << 4) |
-                           model.field[4];
-    model.state = PARSE_CODEWORD_SKIP;
-    model.count = 0;
-    if (model.payload_length == 0) {
-      return load_error();
-    }
+  model.field[model.count++] = nibble;
+  if (model.count < 6) {
     return 0;
   }
-  model.count++;
-  if (model.count == model.payload_length) {
-    return load_error();
-  }
-  return 0;
+  return frame_error();
 }
 
 /* RESUME frame */
@@ -852,14 +829,13 @@ int sc_model_push_nibble(int nibble) {
     case PARSE_CONTROL_CRC:
       return control_nibble(nibble);
     case PARSE_CODEWORD_HEADER:
-    case PARSE_CODEWORD_SKIP:
       return codeword_nibble(nibble);
     default:
       return resume_nibble(nibble);
   }
 }
 
-/* A TAP reset aborts the frame in flight as a load error */
+/* A TAP reset aborts the frame in flight */
 void sc_model_tap_abort(void) {
   uint64_t zero[2] = {0, 0};
   switch (model.state) {
@@ -874,11 +850,20 @@ void sc_model_tap_abort(void) {
       }
       finish_unload();
       snapshot_load();
-      break;
+      load_error();
+      return;
+    case PARSE_LINEAR_CRC:
+      load_error();
+      return;
+    case PARSE_CONTROL_LENGTH:
+    case PARSE_CONTROL_PAYLOAD:
+    case PARSE_CONTROL_CRC:
+      control_error();
+      return;
     default:
-      break;
+      frame_error();
+      return;
   }
-  load_error();
 }
 
 /* Queries */

@@ -239,15 +239,18 @@ static void test_errors(void) {
   CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
   resume_now();
 
-  /* CODEWORD frames are skipped by length and count as load errors */
+  /* CODEWORD frames are not taken yet: a frame error that keeps the chains */
   sc_model_build_codeword(0x0, 3, 0);
   for (int i = 0; i < 3; i++) {
     sc_model_build_raw(0xc);
   }
   int before = sc_model_status(SC_ST_LOAD_ERROR_COUNT);
+  int frames_before = sc_model_status(SC_ST_FRAME_ERROR_COUNT);
   events = push_stream();
-  CHECK(events & SC_EV_LOAD_ERROR, "codeword frame not a load error");
-  CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), before + 1);
+  CHECK(events & SC_EV_FRAME_ERROR, "codeword frame not a frame error");
+  CHECK(!(events & SC_EV_LOAD_ERROR), "codeword frame a load error");
+  CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), before);
+  CHECK_EQ(sc_model_status(SC_ST_FRAME_ERROR_COUNT), frames_before + 1);
   resume_now();
   sc_model_build_codeword(0x0, 3, 0x1);
   events = push_stream();
@@ -562,6 +565,24 @@ static void test_x_and_abort(void) {
   resume_now();
   zero_linear(SC_MASK_HOLD, 0);
   CHECK_EQ(sc_model_signature(), 0xa000a0a);
+
+  /* A TAP abort of a CONTROL frame is a control error, of a RESUME a frame error */
+  int loads_before = sc_model_status(SC_ST_LOAD_ERROR_COUNT);
+  sc_model_push_nibble(0xa);
+  sc_model_push_nibble(0x0);
+  sc_model_tap_abort();
+  CHECK_EQ(sc_model_status(SC_ST_CONTROL_ERROR_COUNT), 1);
+  CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), loads_before);
+  resume_now();
+  int frames_before = sc_model_status(SC_ST_FRAME_ERROR_COUNT);
+  sc_model_push_nibble(0xc);
+  sc_model_push_nibble(0x0);
+  sc_model_tap_abort();
+  CHECK_EQ(sc_model_status(SC_ST_FRAME_ERROR_COUNT), frames_before + 1);
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+  resume_now();
+  zero_linear(SC_MASK_HOLD, 0);
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 0);
 }
 
 static void test_saturation(void) {
