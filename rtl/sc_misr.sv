@@ -7,6 +7,7 @@ module sc_misr
     input logic i_rst_n,
 
     input logic i_clear,
+    input logic i_clear_signature,
 
     // Compacted unload
     input logic                 i_valid,
@@ -80,7 +81,9 @@ module sc_misr
       mismatch_count_nxt   = '0;
       response_count_nxt   = '0;
     end else begin
-      if (step) begin
+      if (i_clear_signature) begin
+        signature_nxt = '0;
+      end else if (step) begin
         signature_nxt = signature_step;
       end
       if (response_done && response_count_r != COUNT_MAX) begin
@@ -141,7 +144,9 @@ module sc_misr
 
   // Check the hold without a response
   a_no_step_without_valid :
-  assert property (!i_clear && !(i_valid && i_has_response) |=> $stable(signature_r));
+  assert property (!i_clear && !i_clear_signature && !(i_valid && i_has_response) |=> $stable(
+      signature_r
+  ));
 
   // Check the sticky fail and first index
   a_fail_sticky :

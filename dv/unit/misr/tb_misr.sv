@@ -22,6 +22,7 @@ module tb_misr;
   logic       has_response;
   logic       last;
   logic       compare;
+  logic       clear_signature = 1'b0;
   signature_t expected;
   signature_t signature;
   logic       compare_done;
@@ -34,6 +35,7 @@ module tb_misr;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_clear           (clear),
+      .i_clear_signature (clear_signature),
       .i_valid           (valid),
       .i_data            (data),
       .i_has_response    (has_response),
@@ -175,13 +177,15 @@ module tb_misr;
         model_signature = reference_step(model_signature, bits);
         if (is_last) model_response_count = saturating_increment(model_response_count);
       end
+      if (clear_signature) model_signature = '0;
     end
 
     @(posedge clk);
     #1;
-    clear   = 1'b0;
-    valid   = 1'b0;
+    clear = 1'b0;
+    valid = 1'b0;
     compare = 1'b0;
+    clear_signature = 1'b0;
     check_outputs(where);
   endtask
 
@@ -237,6 +241,14 @@ module tb_misr;
     cycle(1'b1, 1'b1, 8'hff, 1'b1, 1'b1, 1'b1, 64'hdead, "clear with everything");
     cycle(1'b0, 1'b1, 8'hff, 1'b1, 1'b1, 1'b0, '0, "step after clear");
     cycle(1'b1, 1'b0, '0, 1'b0, 1'b0, 1'b1, model_signature ^ 64'h1, "clear with a mismatch");
+
+    $display("misr: signature clear beats a step and keeps the counts");
+    cycle(1'b0, 1'b1, 8'h5a, 1'b1, 1'b1, 1'b0, '0, "step before signature clear");
+    clear_signature = 1'b1;
+    cycle(1'b0, 1'b1, 8'hff, 1'b1, 1'b1, 1'b1, model_signature ^ 64'h4, "signature clear");
+    if (signature !== '0 || response_count == '0 || !fail)
+      $fatal(1, "signature clear did not keep the counts and fail flag");
+    cycle(1'b1, 1'b0, '0, 1'b0, 1'b0, 1'b0, '0, "clear after signature clear");
 
     $display("misr: no step without a captured response");
     cycle(1'b0, 1'b1, 8'hff, 1'b0, 1'b1, 1'b0, '0, "unload without response");
