@@ -23,4 +23,346 @@ module sc_afifo #(
     output logic [WIDTH-1:0] o_rdata,
     input  logic             i_rready
 );
+
+  localparam int unsigned DEPTH = 1 << DEPTH_LOG2;
+  localparam int unsigned PTR_WIDTH = DEPTH_LOG2 + 1;
+  localparam int unsigned SETTLED_STAGES = SYNC_STAGES + 1;
+
+  // A side waits HOLD cycles after its own reset or the peer indication
+  // ends. The indication releases through two stages and the pointers and
+  // the settled flag through SYNC_STAGES or more, so a pointer or flag
+  // launched before the peer left reset can still be in flight when the
+  // indication falls. HOLD covers those stages plus one cycle of
+  // metastability skew.
+  localparam int unsigned HOLD = SYNC_STAGES + 2;
+  localparam int unsigned HOLD_WIDTH = $clog2(HOLD + 1);
+  localparam logic [HOLD_WIDTH-1:0] HOLD_LOAD = HOLD_WIDTH'(HOLD);
+
+  typedef logic [PTR_WIDTH-1:0] ptr_t;
+  typedef logic [HOLD_WIDTH-1:0] hold_t;
+
+  function automatic ptr_t bin_to_gray(ptr_t bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic ptr_t gray_to_bin(ptr_t gray);
+    ptr_t bin;
+    bin[PTR_WIDTH-1] = gray[PTR_WIDTH-1];
+    for (int i = PTR_WIDTH - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  // Storage, written in the write domain only
+  logic [WIDTH-1:0] mem_r[DEPTH];
+
+  // Write side
+  ptr_t wbin_r;
+  ptr_t wbin_nxt;
+  ptr_t wgray_r;
+  ptr_t wgray_nxt;
+  hold_t whold_r;
+  hold_t whold_nxt;
+  ptr_t rgray_wsync;
+  logic settled_wsync;
+  logic write_enable;
+  logic full;
+  logic push;
+  logic write_live;
+
+  // Read side
+  ptr_t rbin_r;
+  ptr_t rbin_nxt;
+  ptr_t rgray_r;
+  ptr_t rgray_nxt;
+  hold_t rhold_r;
+  hold_t rhold_nxt;
+  logic settled_r;
+  logic settled_nxt;
+  ptr_t wgray_rsync;
+  logic realign;
+  logic read_enable;
+  logic empty;
+  logic pop;
+  logic read_live;
+
+  // Cross the pointers and the settled flag
+  sc_sync #(
+      .WIDTH      (PTR_WIDTH),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE('0),
+      .ASYNC_RESET(WRITE_ASYNC_RESET)
+  ) u_rptr_sync (
+      .i_clk  (i_wclk),
+      .i_rst_n(i_wrst_n),
+      .i_d    (rgray_r),
+      .o_q    (rgray_wsync)
+  );
+
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (SETTLED_STAGES),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(WRITE_ASYNC_RESET)
+  ) u_settled_sync (
+      .i_clk  (i_wclk),
+      .i_rst_n(i_wrst_n),
+      .i_d    (settled_r),
+      .o_q    (settled_wsync)
+  );
+
+  sc_sync #(
+      .WIDTH      (PTR_WIDTH),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE('0),
+      .ASYNC_RESET(READ_ASYNC_RESET)
+  ) u_wptr_sync (
+      .i_clk  (i_rclk),
+      .i_rst_n(i_rrst_n),
+      .i_d    (wgray_r),
+      .o_q    (wgray_rsync)
+  );
+
+  // Block a side in reset; an asynchronous reset already holds the flops
+  if (WRITE_ASYNC_RESET) begin : g_write_live_async
+    assign write_live = 1'b1;
+  end else begin : g_write_live_sync
+    assign write_live = i_wrst_n;
+  end
+
+  if (READ_ASYNC_RESET) begin : g_read_live_async
+    assign read_live = 1'b1;
+  end else begin : g_read_live_sync
+    assign read_live = i_rrst_n;
+  end
+
+  // Decide whether the write side may push. After its own reset the write
+  // side trusts the settled flag only if the read side has dropped it by
+  // then, so a write-side reset must last three read cycles. In the top the
+  // TAP stays in Test-Logic-Reset after TRST, which holds the read side off
+  // for longer than that.
+  assign write_enable = write_live && !i_wpeer_reset && (whold_r == '0) && settled_wsync;
+  assign full = (wgray_r == {~rgray_wsync[PTR_WIDTH-1-:2], rgray_wsync[PTR_WIDTH-3:0]});
+  assign o_wready = write_enable && !full;
+  assign push = i_wvalid && o_wready;
+
+  // Advance the write pointer and the hold counter
+  always_comb begin
+    wbin_nxt  = wbin_r;
+    wgray_nxt = wgray_r;
+    whold_nxt = whold_r;
+    if (push) begin
+      wbin_nxt  = wbin_r + ptr_t'(1);
+      wgray_nxt = bin_to_gray(wbin_nxt);
+    end
+    if (i_wpeer_reset) begin
+      whold_nxt = HOLD_LOAD;
+    end else if (whold_r != '0) begin
+      whold_nxt = whold_r - hold_t'(1);
+    end
+  end
+
+  if (WRITE_ASYNC_RESET) begin : g_write_async
+    always_ff @(posedge i_wclk or negedge i_wrst_n) begin
+      if (!i_wrst_n) begin
+        wbin_r  <= '0;
+        wgray_r <= '0;
+        whold_r <= HOLD_LOAD;
+      end else begin
+        wbin_r  <= wbin_nxt;
+        wgray_r <= wgray_nxt;
+        whold_r <= whold_nxt;
+      end
+    end
+  end else begin : g_write_sync
+    always_ff @(posedge i_wclk) begin
+      if (!i_wrst_n) begin
+        wbin_r  <= '0;
+        wgray_r <= '0;
+        whold_r <= HOLD_LOAD;
+      end else begin
+        wbin_r  <= wbin_nxt;
+        wgray_r <= wgray_nxt;
+        whold_r <= whold_nxt;
+      end
+    end
+  end
+
+  // Store the pushed entry
+  always_ff @(posedge i_wclk) begin
+    if (push) begin
+      mem_r[wbin_r[DEPTH_LOG2-1:0]] <= i_wdata;
+    end
+  end
+
+  // Realign once the hold ends, then read. Only the read side, the core,
+  // realigns: it loads the synchronized write pointer after its own reset and
+  // after the write-side indication falls, which empties the FIFO without a
+  // transfer. The write side keeps its pointer and waits for the settled flag,
+  // which crosses one stage later than the pointer so that the realigned
+  // pointer has always arrived first.
+  assign realign = !i_rpeer_reset && (rhold_r == hold_t'(1));
+  assign read_enable = read_live && !i_rpeer_reset && settled_r;
+  assign empty = (rgray_r == wgray_rsync);
+  assign o_rvalid = read_enable && !empty;
+  assign o_rdata = mem_r[rbin_r[DEPTH_LOG2-1:0]];
+  assign pop = o_rvalid && i_rready;
+
+  always_comb begin
+    rbin_nxt    = rbin_r;
+    rgray_nxt   = rgray_r;
+    rhold_nxt   = rhold_r;
+    settled_nxt = settled_r;
+    if (pop) begin
+      rbin_nxt  = rbin_r + ptr_t'(1);
+      rgray_nxt = bin_to_gray(rbin_nxt);
+    end
+    if (i_rpeer_reset) begin
+      rhold_nxt   = HOLD_LOAD;
+      settled_nxt = 1'b0;
+    end else if (rhold_r != '0) begin
+      rhold_nxt = rhold_r - hold_t'(1);
+    end
+    if (realign) begin
+      rgray_nxt   = wgray_rsync;
+      rbin_nxt    = gray_to_bin(wgray_rsync);
+      settled_nxt = 1'b1;
+    end
+  end
+
+  if (READ_ASYNC_RESET) begin : g_read_async
+    always_ff @(posedge i_rclk or negedge i_rrst_n) begin
+      if (!i_rrst_n) begin
+        rbin_r    <= '0;
+        rgray_r   <= '0;
+        rhold_r   <= HOLD_LOAD;
+        settled_r <= 1'b0;
+      end else begin
+        rbin_r    <= rbin_nxt;
+        rgray_r   <= rgray_nxt;
+        rhold_r   <= rhold_nxt;
+        settled_r <= settled_nxt;
+      end
+    end
+  end else begin : g_read_sync
+    always_ff @(posedge i_rclk) begin
+      if (!i_rrst_n) begin
+        rbin_r    <= '0;
+        rgray_r   <= '0;
+        rhold_r   <= HOLD_LOAD;
+        settled_r <= 1'b0;
+      end else begin
+        rbin_r    <= rbin_nxt;
+        rgray_r   <= rgray_nxt;
+        rhold_r   <= rhold_nxt;
+        settled_r <= settled_nxt;
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+
+  bit write_checked;
+
+  if (WRITE_ASYNC_RESET) begin : g_write_checked_async
+    always_ff @(posedge i_wclk or negedge i_wrst_n) begin
+      if (!i_wrst_n) begin
+        write_checked <= 1'b0;
+      end else begin
+        write_checked <= 1'b1;
+      end
+    end
+  end else begin : g_write_checked_sync
+    always_ff @(posedge i_wclk) begin
+      write_checked <= i_wrst_n;
+    end
+  end
+
+  bit read_checked;
+
+  if (READ_ASYNC_RESET) begin : g_read_checked_async
+    always_ff @(posedge i_rclk or negedge i_rrst_n) begin
+      if (!i_rrst_n) begin
+        read_checked <= 1'b0;
+      end else begin
+        read_checked <= 1'b1;
+      end
+    end
+  end else begin : g_read_checked_sync
+    always_ff @(posedge i_rclk) begin
+      read_checked <= i_rrst_n;
+    end
+  end
+
+  ptr_t write_level;
+  ptr_t read_level;
+
+  assign write_level = wbin_r - gray_to_bin(rgray_wsync);
+  assign read_level  = gray_to_bin(wgray_rsync) - rbin_r;
+
+  property p_write_level;
+    @(posedge i_wclk) disable iff (!write_checked) write_enable |-> (write_level <= ptr_t'(DEPTH));
+  endproperty
+  a_write_level :
+  assert property (p_write_level);
+
+  property p_no_push_when_full;
+    @(posedge i_wclk) disable iff (!write_checked) push |-> (write_level < ptr_t'(DEPTH));
+  endproperty
+  a_no_push_when_full :
+  assert property (p_no_push_when_full);
+
+  property p_read_level;
+    @(posedge i_rclk) disable iff (!read_checked) read_enable |-> (read_level <= ptr_t'(DEPTH));
+  endproperty
+  a_read_level :
+  assert property (p_read_level);
+
+  property p_no_pop_when_empty;
+    @(posedge i_rclk) disable iff (!read_checked) pop |-> (read_level != '0);
+  endproperty
+  a_no_pop_when_empty :
+  assert property (p_no_pop_when_empty);
+
+  property p_write_gray_step;
+    @(posedge i_wclk) disable iff (!write_checked) ($countones(
+        wgray_r ^ $past(wgray_r)
+    ) <= 1);
+  endproperty
+  a_write_gray_step :
+  assert property (p_write_gray_step);
+
+  property p_read_gray_step;
+    @(posedge i_rclk) disable iff (!read_checked) !$past(
+        realign
+    ) |-> ($countones(
+        rgray_r ^ $past(rgray_r)
+    ) <= 1);
+  endproperty
+  a_read_gray_step :
+  assert property (p_read_gray_step);
+
+  property p_realign_empty;
+    @(posedge i_rclk) disable iff (!read_checked) realign |=> (rgray_r == $past(
+        wgray_rsync
+    ));
+  endproperty
+  a_realign_empty :
+  assert property (p_realign_empty);
+
+  property p_write_idle_in_peer_reset;
+    @(posedge i_wclk) i_wpeer_reset |-> !o_wready;
+  endproperty
+  a_write_idle_in_peer_reset :
+  assert property (p_write_idle_in_peer_reset);
+
+  property p_read_idle_in_peer_reset;
+    @(posedge i_rclk) i_rpeer_reset |-> !o_rvalid;
+  endproperty
+  a_read_idle_in_peer_reset :
+  assert property (p_read_idle_in_peer_reset);
+`endif
+
 endmodule

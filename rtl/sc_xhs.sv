@@ -1,15 +1,11 @@
 // Toggle handshake with held data across clock domains
 
-// The source holds i_src_data in its own register and flips a request
-// toggle; the destination raises o_dst_valid for one cycle when it sees the
-// flip and acknowledges with its own toggle. o_src_ready is high when no
-// transfer is in flight. Each peer_reset input is the other side's reset
-// indication, already synchronized into this side's clock.
 module sc_xhs #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned SYNC_STAGES = 3,
     parameter bit SRC_ASYNC_RESET = 1'b0,
-    parameter bit DST_ASYNC_RESET = 1'b0
+    parameter bit DST_ASYNC_RESET = 1'b0,
+    parameter bit SRC_REALIGN = !SRC_ASYNC_RESET && DST_ASYNC_RESET
 ) (
     // Source side
     input  logic             i_src_clk,
@@ -26,4 +22,323 @@ module sc_xhs #(
     output logic             o_dst_valid,
     output logic [WIDTH-1:0] o_dst_data
 );
+
+  localparam int unsigned SETTLED_STAGES = SYNC_STAGES + 1;
+
+  // Hold after a reset or a peer indication ends, as in sc_afifo: the toggles
+  // and the settled flag cross in SYNC_STAGES or more stages and the
+  // indication in two, plus one cycle of metastability skew.
+  localparam int unsigned HOLD = SYNC_STAGES + 2;
+  localparam int unsigned HOLD_WIDTH = $clog2(HOLD + 1);
+  localparam logic [HOLD_WIDTH-1:0] HOLD_LOAD = HOLD_WIDTH'(HOLD);
+
+  typedef logic [HOLD_WIDTH-1:0] hold_t;
+
+  // Source side
+  logic              req_r;
+  logic              req_nxt;
+  logic  [WIDTH-1:0] src_data_r;
+  hold_t             src_hold_r;
+  hold_t             src_hold_nxt;
+  logic              src_settled_r;
+  logic              src_settled_nxt;
+  logic              src_realign;
+  logic              src_enable;
+  logic              ack_src_sync;
+  logic              send;
+  logic              src_live;
+
+  // Destination side
+  logic              ack_r;
+  logic              ack_nxt;
+  logic              dst_valid_r;
+  logic              dst_valid_nxt;
+  logic  [WIDTH-1:0] dst_data_r;
+  hold_t             dst_hold_r;
+  hold_t             dst_hold_nxt;
+  logic              dst_settled_r;
+  logic              dst_settled_nxt;
+  logic              dst_realign;
+  logic              dst_enable;
+  logic              req_dst_sync;
+  logic              take;
+  logic              dst_live;
+
+  // Block a side in reset; an asynchronous reset already holds the flops
+  if (SRC_ASYNC_RESET) begin : g_src_live_async
+    assign src_live = 1'b1;
+  end else begin : g_src_live_sync
+    assign src_live = i_src_rst_n;
+  end
+
+  if (DST_ASYNC_RESET) begin : g_dst_live_async
+    assign dst_live = 1'b1;
+  end else begin : g_dst_live_sync
+    assign dst_live = i_dst_rst_n;
+  end
+
+  // Cross the toggles
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(SRC_ASYNC_RESET)
+  ) u_ack_sync (
+      .i_clk  (i_src_clk),
+      .i_rst_n(i_src_rst_n),
+      .i_d    (ack_r),
+      .o_q    (ack_src_sync)
+  );
+
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(DST_ASYNC_RESET)
+  ) u_req_sync (
+      .i_clk  (i_dst_clk),
+      .i_rst_n(i_dst_rst_n),
+      .i_d    (req_r),
+      .o_q    (req_dst_sync)
+  );
+
+  // Only the core side realigns: after its own reset and after the peer
+  // indication falls it loads its toggle from the synchronized peer toggle,
+  // which ends any transfer in flight without delivering it. The other side
+  // keeps its toggle and waits for the settled flag, which crosses one stage
+  // later than the toggles. By default the side with the synchronous reset
+  // is taken as the core side.
+  if (SRC_REALIGN) begin : g_src_realigns
+    logic src_settled_dst_sync;
+
+    sc_sync #(
+        .WIDTH      (1),
+        .STAGES     (SETTLED_STAGES),
+        .RESET_VALUE(1'b0),
+        .ASYNC_RESET(DST_ASYNC_RESET)
+    ) u_settled_sync (
+        .i_clk  (i_dst_clk),
+        .i_rst_n(i_dst_rst_n),
+        .i_d    (src_settled_r),
+        .o_q    (src_settled_dst_sync)
+    );
+
+    assign src_realign = !i_src_peer_reset && (src_hold_r == hold_t'(1));
+    assign dst_realign = 1'b0;
+    assign src_enable = src_live && !i_src_peer_reset && src_settled_r;
+    assign dst_enable = dst_live && !i_dst_peer_reset && (dst_hold_r == '0) && src_settled_dst_sync;
+  end else begin : g_dst_realigns
+    logic dst_settled_src_sync;
+
+    sc_sync #(
+        .WIDTH      (1),
+        .STAGES     (SETTLED_STAGES),
+        .RESET_VALUE(1'b0),
+        .ASYNC_RESET(SRC_ASYNC_RESET)
+    ) u_settled_sync (
+        .i_clk  (i_src_clk),
+        .i_rst_n(i_src_rst_n),
+        .i_d    (dst_settled_r),
+        .o_q    (dst_settled_src_sync)
+    );
+
+    assign src_realign = 1'b0;
+    assign dst_realign = !i_dst_peer_reset && (dst_hold_r == hold_t'(1));
+    assign src_enable = src_live && !i_src_peer_reset && (src_hold_r == '0) && dst_settled_src_sync;
+    assign dst_enable = dst_live && !i_dst_peer_reset && dst_settled_r;
+  end
+
+  // Send from the source
+  assign o_src_ready = src_enable && (req_r == ack_src_sync);
+  assign send = i_src_valid && o_src_ready;
+
+  always_comb begin
+    req_nxt         = req_r;
+    src_hold_nxt    = src_hold_r;
+    src_settled_nxt = src_settled_r;
+    if (send) begin
+      req_nxt = ~req_r;
+    end
+    if (i_src_peer_reset) begin
+      src_hold_nxt    = HOLD_LOAD;
+      src_settled_nxt = 1'b0;
+    end else if (src_hold_r != '0) begin
+      src_hold_nxt = src_hold_r - hold_t'(1);
+    end
+    if (src_realign) begin
+      req_nxt         = ack_src_sync;
+      src_settled_nxt = 1'b1;
+    end
+  end
+
+  if (SRC_ASYNC_RESET) begin : g_src_async
+    always_ff @(posedge i_src_clk or negedge i_src_rst_n) begin
+      if (!i_src_rst_n) begin
+        req_r         <= 1'b0;
+        src_hold_r    <= HOLD_LOAD;
+        src_settled_r <= 1'b0;
+      end else begin
+        req_r         <= req_nxt;
+        src_hold_r    <= src_hold_nxt;
+        src_settled_r <= src_settled_nxt;
+      end
+    end
+  end else begin : g_src_sync
+    always_ff @(posedge i_src_clk) begin
+      if (!i_src_rst_n) begin
+        req_r         <= 1'b0;
+        src_hold_r    <= HOLD_LOAD;
+        src_settled_r <= 1'b0;
+      end else begin
+        req_r         <= req_nxt;
+        src_hold_r    <= src_hold_nxt;
+        src_settled_r <= src_settled_nxt;
+      end
+    end
+  end
+
+  // Hold the data while the transfer is in flight
+  always_ff @(posedge i_src_clk) begin
+    if (send) begin
+      src_data_r <= i_src_data;
+    end
+  end
+
+  // Take at the destination
+  assign take = dst_enable && (req_dst_sync != ack_r);
+
+  always_comb begin
+    ack_nxt         = ack_r;
+    dst_valid_nxt   = take;
+    dst_hold_nxt    = dst_hold_r;
+    dst_settled_nxt = dst_settled_r;
+    if (take) begin
+      ack_nxt = req_dst_sync;
+    end
+    if (i_dst_peer_reset) begin
+      dst_hold_nxt    = HOLD_LOAD;
+      dst_settled_nxt = 1'b0;
+    end else if (dst_hold_r != '0) begin
+      dst_hold_nxt = dst_hold_r - hold_t'(1);
+    end
+    if (dst_realign) begin
+      ack_nxt         = req_dst_sync;
+      dst_settled_nxt = 1'b1;
+    end
+  end
+
+  if (DST_ASYNC_RESET) begin : g_dst_async
+    always_ff @(posedge i_dst_clk or negedge i_dst_rst_n) begin
+      if (!i_dst_rst_n) begin
+        ack_r         <= 1'b0;
+        dst_valid_r   <= 1'b0;
+        dst_hold_r    <= HOLD_LOAD;
+        dst_settled_r <= 1'b0;
+      end else begin
+        ack_r         <= ack_nxt;
+        dst_valid_r   <= dst_valid_nxt;
+        dst_hold_r    <= dst_hold_nxt;
+        dst_settled_r <= dst_settled_nxt;
+      end
+    end
+  end else begin : g_dst_sync
+    always_ff @(posedge i_dst_clk) begin
+      if (!i_dst_rst_n) begin
+        ack_r         <= 1'b0;
+        dst_valid_r   <= 1'b0;
+        dst_hold_r    <= HOLD_LOAD;
+        dst_settled_r <= 1'b0;
+      end else begin
+        ack_r         <= ack_nxt;
+        dst_valid_r   <= dst_valid_nxt;
+        dst_hold_r    <= dst_hold_nxt;
+        dst_settled_r <= dst_settled_nxt;
+      end
+    end
+  end
+
+  // Capture the held source data; it is stable while the request is in flight
+  always_ff @(posedge i_dst_clk) begin
+    if (take) begin
+      dst_data_r <= src_data_r;
+    end
+  end
+
+  assign o_dst_valid = dst_valid_r && dst_live && !i_dst_peer_reset;
+  assign o_dst_data  = dst_data_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+
+  bit src_checked;
+
+  if (SRC_ASYNC_RESET) begin : g_src_checked_async
+    always_ff @(posedge i_src_clk or negedge i_src_rst_n) begin
+      if (!i_src_rst_n) begin
+        src_checked <= 1'b0;
+      end else begin
+        src_checked <= 1'b1;
+      end
+    end
+  end else begin : g_src_checked_sync
+    always_ff @(posedge i_src_clk) begin
+      src_checked <= i_src_rst_n;
+    end
+  end
+
+  bit dst_checked;
+
+  if (DST_ASYNC_RESET) begin : g_dst_checked_async
+    always_ff @(posedge i_dst_clk or negedge i_dst_rst_n) begin
+      if (!i_dst_rst_n) begin
+        dst_checked <= 1'b0;
+      end else begin
+        dst_checked <= 1'b1;
+      end
+    end
+  end else begin : g_dst_checked_sync
+    always_ff @(posedge i_dst_clk) begin
+      dst_checked <= i_dst_rst_n;
+    end
+  end
+
+  property p_src_data_held;
+    @(posedge i_src_clk) disable iff (!src_checked) (req_r != ack_src_sync) |=> $stable(
+        src_data_r
+    );
+  endproperty
+  a_src_data_held :
+  assert property (p_src_data_held);
+
+  property p_src_idle_in_peer_reset;
+    @(posedge i_src_clk) i_src_peer_reset |-> !o_src_ready;
+  endproperty
+  a_src_idle_in_peer_reset :
+  assert property (p_src_idle_in_peer_reset);
+
+  property p_dst_idle_in_peer_reset;
+    @(posedge i_dst_clk) i_dst_peer_reset |-> !o_dst_valid;
+  endproperty
+  a_dst_idle_in_peer_reset :
+  assert property (p_dst_idle_in_peer_reset);
+
+  property p_dst_valid_pulse;
+    @(posedge i_dst_clk) disable iff (!dst_checked) o_dst_valid |=> !o_dst_valid;
+  endproperty
+  a_dst_valid_pulse :
+  assert property (p_dst_valid_pulse);
+
+  property p_dst_realign_silent;
+    @(posedge i_dst_clk) disable iff (!dst_checked) dst_realign |-> !take;
+  endproperty
+  a_dst_realign_silent :
+  assert property (p_dst_realign_silent);
+
+  property p_src_realign_silent;
+    @(posedge i_src_clk) disable iff (!src_checked) src_realign |-> !send;
+  endproperty
+  a_src_realign_silent :
+  assert property (p_src_realign_silent);
+`endif
+
 endmodule
