@@ -223,7 +223,8 @@ spent in Shift-DR or Shift-IR. Data shift from TDI toward TDO, least
 significant bit first, in every register.
 
 The instruction register is 8 bits wide. Capture-IR loads ``8'h01``. A new
-instruction takes effect in Update-IR.
+instruction takes effect at the rising edge that leaves Update-IR, and the
+instruction is IDCODE from the edge that enters Test-Logic-Reset.
 
 .. list-table::
    :header-rows: 1
@@ -296,7 +297,8 @@ overrun flag.
    * - 2
      - overrun: a nibble was dropped since the last capture
    * - 3
-     - FIFO full
+     - FIFO full: the FIFO cannot take a nibble (also while the core is in
+       reset or the crossing realigns)
 
 CONFIG and LBIST registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -881,8 +883,14 @@ before the reset is never repeated. The TAP keeps its own pointer and toggles.
 
 Pointer and toggle synchronizers have three stages and the reset indications
 two, so an indication always arrives no later than any pointer or toggle
-movement caused by the same reset. The first access after either reset ends is
-an ordinary access.
+movement caused by the same reset. Only the core side realigns. The TAP side
+keeps its pointer and toggles and resumes when a settled flag from the core,
+synchronized through four stages, shows that the core has realigned. The TAP
+reports the core as ready eight TCK cycles after the core's reset indication
+falls, so in all up to about eleven TCK cycles after the core leaves reset. A
+core reset loses a register access in flight (its done bit stays 0), and a
+TAP reset clears the done, error, dropped and overrun flags and the read data.
+The first access after either reset ends is an ordinary access.
 
 Concurrent requests
 -------------------
