@@ -37,10 +37,12 @@ Clocks and resets
      - TAP controller, IR, BYPASS, IDCODE, boundary-scan control, DR shift
        registers
 
-Counting rising edges of ``i_clk`` from the first edge at which ``i_rst_n`` is
-sampled high as edge 0, the core logic leaves reset at edge 2. Every core
-register takes its reset value while ``i_rst_n`` is low and for the two edges
-after.
+``i_rst_n`` enters the core through a reset synchronizer that asserts the
+core reset as soon as ``i_rst_n`` falls and releases it two edges after
+``i_rst_n`` rises. Counting rising edges of ``i_clk`` from the first edge at
+which ``i_rst_n`` is sampled high as edge 0, the core logic leaves reset at
+edge 2. Every core register takes its reset value at the first edge at which
+``i_rst_n`` is low, and keeps it through edge 1.
 
 Scan shift runs at 40 MHz. The CUT clock ``o_cut_clk`` is ``i_clk`` passed
 through a latch-based clock gate, so every shift, launch and capture pulse is
@@ -218,13 +220,14 @@ The controller is the 16-state machine of IEEE 1149.1, clocked on the rising
 edge of TCK. ``i_trst_n`` low forces Test-Logic-Reset at once. Five TCK with
 TMS high reach Test-Logic-Reset from every state. In Test-Logic-Reset the
 instruction is IDCODE. ``o_tdo`` and ``o_tdo_en`` change on the falling edge
-of TCK. ``o_tdo_en`` is high in the half cycles that follow a rising edge
-spent in Shift-DR or Shift-IR. Data shift from TDI toward TDO, least
+of TCK. ``o_tdo_en`` is high from the falling edge of TCK in Shift-DR or
+Shift-IR to the next falling edge outside these states, so it covers exactly
+the rising edges at which a shift takes place. Data shift from TDI toward TDO, least
 significant bit first, in every register.
 
 The instruction register is 8 bits wide. Capture-IR loads ``8'h01``. A new
-instruction takes effect at the rising edge that leaves Update-IR, and the
-instruction is IDCODE from the edge that enters Test-Logic-Reset.
+instruction takes effect on the falling edge of TCK in Update-IR, and IDCODE
+is loaded on the falling edge of TCK in Test-Logic-Reset (at once on TRST).
 
 .. list-table::
    :header-rows: 1
@@ -445,8 +448,9 @@ access. Bits not listed read as 0 and ignore writes.
      - 
 
 Writes to CHAIN_LEN, WARMUP and CAPTURE are refused while ATE_EN is set, so
-the test parameters never change under a running stream. A value out of range
-is refused. Every configuration register carries an even parity bit over its
+the test parameters never change under a running stream. A field value out of
+range is refused, checked after the unlisted bits are dropped. A write to
+VERSION is refused. Every configuration register carries an even parity bit over its
 stored fields, kept for the fault detection unit.
 
 Scan-path ownership

@@ -217,31 +217,43 @@ module sc_tap
     end
   end
 
-  assign core_ready = (ready_count_r == READY_LAST);
+  // Drop readiness in the same cycle the indication rises
+  assign core_ready = (ready_count_r == READY_LAST) && !i_core_reset;
 
-  // Shift and update the instruction; IDCODE from the edge that enters reset
+  // Shift the instruction
   always_comb begin
-    ir_nxt       = ir_r;
     ir_shift_nxt = ir_shift_r;
     if (state_r == TAP_CAPTURE_IR) begin
       ir_shift_nxt = IR_CAPTURE;
     end else if (state_r == TAP_SHIFT_IR) begin
       ir_shift_nxt = {i_tdi, ir_shift_r[IR_WIDTH-1:1]};
-    end else if (state_r == TAP_UPDATE_IR) begin
-      ir_nxt = ir_shift_r;
-    end
-    if (reset_next) begin
-      ir_nxt = IR_IDCODE;
     end
   end
 
   always_ff @(posedge i_tck or negedge i_trst_n) begin
     if (!i_trst_n) begin
-      ir_r       <= IR_IDCODE;
       ir_shift_r <= '0;
     end else begin
-      ir_r       <= ir_nxt;
       ir_shift_r <= ir_shift_nxt;
+    end
+  end
+
+  // Update the instruction on the falling edge in Update-IR, as IEEE 1149.1
+  // requires; Test-Logic-Reset loads IDCODE on its falling edge
+  always_comb begin
+    ir_nxt = ir_r;
+    if (state_r == TAP_UPDATE_IR) begin
+      ir_nxt = ir_shift_r;
+    end else if (state_r == TAP_TEST_LOGIC_RESET) begin
+      ir_nxt = IR_IDCODE;
+    end
+  end
+
+  always_ff @(negedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
+      ir_r <= IR_IDCODE;
+    end else begin
+      ir_r <= ir_nxt;
     end
   end
 

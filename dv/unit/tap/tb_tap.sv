@@ -361,6 +361,8 @@ module tb_tap;
       if (u_dut.state_r !== TAP_TEST_LOGIC_RESET || tap_reset !== 1'b1) begin
         $fatal(1, "tap: five TMS high from %s left %s", target.name(), u_dut.state_r.name());
       end
+      @(negedge tck);
+      #1ns;
       if (u_dut.ir_r !== IR_IDCODE) $fatal(1, "tap: instruction not IDCODE in reset");
     end
     $display("tap: five TMS high reach Test-Logic-Reset from all 16 states");
