@@ -12,6 +12,12 @@ rtl/sc_xmask.sv
 rtl/sc_cmp.sv
 rtl/sc_misr.sv
 rtl/sc_occ.sv
+rtl/sc_cwdec_dict.sv
 rtl/sc_cwdec.sv
+rtl/sc_lpct_src.sv
+rtl/sc_lpct_rx.sv
+rtl/sc_lpct_seq.sv
+rtl/sc_lpct_ctl.sv
+rtl/sc_lpct_regs.sv
 rtl/sc_lpct.sv
 rtl/sc_top.sv

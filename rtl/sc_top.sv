@@ -58,18 +58,20 @@ module sc_top
     output logic o_irq
 );
 
-  // Core reset synchronizer
+  // Core reset synchronizer, asserted at once and released after two edges.
+  // The core flops use a synchronous reset, so an assertion that misses an
+  // edge only delays their reset by a cycle while i_rst_n stays low.
   logic rst_n;
 
   sc_sync #(
       .WIDTH      (1),
       .STAGES     (2),
       .RESET_VALUE(1'b0),
-      .ASYNC_RESET(1'b0)
+      .ASYNC_RESET(1'b1)
   ) u_rst_sync (
       .i_clk  (i_clk),
-      .i_rst_n(1'b1),
-      .i_d    (i_rst_n),
+      .i_rst_n(i_rst_n),
+      .i_d    (1'b1),
       .o_q    (rst_n)
   );
 
@@ -261,28 +263,28 @@ module sc_top
   assign lbist_rsp = '{error: 1'b1, rdata: '0};
 
   // Codeword decoder
-  logic                    cw_flush;
-  logic                    cw_dict_direct;
-  logic                    cw_nib_valid;
-  nibble_t                 cw_nib_data;
-  logic                    cw_nib_last;
-  logic                    cw_nib_ready;
-  logic                    cw_seg_valid;
-  logic [             6:0] cw_seg_len;
-  logic [   SEG_WIDTH-1:0] cw_seg_data;
-  logic                    cw_seg_ready;
-  logic                    cw_ctl_valid;
-  ctl_op_e                 cw_ctl_op;
-  logic [            31:0] cw_ctl_data;
-  logic [             3:0] cw_ctl_entry;
-  logic [             4:0] cw_ctl_len;
-  logic                    cw_done;
-  logic                    cw_error;
-  logic                    cw_dict_write;
-  logic [             3:0] cw_dict_entry;
-  logic [             4:0] cw_dict_len;
-  logic [            31:0] cw_dict_data;
-  logic [DICT_ENTRIES-1:0] cw_dict_parity_error;
+  logic                       cw_flush;
+  logic                       cw_dict_direct;
+  logic                       cw_nib_valid;
+  nibble_t                    cw_nib_data;
+  logic                       cw_nib_last;
+  logic                       cw_nib_ready;
+  logic                       cw_seg_valid;
+  logic    [             6:0] cw_seg_len;
+  logic    [   SEG_WIDTH-1:0] cw_seg_data;
+  logic                       cw_seg_ready;
+  logic                       cw_ctl_valid;
+  ctl_op_e                    cw_ctl_op;
+  logic    [            31:0] cw_ctl_data;
+  logic    [             3:0] cw_ctl_entry;
+  logic    [             4:0] cw_ctl_len;
+  logic                       cw_done;
+  logic                       cw_error;
+  logic                       cw_dict_write;
+  logic    [             3:0] cw_dict_entry;
+  logic    [             4:0] cw_dict_len;
+  logic    [            31:0] cw_dict_data;
+  logic    [DICT_ENTRIES-1:0] cw_dict_parity_error;
 
   sc_cwdec u_cwdec (
       .i_clk              (i_clk),
@@ -312,12 +314,12 @@ module sc_top
   );
 
   // Ring generator and phase shifter
-  logic                  ring_clear;
-  logic                  ring_step;
-  nibble_t               ring_inject;
-  logic [RING_WIDTH-1:0] ring_state;
-  slice_t                ring_slice;
-  mask_t                 ring_mask_bits;
+  logic                     ring_clear;
+  logic                     ring_step;
+  nibble_t                  ring_inject;
+  logic    [RING_WIDTH-1:0] ring_state;
+  slice_t                   ring_slice;
+  mask_t                    ring_mask_bits;
 
   sc_ring u_ring (
       .i_clk      (i_clk),
@@ -367,25 +369,26 @@ module sc_top
   );
 
   // Receiver and hybrid controller
-  len_t                  unload_index;
-  logic                  unload_has_response;
-  logic                  unload_last;
-  logic                  mask_write;
-  mask_t                 mask_value;
-  mask_t                 mask;
-  logic [           2:0] diag_sel0;
-  logic [           2:0] diag_sel1;
-  logic [           1:0] diag;
-  logic                  misr_clear;
-  logic                  misr_compare;
-  logic [MISR_WIDTH-1:0] misr_expected;
-  logic [MISR_WIDTH-1:0] misr_signature;
-  logic                  misr_compare_done;
-  logic                  misr_fail;
-  count_t                misr_first_fail_index;
-  count_t                misr_mismatch_count;
-  count_t                misr_response_count;
-  logic [           5:0] cfg_parity_error;
+  len_t                    unload_index;
+  logic                    unload_has_response;
+  logic                    unload_last;
+  logic                    mask_write;
+  mask_t                   mask_value;
+  mask_t                   mask;
+  logic   [           2:0] diag_sel0;
+  logic   [           2:0] diag_sel1;
+  logic   [           1:0] diag;
+  logic                    misr_clear;
+  logic                    misr_clear_signature;
+  logic                    misr_compare;
+  logic   [MISR_WIDTH-1:0] misr_expected;
+  logic   [MISR_WIDTH-1:0] misr_signature;
+  logic                    misr_compare_done;
+  logic                    misr_fail;
+  count_t                  misr_first_fail_index;
+  count_t                  misr_mismatch_count;
+  count_t                  misr_response_count;
+  logic   [           5:0] cfg_parity_error;
 
   sc_lpct u_lpct (
       .i_clk                  (i_clk),
@@ -456,6 +459,7 @@ module sc_top
       .o_diag_sel1            (diag_sel1),
       .i_diag                 (diag),
       .o_misr_clear           (misr_clear),
+      .o_misr_clear_signature (misr_clear_signature),
       .o_misr_compare         (misr_compare),
       .o_misr_expected        (misr_expected),
       .i_misr_signature       (misr_signature),
@@ -468,14 +472,14 @@ module sc_top
   );
 
   // Unload path: capture and mask, compactor, MISR
-  logic                 xm_valid;
-  slice_t               xm_data;
-  logic                 xm_has_response;
-  logic                 xm_last;
-  logic                 cmp_valid;
-  logic [CMP_WIDTH-1:0] cmp_data;
-  logic                 cmp_has_response;
-  logic                 cmp_last;
+  logic                   xm_valid;
+  slice_t                 xm_data;
+  logic                   xm_has_response;
+  logic                   xm_last;
+  logic                   cmp_valid;
+  logic   [CMP_WIDTH-1:0] cmp_data;
+  logic                   cmp_has_response;
+  logic                   cmp_last;
 
   sc_xmask #(
       .CHAIN_LENGTHS(CHAIN_LENGTHS)
@@ -516,6 +520,7 @@ module sc_top
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
       .i_clear           (misr_clear),
+      .i_clear_signature (misr_clear_signature),
       .i_valid           (cmp_valid),
       .i_data            (cmp_data),
       .i_has_response    (cmp_has_response),
