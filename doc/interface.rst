@@ -486,7 +486,10 @@ The channel port carries one nibble per shift cycle. Nibble bit ``k`` is on
 ``i_clk``, at edges 3, 5, 7 and so on, counted as in the reset section. The
 tester therefore holds each nibble for two cycles and changes it after the
 even edges. The channels are read only while CTRL.CHAN_EN is set and the tester
-owns the path. Otherwise they are ignored.
+owns the path. Otherwise they are ignored. Sampled nibbles wait in a 16-nibble
+input FIFO. An overflow inside a LINEAR load is a load error, an overflow
+elsewhere in a frame is a load error that leaves the next unload as it was,
+and an overflow between frames sets the overrun flag.
 
 Stream format
 -------------
@@ -574,7 +577,8 @@ preceding LINEAR or CODEWORD pattern and before the first shift of any later
 frame. When the CRC mismatches, or the payload holds an illegal or incomplete
 codeword, nothing is committed and the frame is a control error. Up to three
 bits left at the end of the payload must be zero. A frame can stage up to four
-DICT_WRITE codewords, and a fifth is a control error. The receiver always
+DICT_WRITE codewords among at most eight staged effects, and a fifth
+DICT_WRITE or a ninth effect is a control error. The receiver always
 takes the frame to its end by its length before it decides, because the
 length is protected by the header check. A length of 0 fails the header
 check. Data codewords, CRC, a DICT_WRITE to an entry above 11 and unknown
@@ -870,9 +874,10 @@ the TAP side only: the instruction returns to IDCODE, a partial CWDATA nibble
 and an access in flight are dropped. The core learns of it through a
 synchronized indication, asserted and released through synchronizer flops in
 the core clock domain. While the indication is set, the core ignores the
-crossing. It aborts a TAP-sourced frame as a load error, clears the nibbles in
-the FIFO and goes straight to resume wait, without waiting for the rest of the
-frame. When the indication falls, the core realigns its FIFO read pointer and
+crossing. It aborts a TAP-sourced frame as the error table gives (a LINEAR
+frame as a load error, a CONTROL frame as a control error, other frames as a
+frame error), clears the nibbles in the FIFO and goes straight to resume wait,
+without waiting for the rest of the frame. When the indication falls, the core realigns its FIFO read pointer and
 its handshake toggles to the synchronized TAP values, without a transfer.
 Configuration, counters and MISR are unchanged.
 

@@ -593,6 +593,9 @@ static uint32_t payload_field(int *position, int width) {
   return value;
 }
 
+/* A CONTROL frame stages at most eight effects */
+#define STAGED_EFFECT_MAX 8
+
 static int parse_payload(struct staged_effect *effects, int *effect_count) {
   int position = 0;
   int total = model.payload_bit_count;
@@ -614,6 +617,9 @@ static int parse_payload(struct staged_effect *effects, int *effect_count) {
       continue;
     }
     if (prefix != 0xa || total - position < 4) {
+      return 0;
+    }
+    if (*effect_count == STAGED_EFFECT_MAX) {
       return 0;
     }
     struct staged_effect *effect = &effects[*effect_count];

@@ -360,6 +360,23 @@ static void test_control(void) {
   CHECK_EQ(sc_model_dict_length(0), 32);
   resume_now();
 
+  /* Eight effects commit, a ninth fails the frame */
+  for (int i = 0; i < 8; i++) {
+    sc_model_ctl_mask(0x0100 + i);
+  }
+  sc_model_build_control(0, 0);
+  events = push_stream();
+  CHECK(events & SC_EV_CONTROL_COMMIT, "eight effects refused");
+  CHECK_EQ(sc_model_status(SC_ST_MASK), 0x0107);
+  for (int i = 0; i < 9; i++) {
+    sc_model_ctl_mask(0x0200 + i);
+  }
+  sc_model_build_control(0, 0);
+  events = push_stream();
+  CHECK(events & SC_EV_CONTROL_ERROR, "ninth effect accepted");
+  CHECK_EQ(sc_model_status(SC_ST_MASK), 0x0107);
+  resume_now();
+
   /* Entry 12 does not exist */
   sc_model_ctl_dict_write(12, 2, 1);
   sc_model_build_control(0, 0);
