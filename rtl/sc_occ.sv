@@ -38,4 +38,392 @@ module sc_occ
     output logic o_scan_en,
     output logic o_cut_rst_n
 );
+
+  localparam int unsigned SETTLE_WIDTH = 4;
+  localparam logic [SETTLE_WIDTH-1:0] SETTLE_MAX = '1;
+  localparam int unsigned CUT_RESET_WIDTH = $clog2(CUT_RESET_CYCLES + 1);
+  localparam logic [CUT_RESET_WIDTH-1:0] CUT_RESET_LAST = CUT_RESET_WIDTH'(CUT_RESET_CYCLES);
+
+  typedef enum logic [2:0] {
+    ST_IDLE    = 3'd0,
+    ST_QUIESCE = 3'd1,
+    ST_RISE    = 3'd2,
+    ST_OWNED   = 3'd3,
+    ST_RELEASE = 3'd4
+  } state_e;
+
+  typedef enum logic [1:0] {
+    PH_SHIFT = 2'd0,
+    PH_FALL  = 2'd1,
+    PH_PULSE = 2'd2,
+    PH_RISE  = 2'd3
+  } phase_e;
+
+  state_e                       state_r;
+  state_e                       state_nxt;
+  phase_e                       phase_r;
+  phase_e                       phase_nxt;
+  owner_e                       holder_r;
+  owner_e                       holder_nxt;
+  owner_e                       owner_r;
+  owner_e                       owner_nxt;
+  logic                         quiesce_req_r;
+  logic                         quiesce_req_nxt;
+  logic                         scan_en_r;
+  logic                         scan_en_nxt;
+  logic   [   SETTLE_WIDTH-1:0] stable_count_r;
+  logic   [   SETTLE_WIDTH-1:0] stable_count_nxt;
+  logic   [   SETTLE_WIDTH-1:0] stable_count_inc;
+  logic                         gate_en_r;
+  logic                         gate_en_nxt;
+  logic                         shift_pulse_r;
+  logic                         shift_pulse_nxt;
+  logic                         capture_pulse_r;
+  logic                         capture_pulse_nxt;
+  logic                         second_pulse_r;
+  logic                         second_pulse_nxt;
+  logic                         decided_r;
+  logic                         decided_nxt;
+  logic                         take_r;
+  logic                         take_nxt;
+  logic                         release_r;
+  logic                         release_nxt;
+  logic                         path_ready_r;
+  logic                         path_ready_nxt;
+  logic                         capture_done_r;
+  logic                         capture_done_nxt;
+  logic                         refused_r;
+  logic                         refused_nxt;
+  logic                         ate_blocked_r;
+  logic                         ate_blocked_nxt;
+  logic                         lbist_blocked_r;
+  logic                         lbist_blocked_nxt;
+  logic   [CUT_RESET_WIDTH-1:0] cut_reset_count_r;
+  logic   [CUT_RESET_WIDTH-1:0] cut_reset_count_nxt;
+  logic                         cut_rst_n_r;
+  logic                         cut_rst_n_nxt;
+
+  logic                         ate_want;
+  logic                         lbist_want;
+  logic                         ate_conflict;
+  logic                         lbist_conflict;
+  logic                         holder_req;
+  logic                         leaving;
+  logic                         decided;
+  logic                         take;
+  logic                         rise_settled;
+  logic                         fall_settled;
+  logic                         fall_settled_now;
+
+  // Decode requests
+  assign ate_want = i_ate_req & ~ate_blocked_r;
+  assign lbist_want = i_lbist_req & ~lbist_blocked_r;
+  assign ate_conflict = ate_want & (state_r != ST_IDLE) & (holder_r != OWNER_ATE);
+  assign lbist_conflict = lbist_want & (state_r != ST_IDLE) & (holder_r != OWNER_LBIST);
+  assign holder_req = (holder_r == OWNER_LBIST) ? i_lbist_req : i_ate_req;
+  assign leaving = ~holder_req | ~i_quiesce_ack | release_r;
+
+  // Count settle cycles. The count is how long scan enable has held its value,
+  // so a CUT edge at the end of a cycle is allowed once it reaches the setting.
+  assign stable_count_inc = (stable_count_r == SETTLE_MAX) ? SETTLE_MAX : stable_count_r + 1'b1;
+  assign rise_settled = stable_count_inc >= i_capture_cfg.rise_settle;
+  assign fall_settled = stable_count_inc >= i_capture_cfg.fall_settle;
+  assign fall_settled_now = stable_count_r >= i_capture_cfg.fall_settle;
+
+  // Merge the capture decision
+  assign decided = decided_r | i_capture_decide;
+  assign take = decided_r ? take_r : i_capture_take;
+
+  // Sequence ownership and the capture window
+  always_comb begin
+    state_nxt         = state_r;
+    phase_nxt         = phase_r;
+    holder_nxt        = holder_r;
+    quiesce_req_nxt   = quiesce_req_r;
+    scan_en_nxt       = scan_en_r;
+    shift_pulse_nxt   = 1'b0;
+    capture_pulse_nxt = 1'b0;
+    second_pulse_nxt  = 1'b0;
+    decided_nxt       = decided_r;
+    take_nxt          = take_r;
+    release_nxt       = release_r;
+    capture_done_nxt  = 1'b0;
+    refused_nxt       = ate_conflict | lbist_conflict;
+
+    unique case (state_r)
+      ST_IDLE: begin
+        if (cut_rst_n_r && ate_want) begin
+          state_nxt       = ST_QUIESCE;
+          holder_nxt      = OWNER_ATE;
+          quiesce_req_nxt = 1'b1;
+        end else if (cut_rst_n_r && lbist_want) begin
+          state_nxt       = ST_QUIESCE;
+          holder_nxt      = OWNER_LBIST;
+          quiesce_req_nxt = 1'b1;
+        end
+      end
+
+      ST_QUIESCE: begin
+        if (!holder_req) begin
+          state_nxt       = ST_IDLE;
+          holder_nxt      = OWNER_NONE;
+          quiesce_req_nxt = 1'b0;
+        end else if (i_quiesce_ack) begin
+          state_nxt   = ST_RISE;
+          scan_en_nxt = 1'b1;
+        end
+      end
+
+      ST_RISE: begin
+        if (leaving) begin
+          state_nxt   = ST_RELEASE;
+          scan_en_nxt = 1'b0;
+          refused_nxt = refused_nxt | ~i_quiesce_ack;
+        end else if (rise_settled) begin
+          state_nxt       = ST_OWNED;
+          phase_nxt       = PH_SHIFT;
+          shift_pulse_nxt = i_slice_valid;
+        end
+      end
+
+      ST_OWNED: begin
+        // Flag a lost acknowledge once
+        if (!i_quiesce_ack && !release_r) begin
+          refused_nxt = 1'b1;
+        end
+
+        unique case (phase_r)
+          PH_SHIFT: begin
+            if (leaving) begin
+              state_nxt   = ST_RELEASE;
+              scan_en_nxt = 1'b0;
+            end else if (i_capture_start) begin
+              phase_nxt   = PH_FALL;
+              scan_en_nxt = 1'b0;
+              decided_nxt = i_capture_decide;
+              take_nxt    = i_capture_take;
+            end else begin
+              shift_pulse_nxt = i_slice_valid & ~shift_pulse_r & rise_settled;
+            end
+          end
+
+          // A decided take is a committed pair, so a release waits for it
+          PH_FALL: begin
+            decided_nxt = decided;
+            take_nxt    = take;
+            if (decided && take) begin
+              release_nxt = leaving;
+              if (fall_settled) begin
+                phase_nxt         = PH_PULSE;
+                capture_pulse_nxt = 1'b1;
+                second_pulse_nxt  = i_capture_cfg.double_pulse;
+              end
+            end else if (leaving) begin
+              state_nxt = ST_RELEASE;
+            end else if (decided && fall_settled_now) begin
+              phase_nxt   = PH_RISE;
+              scan_en_nxt = 1'b1;
+            end
+          end
+
+          PH_PULSE: begin
+            decided_nxt = 1'b0;
+            if (second_pulse_r) begin
+              capture_pulse_nxt = 1'b1;
+              release_nxt       = leaving;
+            end else if (leaving) begin
+              state_nxt   = ST_RELEASE;
+              release_nxt = 1'b0;
+            end else begin
+              phase_nxt   = PH_RISE;
+              scan_en_nxt = 1'b1;
+            end
+          end
+
+          PH_RISE: begin
+            if (leaving) begin
+              state_nxt   = ST_RELEASE;
+              scan_en_nxt = 1'b0;
+            end else if (rise_settled) begin
+              phase_nxt        = PH_SHIFT;
+              capture_done_nxt = 1'b1;
+              shift_pulse_nxt  = i_slice_valid;
+            end
+          end
+
+          default: begin
+            phase_nxt = PH_SHIFT;
+          end
+        endcase
+      end
+
+      ST_RELEASE: begin
+        release_nxt = 1'b0;
+        decided_nxt = 1'b0;
+        if (fall_settled) begin
+          state_nxt       = ST_IDLE;
+          holder_nxt      = OWNER_NONE;
+          quiesce_req_nxt = 1'b0;
+        end
+      end
+
+      default: begin
+        state_nxt = ST_IDLE;
+      end
+    endcase
+  end
+
+  // Derive the registered outputs
+  // The owner is reported only while it may use the path, so the receiver
+  // drops its scan outputs before the CUT clock returns to pass-through
+  assign path_ready_nxt = (state_nxt == ST_OWNED) & ~release_nxt;
+  assign owner_nxt = path_ready_nxt ? holder_nxt : OWNER_NONE;
+  assign gate_en_nxt = (state_nxt == ST_IDLE) | (state_nxt == ST_QUIESCE) | shift_pulse_nxt |
+      capture_pulse_nxt;
+  assign stable_count_nxt = (scan_en_nxt != scan_en_r) ? SETTLE_WIDTH'(1) : stable_count_inc;
+  assign ate_blocked_nxt = i_ate_req & (ate_blocked_r | ate_conflict);
+  assign lbist_blocked_nxt = i_lbist_req & (lbist_blocked_r | lbist_conflict);
+
+  // Hold the CUT in reset for CUT_RESET_CYCLES cycles after the core leaves reset
+  always_comb begin
+    cut_reset_count_nxt = cut_reset_count_r;
+    cut_rst_n_nxt       = cut_rst_n_r;
+    if (!cut_rst_n_r) begin
+      if (cut_reset_count_r == CUT_RESET_LAST) begin
+        cut_rst_n_nxt = 1'b1;
+      end else begin
+        cut_reset_count_nxt = cut_reset_count_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r           <= ST_IDLE;
+      phase_r           <= PH_SHIFT;
+      holder_r          <= OWNER_NONE;
+      owner_r           <= OWNER_NONE;
+      quiesce_req_r     <= 1'b0;
+      scan_en_r         <= 1'b0;
+      stable_count_r    <= SETTLE_MAX;
+      gate_en_r         <= 1'b1;
+      shift_pulse_r     <= 1'b0;
+      capture_pulse_r   <= 1'b0;
+      second_pulse_r    <= 1'b0;
+      decided_r         <= 1'b0;
+      take_r            <= 1'b0;
+      release_r         <= 1'b0;
+      path_ready_r      <= 1'b0;
+      capture_done_r    <= 1'b0;
+      refused_r         <= 1'b0;
+      ate_blocked_r     <= 1'b0;
+      lbist_blocked_r   <= 1'b0;
+      cut_reset_count_r <= '0;
+      cut_rst_n_r       <= 1'b0;
+    end else begin
+      state_r           <= state_nxt;
+      phase_r           <= phase_nxt;
+      holder_r          <= holder_nxt;
+      owner_r           <= owner_nxt;
+      quiesce_req_r     <= quiesce_req_nxt;
+      scan_en_r         <= scan_en_nxt;
+      stable_count_r    <= stable_count_nxt;
+      gate_en_r         <= gate_en_nxt;
+      shift_pulse_r     <= shift_pulse_nxt;
+      capture_pulse_r   <= capture_pulse_nxt;
+      second_pulse_r    <= second_pulse_nxt;
+      decided_r         <= decided_nxt;
+      take_r            <= take_nxt;
+      release_r         <= release_nxt;
+      path_ready_r      <= path_ready_nxt;
+      capture_done_r    <= capture_done_nxt;
+      refused_r         <= refused_nxt;
+      ate_blocked_r     <= ate_blocked_nxt;
+      lbist_blocked_r   <= lbist_blocked_nxt;
+      cut_reset_count_r <= cut_reset_count_nxt;
+      cut_rst_n_r       <= cut_rst_n_nxt;
+    end
+  end
+
+  // Gate the CUT clock
+  sc_clkgate u_cut_clkgate (
+      .i_clk    (i_clk),
+      .i_en     (gate_en_r),
+      .i_test_en(1'b0),
+      .o_gclk   (o_cut_clk)
+  );
+
+  assign o_owner        = owner_r;
+  assign o_path_ready   = path_ready_r;
+  assign o_refused      = refused_r;
+  assign o_quiesce_req  = quiesce_req_r;
+  assign o_shift_pulse  = shift_pulse_r;
+  assign o_capture_done = capture_done_r;
+  assign o_scan_en      = scan_en_r;
+  assign o_cut_rst_n    = cut_rst_n_r;
+
+  // Scan enable never rises without the acknowledge
+  a_scan_en_rise_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      scan_en_r
+  ) |-> $past(
+      i_quiesce_ack
+  ))
+  else $error("scan enable rose without the quiesce acknowledge");
+
+  a_scan_en_quiesce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_en_r |-> quiesce_req_r)
+  else $error("scan enable high without a quiesce request");
+
+  a_shift_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shift_pulse_r |=> !shift_pulse_r)
+  else $error("shift pulses on consecutive cycles");
+
+  a_shift_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shift_pulse_r |-> scan_en_r && (stable_count_r >= $past(
+      i_capture_cfg.rise_settle
+  )))
+  else $error("shift pulse with scan enable low or settling");
+
+  a_capture_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      capture_pulse_r |-> !scan_en_r && (stable_count_r >= $past(
+      i_capture_cfg.fall_settle
+  )))
+  else $error("capture pulse with scan enable high or settling");
+
+  a_pulse_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(shift_pulse_r && capture_pulse_r))
+  else $error("shift and capture pulse in one cycle");
+
+  a_double_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      capture_pulse_r && second_pulse_r |=> capture_pulse_r && !second_pulse_r)
+  else $error("double pulse split");
+
+  a_pulse_pair_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture_pulse_r && $past(
+      capture_pulse_r
+  ) |=> !capture_pulse_r)
+  else $error("more than two capture pulses in a row");
+
+  a_gate_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gate_en_r |-> (state_r == ST_IDLE) || (state_r == ST_QUIESCE) || shift_pulse_r || capture_pulse_r)
+  else $error("CUT pulse outside pass-through, shift or capture");
+
+  a_test_pulse_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shift_pulse_r || capture_pulse_r |-> state_r == ST_OWNED)
+  else $error("test pulse while the path is not owned");
+
+  a_cut_reset_functional :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cut_rst_n_r |-> !scan_en_r && gate_en_r)
+  else $error("CUT reset without a running clock or with scan enable high");
+
+  a_path_ready_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) path_ready_r |-> owner_r != OWNER_NONE)
+  else $error("path ready without an owner");
+
 endmodule

@@ -1,0 +1,4 @@
+rtl/sc_pkg.sv
+rtl/sc_clkgate.sv
+rtl/sc_occ.sv
+dv/unit/occ/tb_occ.sv

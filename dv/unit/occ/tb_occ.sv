@@ -1,0 +1,821 @@
+// Clock controller unit testbench
+
+module tb_occ;
+  import sc_pkg::*;
+
+
+
+  localparam int unsigned SESSIONS = 3000;
+  localparam int unsigned SEED_OCC_SESSIONS = 32'd1200;
+  localparam int unsigned CUT_RESET_LOW_CYCLES = 16;
+
+  // Disturbances of a session
+  typedef enum int {
+    D_NONE,
+    D_RELEASE,
+    D_ACK_DROP,
+    D_CONFLICT,
+    D_RESET
+  } disturb_e;
+
+  // Trigger points of a disturbance
+  typedef enum int {
+    T_REQUEST,
+    T_CAPTURE_START,
+    T_DECIDE
+  } trigger_e;
+
+  // Model phases, also used to classify coverage
+  typedef enum int {
+    M_FUNC,
+    M_WAIT,
+    M_SETUP,
+    M_SHIFT,
+    M_CAP,
+    M_RISE,
+    M_RELEASE
+  } mode_e;
+
+  typedef enum int {
+    C_WAIT,
+    C_SETUP,
+    C_SHIFT,
+    C_FALL_UNDECIDED,
+    C_FALL_COMMITTED,
+    C_PULSE,
+    C_RISE,
+    C_RELEASE,
+    C_FUNC,
+    C_COUNT
+  } class_e;
+
+  // Stimulus phases
+  typedef enum int {
+    S_GAP,
+    S_REQUEST,
+    S_LOAD,
+    S_CAPTURE,
+    S_WAIT_DONE,
+    S_END
+  } stim_e;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic         rst_n;
+  logic         ate_req;
+  logic         lbist_req;
+  logic         quiesce_ack;
+  capture_cfg_t cfg;
+  logic         slice_valid;
+  logic         capture_start;
+  logic         capture_decide;
+  logic         capture_take;
+
+  owner_e       owner;
+  logic         path_ready;
+  logic         refused;
+  logic         quiesce_req;
+  logic         shift_pulse;
+  logic         capture_done;
+  logic         cut_clk;
+  logic         scan_en;
+  logic         cut_rst_n;
+
+  sc_occ u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_ate_req       (ate_req),
+      .i_lbist_req     (lbist_req),
+      .o_owner         (owner),
+      .o_path_ready    (path_ready),
+      .o_refused       (refused),
+      .o_quiesce_req   (quiesce_req),
+      .i_quiesce_ack   (quiesce_ack),
+      .i_capture_cfg   (cfg),
+      .i_slice_valid   (slice_valid),
+      .o_shift_pulse   (shift_pulse),
+      .i_capture_start (capture_start),
+      .i_capture_decide(capture_decide),
+      .i_capture_take  (capture_take),
+      .o_capture_done  (capture_done),
+      .o_cut_clk       (cut_clk),
+      .o_scan_en       (scan_en),
+      .o_cut_rst_n     (cut_rst_n)
+  );
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Reference timing model, written from the clock controller rules
+
+  int unsigned edge_index = 0;
+  bit          checking = 1'b0;
+  int unsigned errors = 0;
+  int unsigned shift_edges = 0;
+  int unsigned capture_edges = 0;
+  int unsigned captures_taken = 0;
+  int unsigned captures_skipped = 0;
+  int unsigned refusals = 0;
+  int unsigned cut_resets_checked = 0;
+
+  mode_e       mode;
+  owner_e      m_holder;
+  owner_e      m_owner;
+  bit          m_scan_en;
+  bit          m_quiesce_req;
+  bit          se_q;
+  bit          sp_q;
+  int          t_se;
+  int          t_ready;
+  int          t_first;
+  int          t_rise;
+  int          t_done;
+  int          t_release_end;
+  int          pulses;
+  int          pulses_seen;
+  bit          decided;
+  bit          take;
+  bit          release_pending;
+  bit          ate_blocked;
+  bit          lbist_blocked;
+  int unsigned rst_high_edges;
+  int unsigned cut_low_cycles;
+  bit          cut_reset_counting;
+
+  int unsigned cov_release            [C_COUNT];
+  int unsigned cov_ack_drop           [C_COUNT];
+  int unsigned cov_conflict           [C_COUNT];
+  int unsigned cov_reset              [C_COUNT];
+
+  task automatic fail(string what);
+    $display("ERROR edge %0d: %s (mode %s)", edge_index, what, mode.name());
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  task automatic expect_bit(string name, logic got, logic want);
+    if (got !== want) fail($sformatf("%s is %b, expected %b", name, got, want));
+  endtask
+
+  function automatic class_e classify(int n);
+    case (mode)
+      M_WAIT: return C_WAIT;
+      M_SETUP: return C_SETUP;
+      M_SHIFT: return C_SHIFT;
+      M_RISE: return C_RISE;
+      M_RELEASE: return C_RELEASE;
+      M_CAP: begin
+        if (decided && take && n >= t_first) return C_PULSE;
+        if (decided && take) return C_FALL_COMMITTED;
+        return C_FALL_UNDECIDED;
+      end
+      default: return C_FUNC;
+    endcase
+  endfunction
+
+  task automatic start_release(int n);
+    mode            = M_RELEASE;
+    release_pending = 1'b0;
+    t_release_end   = max2(n + 1, t_se + int'(cfg.fall_settle) - 1);
+  endtask
+
+  task automatic set_scan_en(bit value, int n);
+    if (m_scan_en != value) t_se = n;
+    m_scan_en = value;
+  endtask
+
+  task automatic plan_capture(int n);
+    int s;
+    int f;
+    s = t_se;
+    f = int'(cfg.fall_settle);
+    if (take) begin
+      t_first     = max2(max2(n + 1, s + f), s + 2);
+      pulses      = cfg.double_pulse ? 2 : 1;
+      pulses_seen = 0;
+      captures_taken++;
+    end else begin
+      t_rise = max2(n, s + f);
+      captures_skipped++;
+    end
+  endtask
+
+  // Sample one edge: inputs of the cycle that ended, outputs of the new one
+  task automatic model_edge();
+    int     n;
+    int     r;
+    int     f;
+    bit     in_rst_n;
+    bit     in_ate;
+    bit     in_lbist;
+    bit     in_ack;
+    bit     in_slice;
+    bit     in_start;
+    bit     in_decide;
+    bit     in_take;
+    bit     cut;
+    bit     hreq;
+    bit     leave;
+    bit     ate_conflict;
+    bit     lbist_conflict;
+    bit     ate_want;
+    bit     lbist_want;
+    bit     cut_reset_done;
+    bit     exp_sp;
+    bit     exp_done;
+    bit     exp_refused;
+    bit     committed;
+    class_e where;
+
+    n         = int'(edge_index);
+    r         = int'(cfg.rise_settle);
+    f         = int'(cfg.fall_settle);
+    in_rst_n  = rst_n;
+    in_ate    = ate_req;
+    in_lbist  = lbist_req;
+    in_ack    = quiesce_ack;
+    in_slice  = slice_valid;
+    in_start  = capture_start;
+    in_decide = capture_decide;
+    in_take   = capture_take;
+    cut       = cut_clk;
+
+    // Check the CUT edge against the mode of the cycle that ended
+    if (!checking) begin
+      // Nothing is known before the first reset
+    end else if (mode == M_FUNC || mode == M_WAIT) begin
+      if (!cut) fail("no CUT clock edge in pass-through");
+    end else if (cut) begin
+      if (sp_q) begin
+        if (!se_q) fail("shift edge with scan enable low");
+        if (n - t_se < r) fail($sformatf("shift edge %0d cycles after scan enable rose", n - t_se));
+        if (!in_slice) fail("shift edge without a waiting slice");
+        shift_edges++;
+      end else if (mode == M_CAP && decided && take && pulses_seen < pulses &&
+                   n == t_first + pulses_seen) begin
+        if (se_q) fail("capture edge with scan enable high");
+        if (n - t_se < f) fail("capture edge inside the fall settle");
+        pulses_seen++;
+        capture_edges++;
+      end else begin
+        fail("unexpected CUT clock edge");
+      end
+    end else begin
+      if (sp_q) fail("shift pulse without a CUT edge");
+      if (mode == M_CAP && decided && take && pulses_seen < pulses && n == t_first + pulses_seen)
+        fail("missing capture edge");
+    end
+
+    // Spacing and acknowledge invariants
+    if (checking && shift_pulse && sp_q) fail("shift pulses on consecutive cycles");
+    if (checking && !se_q && scan_en && !in_ack) fail("scan enable rose without the acknowledge");
+
+    exp_sp      = 1'b0;
+    exp_done    = 1'b0;
+    exp_refused = 1'b0;
+
+    if (!in_rst_n) begin
+      // Reset: everything back to functional mode
+      if (checking && mode != M_FUNC) cov_reset[classify(n)]++;
+      mode               = M_FUNC;
+      m_holder           = OWNER_NONE;
+      m_scan_en          = 1'b0;
+      m_quiesce_req      = 1'b0;
+      t_se               = n;
+      decided            = 1'b0;
+      take               = 1'b0;
+      release_pending    = 1'b0;
+      ate_blocked        = 1'b0;
+      lbist_blocked      = 1'b0;
+      rst_high_edges     = 0;
+      cut_low_cycles     = 0;
+      cut_reset_counting = 1'b1;
+      checking           = 1'b1;
+    end else if (checking) begin
+      cut_reset_done = rst_high_edges > CUT_RESET_LOW_CYCLES;
+      if (!cut_rst_n && cut_reset_counting) cut_low_cycles++;
+      rst_high_edges++;
+
+      // Refuse the other requester
+      ate_want = in_ate && !ate_blocked;
+      lbist_want = in_lbist && !lbist_blocked;
+      ate_conflict = ate_want && mode != M_FUNC && m_holder != OWNER_ATE;
+      lbist_conflict = lbist_want && mode != M_FUNC && m_holder != OWNER_LBIST;
+      if (ate_conflict || lbist_conflict) begin
+        exp_refused = 1'b1;
+        cov_conflict[classify(n)]++;
+      end
+      ate_blocked = in_ate && (ate_blocked || ate_conflict);
+      lbist_blocked = in_lbist && (lbist_blocked || lbist_conflict);
+
+      hreq = (m_holder == OWNER_LBIST) ? in_lbist : in_ate;
+      leave = !hreq || !in_ack || release_pending;
+      if (mode inside {M_WAIT, M_SETUP, M_SHIFT, M_CAP, M_RISE} && !release_pending) begin
+        if (!hreq) cov_release[classify(n)]++;
+        else if (!in_ack && mode != M_WAIT) cov_ack_drop[classify(n)]++;
+      end
+      if (mode inside {M_SETUP, M_SHIFT, M_CAP, M_RISE} && !in_ack && !release_pending)
+        exp_refused = 1'b1;
+
+      case (mode)
+        M_FUNC: begin
+          if (cut_reset_done && ate_want) begin
+            mode          = M_WAIT;
+            m_holder      = OWNER_ATE;
+            m_quiesce_req = 1'b1;
+          end else if (cut_reset_done && lbist_want) begin
+            mode          = M_WAIT;
+            m_holder      = OWNER_LBIST;
+            m_quiesce_req = 1'b1;
+          end
+        end
+
+        M_WAIT: begin
+          if (!hreq) begin
+            mode          = M_FUNC;
+            m_holder      = OWNER_NONE;
+            m_quiesce_req = 1'b0;
+          end else if (in_ack) begin
+            mode = M_SETUP;
+            set_scan_en(1'b1, n);
+            t_ready = n + max2(1, r - 1);
+          end
+        end
+
+        M_SETUP: begin
+          if (leave) begin
+            set_scan_en(1'b0, n);
+            start_release(n);
+          end else if (n == t_ready) begin
+            mode   = M_SHIFT;
+            exp_sp = in_slice;
+          end
+        end
+
+        M_SHIFT: begin
+          if (leave) begin
+            set_scan_en(1'b0, n);
+            start_release(n);
+          end else if (in_start) begin
+            mode = M_CAP;
+            set_scan_en(1'b0, n);
+            decided = in_decide;
+            take    = in_take;
+            if (decided) plan_capture(n);
+          end else begin
+            exp_sp = in_slice && !sp_q && (n + 1 - t_se >= r);
+          end
+        end
+
+        M_CAP: begin
+          if (!decided && in_decide) begin
+            decided = 1'b1;
+            take    = in_take;
+            plan_capture(n);
+          end
+          committed = decided && take;
+          if (committed) begin
+            if (leave) release_pending = 1'b1;
+            if (n == t_first + pulses - 1) begin
+              decided = 1'b0;
+              if (release_pending) begin
+                start_release(n);
+              end else begin
+                mode = M_RISE;
+                set_scan_en(1'b1, n);
+                t_done = n + max2(1, r - 1);
+              end
+            end
+          end else if (leave) begin
+            decided = 1'b0;
+            start_release(n);
+          end else if (decided && n == t_rise) begin
+            decided = 1'b0;
+            mode    = M_RISE;
+            set_scan_en(1'b1, n);
+            t_done = n + max2(1, r - 1);
+          end
+        end
+
+        M_RISE: begin
+          if (leave) begin
+            set_scan_en(1'b0, n);
+            start_release(n);
+          end else if (n == t_done) begin
+            mode     = M_SHIFT;
+            exp_done = 1'b1;
+            exp_sp   = in_slice;
+          end
+        end
+
+        M_RELEASE: begin
+          if (n == t_release_end) begin
+            mode          = M_FUNC;
+            m_holder      = OWNER_NONE;
+            m_quiesce_req = 1'b0;
+          end
+        end
+
+        default: fail("model in an unknown mode");
+      endcase
+
+      // CUT reset length after each core reset
+      if (cut_reset_counting && cut_rst_n) begin
+        if (cut_low_cycles != CUT_RESET_LOW_CYCLES)
+          fail($sformatf(
+               "CUT reset held for %0d cycles, expected %0d", cut_low_cycles, CUT_RESET_LOW_CYCLES
+               ));
+        cut_reset_counting = 1'b0;
+        cut_resets_checked++;
+      end
+    end
+
+    // Compare every output of the new cycle
+    if (checking) begin
+      expect_bit("o_scan_en", scan_en, m_scan_en);
+      expect_bit("o_quiesce_req", quiesce_req, m_quiesce_req);
+      expect_bit("o_shift_pulse", shift_pulse, exp_sp);
+      expect_bit("o_capture_done", capture_done, exp_done);
+      expect_bit("o_refused", refused, exp_refused);
+      m_owner = ((mode inside {M_SHIFT, M_CAP, M_RISE}) && !release_pending) ? m_holder :
+          OWNER_NONE;
+      expect_bit("o_path_ready", path_ready, m_owner != OWNER_NONE);
+      expect_bit("o_cut_rst_n", cut_rst_n, rst_high_edges > CUT_RESET_LOW_CYCLES);
+      if (owner !== m_owner)
+        fail($sformatf("o_owner is %s, expected %s", owner.name(), m_owner.name()));
+      if (!cut_rst_n && scan_en) fail("scan enable high during the CUT reset");
+      if (refused) refusals++;
+    end
+
+    se_q = scan_en;
+    sp_q = shift_pulse;
+  endtask
+
+  // Optional trace window: +trace_from=<edge> +trace_to=<edge>
+  int unsigned trace_from = 0;
+  int unsigned trace_to = 0;
+
+  initial begin
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+  end
+
+  always @(posedge clk) begin
+    #1;
+    model_edge();
+    if (edge_index >= trace_from && edge_index < trace_to)
+      $display(
+          "edge %0d: %s %s sv=%b sp=%b se=%b cs=%b dec=%b done=%b ready=%b ate=%b lbist=%b ack=%b rst=%b",
+          edge_index,
+          mode.name(),
+          stim.name(),
+          slice_valid,
+          shift_pulse,
+          scan_en,
+          capture_start,
+          capture_decide,
+          capture_done,
+          path_ready,
+          ate_req,
+          lbist_req,
+          quiesce_ack,
+          rst_n
+      );
+    edge_index++;
+  end
+
+  // ---------------------------------------------------------------------
+  // Functional side: the acknowledge follows the request after a delay
+
+  bit force_ack_low = 1'b0;
+
+  always @(posedge clk) begin
+    #3;
+    if (force_ack_low || !rst_n) begin
+      quiesce_ack <= 1'b0;
+    end else if (quiesce_ack != quiesce_req && ($urandom_range(0, 2) == 0)) begin
+      quiesce_ack <= quiesce_req;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stimulus: an sc_lpct-like requester and random disturbances
+
+  stim_e    stim;
+  owner_e   session_owner;
+  disturb_e disturb;
+  trigger_e trigger;
+  int       trigger_delay;
+  int       gap_cycles;
+  int       patterns_left;
+  int       slices_left;
+  int       slice_gap;
+  int       decide_delay;
+  bit       just_shifted;
+  bit       last_shift_seen;
+  bit       decided_sent;
+  bit       disturb_armed;
+  int       conflict_cycles;
+  int       reset_cycles;
+  int       session_count = 0;
+  stim_e    stim_last;
+  int       stim_cycles = 0;
+
+  task automatic set_holder_req(bit value);
+    if (session_owner == OWNER_LBIST) lbist_req <= value;
+    else ate_req <= value;
+  endtask
+
+  task automatic set_other_req(bit value);
+    if (session_owner == OWNER_LBIST) ate_req <= value;
+    else lbist_req <= value;
+  endtask
+
+  task automatic new_session();
+    int pick;
+    cfg.fall_settle <= 4'($urandom_range(0, 3) == 0 ? $urandom_range(1, 15) : $urandom_range(1, 4));
+    cfg.rise_settle <= 4'($urandom_range(0, 3) == 0 ? $urandom_range(1, 15) : $urandom_range(1, 4));
+    cfg.double_pulse <= 1'($urandom_range(0, 1));
+    session_owner = ($urandom_range(0, 3) == 0) ? OWNER_LBIST : OWNER_ATE;
+    pick = $urandom_range(0, 99);
+    if (pick < 25) disturb = D_NONE;
+    else if (pick < 45) disturb = D_RELEASE;
+    else if (pick < 65) disturb = D_ACK_DROP;
+    else if (pick < 85) disturb = D_CONFLICT;
+    else disturb = D_RESET;
+    pick = $urandom_range(0, 2);
+    trigger = trigger_e'(pick);
+    case (trigger)
+      T_REQUEST: trigger_delay = $urandom_range(0, 40);
+      T_CAPTURE_START: trigger_delay = $urandom_range(0, 8);
+      default: trigger_delay = $urandom_range(0, 20);
+    endcase
+    disturb_armed = (disturb != D_NONE) && (trigger == T_REQUEST);
+    patterns_left = $urandom_range(1, 4);
+    gap_cycles    = $urandom_range(0, 6);
+    session_count++;
+    if (session_count % 100 == 0)
+      $display(
+          "session %0d: %0d shift edges, %0d capture edges, %0d refusals so far",
+          session_count,
+          shift_edges,
+          capture_edges,
+          refusals
+      );
+  endtask
+
+  task automatic new_pattern();
+    slices_left     = $urandom_range(1, 6);
+    slice_gap       = $urandom_range(0, 2);
+    last_shift_seen = 1'b0;
+    decided_sent    = 1'b0;
+    just_shifted    = 1'b0;
+  endtask
+
+  // Fire the session's disturbance
+  task automatic fire_disturbance();
+    disturb_armed = 1'b0;
+    case (disturb)
+      D_RELEASE: begin
+        set_holder_req(1'b0);
+        stim = S_END;
+      end
+      D_ACK_DROP: begin
+        force_ack_low = 1'b1;
+        stim = S_END;
+      end
+      D_CONFLICT: begin
+        set_other_req(1'b1);
+        conflict_cycles = $urandom_range(1, 6);
+      end
+      D_RESET: begin
+        rst_n <= 1'b0;
+        reset_cycles = $urandom_range(1, 4);
+        stim = S_END;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Present slices; each one stays through its shift pulse cycle
+  task automatic load_step();
+    if (slice_valid && shift_pulse) begin
+      slices_left--;
+      just_shifted = 1'b1;
+      slice_gap = $urandom_range(0, 3) == 0 ? $urandom_range(1, 3) : 0;
+      if (slices_left == 0) begin
+        stim = S_CAPTURE;
+        decide_delay = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 20);
+        if (disturb != D_NONE && trigger == T_CAPTURE_START) disturb_armed = 1'b1;
+        if ($urandom_range(0, 1) == 0) begin
+          capture_start <= 1'b1;
+          last_shift_seen = 1'b1;
+        end
+      end
+    end else if (slice_valid && !just_shifted) begin
+      slice_valid <= 1'b1;
+    end else begin
+      just_shifted = 1'b0;
+      if (slice_gap > 0) begin
+        slice_gap--;
+        slice_valid <= 1'b0;
+      end else begin
+        slice_valid <= 1'b1;
+      end
+    end
+  endtask
+
+  task automatic stimulus_step();
+    // Stop on a stuck session
+    if (stim == stim_last) stim_cycles++;
+    else stim_cycles = 0;
+    stim_last = stim;
+    if (stim_cycles > 5000) $fatal(1, "TEST FAILED: stimulus stuck in %s", stim.name());
+
+
+    capture_start  <= 1'b0;
+    capture_decide <= 1'b0;
+    capture_take   <= 1'b0;
+
+    // Count down disturbances, then fire a new one
+    if (conflict_cycles > 0) begin
+      conflict_cycles--;
+      if (conflict_cycles == 0) set_other_req(1'b0);
+    end
+    if (reset_cycles > 0) begin
+      reset_cycles--;
+      if (reset_cycles == 0) rst_n <= 1'b1;
+    end
+    if (disturb_armed) begin
+      if (trigger_delay == 0) fire_disturbance();
+      else trigger_delay--;
+    end
+
+    // Abandon the session once the path is lost
+    if (stim inside {S_LOAD, S_CAPTURE, S_WAIT_DONE} && !path_ready) stim = S_END;
+
+    case (stim)
+      S_GAP: begin
+        slice_valid <= 1'b0;
+        if (gap_cycles > 0) begin
+          gap_cycles--;
+        end else if (!quiesce_req && !quiesce_ack && reset_cycles == 0) begin
+          new_session();
+          set_holder_req(1'b1);
+          stim = S_REQUEST;
+        end
+      end
+
+      S_REQUEST: begin
+        if (path_ready) begin
+          new_pattern();
+          stim = S_LOAD;
+        end
+      end
+
+      S_LOAD: load_step();
+
+      S_CAPTURE: begin
+        // The next slice may wait through the capture window
+        slice_valid <= (patterns_left > 1) && ($urandom_range(0, 3) == 0);
+        if (!last_shift_seen) begin
+          capture_start <= 1'b1;
+          last_shift_seen = 1'b1;
+          if (decide_delay == 0) begin
+            capture_decide <= 1'b1;
+            capture_take   <= 1'($urandom_range(0, 3) != 0);
+            decided_sent = 1'b1;
+          end
+        end else if (!decided_sent) begin
+          if (decide_delay <= 1) begin
+            capture_decide <= 1'b1;
+            capture_take   <= 1'($urandom_range(0, 3) != 0);
+            decided_sent = 1'b1;
+            if (disturb != D_NONE && trigger == T_DECIDE) disturb_armed = 1'b1;
+          end else begin
+            decide_delay--;
+          end
+        end
+        if (decided_sent) stim = S_WAIT_DONE;
+      end
+
+      S_WAIT_DONE: begin
+        if (capture_done) begin
+          patterns_left--;
+          if (patterns_left == 0) begin
+            slice_valid <= 1'b0;
+            set_holder_req(1'b0);
+            stim = S_END;
+          end else begin
+            new_pattern();
+            stim = S_LOAD;
+            load_step();
+          end
+        end
+      end
+
+      S_END: begin
+        if (!shift_pulse) slice_valid <= 1'b0;
+        // A request still waiting for the acknowledge is withdrawn later
+        if (reset_cycles == 0 && (!quiesce_req || stim_cycles > 40)) begin
+          set_holder_req(1'b0);
+          if (conflict_cycles == 0) begin
+            force_ack_low = 1'b0;
+            gap_cycles    = $urandom_range(0, 4);
+            stim          = S_GAP;
+          end
+        end
+      end
+
+      default: stim = S_GAP;
+    endcase
+  endtask
+
+  initial begin
+    bit     ok;
+    class_e where;
+    $display("tb_occ: seed %0d, %0d sessions", SEED_OCC_SESSIONS, SESSIONS);
+    void'($urandom(SEED_OCC_SESSIONS));
+    rst_n          = 1'b0;
+    ate_req        = 1'b0;
+    lbist_req      = 1'b0;
+    quiesce_ack    = 1'b0;
+    cfg            = '{rise_settle: 4'd4, fall_settle: 4'd4, double_pulse: 1'b1};
+    slice_valid    = 1'b0;
+    capture_start  = 1'b0;
+    capture_decide = 1'b0;
+    capture_take   = 1'b0;
+    stim           = S_GAP;
+    gap_cycles     = 0;
+
+    // Request in the first cycle after reset: it must wait for the CUT reset
+    repeat (4) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    ate_req = 1'b1;
+    session_owner = OWNER_ATE;
+    disturb = D_NONE;
+    stim = S_REQUEST;
+    patterns_left = 2;
+
+    while (session_count < SESSIONS) begin
+      @(posedge clk);
+      #2;
+      stimulus_step();
+    end
+
+    // Let the last session drain
+    repeat (200) begin
+      @(posedge clk);
+      #2;
+      stimulus_step();
+    end
+
+    $display("shift edges %0d, capture edges %0d, taken %0d, skipped %0d, refusals %0d",
+             shift_edges, capture_edges, captures_taken, captures_skipped, refusals);
+    $display("CUT reset lengths checked: %0d", cut_resets_checked);
+
+    // Every phase must have seen its disturbances
+    ok = 1'b1;
+    foreach (cov_release[c]) begin
+      where = class_e'(c);
+      $display("phase %-18s release %4d  ack drop %4d  conflict %4d  reset %4d", where.name(),
+               cov_release[c], cov_ack_drop[c], cov_conflict[c], cov_reset[c]);
+    end
+    for (int c = C_WAIT; c <= C_RISE; c++) begin
+      if (cov_release[c] == 0) begin
+        where = class_e'(c);
+        $display("ERROR: no release in phase %s", where.name());
+        ok = 1'b0;
+      end
+      if (c != C_WAIT && cov_ack_drop[c] == 0) begin
+        where = class_e'(c);
+        $display("ERROR: no acknowledge drop in phase %s", where.name());
+        ok = 1'b0;
+      end
+    end
+    foreach (cov_conflict[c]) begin
+      if (c <= C_RELEASE && cov_conflict[c] == 0) begin
+        where = class_e'(c);
+        $display("ERROR: no conflicting request in phase %s", where.name());
+        ok = 1'b0;
+      end
+    end
+    if (cov_reset[C_SHIFT] == 0 || cov_reset[C_PULSE] + cov_reset[C_FALL_COMMITTED] == 0) begin
+      $display("ERROR: no reset in the shift or capture phase");
+      ok = 1'b0;
+    end
+    if (cut_resets_checked < 10) begin
+      $display("ERROR: only %0d CUT reset lengths checked", cut_resets_checked);
+      ok = 1'b0;
+    end
+    if (shift_edges == 0 || captures_taken == 0 || captures_skipped == 0) ok = 1'b0;
+    if (errors != 0 || !ok) $fatal(1, "TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
