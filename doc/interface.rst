@@ -474,9 +474,14 @@ another owner holds it is refused and flagged.
 
 In functional mode ``o_cut_clk`` follows ``i_clk``, ``o_scan_en`` is 0 and
 ``o_chain_si`` is 0. ``o_cut_rst_n`` is low while the core is in reset and for
-16 cycles after it leaves reset, with the CUT clock running and
-``o_scan_en`` low, so a core reset in mid-test never releases the CUT with scan
-data in its flops.
+16 cycles after it leaves reset (it rises at edge 18, counted as in the reset
+section), with the CUT clock running and ``o_scan_en`` low, so a core reset in
+mid-test never releases the CUT with scan data in its flops.
+
+A refused ownership request stays refused until it is withdrawn. When both
+owners ask in the same cycle, the tester wins. A new request does not wait for
+``i_quiesce_ack`` to fall after the previous release, so an acknowledge that is
+tied high cannot deadlock the handshake.
 
 Channels
 --------
@@ -710,7 +715,11 @@ in the order they appear in the stream.
      - 
      - illegal
 
-The dictionary has 12 entries of 1 to 32 bits. After reset entry ``i`` holds
+The decoder takes one codeword per cycle from a 64-bit window. A run of n
+bits occupies the output for ceil(n / 64) cycles, during which only PAD
+codewords are decoded beside it, so a stream that must never stall puts
+enough PAD codewords after a long run. The rate rule of the CODEWORD frames
+will state this limit. The dictionary has 12 entries of 1 to 32 bits. After reset entry ``i`` holds
 32 bits, all zero for even ``i`` and all one for odd ``i``. The longest
 codeword is 49 bits (DICT_WRITE with 32 data bits) and the shortest 4 bits.
 
