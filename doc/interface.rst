@@ -475,8 +475,9 @@ another owner holds it is refused and flagged.
 In functional mode ``o_cut_clk`` follows ``i_clk``, ``o_scan_en`` is 0 and
 ``o_chain_si`` is 0. ``o_cut_rst_n`` is low while the core is in reset and for
 16 cycles after it leaves reset (it rises at edge 18, counted as in the reset
-section), with the CUT clock running and ``o_scan_en`` low, so a core reset in
-mid-test never releases the CUT with scan data in its flops.
+section), with the CUT clock running from the second edge of the reset and
+``o_scan_en`` low, so a core reset in mid-test never releases the CUT with
+scan data in its flops.
 
 A refused ownership request stays refused until it is withdrawn. When both
 owners ask in the same cycle, the tester wins. A new request does not wait for

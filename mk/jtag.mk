@@ -1,1 +1,79 @@
-# Filled in by its owner
+# TAP, one-domain reset and OpenOCD tests: testbench in dv/tb_jtag, TAP model in dv/model
+
+JTAG_DIR := $(BUILD)/jtag
+JTAG_TB_F := dv/tb_jtag/files.f
+JTAG_TB_FILES := $(filter-out +incdir%,$(shell cat $(JTAG_TB_F))) $(wildcard dv/tb_jtag/*.svh)
+JTAG_MODEL := dv/model/sc_tap_model.c
+JTAG_TESTS := idcode tlr_walk random_walk bsr config status cwdata \
+	trst_config trst_cwdata rst_config rst_cwdata rst_no_repeat rst_cut \
+	both_resets
+JTAG_OPENOCD_DIR := dv/tb_jtag/openocd
+JTAG_OPENOCD_TIMEOUT ?= 60
+JTAG_TEST_TIMEOUT ?= 120
+JTAG_RUN_FLAGS ?= $(SIM_RUN_FLAGS)
+
+TEST_TARGETS += jtag jtag-openocd
+
+.PHONY: jtag jtag-build jtag-openocd $(addprefix jtag-,$(JTAG_TESTS))
+
+jtag-build: $(JTAG_DIR)/sim/tb_jtag
+
+$(JTAG_DIR)/sim/tb_jtag: $(RTL_FILES) $(JTAG_TB_FILES) $(JTAG_MODEL) dv/model/sc_tap_model.h
+	@echo "== jtag: build testbench"
+	@mkdir -p $(JTAG_DIR)/sim
+	$(VERILATOR) $(SIM_FLAGS) --timescale 1ns/1ps -Irtl -f $(RTL_F) -f $(JTAG_TB_F) \
+		$(CURDIR)/$(JTAG_MODEL) -CFLAGS -I$(CURDIR)/dv/model --top-module tb_jtag \
+		-Mdir $(JTAG_DIR)/sim -o tb_jtag > $(JTAG_DIR)/sim/build.log 2>&1 || \
+		{ tail -40 $(JTAG_DIR)/sim/build.log; exit 1; }
+
+# Run one test; it passes on exit 0 with "TEST PASSED"
+$(addprefix jtag-,$(JTAG_TESTS)): jtag-%: jtag-build
+	@echo "== jtag: $*"
+	@timeout $(JTAG_TEST_TIMEOUT) $(JTAG_DIR)/sim/tb_jtag +TEST=$* $(JTAG_RUN_FLAGS) \
+		> $(JTAG_DIR)/$*.log 2>&1 && status=0 || status=$$?; cat $(JTAG_DIR)/$*.log; \
+		[ $$status -eq 0 ] && grep -q "TEST PASSED" $(JTAG_DIR)/$*.log || \
+		{ echo "jtag: $* FAILED (exit $$status)"; exit 1; }
+
+# Run every test, then list the failures
+jtag: jtag-build
+	@failed=""; \
+	for t in $(JTAG_TESTS); do \
+		$(MAKE) --no-print-directory jtag-$$t || failed="$$failed $$t"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "jtag: failed:$$failed"; exit 1; fi; \
+	echo "jtag: all $(words $(JTAG_TESTS)) tests passed"
+
+$(JTAG_DIR)/bitbang/sc_jtag_bitbang: $(RTL_FILES) $(JTAG_OPENOCD_DIR)/sc_jtag_bitbang.cpp
+	@echo "== jtag: build remote_bitbang harness"
+	@mkdir -p $(JTAG_DIR)/bitbang
+	$(VERILATOR) --cc --exe --build -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
+		-Irtl -f $(RTL_F) --top-module sc_top $(CURDIR)/$(JTAG_OPENOCD_DIR)/sc_jtag_bitbang.cpp \
+		-Mdir $(JTAG_DIR)/bitbang -o sc_jtag_bitbang > $(JTAG_DIR)/bitbang/build.log 2>&1 || \
+		{ tail -40 $(JTAG_DIR)/bitbang/build.log; exit 1; }
+
+# Serve the model on a free port, run OpenOCD against it, check both exit codes
+JTAG_BITBANG := $(CURDIR)/$(JTAG_DIR)/bitbang
+
+jtag-openocd: $(JTAG_DIR)/bitbang/sc_jtag_bitbang
+	@echo "== jtag: OpenOCD over remote_bitbang"
+	@command -v openocd > /dev/null || { echo "jtag-openocd: openocd not found"; exit 1; }
+	@rm -f $(JTAG_BITBANG)/port $(JTAG_BITBANG)/harness.log $(JTAG_BITBANG)/openocd.log
+	@$(JTAG_BITBANG)/sc_jtag_bitbang $(JTAG_BITBANG)/port > $(JTAG_BITBANG)/harness.log 2>&1 & \
+	pid=$$!; \
+	trap 'kill $$pid 2> /dev/null || true' EXIT; \
+	for i in $$(seq 100); do [ -s $(JTAG_BITBANG)/port ] && break; sleep 0.1; done; \
+	[ -s $(JTAG_BITBANG)/port ] || { echo "jtag-openocd: harness did not start"; \
+		cat $(JTAG_BITBANG)/harness.log; exit 1; }; \
+	port=$$(cat $(JTAG_BITBANG)/port); \
+	echo "harness listening on port $$port"; \
+	timeout $(JTAG_OPENOCD_TIMEOUT) openocd -f $(JTAG_OPENOCD_DIR)/sc_top.cfg \
+		-c "remote_bitbang port $$port" -f $(JTAG_OPENOCD_DIR)/sc_top_check.tcl \
+		> $(JTAG_BITBANG)/openocd.log 2>&1 && ocd=0 || ocd=$$?; \
+	grep -v "^Info\|^Warn" $(JTAG_BITBANG)/openocd.log; \
+	for i in $$(seq 100); do kill -0 $$pid 2> /dev/null || break; sleep 0.1; done; \
+	kill $$pid 2> /dev/null || true; \
+	wait $$pid && harness=0 || harness=$$?; \
+	cat $(JTAG_BITBANG)/harness.log; \
+	echo "openocd exit $$ocd, harness exit $$harness"; \
+	[ $$ocd -eq 0 ] && [ $$harness -eq 0 ] || { echo "jtag-openocd FAILED"; exit 1; }; \
+	echo "jtag-openocd: passed"

@@ -1,0 +1,6 @@
++incdir+dv/tb_jtag
+dv/tb_jtag/tb_jtag_if.sv
+dv/tb_jtag/tb_jtag_pkg.sv
+dv/tb_jtag/tb_jtag_bsr.sv
+dv/tb_jtag/tb_jtag_func.sv
+dv/tb_jtag/tb_jtag.sv
