@@ -19,9 +19,9 @@ SIM_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial uniqu
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Each fragment appends its targets to TEST_TARGETS
-TEST_TARGETS :=
+TEST_TARGETS := tables-check regs-check
 
-.PHONY: all test lint elab clean tables-check
+.PHONY: all test lint elab clean tables-check regs-check
 
 all: lint elab test
 
@@ -32,12 +32,16 @@ include mk/lint.mk
 include mk/syn.mk
 include mk/mutants.mk
 include mk/jtag.mk
+include mk/protocol.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"
 
 tables-check:
 	$(PYTHON) scripts/gen_tables.py --check
+
+regs-check:
+	$(PYTHON) scripts/check_regs.py
 
 clean:
 	rm -rf $(BUILD)
