@@ -702,7 +702,7 @@ in the order they appear in the stream.
    * - ``4'h4``
      - MISR_RESET
      - none
-     - clears the MISR
+     - clears the MISR, after the same unload shifts that a compare waits for
    * - ``4'h5``
      - DICT_WRITE
      - 4-bit entry, 5-bit length n - 1, n data bits
@@ -850,10 +850,12 @@ Error behavior
    * - CRC mismatch, FIFO overflow, a TAP reset during a TAP-sourced LINEAR
        frame
      - load error: capture suppressed, pattern not counted, flag and count,
-       then resume wait. If the error comes before the last load shift, the
-       remaining shifts of the load are run with zero slices, so the previous
-       response is still unloaded in full. The next unload is fully masked and
-       the MISR holds through it
+       then resume wait. If the error comes before the last load shift of a
+       LINEAR frame (in the warm-up included), the remaining shifts of the load
+       are run with zero slices, so the previous response is still unloaded in
+       full, and the next unload is fully masked with the MISR holding through
+       it. An overflow outside a LINEAR load shifts nothing and leaves the next
+       unload as it was
    * - CONTROL frame CRC mismatch, illegal or incomplete codeword, a TAP
        reset during a TAP-sourced CONTROL frame
      - control error: staged effects dropped, flag and count, then resume
@@ -865,13 +867,26 @@ Error behavior
 
 In resume wait ``o_resp[0]`` is high and the receiver drops every nibble. It
 leaves resume wait only through a RESUME frame, which it recognizes after at
-least two IDLE nibbles, so a header nibble inside a dropped payload never
-starts a frame. The tester sends at least two IDLE nibbles and a RESUME frame
-carrying the capture count and the control commit count it had read or
-expected, and then resends from the first pattern or CONTROL frame that was
-not taken. A RESUME outside resume wait is checked the same way and is a
-no-op when it matches. Frames already in flight are dropped, so patterns are
-captured exactly once and in order, and a retry never changes a signature.
+least two IDLE nibbles. A dropped payload can still contain two zero nibbles
+and a ``4'hc``, which then starts a false RESUME that takes the next seven
+nibbles as its fields and fails as a frame error. The tester therefore sends
+at least nine IDLE nibbles before its RESUME, so a false RESUME always ends
+inside them and the real one is recognized. The RESUME carries the capture
+count and the control commit count that the tester read or expected, and the
+tester then resends from the first pattern or CONTROL frame that was not
+taken. The receiver compares the counts only after every capture and commit
+of the frames ahead of the RESUME has taken place. A RESUME outside resume
+wait is checked the same way and is a no-op when it matches. Frames already in
+flight are dropped, so patterns are captured exactly once and in order, and a
+retry never changes a signature.
+
+A TAP reset while no TAP-sourced frame is in progress clears the FIFO and
+leaves the receiver where it was. Because nibbles may have been lost with the
+FIFO, the tester reads STATUS after a TAP reset and resumes from a frame
+boundary, with IDLE nibbles and a RESUME frame when resume wait is set.
+
+The capture count saturates at 65,535, so a test that needs the RESUME
+protection captures fewer patterns between two CTRL.CLEAR writes.
 
 When DIAG_EN is clear, ``o_resp[0]`` shows resume wait and ``o_resp[1]`` the
 sticky fail flag.
