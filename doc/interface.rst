@@ -342,8 +342,9 @@ STATUS register
 
 STATUS is 192 bits long. Capture-DR loads the latest snapshot of the core's
 status. The core refreshes the snapshot continuously through a handshake
-across the clock domains, so a capture is never more than a few TCK and core
-cycles old. While the core is in reset the capture is all zeros. The bits
+across the clock domains, which advances only while TCK runs. A capture that
+follows at least 16 TCK cycles of activity (for example in Run-Test/Idle)
+shows the status of at most a few TCK and core cycles before it. While the core is in reset the capture is all zeros. The bits
 shifted in are ignored.
 
 .. list-table::

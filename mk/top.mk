@@ -1,1 +1,45 @@
-# Filled in by its owner
+# Top-level testbench: two builds of sc_top, short unequal chains (L = 32) and
+# long chains (L = 1,200), each running several tests selected with +test=.
+# A test passes when the simulation exits 0 and prints "TEST PASSED".
+
+TOP_DIR := $(BUILD)/top
+TOP_TB_F := dv/tb/files.f
+TOP_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c
+TOP_TB_SRC := $(shell cat $(TOP_TB_F))
+
+TOP_SHORT_TESTS := config_access linear_chan linear_tap mask_modes compare_pass compare_fail \
+	crc_retry load_corrupt_retry control_crc tap_abort trst_mid core_reset_mid core_reset_tap \
+	ack_drop mask_new_encoded random_mix period_single
+TOP_LONG_TESTS := linear_chan linear_tap period encoded
+
+TOP_TARGETS := $(addprefix top-short-,$(TOP_SHORT_TESTS)) $(addprefix top-long-,$(TOP_LONG_TESTS))
+TEST_TARGETS += $(TOP_TARGETS)
+
+.PHONY: top $(TOP_TARGETS)
+
+top: $(TOP_TARGETS)
+
+# Build one variant: $(1) name, $(2) LONG_CHAINS value
+define TOP_BUILD
+$(TOP_DIR)/$(1)/sim: $(RTL_FILES) $(TOP_TB_SRC) $(TOP_MODEL_C) $(wildcard dv/model/*.h)
+	@echo "== top build $(1)"
+	@mkdir -p $(TOP_DIR)/$(1)
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -Idv/tb -Idv/model -f $(RTL_F) -f $(TOP_TB_F) \
+		$(TOP_MODEL_C) -CFLAGS "-O2 -I$(CURDIR)/dv/model" -GLONG_CHAINS=$(2) \
+		--top-module tb_top -Mdir $(TOP_DIR)/$(1) -o sim > $(TOP_DIR)/$(1)/build.log 2>&1 || \
+		{ tail -40 $(TOP_DIR)/$(1)/build.log; exit 1; }
+endef
+
+$(eval $(call TOP_BUILD,short,0))
+$(eval $(call TOP_BUILD,long,1))
+
+# Run one test: $(1) variant, $(2) test
+define TOP_RUN
+top-$(1)-$(2): $(TOP_DIR)/$(1)/sim
+	@echo "== top $(1) $(2)"
+	$(TOP_DIR)/$(1)/sim $(SIM_RUN_FLAGS) +test=$(2) 2>&1 | tee $(TOP_DIR)/$(1)/$(2).log
+	@grep -q "TEST PASSED" $(TOP_DIR)/$(1)/$(2).log || { echo "top $(1) $(2) did not report TEST PASSED"; exit 1; }
+endef
+
+$(foreach t,$(TOP_SHORT_TESTS),$(eval $(call TOP_RUN,short,$(t))))
+$(foreach t,$(TOP_LONG_TESTS),$(eval $(call TOP_RUN,long,$(t))))

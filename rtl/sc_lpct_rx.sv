@@ -91,6 +91,7 @@ module sc_lpct_rx
 
   rx_state_e                    state_r;
   rx_state_e                    state_nxt;
+  logic                         waiting_r;
   logic       [ COUNT_BITS-1:0] count_r;
   logic       [ COUNT_BITS-1:0] count_nxt;
   logic       [FIELD_WIDTH-1:0] field_r;
@@ -226,7 +227,7 @@ module sc_lpct_rx
     if (!i_active) begin
       // Drop a frame in progress without further shifts
       if (in_frame) begin
-        state_nxt = RX_HUNT;
+        state_nxt = waiting_r ? RX_WAIT : RX_HUNT;
         ctl_drop  = 1'b1;
         cw_flush  = 1'b1;
       end
@@ -450,6 +451,17 @@ module sc_lpct_rx
     end
   end
 
+  // Hold resume wait through the fields of a RESUME until it is accepted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= 1'b0;
+    end else if (state_nxt == RX_WAIT) begin
+      waiting_r <= 1'b1;
+    end else if (state_r == RX_RES_CHECK && state_nxt == RX_HUNT) begin
+      waiting_r <= 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= RX_HUNT;
@@ -497,7 +509,7 @@ module sc_lpct_rx
   assign o_load_error    = load_error;
   assign o_frame_error   = frame_error;
   assign o_control_error = control_error;
-  assign o_resume_wait   = (state_r == RX_WAIT);
+  assign o_resume_wait   = waiting_r;
 
 `ifndef SYNTHESIS
   // Assertions

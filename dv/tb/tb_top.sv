@@ -1,0 +1,171 @@
+// Top-level testbench
+
+module tb_top
+  import sc_pkg::*;
+  import sc_model_pkg::*;
+  import sc_tb_pkg::*;
+  import sc_tap_bfm_pkg::*;
+  import sc_tb_tests_pkg::*;
+#(
+    parameter bit LONG_CHAINS = 1'b0
+);
+
+  localparam realtime CLK_HALF = 6.25ns;
+  localparam realtime TCK_HALF = 25.7ns;
+  localparam int unsigned LOAD_LENGTH = LONG_CHAINS ? MAX_CHAIN_LEN : 32;
+
+  // Chain lengths of the two builds
+  typedef len_t lengths_t[NUM_CHAINS];
+
+  function automatic lengths_t chain_lengths();
+    lengths_t lengths;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (LONG_CHAINS) lengths[c] = len_t'(1150 + (c * 13) % 51);
+      else lengths[c] = len_t'(20 + (c * 7) % 13);
+    end
+    lengths[0]   = len_t'(LOAD_LENGTH);
+    lengths[1]   = len_t'(LOAD_LENGTH);
+    lengths[127] = len_t'(LOAD_LENGTH);
+    return lengths;
+  endfunction
+
+  localparam lengths_t CHAIN_LENGTHS = chain_lengths();
+
+  // Clock and pins
+  logic                    clk;
+  logic                    tdo_en;
+  logic                    bsr_capture;
+  logic                    bsr_shift;
+  logic                    bsr_update;
+  logic                    bsr_extest;
+  logic [NUM_CHANNELS-1:0] channels;
+  logic [  NUM_CHAINS-1:0] chain_si;
+  logic [  NUM_CHAINS-1:0] chain_so;
+  logic                    scan_en;
+  logic                    cut_clk;
+  logic                    cut_rst_n;
+  logic                    quiesce_req;
+  logic                    quiesce_ack;
+  logic                    wake_req;
+  logic                    lbist_start;
+  logic                    fault;
+  logic                    irq;
+
+  initial clk = 1'b0;
+  always #(CLK_HALF) clk = ~clk;
+
+  sc_tb_if tb_if (.clk(clk));
+
+  sc_top #(
+      .CHAIN_LENGTHS(CHAIN_LENGTHS)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (tb_if.rst_n),
+      .i_tck        (tb_if.tck),
+      .i_trst_n     (tb_if.trst_n),
+      .i_tms        (tb_if.tms),
+      .i_tdi        (tb_if.tdi),
+      .o_tdo        (tb_if.tdo),
+      .o_tdo_en     (tdo_en),
+      .o_bsr_capture(bsr_capture),
+      .o_bsr_shift  (bsr_shift),
+      .o_bsr_update (bsr_update),
+      .o_bsr_extest (bsr_extest),
+      .i_bsr_tdo    (1'b0),
+      .i_chan       (channels),
+      .o_resp       (tb_if.resp),
+      .o_chain_si   (chain_si),
+      .i_chain_so   (chain_so),
+      .o_scan_en    (scan_en),
+      .o_cut_clk    (cut_clk),
+      .o_cut_rst_n  (cut_rst_n),
+      .o_quiesce_req(quiesce_req),
+      .i_quiesce_ack(quiesce_ack),
+      .i_wake_req   (wake_req),
+      .i_lbist_start(lbist_start),
+      .i_psel       (tb_if.psel),
+      .i_penable    (tb_if.penable),
+      .i_pwrite     (tb_if.pwrite),
+      .i_paddr      (tb_if.paddr),
+      .i_pwdata     (tb_if.pwdata),
+      .i_pstrb      (tb_if.pstrb),
+      .i_pprot      (tb_if.pprot),
+      .o_pready     (tb_if.pready),
+      .o_prdata     (tb_if.prdata),
+      .o_pslverr    (tb_if.pslverr),
+      .o_fault      (fault),
+      .o_irq        (irq)
+  );
+
+  sc_chan_bfm u_chan (
+      .i_clk  (clk),
+      .i_rst_n(tb_if.rst_n),
+      .o_chan (channels),
+      .i_resp (tb_if.resp)
+  );
+
+  sc_cut_model u_cut (
+      .i_clk        (clk),
+      .i_cut_clk    (cut_clk),
+      .i_scan_en    (scan_en),
+      .i_chain_si   (chain_si),
+      .o_chain_so   (chain_so),
+      .i_quiesce_req(quiesce_req)
+  );
+
+  sc_func_model u_func (
+      .i_clk        (clk),
+      .i_rst_n      (tb_if.rst_n),
+      .i_quiesce_req(quiesce_req),
+      .o_quiesce_ack(quiesce_ack),
+      .o_wake_req   (wake_req),
+      .o_lbist_start(lbist_start),
+      .i_fault      (fault),
+      .i_irq        (irq)
+  );
+
+  sc_tb_checks u_checks (
+      .i_clk        (clk),
+      .i_rst_n      (tb_if.rst_n),
+      .i_cut_clk    (cut_clk),
+      .i_scan_en    (scan_en),
+      .i_chain_si   (chain_si),
+      .i_cut_rst_n  (cut_rst_n),
+      .i_quiesce_req(quiesce_req),
+      .i_quiesce_ack(quiesce_ack)
+  );
+
+  // Build the testbench objects and run the selected test
+  initial begin
+    top_test test;
+    tap_bfm tap;
+    string name;
+    int lengths[NUM_CHAINS];
+    for (int c = 0; c < NUM_CHAINS; c++) lengths[c] = int'(CHAIN_LENGTHS[c]);
+    cut = new();
+    for (int c = 0; c < NUM_CHAINS; c++) cut.len[c] = lengths[c];
+    cut.clear();
+    sb   = new(cut);
+    chan = new();
+    tap  = new(tb_if, TCK_HALF);
+    test = new(tb_if, tap, LONG_CHAINS, lengths);
+    if (!$value$plusargs("test=%s", name)) $fatal(1, "no test selected, give +test=<name>");
+    test.run(name);
+    $display(
+        "%s: %0d shift pulses, %0d capture pulses, %0d loads checked, o_resp[0] rose %0d times",
+        name, u_checks.shift_pulses, u_checks.capture_pulses, cut.checked_loads,
+        u_chan.resp0_rise_count);
+    if (u_checks.functional_errors != 0)
+      $fatal(
+          1,
+          "%s: %0d cycles with scan outputs active in functional mode",
+          name,
+          u_checks.functional_errors
+      );
+    if (u_checks.cut_reset_errors != 0)
+      $fatal(1, "%s: %0d CUT reset timing errors", name, u_checks.cut_reset_errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
