@@ -1,0 +1,158 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who saw only the
+requirements and the plan, and a second time when the plan had been fixed.
+Each finding below was shown with a concrete failing case. The table gives the
+fix now in the design, or the reason there is none, and the test or run that
+covers it. A finding on a unit that is not built yet names the rule that the
+specification already carries and the test planned for it in the verification
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-1
+     - TRST at nibble 300 of a 1,000-nibble TAP frame arms a skip of 700
+       nibbles that never arrive, so the resent frame is swallowed and the
+       receiver locks inside its payload.
+     - high
+     - A TAP abort clears the receiver and goes straight to resume wait, where
+       only a RESUME frame after two IDLE nibbles is recognized. Skipping by
+       length is used only where the rest of the frame will still arrive.
+     - ``make top-short-tap_abort`` (LINEAR frames). The held run and partial
+       slice of CODEWORD frames are not built yet.
+   * - DR-2
+     - ``i_rst_n`` alone zeroes the FIFO read pointer while the write pointer
+       stays at 13, or TRST alone flips a request toggle, so stale nibbles or
+       a phantom register write appear.
+     - high
+     - Each side resets only its own pointers and toggles. The other side
+       ignores the crossing while the synchronized reset indication is set and
+       then realigns to the synchronized value without a transfer.
+     - ``make unit-afifo``, ``make unit-xhs``, ``make jtag-trst_config``,
+       ``make jtag-trst_cwdata``, ``make jtag-rst_config``,
+       ``make jtag-rst_cwdata``, ``make top-short-trst_mid``,
+       ``make top-short-core_reset_mid``, ``make top-short-core_reset_tap``
+   * - DR-3
+     - Pattern 13 fails its CRC while 14 and 15 are already streaming, and
+       they are captured before 13 is resent, so the MISR order and the first
+       failing index are wrong on a good die.
+     - high
+     - After an error the receiver drops every frame until a RESUME frame
+       whose counts match the receiver's.
+     - ``make top-short-crc_retry``, ``make top-short-random_mix``,
+       ``make model`` (frame retry model)
+   * - DR-4
+     - The 1,200 masked shifts after a suppressed capture still advance the
+       MISR, so every later expected signature fails after one channel bit
+       error.
+     - high
+     - The MISR holds through every unload without a captured response,
+       including the first unload after taking the path.
+     - ``make top-short-crc_retry``, ``make unit-misr``
+   * - DR-5
+     - A quiesce timeout aborts the session and the controlled reset sequence
+       resets a chirp sequencer that never quiesced.
+     - high
+     - The reset sequence runs only if scan enable rose in the session.
+     - Not built yet (LBIST manager); planned in the verification plan.
+   * - DR-6
+     - A wake request during the diagnosis re-run turns FAIL into ABORTED, a
+       defect after the last checkpoint is reported as not reproduced, and one
+       checkpoint table is compared against the wrong session.
+     - high
+     - FAIL latches at the first mismatch and nothing clears it. The final
+       signature is the last window. The table carries its session index.
+     - Not built yet (LBIST manager); planned in the verification plan.
+   * - DR-7
+     - A sparse pattern coded at 51:1 brings stream bits faster than the
+       chains can take the decoded data, and the backlog grows with every
+       pattern.
+     - high
+     - The stream obeys a rate rule, the compressor pads, and a FIFO overflow
+       is a load error.
+     - Not built yet (CODEWORD frames); the channel FIFO overflow is covered
+       by ``make unit-lpct``.
+   * - DR-8
+     - A multi-nibble LINEAR header squeezes the warm-up to 2 to 6 nibbles,
+       or a 16-nibble warm-up breaks the L + C + 8 period budget.
+     - medium
+     - A one-nibble header from a distance-2 code, and the next frame's
+       header and warm-up overlap the CRC check and capture, so W = C + 3
+       fits the budget.
+     - ``make top-long-period``, ``make top-short-period_single``,
+       ``make encoder-sample``
+   * - DR-9
+     - A new mask in linear mode needs a CONTROL frame of at least 12
+       nibbles, so the pattern takes L + 17 or more.
+     - medium
+     - The LINEAR header can take the mask from 16 phase-shifter outputs at
+       the last load step, solved by the encoder with the load.
+     - ``make top-short-mask_new_encoded``, ``make top-short-mask_modes``
+   * - DR-10
+     - Injector data for a linear pattern, codeword-compressed for TDI,
+       decodes into 38 slices and is refused as a load underflow.
+     - medium
+     - A CODEWORD frame names its destination, chains or ring injectors.
+     - Not built yet (CODEWORD frames).
+   * - DR-11
+     - CODEWORD load 10 fails after 500 of 1,200 shifts. The 700 slices of
+       response 9 still in the chains are never compacted, so the signature
+       depends on where the error fell.
+     - high
+     - A load error before the last load shift runs the remaining shifts
+       with zero slices, so the previous response is unloaded in full. Only
+       the capture is suppressed and only the next unload is masked.
+     - ``make top-short-tap_abort`` (TAP reset in mid-load of a LINEAR
+       frame), ``make model`` (variant without the zero-slice finish fails)
+   * - DR-12
+     - Load 10 fails its CRC while a CONTROL frame with an expected signature
+       is in flight, so the compare runs on a MISR without response 10. A bad
+       CONTROL frame that should have masked an X group lets X into the MISR.
+     - high
+     - Every frame, load and control error leads to resume wait. RESUME
+       carries the control commit count beside the pattern index, and a
+       control error does not mask the next unload.
+     - ``make top-short-control_crc``, ``make top-short-crc_retry``,
+       ``make model``
+   * - DR-13
+     - A chain of 1,170 cells passes the first 30 bits of load 10 through to
+       the MISR before the CRC nibbles arrive, so a corrupted and later
+       resent load still changes the signature.
+     - high
+     - Unload bits at or beyond a chain's own length are forced to zero, from
+       the ``CHAIN_LENGTHS`` parameter, in the RTL and in the model. The
+       testbench CUT has unequal chains.
+     - ``make top-short-load_corrupt_retry``, ``make unit-xmask``
+   * - DR-14
+     - After one TAP register write, TCK stops and ``i_rst_n`` pulses. The
+       core's toggle copy resets while the TAP's stays, so the core repeats
+       the write and starts an unrequested test.
+     - high
+     - On leaving reset the core loads its read pointer and toggle copies from
+       the synchronized TAP values before it takes any transfer.
+     - ``make jtag-rst_no_repeat``, ``make unit-xhs``, ``make unit-afifo``
+   * - DR-15
+     - A core reset during a test returns the CUT to functional mode with
+       pseudo-random scan data in its flops.
+     - high
+     - ``o_cut_rst_n`` is low while the core is in reset and for 16 cycles
+       after, with scan enable low and the CUT clock running.
+     - ``make jtag-rst_cut``, ``make top-short-core_reset_mid``,
+       ``make unit-occ``
+   * - DR-16
+     - The reset indication asserted without synchronization reaches
+       synchronous flops with a setup violation, so some flops see it and
+       others do not.
+     - medium
+     - Reset indications are asserted and released through synchronizer
+       flops (two stages) and pointers and toggles use three stages, so the
+       indication never arrives after a pointer movement of the same reset.
+     - ``make unit-afifo``, ``make unit-xhs``, ``make unit-sync``

@@ -1,0 +1,158 @@
+Verification
+============
+
+The design is verified against one transaction-level reference model in C,
+which is written from the interface specification and called over DPI-C. The
+SystemVerilog testbenches drive ``sc_top`` through its pins, feed every stream
+nibble that the design receives to the model in the same order, and compare
+chain contents, status and signatures with it. Where the model and the RTL
+disagree, the interface specification decides which one is fixed. Unit
+testbenches check each unit against reference code that is written in the
+testbench from the specification. Every simulation runs in Verilator with
+concurrent assertions on and from random initial state
+(``+verilator+rand+reset+2``, fixed seed 1 unless stated).
+
+Reference model
+---------------
+
+The model (dv/model) holds the ring generator and phase shifter, the CRC-16,
+the frame receiver with all error rules and resume wait, the mask register,
+the per-chain length cut-off, the compactor, the MISR and its compare, the
+status counters, the TAP controller, stream builders for every frame type and
+the GF(2) encoder. It also holds the capture function of the testbench's CUT,
+so the CUT model and the model compute responses with the same function. X
+cells carry an unknown flag in the model and a random value in the CUT model,
+and the model reports an error if an unknown bit would reach its MISR
+unmasked. A leak in the RTL therefore shows as a signature mismatch.
+
+The encoder solves each pattern's care bits, and the 16 mask bits of mask mode
+new, for the 4 x (W + L) injected variables by incremental Gaussian
+elimination over bit-packed rows, and checks each solution by simulating the
+ring and phase shifter again.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Contents
+   * - dv/unit/<unit>
+     - one per unit (sync, afifo, xhs, tap, crc16, ring, xmask, cmp, misr,
+       occ, cwdec, lpct), each against reference code in the testbench
+   * - dv/tb
+     - ``sc_top`` in two builds (short unequal chains of 20 to 32 cells with
+       L = 32, long chains of 1,150 to 1,200 cells with L = 1,200), a TAP
+       bus-functional model, a channel driver, a CUT model with X cells and
+       defects, a functional-side model, an APB4 requester and the invariant
+       monitors
+   * - dv/tb_jtag
+     - ``sc_top`` driven through its TAP pins against the model's TAP
+       controller every TCK cycle, with a boundary-scan register model
+   * - dv/tb_jtag/openocd
+     - a remote_bitbang server around the Verilator model, scanned by OpenOCD
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What it checks
+   * - ``unit-*``
+     - each unit against its reference, with random stimulus, resets in
+       mid-traffic and an access in the first cycle after each reset
+   * - ``model-test``
+     - the model's pieces against hand-worked values (CRC check value
+       ``16'h29b1``, ring and MISR steps, frames, error paths, saturation)
+   * - ``polys-check``
+     - with galois: the ring's characteristic polynomial, computed from its
+       transition matrix, is primitive of degree 64 and equals the table; the
+       MISR polynomial is primitive; ring and MISR sequences match the model
+   * - ``encoder-sample``
+     - the encoder target on 40 patterns per density
+   * - ``top-short-linear_chan``, ``top-long-linear_chan``
+     - LINEAR patterns from the channels, chain data equal to the model bit
+       for bit before every capture, status and signature equal to the model
+   * - ``top-short-linear_tap``, ``top-long-linear_tap``
+     - the same with frames sent through CWDATA (TAP-only patterns)
+   * - ``top-short-mask_modes``
+     - hold, new, full and CONTROL MASK with X cells in the CUT
+   * - ``top-short-mask_new_encoded``
+     - mask bits solved by the encoder with the load and latched from the
+       ring
+   * - ``top-short-compare_pass``, ``top-short-compare_fail``
+     - signature compare pass, and fail with the right first failing index
+       and mismatch count for an injected defect
+   * - ``top-short-crc_retry``
+     - CRC error: capture suppressed, pattern not counted, MISR held through
+       the next masked unload, frames in flight dropped, wrong RESUME refused,
+       resend gives the error-free signature
+   * - ``top-short-load_corrupt_retry``
+     - corrupted load nibble near the end of a load on chains shorter than L,
+       then retry; the signature equals the error-free one
+   * - ``top-short-control_crc``
+     - CONTROL CRC error: nothing committed, resume wait, resend
+   * - ``top-short-tap_abort``
+     - TAP reset in the middle of a TAP-sourced load: the previous response is
+       compacted in full and the final signature equals the error-free one
+   * - ``top-short-trst_mid``, ``top-short-core_reset_mid``,
+       ``top-short-core_reset_tap``
+     - TRST alone and core reset alone in mid-traffic, followed by an access
+       in the first cycle after the reset ends
+   * - ``top-short-ack_drop``
+     - quiesce acknowledge falling while the tester owns the path
+   * - ``top-short-random_mix``
+     - random streams with errors, a slow TAP source and resets under traffic
+   * - ``top-long-period``
+     - the linear pattern period with continuous channels against L + C + 8
+   * - ``top-long-encoded``
+     - encoded patterns at 2% and 3% care bits through the RTL, chains checked
+       bit for bit
+   * - ``jtag-idcode``, ``jtag-tlr_walk``, ``jtag-random_walk``
+     - IDCODE, BYPASS, IR capture, five TMS high from each of the 16 states,
+       a random TMS walk against the model
+   * - ``jtag-bsr``
+     - SAMPLE/PRELOAD and EXTEST against the boundary-scan register model
+   * - ``jtag-config``, ``jtag-status``, ``jtag-cwdata``
+     - register access, refusals, dropped flag, STATUS snapshots, CWDATA
+       capture bits
+   * - ``jtag-trst_*``, ``jtag-rst_*``, ``jtag-both_resets``
+     - resets of one domain alone and of both, in mid-access and in
+       mid-stream, each followed by an ordinary access; a core reset never
+       repeats a TAP write; the CUT reset window after a core reset
+   * - ``jtag-openocd``
+     - OpenOCD scans BYPASS, IDCODE, VERSION through CONFIG and STATUS
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Where it is checked
+   * - chain data equals the model bit for bit
+     - CUT model before every capture, in every top-level test
+   * - no X reaches the MISR once masks are set
+     - model unknown flags with random X values in the CUT, compared through
+       the signature, in the mask and random tests
+   * - scan enable never rises without the quiesce acknowledge
+     - concurrent assertion in sc_occ and port monitors in both top-level
+       testbenches
+   * - five TCK with TMS high reach Test-Logic-Reset
+     - ``jtag-tlr_walk``, ``unit-tap`` and an assertion in sc_tap
+   * - sc_fdm never fires without a fault
+     - not checked yet, because the fault detection unit is not built
+
+Not run yet
+-----------
+
+Coverage, formal proofs, the place-and-route flow and gate-level simulation
+are not run yet. The test plan for the units that are not built carries these
+cases: the LBIST sessions with DR-5 and DR-6, the fault detection unit with
+its never-fires assertion, CODEWORD frames with DR-1 (held run and partial
+slice), DR-7 and DR-10, and a Murphi model of the frame, CRC and RESUME
+exchange before the CODEWORD retry logic is written.

@@ -1,0 +1,86 @@
+# Sciacca-LBIST
+
+Sciacca-LBIST is the test-access, scan-compression and logic BIST subsystem of
+an automotive radar back end, written in SystemVerilog. An IEEE 1149.1 TAP and
+four low-pin-count channels feed a frame receiver, which drives a 64-bit ring
+generator and phase shifter in front of 128 scan chains. The unload side masks
+X by chain group, compacts 128 chains into 8 outputs and compares a 64-bit
+MISR signature on chip. An on-chip clock controller produces the shift and
+capture pulses and keeps scan enable low unless the functional side has
+acknowledged the quiesce request.
+
+```
+ TCK TMS TDI TRST                       i_chan[3:0]            o_quiesce_req / i_quiesce_ack
+        │                                    │                          │
+     sc_tap ──CWDATA nibbles (sc_afifo)──► sc_lpct ◄─── CONFIG ────     sc_occ ──► o_cut_clk, o_scan_en,
+        │   register access, status (sc_xhs) │  │                         ▲          o_cut_rst_n
+        │                                    │  └─► sc_cwdec (CONTROL)    │ shift, capture
+        │                                    ▼                            │
+        │                      sc_ring (ring generator, phase shifter) ──►│ o_chain_si[127:0]
+        │                                                                  ▼
+        │                                                          CUT scan chains
+        │                                                                  │ i_chain_so[127:0]
+ o_tdo ◄┴─── STATUS ◄── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off)
+                                        └──► o_resp[1:0] (diagnostic mode)
+```
+
+## Features
+
+| Feature | State |
+| --- | --- |
+| IEEE 1149.1 TAP: 16-state controller, 8-bit IR, BYPASS, IDCODE, SAMPLE/PRELOAD and EXTEST control of an external boundary-scan register | built |
+| Private TAP registers CWDATA, CONFIG, LBIST and STATUS, crossing to the core through a Gray-pointer FIFO and toggle handshakes | built |
+| Resets of one clock domain alone, with synchronized reset indications and realignment of the crossings | built |
+| Frame receiver for LINEAR, CONTROL and RESUME frames from the channels or from TDI, CRC-16 per load, resume wait after every error | built |
+| 64-bit ring generator (8 feedback taps, 16 injected bits) and 144-output phase shifter from a generated constant table | built |
+| X masking of 16 groups (hold, new mask from the ring, full mask, CONTROL MASK), forced full mask and MISR hold on unloads without a response, per-chain length cut-off | built |
+| XOR compactor 128 to 8 with distinct odd-weight columns, diagnostic routing to the response pins | built |
+| 64-bit MISR, on-chip compare, first failing index, mismatch count | built |
+| Clock controller: quiesce handshake, settle windows, single and launch-on-capture double pulses, CUT reset after a core reset | built |
+| Codeword decoder (dictionary, literal, run-length and control codewords) | built, used for CONTROL frames only |
+| CODEWORD frames (decoded data into the chains or the ring) and the stream rate rule | not built |
+| In-system LBIST manager with APB4 registers, sessions, checkpoints and diagnosis | not built |
+| Fault detection over the control flops | not built |
+
+Until the LBIST manager and the fault detection unit are built, the APB4
+completer answers every access at once with `PSLVERR` high, `o_fault` and
+`o_irq` are 0, and `i_lbist_start` and `i_wake_req` are ignored.
+
+## Documents
+
+- doc/interface.rst: ports, registers, stream and codeword formats, errors and resets
+- doc/verification.rst: testbenches, tests, reference model and what each target runs
+- doc/design_review.rst: review findings with their fixes and covering tests
+- doc/known_issues.rst: failing tests, missed targets and features not built
+- include/sc_regs.h: register map for tester and host software
+
+## Running
+
+The test command, which CI runs on a clean clone through `.ci/run`, is:
+
+```
+make lint elab test mutants
+```
+
+| Target | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the shipped file lists, with the waivers in rtl/lint |
+| `make elab` | Yosys reads the whole design and fails on any unintended latch, combinational loop, undriven or multiply driven net |
+| `make test` | unit tests, the reference model self-test, the polynomial check, the encoder sample, the top-level and TAP-level tests and the OpenOCD scan |
+| `make mutants` | the committed mutant table, each mutant on a copy of rtl/ against its catching test |
+| `make encoder-full` | the encoder target on 500 patterns per density |
+| `make synth` | Yosys synthesis for IHP SG13G2 and OpenSTA timing at the slow corner |
+
+Verilator 5.052, slang, Yosys 0.69, OpenOCD, Python 3 with `galois`, and the
+IHP SG13G2 PDK under `$PDK_ROOT` (for `make synth`) are expected.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Patterns encoded at 2% care bits, L = 1,200, W = 8 | at least 95% | MEASURED_2 | `make encoder-full` |
+| Patterns encoded at 3% care bits | at least 80% | MEASURED_3 | `make encoder-full` |
+| Linear pattern period with continuous channels | at most L + C + 8 shift cycles | MEASURED_PERIOD | `make top-long-period` |
+| Core clock at the slow SG13G2 corner | 80 MHz | MEASURED_CLK | `make synth` |
+| TCK at the slow corner | 20 MHz | MEASURED_TCK | `make synth` |
+| Cell count after synthesis | | MEASURED_CELLS | `make synth` |
