@@ -34,7 +34,7 @@ module sc_crc16 #(
     crc_t  crc_mask;
   } row_t;
 
-  function automatic row_t matrix_row(int unsigned out_bit);
+  function automatic row_t matrix_row(logic [3:0] out_bit);
     row_t row;
     crc_t response;
     row = '0;
