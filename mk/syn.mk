@@ -1,1 +1,32 @@
-# Filled in by its owner
+# Synthesis and static timing for IHP SG13G2, slow corner
+
+PDK_ROOT ?= /opt/pdk
+LIBERTY ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+STA ?= sta
+SYN_DIR := $(BUILD)/syn
+# ABC delay target in ps, the 80 MHz period
+CLOCK_PS := 12500
+
+.PHONY: synth synth-check
+
+synth:
+	@echo "== synth: yosys, $(notdir $(LIBERTY))"
+	@test -f $(LIBERTY) || { echo "synth: liberty file $(LIBERTY) not found"; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	@rm -f $(SYN_DIR)/*.rpt $(SYN_DIR)/sc_top.v $(SYN_DIR)/summary.txt
+	TERM=xterm LIBERTY=$(LIBERTY) SYN_DIR=$(SYN_DIR) SYN_F=$(SYN_F) CLOCK_PS=$(CLOCK_PS) \
+		$(YOSYS) -q -l $(SYN_DIR)/yosys.log -c syn/synth.tcl > /dev/null 2>&1 || \
+		{ tail -30 $(SYN_DIR)/yosys.log; exit 1; }
+	@echo "== synth: opensta"
+	LIBERTY=$(LIBERTY) SYN_DIR=$(SYN_DIR) $(STA) -no_init -no_splash -exit syn/sta.tcl \
+		> $(SYN_DIR)/sta.log 2>&1 || { tail -30 $(SYN_DIR)/sta.log; exit 1; }
+	@grep -n -i "^error\|^warning" $(SYN_DIR)/sta.log && { echo "synth: OpenSTA reported problems"; exit 1; } || test $$? -eq 1
+	$(PYTHON) syn/summary.py $(SYN_DIR) | tee $(SYN_DIR)/summary.txt
+
+# Fail on a missing summary or any negative slack
+synth-check:
+	@test -s $(SYN_DIR)/summary.txt || { echo "synth-check: $(SYN_DIR)/summary.txt missing, run make synth"; exit 1; }
+	@grep -q "^slack setup worst " $(SYN_DIR)/summary.txt || { echo "synth-check: no setup slack in the summary"; exit 1; }
+	@grep -q "^slack hold worst " $(SYN_DIR)/summary.txt || { echo "synth-check: no hold slack in the summary"; exit 1; }
+	@awk '/^slack / && $$NF !~ /^[0-9.]+$$/ { print "synth-check: " $$0; bad = 1 } END { exit bad }' $(SYN_DIR)/summary.txt
+	@echo "synth-check: no negative slack"

@@ -1,0 +1,23 @@
+rtl/sc_pkg.sv
+rtl/sc_tables_pkg.sv
+rtl/sc_sync.sv
+rtl/sc_sync_rst.sv
+syn/sc_clkgate_sg13g2.sv
+rtl/sc_crc16.sv
+rtl/sc_afifo.sv
+rtl/sc_xhs.sv
+rtl/sc_tap.sv
+rtl/sc_ring.sv
+rtl/sc_xmask.sv
+rtl/sc_cmp.sv
+rtl/sc_misr.sv
+rtl/sc_occ.sv
+rtl/sc_cwdec_dict.sv
+rtl/sc_cwdec.sv
+rtl/sc_lpct_src.sv
+rtl/sc_lpct_rx.sv
+rtl/sc_lpct_seq.sv
+rtl/sc_lpct_ctl.sv
+rtl/sc_lpct_regs.sv
+rtl/sc_lpct.sv
+rtl/sc_top.sv

@@ -1,0 +1,69 @@
+# Timing constraints for sc_top
+
+# Core clock, 80 MHz
+create_clock -name core_clk -period 12.5 [get_ports i_clk]
+
+# TAP clock, 20 MHz
+create_clock -name tck -period 50.0 [get_ports i_tck]
+
+# CUT clock, the core clock through the clock gate in sc_occ. The clock ports
+# i_clk, i_tck and o_cut_clk carry clocks and get no port delay.
+create_generated_clock -name cut_clk -source [get_ports i_clk] -divide_by 1 [get_ports o_cut_clk]
+
+# Every crossing between the core and TAP domains goes through a synchronizer,
+# the Gray-pointer FIFO or a toggle handshake with held data, so the two
+# domains are not timed against each other.
+set_clock_groups -asynchronous -group {core_clk cut_clk} -group {tck}
+
+# Setup margin for jitter, hold margin for skew before the clock tree exists
+set_clock_uncertainty -setup 0.25 [get_clocks {core_clk cut_clk}]
+set_clock_uncertainty -setup 0.5 [get_clocks tck]
+set_clock_uncertainty -hold 0.05 [all_clocks]
+set_clock_transition 0.15 [all_clocks]
+
+# Core ports get 40 % of the period on the far side (5.0 ns), which leaves
+# 7.5 ns for the logic here. The minimum input delay is a flop clock-to-output
+# of the library, the minimum output delay assumes no hold time on the far side.
+set core_inputs [get_ports {i_chan[*] i_quiesce_ack i_wake_req i_lbist_start i_psel i_penable i_pwrite i_paddr[*] i_pwdata[*] i_pstrb[*] i_pprot[*]}]
+set core_outputs [get_ports {o_resp[*] o_quiesce_req o_pready o_prdata[*] o_pslverr o_fault o_irq}]
+set_input_delay -clock core_clk -max 5.0 $core_inputs
+set_input_delay -clock core_clk -min 0.2 $core_inputs
+set_output_delay -clock core_clk -max 5.0 $core_outputs
+set_output_delay -clock core_clk -min 0.0 $core_outputs
+
+# The chain, scan enable and CUT reset ports face CUT flops clocked by o_cut_clk
+set cut_inputs [get_ports {i_chain_so[*]}]
+set cut_outputs [get_ports {o_chain_si[*] o_scan_en o_cut_rst_n}]
+set_input_delay -clock cut_clk -max 5.0 $cut_inputs
+set_input_delay -clock cut_clk -min 0.2 $cut_inputs
+set_output_delay -clock cut_clk -max 5.0 $cut_outputs
+set_output_delay -clock cut_clk -min 0.0 $cut_outputs
+
+# The tester changes TMS, TDI and the TRST release on the falling edge of TCK
+# and takes TDO on the rising edge, as IEEE 1149.1 has it. The input delay
+# after the falling edge and the output delay before the rising edge stand for
+# the pad and board (10 ns each).
+set tap_inputs [get_ports {i_tms i_tdi i_trst_n}]
+set tap_outputs [get_ports {o_tdo o_tdo_en}]
+set_input_delay -clock tck -clock_fall -max 10.0 $tap_inputs
+set_input_delay -clock tck -clock_fall -min 0.0 $tap_inputs
+set_output_delay -clock tck -max 10.0 $tap_outputs
+set_output_delay -clock tck -min 0.0 $tap_outputs
+
+# The boundary-scan register sits on chip and runs on the rising edge of TCK,
+# so its ports get 40 % of the period (20 ns).
+set bsr_inputs [get_ports {i_bsr_tdo}]
+set bsr_outputs [get_ports {o_bsr_capture o_bsr_shift o_bsr_update o_bsr_extest}]
+set_input_delay -clock tck -max 20.0 $bsr_inputs
+set_input_delay -clock tck -min 0.2 $bsr_inputs
+set_output_delay -clock tck -max 20.0 $bsr_outputs
+set_output_delay -clock tck -min 0.0 $bsr_outputs
+
+# The core reset is synchronous to i_clk and enters only the two-flop reset
+# synchronizer in sc_top, so it is timed like any core input.
+set_input_delay -clock core_clk -max 5.0 [get_ports i_rst_n]
+set_input_delay -clock core_clk -min 0.2 [get_ports i_rst_n]
+
+# Drive every data input from a small buffer and load every output like a few gate inputs
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_inputs $cut_inputs $tap_inputs $bsr_inputs [get_ports i_rst_n]]
+set_load 0.02 [all_outputs]
