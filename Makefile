@@ -32,6 +32,7 @@ include mk/lint.mk
 include mk/syn.mk
 include mk/mutants.mk
 include mk/jtag.mk
+include mk/fdm.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"

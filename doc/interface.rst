@@ -194,7 +194,8 @@ Top-level ports
      - out
      - 1
      - ``i_clk``
-     - fault line to the safety controller
+     - fault line to the safety controller, high while the fault detection
+       alarm is set
    * - ``o_irq``
      - out
      - 1
@@ -206,10 +207,10 @@ Top-level ports
 lengths of 11 bits, one per chain, each at most 1,200 (default 1,200 for every
 chain).
 
-The LBIST manager and the fault detection unit are not built yet. Until they
-are, the following ports sit at fixed values: ``o_pready`` is 1,
-``o_prdata`` is 0 and ``o_pslverr`` is 1, so every APB access completes at
-once with an error and no effect. ``o_fault`` and ``o_irq`` are 0.
+The LBIST manager is not built yet. Until it is, the following ports sit at
+fixed values: ``o_pready`` is 1, ``o_prdata`` is 0 and ``o_pslverr`` is 1, so
+every APB access completes at once with an error and no effect. ``o_irq`` is
+0.
 ``i_lbist_start`` and ``i_wake_req`` are ignored. A register access through
 the LBIST instruction completes with the error bit set.
 
@@ -358,7 +359,8 @@ shifted in are ignored.
    * - 2
      - compare done: at least one signature compare has taken place
    * - 3
-     - fail: a signature compare mismatched (sticky)
+     - fail: a signature compare mismatched, or the fault detection alarm is
+       set (sticky)
    * - 4
      - load error (sticky)
    * - 5
@@ -371,7 +373,7 @@ shifted in are ignored.
      - overrun: the channel input FIFO overflowed, or stream data arrived
        without ownership (sticky)
    * - 9
-     - alarm of the fault detection unit (0 until it is built)
+     - alarm of the fault detection unit
    * - 10
      - refused: an ownership request was refused (sticky)
    * - 15:11
@@ -835,6 +837,135 @@ and the next load shift comes no earlier than RISE_SETTLE cycles later.
 Shift pulses are at least two cycles apart. A launch-capture pair is never
 split.
 
+Fault detection
+---------------
+
+The fault detection unit watches the control flops of the core: the state
+machines, the control bits of the counters, and the mode, ownership and
+handshake flags. These flops are grouped into partitions of at most 16 flops.
+Every partition is clocked by ``i_clk`` and reset by the core reset. In every
+cycle the value of each partition is compared with the list of values that
+its unit can reach. The lists form the constant table package
+``sc_fdm_table_pkg``. The unit also watches the parity of the configuration
+registers, of the 12 dictionary entries and of the mask register.
+
+An unlisted value or a parity error sets the alarm. The alarm is set at the
+second rising edge of ``i_clk`` after the edge that loads the unlisted value
+or the corrupted register, and at the third edge for a dictionary entry,
+whose parity check has a register of its own. Once set, the alarm holds until
+the core reset. CTRL.CLEAR and a TAP reset do not clear it. While the alarm is
+set:
+
+- ``o_fault`` is high;
+- STATUS bit 9 (alarm) and bit 3 (fail) are set, so a STATUS read never
+  shows a pass;
+- ``o_resp[1]`` is high while CTRL.DIAG_EN is clear.
+
+The alarm does not stop the stream, the scan path or the MISR. The first
+failing index and the mismatch count keep their own meaning, so you can tell
+an alarm from a signature mismatch by the alarm bit.
+
+Partitions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partition
+     - Unit
+     - Flops
+     - Width
+     - Reachable values
+   * - RX_FRAME
+     - ``sc_lpct_rx``
+     - ``state_r`` (4), ``mode_r`` (2), ``idle_count_r`` (2)
+     - 8
+     - 81
+   * - RX_DECODE
+     - ``sc_lpct_rx``
+     - ``ctl_bad_r``, ``cw_done_r``, ``cw_error_r``, ``cw_nib_valid_r``, ``cw_nib_last_r``
+     - 5
+     - 21
+   * - SEQ_LOAD
+     - ``sc_lpct_seq``
+     - ``ring_pending_r``, ``ring_last_r``, ``chain_valid_r``, ``chain_last_r``, ``chain_response_r``, ``fill_r``, ``owed_r``, ``drain_r`` (3)
+     - 10
+     - 480
+   * - SEQ_CAPTURE
+     - ``sc_lpct_seq``
+     - ``cap_state_r`` (2), ``dec_valid_r``, ``dec_take_r``, ``dec_mode_r`` (2), ``suppress_r``, ``response_r``, ``capture_start_r``, ``capture_decide_r``, ``capture_take_r``, ``mask_write_r``
+     - 12
+     - 496
+   * - CTL
+     - ``sc_lpct_ctl``
+     - ``open_r``, ``error_r``, ``pending_r``, ``dict_count_r`` (3), ``mask_write_r``, ``misr_clear_r``, ``misr_compare_r``, ``dict_write_r``, ``committed_r``
+     - 11
+     - 111
+   * - REGS
+     - ``sc_lpct_regs``
+     - ``ate_en_r``, ``chan_en_r``, ``diag_en_r``, ``ctrl_parity_r``, ``clear_r``, ``mask_write_r``, ``rsp_valid_r``, ``lbist_wait_r``, ``lbist_req_valid_r``, ``snap_valid_r``
+     - 10
+     - 113
+   * - SRC
+     - ``sc_lpct_src``
+     - ``phase_r``, ``src_tap_r``, ``overrun_r``, ``overflow_r``
+     - 4
+     - 11
+   * - OCC_OWNER
+     - ``sc_occ``
+     - ``state_r`` (3), ``phase_r`` (2), ``holder_r`` (2), ``owner_r`` (2), ``quiesce_req_r``, ``scan_en_r``, ``path_ready_r``, ``release_r``, ``cut_rst_n_r``
+     - 14
+     - 41
+   * - OCC_PULSE
+     - ``sc_occ``
+     - ``gate_en_r``, ``shift_pulse_r``, ``capture_pulse_r``, ``second_pulse_r``, ``decided_r``, ``take_r``, ``capture_done_r``, ``refused_r``, ``ate_blocked_r``, ``lbist_blocked_r``
+     - 10
+     - 87
+   * - CWDEC
+     - ``sc_cwdec``
+     - ``active_r``, ``state_r``, ``last_seen_r``, ``seg_valid_r``, ``ctl_valid_r``, ``ctl_op_r`` (4), ``done_r``, ``error_r``
+     - 11
+     - 55
+
+The flops are listed from the most significant bit of the partition value,
+which is the order of the fields of the partition types in ``sc_fdm_pkg``,
+with multi-bit registers in their own bit order. Each unit shows its
+partitions on an output port ``o_fdm_state``. The 10 partitions hold 95
+flops.
+
+Datapath registers are not part of any partition: the ring, slices, CRC
+registers, MISR, compactor, shift and field data, FIFO contents and pointers,
+and the values of the wide counters. Configuration fields are covered by their parity
+bits. The sticky status flags of the register bank are left out because every
+combination of them is reachable, so a check on them could never fire.
+
+Reachable values
+~~~~~~~~~~~~~~~~
+
+The lists are found for each unit on its own, with every input free, so they
+contain every value that the unit can reach inside ``sc_top`` and the alarm
+never fires on a fault-free design. A value that the unit reaches only with
+inputs that ``sc_top`` never drives (for example the LBIST request of
+``sc_occ``, tied to 0) is listed too, and a fault that produces such a value
+goes undetected.
+
+``scripts/fdm_reach.py`` builds the lists. A random simulation of the seven
+units in Verilator proposes candidate values. For each partition, SymbiYosys
+with ``abc pdr`` then proves that the partition never leaves the candidate
+set, starting from the core reset with the inputs free. A counterexample
+adds the values along its trace and the proof is repeated until it holds.
+Every listed value was seen in the simulation or in a counterexample trace,
+so it is reachable, and the final proof shows that no other value is. A
+proof that fails to converge, times out or returns an undecided result fails
+the flow. The flow takes about three minutes with two jobs.
+
+``make fdm-table`` regenerates ``rtl/sc_fdm_table_pkg.sv``, which records the
+SHA-256 of the RTL files it was made from. ``make fdm-table-check`` reruns the
+flow and fails if the result differs from the committed table, so you must
+regenerate the table after any change to these files. ``make test`` runs the
+quick ``make fdm-table-hash``, which only compares the recorded SHA-256 with
+the current files.
+
 Error behavior
 --------------
 
@@ -862,6 +993,9 @@ Error behavior
      - data dropped, overrun flag
    * - signature mismatch
      - sticky fail, first failing index kept, mismatch count incremented
+   * - unlisted partition value or parity error (see Fault detection)
+     - alarm latched until the core reset, ``o_fault`` high, STATUS alarm
+       and fail set
 
 In resume wait ``o_resp[0]`` is high and the receiver drops every nibble. It
 leaves resume wait only through a RESUME frame, which it recognizes after at
@@ -874,7 +1008,7 @@ no-op when it matches. Frames already in flight are dropped, so patterns are
 captured exactly once and in order, and a retry never changes a signature.
 
 When DIAG_EN is clear, ``o_resp[0]`` shows resume wait and ``o_resp[1]`` the
-sticky fail flag.
+sticky fail flag, which the fault detection alarm also sets.
 
 Reset of one domain alone
 -------------------------

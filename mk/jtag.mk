@@ -6,7 +6,8 @@ JTAG_TB_FILES := $(filter-out +incdir%,$(shell cat $(JTAG_TB_F))) $(wildcard dv/
 JTAG_MODEL := dv/model/sc_tap_model.c
 JTAG_TESTS := idcode tlr_walk random_walk bsr config status cwdata \
 	trst_config trst_cwdata rst_config rst_cwdata rst_no_repeat rst_cut \
-	both_resets
+	both_resets fdm_rx_frame fdm_rx_decode fdm_seq_load fdm_seq_capture fdm_ctl fdm_regs fdm_src \
+	fdm_occ_owner fdm_occ_pulse fdm_cwdec
 JTAG_OPENOCD_DIR := dv/tb_jtag/openocd
 JTAG_OPENOCD_TIMEOUT ?= 60
 JTAG_TEST_TIMEOUT ?= 120

@@ -44,7 +44,10 @@ module sc_cwdec
     input logic [ 4:0] i_dict_len,
     input logic [31:0] i_dict_data,
 
-    output logic [DICT_ENTRIES-1:0] o_dict_parity_error
+    output logic [DICT_ENTRIES-1:0] o_dict_parity_error,
+
+    // Fault detection partition
+    output sc_fdm_pkg::fdm_cwdec_t o_fdm_state
 );
 
   // The window holds the longest codeword (49 bits) and three more nibbles
@@ -452,6 +455,19 @@ module sc_cwdec
   assign o_done = done_r;
   assign o_error = error_r;
 
+  // Expose the control flops
+  assign o_fdm_state = '{
+          active: active_r,
+          state: state_r,
+          last_seen: last_seen_r,
+          seg_valid: seg_valid_r,
+          ctl_valid: ctl_valid_r,
+          ctl_op: ctl_op_r,
+          done: done_r,
+          error: error_r
+      };
+
+`ifndef SYNTHESIS
   // Window bounds
   a_window_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FILL_WIDTH'(WINDOW_BITS))
@@ -491,5 +507,7 @@ module sc_cwdec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done |-> !o_seg_valid && !run_busy && !o_ctl_valid)
   else $error("done before the last segment");
+
+`endif
 
 endmodule

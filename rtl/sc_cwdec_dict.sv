@@ -84,6 +84,7 @@ module sc_cwdec_dict
 
   assign o_parity_error = parity_error_r;
 
+`ifndef SYNTHESIS
   // Writes address a real entry
   a_write_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -96,5 +97,7 @@ module sc_cwdec_dict
       i_write_entry
   )])
   else $error("dictionary entry written with bad parity");
+
+`endif
 
 endmodule

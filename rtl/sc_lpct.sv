@@ -103,8 +103,9 @@ module sc_lpct
     input  count_t                  i_misr_mismatch_count,
 
     // Fault detection
-    input  logic       i_alarm,
-    output logic [5:0] o_cfg_parity_error
+    input  logic                        i_alarm,
+    output logic                  [5:0] o_cfg_parity_error,
+    output sc_fdm_pkg::fdm_lpct_t       o_fdm_state
 );
 
   // Configuration
@@ -214,7 +215,8 @@ module sc_lpct
       .o_snap                 (o_snap),
       .i_snap_ready           (i_snap_ready),
       .i_diag                 (i_diag),
-      .o_resp                 (o_resp)
+      .o_resp                 (o_resp),
+      .o_fdm_state            (o_fdm_state.regs)
   );
 
   sc_lpct_src u_src (
@@ -233,7 +235,8 @@ module sc_lpct
       .i_nib_ready (nib_ready),
       .o_src_tap   (src_tap),
       .o_overrun   (src_overrun),
-      .o_overflow  (src_overflow)
+      .o_overflow  (src_overflow),
+      .o_fdm_state (o_fdm_state.src)
   );
 
   sc_lpct_rx u_rx (
@@ -282,7 +285,8 @@ module sc_lpct
       .o_load_error     (ev_load_error),
       .o_frame_error    (ev_frame_error),
       .o_control_error  (ev_control_error),
-      .o_resume_wait    (resume_wait)
+      .o_resume_wait    (resume_wait),
+      .o_fdm_state      (o_fdm_state.rx)
   );
 
   sc_lpct_seq u_seq (
@@ -317,7 +321,8 @@ module sc_lpct
       .o_unload_has_response(o_unload_has_response),
       .o_unload_last        (o_unload_last),
       .o_mask_write         (seq_mask_write),
-      .o_mask_value         (seq_mask_value)
+      .o_mask_value         (seq_mask_value),
+      .o_fdm_state          (o_fdm_state.seq)
   );
 
   sc_lpct_ctl u_ctl (
@@ -343,7 +348,8 @@ module sc_lpct
       .o_dict_entry          (o_cw_dict_entry),
       .o_dict_len            (o_cw_dict_len),
       .o_dict_data           (o_cw_dict_data),
-      .o_committed           (ev_commit)
+      .o_committed           (ev_commit),
+      .o_fdm_state           (o_fdm_state.ctl)
   );
 
   // Ring commands

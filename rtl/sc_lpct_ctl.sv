@@ -37,7 +37,10 @@ module sc_lpct_ctl
     output logic  [           3:0] o_dict_entry,
     output logic  [           4:0] o_dict_len,
     output logic  [          31:0] o_dict_data,
-    output logic                   o_committed
+    output logic                   o_committed,
+
+    // Fault detection partition
+    output sc_fdm_pkg::fdm_ctl_t o_fdm_state
 );
 
   localparam int unsigned PTR_WIDTH = $clog2(STAGE_DEPTH);
@@ -187,18 +190,31 @@ module sc_lpct_ctl
     end
   end
 
-  assign o_stage_error          = error_r;
-  assign o_pending              = pending_r;
-  assign o_mask_write           = mask_write_r;
-  assign o_mask_value           = mask_value_r;
+  assign o_stage_error = error_r;
+  assign o_pending = pending_r;
+  assign o_mask_write = mask_write_r;
+  assign o_mask_value = mask_value_r;
   assign o_misr_clear_signature = misr_clear_r;
-  assign o_misr_compare         = misr_compare_r;
-  assign o_misr_expected        = expected_r;
-  assign o_dict_write           = dict_write_r;
-  assign o_dict_entry           = dict_entry_r;
-  assign o_dict_len             = dict_len_r;
-  assign o_dict_data            = dict_data_r;
-  assign o_committed            = committed_r;
+  assign o_misr_compare = misr_compare_r;
+  assign o_misr_expected = expected_r;
+  assign o_dict_write = dict_write_r;
+  assign o_dict_entry = dict_entry_r;
+  assign o_dict_len = dict_len_r;
+  assign o_dict_data = dict_data_r;
+  assign o_committed = committed_r;
+
+  // Expose the control flops
+  assign o_fdm_state = '{
+          open: open_r,
+          error: error_r,
+          pending: pending_r,
+          dict_count: dict_count_r,
+          mask_write: mask_write_r,
+          misr_clear: misr_clear_r,
+          misr_compare: misr_compare_r,
+          dict_write: dict_write_r,
+          committed: committed_r
+      };
 
   // Parameter check
   if ((1 << PTR_WIDTH) != STAGE_DEPTH) begin : g_bad_depth

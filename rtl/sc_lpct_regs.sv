@@ -62,7 +62,10 @@ module sc_lpct_regs
     output status_t       o_snap,
     input  logic          i_snap_ready,
     input  logic    [1:0] i_diag,
-    output logic    [1:0] o_resp
+    output logic    [1:0] o_resp,
+
+    // Fault detection partition
+    output sc_fdm_pkg::fdm_regs_t o_fdm_state
 );
 
   localparam int unsigned CTRL_ATE_EN = 0;
@@ -297,7 +300,7 @@ module sc_lpct_regs
     end else begin
       snap_valid_r <= 1'b1;
       if (snap_valid_r && i_snap_ready) snap_seq_r <= snap_seq_r + 1'b1;
-      resp_r <= diag_en_r ? i_diag : {i_misr_fail, i_resume_wait};
+      resp_r <= diag_en_r ? i_diag : {i_misr_fail | i_alarm, i_resume_wait};
     end
   end
 
@@ -306,7 +309,7 @@ module sc_lpct_regs
     o_snap.core_ready           = 1'b1;
     o_snap.owned                = (i_owner == OWNER_ATE);
     o_snap.compare_done         = i_misr_compare_done;
-    o_snap.fail                 = i_misr_fail;
+    o_snap.fail                 = i_misr_fail | i_alarm;
     o_snap.load_error           = load_error_r;
     o_snap.frame_error          = frame_error_r;
     o_snap.control_error        = control_error_r;
@@ -326,31 +329,45 @@ module sc_lpct_regs
   end
 
   // Parity check per register, bit 5 unused
-  assign o_cfg_parity_error[PARITY_CTRL]      = ^{ate_en_r, chan_en_r, diag_en_r, ctrl_parity_r};
+  assign o_cfg_parity_error[PARITY_CTRL] = ^{ate_en_r, chan_en_r, diag_en_r, ctrl_parity_r};
   assign o_cfg_parity_error[PARITY_CHAIN_LEN] = ^{chain_len_r, chain_len_parity_r};
-  assign o_cfg_parity_error[PARITY_WARMUP]    = ^{warmup_r, warmup_parity_r};
-  assign o_cfg_parity_error[PARITY_CAPTURE]   = ^{capture_r, capture_parity_r};
-  assign o_cfg_parity_error[PARITY_DIAG]      = ^{sel1_r, sel0_r, diag_parity_r};
-  assign o_cfg_parity_error[5]                = 1'b0;
+  assign o_cfg_parity_error[PARITY_WARMUP] = ^{warmup_r, warmup_parity_r};
+  assign o_cfg_parity_error[PARITY_CAPTURE] = ^{capture_r, capture_parity_r};
+  assign o_cfg_parity_error[PARITY_DIAG] = ^{sel1_r, sel0_r, diag_parity_r};
+  assign o_cfg_parity_error[5] = 1'b0;
 
-  assign o_rsp_valid                          = rsp_valid_r;
-  assign o_rsp                                = rsp_r;
-  assign o_lbist_req_valid                    = lbist_req_valid_r;
-  assign o_lbist_req                          = lbist_req_r;
-  assign o_ate_en                             = ate_en_r;
-  assign o_chan_en                            = chan_en_r;
-  assign o_clear                              = clear_r;
-  assign o_chain_len                          = chain_len_r;
-  assign o_warmup                             = warmup_r;
-  assign o_capture_cfg                        = capture_r;
-  assign o_diag_sel0                          = sel0_r;
-  assign o_diag_sel1                          = sel1_r;
-  assign o_mask_write                         = mask_write_r;
-  assign o_mask_value                         = mask_value_r;
-  assign o_capture_count                      = capture_count_r;
-  assign o_commit_count                       = commit_count_r;
-  assign o_snap_valid                         = snap_valid_r;
-  assign o_resp                               = resp_r;
+  assign o_rsp_valid = rsp_valid_r;
+  assign o_rsp = rsp_r;
+  assign o_lbist_req_valid = lbist_req_valid_r;
+  assign o_lbist_req = lbist_req_r;
+  assign o_ate_en = ate_en_r;
+  assign o_chan_en = chan_en_r;
+  assign o_clear = clear_r;
+  assign o_chain_len = chain_len_r;
+  assign o_warmup = warmup_r;
+  assign o_capture_cfg = capture_r;
+  assign o_diag_sel0 = sel0_r;
+  assign o_diag_sel1 = sel1_r;
+  assign o_mask_write = mask_write_r;
+  assign o_mask_value = mask_value_r;
+  assign o_capture_count = capture_count_r;
+  assign o_commit_count = commit_count_r;
+  assign o_snap_valid = snap_valid_r;
+  assign o_resp = resp_r;
+
+  // Expose the control flops
+  assign o_fdm_state = '{
+          ate_en: ate_en_r,
+          chan_en: chan_en_r,
+          diag_en: diag_en_r,
+          ctrl_parity: ctrl_parity_r,
+          clear: clear_r,
+          mask_write: mask_write_r,
+          rsp_valid: rsp_valid_r,
+          lbist_wait: lbist_wait_r,
+          lbist_req_valid: lbist_req_valid_r,
+          snap_valid: snap_valid_r
+      };
 
 `ifndef SYNTHESIS
   // Assertions

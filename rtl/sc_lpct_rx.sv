@@ -62,7 +62,10 @@ module sc_lpct_rx
     output logic o_load_error,
     output logic o_frame_error,
     output logic o_control_error,
-    output logic o_resume_wait
+    output logic o_resume_wait,
+
+    // Fault detection partition
+    output sc_fdm_pkg::fdm_rx_t o_fdm_state
 );
 
   localparam int unsigned FIELD_WIDTH = 24;
@@ -474,30 +477,40 @@ module sc_lpct_rx
     end
   end
 
-  assign o_nib_ready     = can_take;
-  assign o_boundary      = ~in_frame;
-  assign o_ring_clear    = ring_clear;
-  assign o_ring_step     = ring_step;
-  assign o_ring_inject   = nib;
-  assign o_load_step     = load_step;
-  assign o_load_index    = index_r;
-  assign o_load_last     = (index_r == i_chain_len - 1'b1);
-  assign o_load_abort    = load_abort;
-  assign o_dec_valid     = dec_valid;
-  assign o_dec_take      = dec_take;
-  assign o_dec_mode      = mode_r;
-  assign o_cw_flush      = cw_flush;
-  assign o_cw_nib_valid  = cw_nib_valid_r;
-  assign o_cw_nib_data   = cw_nib_data_r;
-  assign o_cw_nib_last   = cw_nib_last_r;
-  assign o_ctl_start     = ctl_start;
-  assign o_ctl_drop      = ctl_drop;
-  assign o_ctl_commit    = ctl_commit;
-  assign o_capture       = capture_event;
-  assign o_load_error    = load_error;
-  assign o_frame_error   = frame_error;
+  assign o_nib_ready = can_take;
+  assign o_boundary = ~in_frame;
+  assign o_ring_clear = ring_clear;
+  assign o_ring_step = ring_step;
+  assign o_ring_inject = nib;
+  assign o_load_step = load_step;
+  assign o_load_index = index_r;
+  assign o_load_last = (index_r == i_chain_len - 1'b1);
+  assign o_load_abort = load_abort;
+  assign o_dec_valid = dec_valid;
+  assign o_dec_take = dec_take;
+  assign o_dec_mode = mode_r;
+  assign o_cw_flush = cw_flush;
+  assign o_cw_nib_valid = cw_nib_valid_r;
+  assign o_cw_nib_data = cw_nib_data_r;
+  assign o_cw_nib_last = cw_nib_last_r;
+  assign o_ctl_start = ctl_start;
+  assign o_ctl_drop = ctl_drop;
+  assign o_ctl_commit = ctl_commit;
+  assign o_capture = capture_event;
+  assign o_load_error = load_error;
+  assign o_frame_error = frame_error;
   assign o_control_error = control_error;
-  assign o_resume_wait   = (state_r == RX_WAIT);
+  assign o_resume_wait = (state_r == RX_WAIT);
+
+  // Expose the control flops
+  assign o_fdm_state.frame = '{state: state_r, mode: mode_r, idle_count: idle_count_r};
+  assign o_fdm_state.decode = '{
+          ctl_bad: ctl_bad_r,
+          cw_done: cw_done_r,
+          cw_error: cw_error_r,
+          cw_nib_valid: cw_nib_valid_r,
+          cw_nib_last: cw_nib_last_r
+      };
 
 `ifndef SYNTHESIS
   // Assertions

@@ -47,7 +47,10 @@ module sc_lpct_seq
 
     // Mask mode of a captured pattern
     output logic  o_mask_write,
-    output mask_t o_mask_value
+    output mask_t o_mask_value,
+
+    // Fault detection partitions
+    output sc_fdm_pkg::fdm_seq_t o_fdm_state
 );
 
   // A commit waits this long after the last shift, so the unload has passed the
@@ -277,6 +280,30 @@ module sc_lpct_seq
   assign o_unload_last = chain_last_r;
   assign o_mask_write = mask_write_r;
   assign o_mask_value = mask_value_r;
+
+  // Expose the control flops
+  assign o_fdm_state.load = '{
+          ring_pending: ring_pending_r,
+          ring_last: ring_last_r,
+          chain_valid: chain_valid_r,
+          chain_last: chain_last_r,
+          chain_response: chain_response_r,
+          fill: fill_r,
+          owed: owed_r,
+          drain: drain_r
+      };
+  assign o_fdm_state.capture = '{
+          cap_state: cap_state_r,
+          dec_valid: dec_valid_r,
+          dec_take: dec_take_r,
+          dec_mode: dec_mode_r,
+          suppress: suppress_r,
+          response: response_r,
+          capture_start: capture_start_r,
+          capture_decide: capture_decide_r,
+          capture_take: capture_take_r,
+          mask_write: mask_write_r
+      };
 
 `ifndef SYNTHESIS
   // Assertions

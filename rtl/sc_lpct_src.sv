@@ -32,7 +32,10 @@ module sc_lpct_src
 
     // Events
     output logic o_overrun,
-    output logic o_overflow
+    output logic o_overflow,
+
+    // Fault detection partition
+    output sc_fdm_pkg::fdm_src_t o_fdm_state
 );
 
   localparam int unsigned PTR_WIDTH = $clog2(CHAN_FIFO_DEPTH);
@@ -106,8 +109,16 @@ module sc_lpct_src
     if (chan_push) chan_mem_r[wr_ptr_r[PTR_WIDTH-1:0]] <= i_chan;
   end
 
-  assign o_overrun  = overrun_r;
+  assign o_overrun = overrun_r;
   assign o_overflow = overflow_r;
+
+  // Expose the control flops
+  assign o_fdm_state = '{
+          phase: phase_r,
+          src_tap: src_tap_r,
+          overrun: overrun_r,
+          overflow: overflow_r
+      };
 
   // Parameter check
   if (CHAN_FIFO_DEPTH < 2 || (1 << PTR_WIDTH) != CHAN_FIFO_DEPTH) begin : g_bad_depth

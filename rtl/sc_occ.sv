@@ -36,7 +36,10 @@ module sc_occ
     // CUT
     output logic o_cut_clk,
     output logic o_scan_en,
-    output logic o_cut_rst_n
+    output logic o_cut_rst_n,
+
+    // Fault detection partitions
+    output sc_fdm_pkg::fdm_occ_t o_fdm_state
 );
 
   localparam int unsigned SETTLE_WIDTH = 4;
@@ -353,15 +356,41 @@ module sc_occ
       .o_gclk   (o_cut_clk)
   );
 
-  assign o_owner        = owner_r;
-  assign o_path_ready   = path_ready_r;
-  assign o_refused      = refused_r;
-  assign o_quiesce_req  = quiesce_req_r;
-  assign o_shift_pulse  = shift_pulse_r;
+  assign o_owner = owner_r;
+  assign o_path_ready = path_ready_r;
+  assign o_refused = refused_r;
+  assign o_quiesce_req = quiesce_req_r;
+  assign o_shift_pulse = shift_pulse_r;
   assign o_capture_done = capture_done_r;
-  assign o_scan_en      = scan_en_r;
-  assign o_cut_rst_n    = cut_rst_n_r;
+  assign o_scan_en = scan_en_r;
+  assign o_cut_rst_n = cut_rst_n_r;
 
+  // Expose the control flops
+  assign o_fdm_state.owner = '{
+          state: state_r,
+          phase: phase_r,
+          holder: holder_r,
+          owner: owner_r,
+          quiesce_req: quiesce_req_r,
+          scan_en: scan_en_r,
+          path_ready: path_ready_r,
+          release_pending: release_r,
+          cut_rst_n: cut_rst_n_r
+      };
+  assign o_fdm_state.pulse = '{
+          gate_en: gate_en_r,
+          shift_pulse: shift_pulse_r,
+          capture_pulse: capture_pulse_r,
+          second_pulse: second_pulse_r,
+          decided: decided_r,
+          take: take_r,
+          capture_done: capture_done_r,
+          refused: refused_r,
+          ate_blocked: ate_blocked_r,
+          lbist_blocked: lbist_blocked_r
+      };
+
+`ifndef SYNTHESIS
   // Scan enable never rises without the acknowledge
   a_scan_en_rise_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
@@ -425,5 +454,7 @@ module sc_occ
   a_path_ready_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) path_ready_r |-> owner_r != OWNER_NONE)
   else $error("path ready without an owner");
+
+`endif
 
 endmodule

@@ -1,4 +1,6 @@
 rtl/sc_pkg.sv
+rtl/sc_fdm_pkg.sv
+rtl/sc_fdm_table_pkg.sv
 rtl/sc_tables_pkg.sv
 rtl/sc_sync.sv
 rtl/sc_sync_rst.sv
@@ -20,4 +22,6 @@ rtl/sc_lpct_seq.sv
 rtl/sc_lpct_ctl.sv
 rtl/sc_lpct_regs.sv
 rtl/sc_lpct.sv
+rtl/sc_fdm_part.sv
+rtl/sc_fdm.sv
 rtl/sc_top.sv

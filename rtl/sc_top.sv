@@ -2,6 +2,7 @@
 
 module sc_top
   import sc_pkg::*;
+  import sc_fdm_pkg::*;
 #(
     parameter logic [31:0] IDCODE_VALUE = IDCODE_DEFAULT,
     parameter len_t CHAIN_LENGTHS[NUM_CHAINS] = '{default: len_t'(MAX_CHAIN_LEN)}
@@ -262,29 +263,36 @@ module sc_top
 
   assign lbist_rsp = '{error: 1'b1, rdata: '0};
 
+  // Fault detection partitions, parity checks and alarm
+  fdm_lpct_t                     lpct_fdm_state;
+  fdm_occ_t                      occ_fdm_state;
+  fdm_cwdec_t                    cw_fdm_state;
+  logic                          mask_parity_error;
+  logic                          alarm;
+
   // Codeword decoder
-  logic                       cw_flush;
-  logic                       cw_dict_direct;
-  logic                       cw_nib_valid;
-  nibble_t                    cw_nib_data;
-  logic                       cw_nib_last;
-  logic                       cw_nib_ready;
-  logic                       cw_seg_valid;
-  logic    [             6:0] cw_seg_len;
-  logic    [   SEG_WIDTH-1:0] cw_seg_data;
-  logic                       cw_seg_ready;
-  logic                       cw_ctl_valid;
-  ctl_op_e                    cw_ctl_op;
-  logic    [            31:0] cw_ctl_data;
-  logic    [             3:0] cw_ctl_entry;
-  logic    [             4:0] cw_ctl_len;
-  logic                       cw_done;
-  logic                       cw_error;
-  logic                       cw_dict_write;
-  logic    [             3:0] cw_dict_entry;
-  logic    [             4:0] cw_dict_len;
-  logic    [            31:0] cw_dict_data;
-  logic    [DICT_ENTRIES-1:0] cw_dict_parity_error;
+  logic                          cw_flush;
+  logic                          cw_dict_direct;
+  logic                          cw_nib_valid;
+  nibble_t                       cw_nib_data;
+  logic                          cw_nib_last;
+  logic                          cw_nib_ready;
+  logic                          cw_seg_valid;
+  logic       [             6:0] cw_seg_len;
+  logic       [   SEG_WIDTH-1:0] cw_seg_data;
+  logic                          cw_seg_ready;
+  logic                          cw_ctl_valid;
+  ctl_op_e                       cw_ctl_op;
+  logic       [            31:0] cw_ctl_data;
+  logic       [             3:0] cw_ctl_entry;
+  logic       [             4:0] cw_ctl_len;
+  logic                          cw_done;
+  logic                          cw_error;
+  logic                          cw_dict_write;
+  logic       [             3:0] cw_dict_entry;
+  logic       [             4:0] cw_dict_len;
+  logic       [            31:0] cw_dict_data;
+  logic       [DICT_ENTRIES-1:0] cw_dict_parity_error;
 
   sc_cwdec u_cwdec (
       .i_clk              (i_clk),
@@ -310,7 +318,8 @@ module sc_top
       .i_dict_entry       (cw_dict_entry),
       .i_dict_len         (cw_dict_len),
       .i_dict_data        (cw_dict_data),
-      .o_dict_parity_error(cw_dict_parity_error)
+      .o_dict_parity_error(cw_dict_parity_error),
+      .o_fdm_state        (cw_fdm_state)
   );
 
   // Ring generator and phase shifter
@@ -365,7 +374,8 @@ module sc_top
       .o_capture_done  (capture_done),
       .o_cut_clk       (o_cut_clk),
       .o_scan_en       (o_scan_en),
-      .o_cut_rst_n     (o_cut_rst_n)
+      .o_cut_rst_n     (o_cut_rst_n),
+      .o_fdm_state     (occ_fdm_state)
   );
 
   // Receiver and hybrid controller
@@ -467,8 +477,9 @@ module sc_top
       .i_misr_fail            (misr_fail),
       .i_misr_first_fail_index(misr_first_fail_index),
       .i_misr_mismatch_count  (misr_mismatch_count),
-      .i_alarm                (1'b0),
-      .o_cfg_parity_error     (cfg_parity_error)
+      .i_alarm                (alarm),
+      .o_cfg_parity_error     (cfg_parity_error),
+      .o_fdm_state            (lpct_fdm_state)
   );
 
   // Unload path: capture and mask, compactor, MISR
@@ -497,7 +508,8 @@ module sc_top
       .o_valid       (xm_valid),
       .o_data        (xm_data),
       .o_has_response(xm_has_response),
-      .o_last        (xm_last)
+      .o_last        (xm_last),
+      .o_parity_error(mask_parity_error)
   );
 
   sc_cmp u_cmp (
@@ -535,11 +547,25 @@ module sc_top
       .o_response_count  (misr_response_count)
   );
 
+  // Fault detection on the core's control flops
+  sc_fdm u_fdm (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_lpct_state       (lpct_fdm_state),
+      .i_occ_state        (occ_fdm_state),
+      .i_cwdec_state      (cw_fdm_state),
+      .i_cfg_parity_error (cfg_parity_error),
+      .i_dict_parity_error(cw_dict_parity_error),
+      .i_mask_parity_error(mask_parity_error),
+      .o_alarm            (alarm)
+  );
+
+  assign o_fault   = alarm;
+
   // Ports of units not built yet, at their documented idle values
   assign o_pready  = 1'b1;
   assign o_prdata  = '0;
   assign o_pslverr = 1'b1;
-  assign o_fault   = 1'b0;
   assign o_irq     = 1'b0;
 
 endmodule

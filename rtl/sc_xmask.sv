@@ -26,7 +26,10 @@ module sc_xmask
     output logic   o_valid,
     output slice_t o_data,
     output logic   o_has_response,
-    output logic   o_last
+    output logic   o_last,
+
+    // Fault detection
+    output logic o_parity_error
 );
 
   mask_t  mask_r;
@@ -104,6 +107,9 @@ module sc_xmask
   assign o_data         = so_r & length_keep & group_keep & {NUM_CHAINS{has_response_r}};
   assign o_has_response = has_response_r;
   assign o_last         = last_r;
+
+  // Check the mask register against its parity bit
+  assign o_parity_error = mask_parity_r ^ (^mask_r);
 
   // Check the chain lengths
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_length_check

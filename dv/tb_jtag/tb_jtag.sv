@@ -11,7 +11,6 @@ module tb_jtag;
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
-  logic fault;
   logic irq;
 
   tb_jtag_if #(.BSR_CELLS(BSR_CELLS)) vif ();
@@ -51,7 +50,7 @@ module tb_jtag;
       .o_pready     (pready),
       .o_prdata     (prdata),
       .o_pslverr    (pslverr),
-      .o_fault      (fault),
+      .o_fault      (vif.fault),
       .o_irq        (irq)
   );
 
@@ -78,6 +77,13 @@ module tb_jtag;
       .i_quiesce_req  (vif.quiesce_req),
       .o_quiesce_ack  (vif.quiesce_ack),
       .o_request_count(vif.request_count)
+  );
+
+  tb_jtag_fdm fdm (
+      .i_clk    (vif.clk),
+      .i_request(vif.fdm_request),
+      .o_done   (vif.fdm_done),
+      .o_found  (vif.fdm_found)
   );
 
   // Generate the core clock, stopping it only when low

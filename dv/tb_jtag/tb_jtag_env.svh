@@ -905,6 +905,59 @@ class tb_jtag_env;
     set_ownership(1'b0);
   endtask
 
+  // Corrupt one partition and check the alarm, o_fault and STATUS until a core reset
+  task test_fdm(input int part);
+    status_t status;
+    read_status(status);
+    if (status.alarm || status.fail || vif.fault !== 1'b0)
+      $fatal(
+          1, "alarm %b fail %b o_fault %b before the fault", status.alarm, status.fail, vif.fault
+      );
+
+    $display("fdm: force an unlisted value into partition %0d", part);
+    @(negedge vif.clk);
+    vif.fdm_request = part;
+    wait (vif.fdm_done);
+    if (!vif.fdm_found) $fatal(1, "no unlisted value found for partition %0d", part);
+    if (vif.fault !== 1'b0) $fatal(1, "o_fault high one edge after the corrupted value");
+    @(posedge vif.clk);
+    #1;
+    if (vif.fault !== 1'b1) $fatal(1, "o_fault low two edges after the corrupted value");
+
+    $display("fdm: alarm latched, STATUS alarm and fail set, o_resp[1] high");
+    clk_cycles(200);
+    if (vif.fault !== 1'b1 || vif.resp[1] !== 1'b1)
+      $fatal(1, "o_fault %b o_resp[1] %b 200 cycles later", vif.fault, vif.resp[1]);
+
+    // Let the snapshot cross on a running TCK before the capture
+    bfm.idle(20);
+    read_status(status);
+    if (!status.alarm || !status.fail || !status.core_ready)
+      $fatal(1, "STATUS alarm %b fail %b ready %b", status.alarm, status.fail, status.core_ready);
+    cfg_write(CFG_CTRL, 32'h0000_0008, 1'b0);
+    bfm.idle(20);
+    read_status(status);
+    if (!status.alarm || !status.fail || vif.fault !== 1'b1)
+      $fatal(1, "CTRL.CLEAR released the alarm");
+
+    $display("fdm: core reset releases the alarm");
+    core_reset_assert();
+    clk_cycles(4);
+    core_reset_release();
+    clk_cycles(40);
+    if (vif.fault !== 1'b0) $fatal(1, "o_fault high after the core reset");
+    bfm.idle(20);
+    read_status(status);
+    if (status.alarm || status.fail || !status.core_ready)
+      $fatal(
+          1,
+          "STATUS alarm %b fail %b ready %b after the core reset",
+          status.alarm,
+          status.fail,
+          status.core_ready
+      );
+  endtask
+
   // Power up with both resets asserted, then run one test
   task run(input string test);
     vif.ack_enable = 1'b1;
@@ -937,6 +990,16 @@ class tb_jtag_env;
       "rst_no_repeat": test_rst_no_repeat();
       "rst_cut": test_rst_cut();
       "both_resets": test_both_resets();
+      "fdm_rx_frame": test_fdm(sc_fdm_table_pkg::PART_RX_FRAME);
+      "fdm_rx_decode": test_fdm(sc_fdm_table_pkg::PART_RX_DECODE);
+      "fdm_seq_load": test_fdm(sc_fdm_table_pkg::PART_SEQ_LOAD);
+      "fdm_seq_capture": test_fdm(sc_fdm_table_pkg::PART_SEQ_CAPTURE);
+      "fdm_ctl": test_fdm(sc_fdm_table_pkg::PART_CTL);
+      "fdm_regs": test_fdm(sc_fdm_table_pkg::PART_REGS);
+      "fdm_src": test_fdm(sc_fdm_table_pkg::PART_SRC);
+      "fdm_occ_owner": test_fdm(sc_fdm_table_pkg::PART_OCC_OWNER);
+      "fdm_occ_pulse": test_fdm(sc_fdm_table_pkg::PART_OCC_PULSE);
+      "fdm_cwdec": test_fdm(sc_fdm_table_pkg::PART_CWDEC);
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("%0d TCK cycles", vif.cycle_count);

@@ -27,6 +27,12 @@ interface tb_jtag_if #(
   logic cut_clk;
   logic cut_rst_n;
   logic [1:0] resp;
+  logic fault;
+
+  // Fault detection tests
+  int fdm_request = -1;
+  bit fdm_done;
+  bit fdm_found;
   int request_count;
   bit ack_enable;
 

@@ -1,0 +1,6 @@
+rtl/sc_pkg.sv
+rtl/sc_fdm_pkg.sv
+rtl/sc_fdm_table_pkg.sv
+rtl/sc_fdm_part.sv
+rtl/sc_fdm.sv
+dv/unit/fdm/tb_fdm.sv

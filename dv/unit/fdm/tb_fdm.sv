@@ -1,0 +1,264 @@
+// Fault detection unit testbench
+
+module tb_fdm;
+
+  import sc_pkg::*;
+  import sc_fdm_pkg::*;
+  import sc_fdm_table_pkg::*;
+
+  localparam int unsigned ALARM_LATENCY = 2;
+  localparam int unsigned HOLD_CYCLES = 50;
+  localparam int unsigned WALK_CYCLES = 4000;
+  localparam int unsigned DATA_SEED = 32'h5eed_fd01;
+  localparam int unsigned PARITY_INPUTS = 6 + DICT_ENTRIES + 1;
+
+  logic                           clk = 1'b0;
+  logic                           rst_n;
+  fdm_lpct_t                      lpct_state;
+  fdm_occ_t                       occ_state;
+  fdm_cwdec_t                     cwdec_state;
+  logic        [             5:0] cfg_parity_error;
+  logic        [DICT_ENTRIES-1:0] dict_parity_error;
+  logic                           mask_parity_error;
+  logic                           alarm;
+  int                             errors = 0;
+  int unsigned                    random_state = DATA_SEED;
+
+  sc_fdm u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_lpct_state       (lpct_state),
+      .i_occ_state        (occ_state),
+      .i_cwdec_state      (cwdec_state),
+      .i_cfg_parity_error (cfg_parity_error),
+      .i_dict_parity_error(dict_parity_error),
+      .i_mask_parity_error(mask_parity_error),
+      .o_alarm            (alarm)
+  );
+
+  always #6.25 clk = ~clk;
+
+  // Draw test data from a fixed seed
+  function automatic int unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  // Partition properties from the table
+  function automatic int unsigned part_width(int unsigned part);
+    unique case (part)
+      PART_RX_FRAME: return RX_FRAME_WIDTH;
+      PART_RX_DECODE: return RX_DECODE_WIDTH;
+      PART_SEQ_LOAD: return SEQ_LOAD_WIDTH;
+      PART_SEQ_CAPTURE: return SEQ_CAPTURE_WIDTH;
+      PART_CTL: return CTL_WIDTH;
+      PART_REGS: return REGS_WIDTH;
+      PART_SRC: return SRC_WIDTH;
+      PART_OCC_OWNER: return OCC_OWNER_WIDTH;
+      PART_OCC_PULSE: return OCC_PULSE_WIDTH;
+      default: return CWDEC_WIDTH;
+    endcase
+  endfunction
+
+  function automatic int unsigned part_count(int unsigned part);
+    unique case (part)
+      PART_RX_FRAME: return RX_FRAME_COUNT;
+      PART_RX_DECODE: return RX_DECODE_COUNT;
+      PART_SEQ_LOAD: return SEQ_LOAD_COUNT;
+      PART_SEQ_CAPTURE: return SEQ_CAPTURE_COUNT;
+      PART_CTL: return CTL_COUNT;
+      PART_REGS: return REGS_COUNT;
+      PART_SRC: return SRC_COUNT;
+      PART_OCC_OWNER: return OCC_OWNER_COUNT;
+      PART_OCC_PULSE: return OCC_PULSE_COUNT;
+      default: return CWDEC_COUNT;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] part_legal(int unsigned part, int unsigned index);
+    unique case (part)
+      PART_RX_FRAME: return 16'(RX_FRAME_LEGAL[index]);
+      PART_RX_DECODE: return 16'(RX_DECODE_LEGAL[index]);
+      PART_SEQ_LOAD: return 16'(SEQ_LOAD_LEGAL[index]);
+      PART_SEQ_CAPTURE: return 16'(SEQ_CAPTURE_LEGAL[index]);
+      PART_CTL: return 16'(CTL_LEGAL[index]);
+      PART_REGS: return 16'(REGS_LEGAL[index]);
+      PART_SRC: return 16'(SRC_LEGAL[index]);
+      PART_OCC_OWNER: return 16'(OCC_OWNER_LEGAL[index]);
+      PART_OCC_PULSE: return 16'(OCC_PULSE_LEGAL[index]);
+      default: return 16'(CWDEC_LEGAL[index]);
+    endcase
+  endfunction
+
+  // Search the table the slow way, independently of the checker
+  function automatic bit listed(int unsigned part, logic [15:0] value);
+    for (int unsigned index = 0; index < part_count(part); index++) begin
+      if (part_legal(part, index) == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [15:0] random_legal(int unsigned part);
+    return part_legal(part, next_random() % part_count(part));
+  endfunction
+
+  // Find an unlisted value, or report that the partition has none
+  function automatic bit random_illegal(int unsigned part, output logic [15:0] value);
+    int unsigned space = 1 << part_width(part);
+    if (part_count(part) >= space) return 1'b0;
+    do begin
+      value = 16'(next_random() % space);
+    end while (listed(
+        part, value
+    ));
+    return 1'b1;
+  endfunction
+
+  task automatic set_part(int unsigned part, logic [15:0] value);
+    unique case (part)
+      PART_RX_FRAME: lpct_state.rx.frame = fdm_rx_frame_t'(value[RX_FRAME_WIDTH-1:0]);
+      PART_RX_DECODE: lpct_state.rx.decode = fdm_rx_decode_t'(value[RX_DECODE_WIDTH-1:0]);
+      PART_SEQ_LOAD: lpct_state.seq.load = fdm_seq_load_t'(value[SEQ_LOAD_WIDTH-1:0]);
+      PART_SEQ_CAPTURE: lpct_state.seq.capture = fdm_seq_capture_t'(value[SEQ_CAPTURE_WIDTH-1:0]);
+      PART_CTL: lpct_state.ctl = fdm_ctl_t'(value[CTL_WIDTH-1:0]);
+      PART_REGS: lpct_state.regs = fdm_regs_t'(value[REGS_WIDTH-1:0]);
+      PART_SRC: lpct_state.src = fdm_src_t'(value[SRC_WIDTH-1:0]);
+      PART_OCC_OWNER: occ_state.owner = fdm_occ_owner_t'(value[OCC_OWNER_WIDTH-1:0]);
+      PART_OCC_PULSE: occ_state.pulse = fdm_occ_pulse_t'(value[OCC_PULSE_WIDTH-1:0]);
+      default: cwdec_state = fdm_cwdec_t'(value[CWDEC_WIDTH-1:0]);
+    endcase
+  endtask
+
+  task automatic all_legal();
+    for (int unsigned part = 0; part < NUM_PARTITIONS; part++) set_part(part, random_legal(part));
+    cfg_parity_error  = '0;
+    dict_parity_error = '0;
+    mask_parity_error = 1'b0;
+  endtask
+
+  task automatic set_parity(int unsigned input_index, logic value);
+    if (input_index < 6) cfg_parity_error[input_index] = value;
+    else if (input_index < 6 + DICT_ENTRIES) dict_parity_error[input_index-6] = value;
+    else mask_parity_error = value;
+  endtask
+
+  task automatic fail(string message);
+    $display("ERROR at %0t: %s", $time, message);
+    errors++;
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // Inputs change after the falling edge and are sampled at the next rising edge
+  task automatic cycle();
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic reset();
+    rst_n = 1'b0;
+    all_legal();
+    repeat (3) cycle();
+    if (alarm !== 1'b0) fail("alarm set in reset");
+    rst_n = 1'b1;
+  endtask
+
+  // Apply one fault for one cycle, check the latency, the latch and the release by reset
+  task automatic check_fault(string name, int unsigned part, logic [15:0] value, int parity);
+    if (parity < 0) set_part(part, value);
+    else set_parity(parity, 1'b1);
+    cycle();
+    all_legal();
+    // The first edge registers the check, the second sets the alarm
+    for (int unsigned edge_count = 1; edge_count < ALARM_LATENCY; edge_count++) begin
+      if (alarm !== 1'b0) fail($sformatf("%s: alarm after %0d edges", name, edge_count));
+      cycle();
+    end
+    if (alarm !== 1'b1) fail($sformatf("%s: no alarm %0d edges later", name, ALARM_LATENCY));
+    for (int unsigned hold = 0; hold < HOLD_CYCLES; hold++) begin
+      for (int unsigned other = 0; other < NUM_PARTITIONS; other++) begin
+        set_part(other, random_legal(other));
+      end
+      cycle();
+      if (alarm !== 1'b1) fail($sformatf("%s: alarm released without reset", name));
+    end
+    reset();
+    repeat (4) begin
+      cycle();
+      if (alarm !== 1'b0) fail($sformatf("%s: alarm after reset with legal values", name));
+    end
+  endtask
+
+  initial begin
+    logic [15:0] bad;
+    int unsigned checked;
+
+    rst_n = 1'b0;
+    all_legal();
+    cycle();
+    reset();
+
+    // Walk through legal values only
+    $display("legal walk of %0d cycles", WALK_CYCLES);
+    for (int unsigned step = 0; step < WALK_CYCLES; step++) begin
+      for (int unsigned part = 0; part < NUM_PARTITIONS; part++) begin
+        if (next_random() % 4 == 0) set_part(part, random_legal(part));
+      end
+      cycle();
+      if (alarm !== 1'b0) fail($sformatf("alarm on legal values, step %0d", step));
+    end
+
+    // Every table entry is accepted
+    $display("every listed value");
+    for (int unsigned part = 0; part < NUM_PARTITIONS; part++) begin
+      for (int unsigned index = 0; index < part_count(part); index++) begin
+        set_part(part, part_legal(part, index));
+        cycle();
+      end
+      all_legal();
+    end
+    repeat (3) cycle();
+    if (alarm !== 1'b0) fail("alarm on a listed value");
+
+    // One unlisted value in each partition
+    for (int unsigned part = 0; part < NUM_PARTITIONS; part++) begin
+      for (int trial = 0; trial < 3; trial++) begin
+        if (!random_illegal(part, bad)) begin
+          fail($sformatf("partition %0d has no unlisted value", part));
+          break;
+        end
+        $display("partition %0d: unlisted value %0h", part, bad);
+        check_fault($sformatf("partition %0d value %0h", part, bad), part, bad, -1);
+        checked++;
+      end
+    end
+
+    // Every parity input
+    for (int parity = 0; parity < PARITY_INPUTS; parity++) begin
+      $display("parity input %0d", parity);
+      check_fault($sformatf("parity input %0d", parity), 0, '0, parity);
+    end
+
+    // An unlisted value held through reset fires again after the release
+    $display("fault held through reset");
+    void'(random_illegal(PART_OCC_OWNER, bad));
+    rst_n = 1'b0;
+    set_part(PART_OCC_OWNER, bad);
+    repeat (4) begin
+      cycle();
+      if (alarm !== 1'b0) fail("alarm while in reset");
+    end
+    rst_n = 1'b1;
+    cycle();
+    if (alarm !== 1'b0) fail("alarm one edge after the reset");
+    cycle();
+    if (alarm !== 1'b1) fail("no alarm two edges after the reset");
+    reset();
+
+    if (errors == 0 && checked == 3 * NUM_PARTITIONS) $display("TEST PASSED");
+    else $fatal(1, "%0d errors, %0d unlisted values checked", errors, checked);
+    $finish;
+  end
+
+endmodule
