@@ -33,6 +33,7 @@ include mk/syn.mk
 include mk/mutants.mk
 include mk/jtag.mk
 include mk/protocol.mk
+include mk/fdm.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"
