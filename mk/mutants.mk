@@ -1,1 +1,48 @@
-# Filled in by its owner
+# Mutation testing
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_SEED := dv/mutants/draw_seed_first.txt
+MUTANT_COUNT := 30
+MUTANT_DIR := $(BUILD)/mutants
+# Wall-clock limit of one mutant run in seconds, build included
+MUTANT_TIMEOUT := 900
+# Catching test of units without a testbench of their own
+MUTANT_TOP_TEST := mutants-top-short
+
+# Units whose rows run, each added in the landing where its own tests first pass
+MUTANT_UNITS :=
+MUTANT_UNITS += tap  # unit-tap passes
+MUTANT_UNITS += cwdec  # unit-cwdec passes
+MUTANT_UNITS += lpct  # unit-lpct passes
+MUTANT_UNITS += ring  # unit-ring passes
+MUTANT_UNITS += xmask  # unit-xmask passes
+MUTANT_UNITS += cmp  # unit-cmp passes
+MUTANT_UNITS += misr  # unit-misr passes
+MUTANT_UNITS += occ  # unit-occ passes
+MUTANT_UNITS += sync sync_rst clkgate  # unit-sync passes
+MUTANT_UNITS += afifo  # unit-afifo passes
+MUTANT_UNITS += xhs  # unit-xhs passes
+MUTANT_UNITS += crc16  # unit-crc16 passes
+
+# Catching tests of the enabled rows, run first so that a kill means a failing mutant
+MUTANT_TESTS = $(sort $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" \
+	'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) on[list[i]] = 1 } \
+	!/^\#/ && $$1 != "id" && ($$2 in on) { print $$9 }' $(wildcard $(MUTANT_TABLE)) /dev/null))
+
+.PHONY: mutants mutants-draw
+
+mutants: $(MUTANT_TESTS)
+	@echo "== mutants: units $(MUTANT_UNITS)"
+	@test -f $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
+	@test -n "$(strip $(MUTANT_UNITS))" || { echo "mutants: no unit enabled"; exit 1; }
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --work $(MUTANT_DIR) \
+		--timeout $(MUTANT_TIMEOUT) --units $(MUTANT_UNITS)
+
+# Draw rows for units that have none yet; existing rows are kept
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --seed $(MUTANT_SEED) \
+		--count $(MUTANT_COUNT) --top-test $(MUTANT_TOP_TEST)
+
+# Short-chain top-level tests as one catching target
+.PHONY: mutants-top-short
+mutants-top-short: $(addprefix top-short-,$(TOP_SHORT_TESTS))
