@@ -494,9 +494,11 @@ The channel port carries one nibble per shift cycle. Nibble bit ``k`` is on
 tester therefore holds each nibble for two cycles and changes it after the
 even edges. The channels are read only while CTRL.CHAN_EN is set and the tester
 owns the path. Otherwise they are ignored. Sampled nibbles wait in a 16-nibble
-input FIFO. An overflow inside a LINEAR load is a load error, an overflow
-elsewhere in a frame is a load error that leaves the next unload as it was,
-and an overflow between frames sets the overrun flag.
+input FIFO, sized in the section "Buffers" of the CODEWORD frame. An overflow
+inside a LINEAR load is a load error, an overflow elsewhere in a frame is a
+load error that leaves the next unload as it was (a CODEWORD frame follows the
+section "Errors in a CODEWORD frame"), and an overflow between frames sets the
+overrun flag.
 
 Stream format
 -------------
@@ -606,20 +608,179 @@ CODEWORD frame
      - destination and mode: bit 0 destination (0 chains, 1 ring injectors),
        bit 1 reserved 0, bits 3:2 mask mode (0 hold, 1 new, 2 full)
    * - 4
-     - P, payload length in nibbles
+     - P, payload length in nibbles, 1 to 65,535
    * - 1
      - check over the five preceding field nibbles
    * - P
      - payload: codewords
 
-With the chains as destination, every L x 128 decoded bits form one pattern
-load, bit ``c`` of each 128-bit slice going to chain ``c``. With the ring as
-destination, every (W + L) x 4 decoded bits form the warm-up and load nibbles
-of one linear pattern, bit 0 of each nibble first. The codeword after a
-completed load must be that load's CRC codeword. The decoder's data path into
-the chains and the ring is not built yet. Until it is, a CODEWORD header is
-a frame error, whether its check holds or not: the chains are not touched and
-the receiver goes to resume wait.
+A length of 0, a set reserved bit or mask mode 3 fails the header check. The
+payload is decoded as the section "Codewords" gives, and DICT_WRITE codewords
+rewrite the dictionary at once: the write takes effect at the next codeword,
+which may read the entry it wrote.
+
+The decoded bits are cut into loads of a fixed number of bits, the load size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Destination
+     - Load size in bits
+     - Use of the decoded bits
+   * - chains (bit 0 clear)
+     - L x 128
+     - 128-bit slices, the first decoded bit of a slice to chain 0. Slice
+       ``j`` of a load is shifted as load nibble ``j`` of a LINEAR frame.
+   * - ring (bit 0 set)
+     - (W + L) x 4
+     - nibbles, the first decoded bit to nibble bit 0. The ring is cleared
+       before the first nibble of every load, and the nibbles play the W
+       warm-up and L load nibbles of a LINEAR frame.
+
+A frame carries any number of loads. The codeword that completes a load must
+be followed at once by that load's CRC codeword (control opcode ``4'h6``),
+whose 16 bits are the CRC-16 of the load's L slices as the section "CRC-16"
+gives. A load is then captured or suppressed exactly as a LINEAR pattern:
+the same unload tags, capture window and counting, and a CRC mismatch is a
+load error. A frame may end only at a load boundary, after the CRC codeword
+of its last load, with at most three zero bits after the last codeword.
+
+A run codeword may cross a load boundary. The decoder then outputs the run up
+to the end of the load, holds the rest, decodes the CRC codeword and resumes
+the run as the first bits of the next load. A dictionary entry or a literal
+that does not fit in the rest of the load is a load error.
+
+Only DICT_WRITE, MASK, CRC and PAD codewords may appear beside the data
+codewords. A MASK codeword belongs to the load that its frame is filling when
+the MASK is decoded, that is the load whose CRC codeword comes next. When that
+load is captured, the last MASK of the load is written to the mask register at
+the capture decision, so it masks the unload that carries this load's
+response. A MASK of a load that is not captured has no effect. A load without
+a MASK applies the header's mask mode at its capture as a LINEAR pattern does:
+hold leaves the mask register, full sets all 16 bits, and new loads the 16
+mask outputs of the phase shifter after the last load step. With the chains
+as destination the ring does not run, so mode new acts as hold.
+
+Rate rule
+^^^^^^^^^
+
+The stream of a CODEWORD frame must never produce decoded bits faster than
+the destination takes them. You check this with a leaky bucket over the
+payload nibbles, counted at one nibble per shift cycle as the channels
+deliver them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Destination
+     - Drain w per nibble
+     - Bucket limit B
+     - Pause T after a load
+   * - chains
+     - 128 bits
+     - 256 bits
+     - FALL_SETTLE + RISE_SETTLE + 8 nibbles
+   * - ring
+     - 4 bits
+     - 32 bits
+     - FALL_SETTLE + RISE_SETTLE + W + 16 nibbles
+
+The bucket starts empty with a pause of T nibbles at the first payload nibble,
+which covers the capture of the pattern before the frame. For every payload
+nibble in order:
+
+#. The bucket drains by w bits, down to zero, unless a pause is running, in
+   which case the pause shortens by one nibble instead.
+#. The bucket takes the output of every dictionary and literal codeword that
+   ends in this nibble. A run codeword is counted 128 bits at a time, the
+   first 128 (or all n, if fewer) in the nibble where it ends and up to 128 in
+   each nibble after it, until all n are counted.
+#. The fill must not exceed B.
+#. If the bits counted so far reach the end of a load in this nibble, a new
+   pause of T nibbles starts with the next nibble.
+
+A dictionary or literal codeword must end after the last nibble in which an
+earlier run is counted, because the decoder outputs nothing else beside a
+held run. The pause after the last load of a frame runs on over the IDLE
+nibbles after the frame, so the next header follows the end of the last load
+by at least T nibbles.
+
+The compressor meets the rule by inserting PAD codewords inside the payload
+and IDLE nibbles between frames. In ring frames no run can exceed B, so longer
+runs are split, and in chain frames a run of 2,048 bits needs 12 nibbles of
+PAD or control codewords after its own four.
+
+On a stream that meets the rule the receiver and the decoder take every
+payload nibble in the cycle it arrives and never backpressure the channels.
+The decoder runs at one codeword per cycle. Beside a held run it decodes PAD,
+DICT_WRITE and MASK codewords, and a CRC codeword once the run is known to
+reach the end of the load, so a long run never holds up the bit window.
+
+Buffers
+^^^^^^^
+
+Decoded bits wait in a slice buffer of D slices of 128 bits (ring loads use
+the same buffer, four bits per nibble, every load starting in a new slice).
+D must hold the bucket limit, three slices for the chains starting later than
+the bucket assumes (the decoder output, the slice waiting for its shift and the
+chain register), and the two entries that one segment fills when it ends a
+ring load across a slice boundary:
+
+    D >= B / 128 + 3 + 2 = 7, rounded up to a power of two, so D = 8.
+
+The channel input FIFO of F nibbles covers the longest time the receiver
+waits on a stream that meets the rule. The only such wait in a CODEWORD frame
+is at its end, where the receiver takes no header until the decoder has
+finished and the last load has been decided, at most B / w + 6 nibbles
+(8 for the chains, 14 for the ring):
+
+    F >= B / w + 6 + 2 = 16, so F = 16.
+
+When the FIFO overflows inside a CODEWORD frame the frame ends with a load
+error, as for a LINEAR frame. Nothing is stalled and no nibble is lost
+silently.
+
+Errors in a CODEWORD frame
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each of the following is a load error: a CRC mismatch, a codeword other than
+CRC after the codeword that completes a load, a CRC codeword anywhere else, an
+illegal codeword or a control codeword other than DICT_WRITE, MASK and CRC, a
+dictionary entry or literal that overflows the load, a payload that ends
+inside a load or before the last CRC codeword (load underflow), an incomplete
+codeword at the end of the payload, nonzero bits after the last codeword, a
+second CRC codeword before the previous load has been decided (a broken rate
+rule), a FIFO overflow, and a TAP reset during a TAP-sourced frame.
+
+On a load error the capture of the load in progress is suppressed, the load
+error is flagged and counted, and the receiver goes to resume wait. The load
+in progress is the first load that has not been decided. Its slices go to the
+chains one by one as the decoder completes them, and k of its L slices have
+gone when the error hits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Chains
+     - Next unload
+   * - 0 (an error between two loads, or before the first slice)
+     - nothing is shifted
+     - left as it was
+   * - 1 to L - 1
+     - the k slices, then L - k zero slices, so the previous response is
+       still unloaded in full
+     - fully masked, the MISR holds through it
+   * - L
+     - the L slices, the capture is suppressed
+     - fully masked, the MISR holds through it
+
+The value of k depends on how far the decoder and the chains have got, not on
+the stream alone, so a testbench takes it from the shifts it sees. Decoded
+slices that have not gone to the chains are dropped. A TAP reset during a
+TAP-sourced CODEWORD frame also clears the decoder's bit window, its held run
+and the partial slice, and the receiver goes straight to resume wait without
+waiting for the rest of the frame.
 
 RESUME frame
 ~~~~~~~~~~~~
@@ -719,9 +880,10 @@ in the order they appear in the stream.
 
 The decoder takes one codeword per cycle from a 64-bit window. A run of n
 bits occupies the output for ceil(n / 64) cycles, during which only PAD
-codewords are decoded beside it, so a stream that must never stall puts
-enough PAD codewords after a long run. The rate rule of the CODEWORD frames
-will state this limit. The dictionary has 12 entries of 1 to 32 bits. After reset entry ``i`` holds
+codewords are decoded beside it (in a CODEWORD frame also DICT_WRITE, MASK and
+CRC codewords), so a stream that must never stall puts enough PAD codewords
+after a long run, as the rate rule of the CODEWORD frames requires. The
+dictionary has 12 entries of 1 to 32 bits. After reset entry ``i`` holds
 32 bits, all zero for even ``i`` and all one for odd ``i``. The longest
 codeword is 49 bits (DICT_WRITE with 32 data bits) and the shortest 4 bits.
 
@@ -845,18 +1007,18 @@ Error behavior
    * - Event
      - Action
    * - header nibble not in the code, a header check that fails, a RESUME
-       with wrong counts, a CODEWORD header, a TAP reset during a TAP-sourced
-       RESUME frame
+       with wrong counts, a TAP reset during a TAP-sourced RESUME frame
      - frame error: flag and count, then resume wait
    * - CRC mismatch, FIFO overflow, a TAP reset during a TAP-sourced LINEAR
-       frame
+       or CODEWORD frame, the load errors of a CODEWORD frame
      - load error: capture suppressed, pattern not counted, flag and count,
        then resume wait. If the error comes before the last load shift of a
        LINEAR frame (in the warm-up included), the remaining shifts of the load
        are run with zero slices, so the previous response is still unloaded in
        full, and the next unload is fully masked with the MISR holding through
        it. An overflow outside a LINEAR load shifts nothing and leaves the next
-       unload as it was
+       unload as it was. A CODEWORD frame follows the section "Errors in a
+       CODEWORD frame"
    * - CONTROL frame CRC mismatch, illegal or incomplete codeword, a TAP
        reset during a TAP-sourced CONTROL frame
      - control error: staged effects dropped, flag and count, then resume
@@ -901,7 +1063,7 @@ and an access in flight are dropped. The core learns of it through a
 synchronized indication, asserted and released through synchronizer flops in
 the core clock domain. While the indication is set, the core ignores the
 crossing. It aborts a TAP-sourced frame as the error table gives (a LINEAR
-frame as a load error, a CONTROL frame as a control error, other frames as a
+or CODEWORD frame as a load error, a CONTROL frame as a control error, other frames as a
 frame error), clears the nibbles in the FIFO and goes straight to resume wait,
 without waiting for the rest of the frame. When the indication falls, the core realigns its FIFO read pointer and
 its handshake toggles to the synchronized TAP values, without a transfer.

@@ -4,7 +4,8 @@ MODEL_DIR := dv/model
 MODEL_BUILD := $(BUILD)/model
 MODEL_CC ?= gcc
 MODEL_CFLAGS := -std=c11 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
-MODEL_SRCS := $(MODEL_DIR)/sc_model.c $(MODEL_DIR)/sc_model_build.c $(MODEL_DIR)/sc_encoder.c
+MODEL_SRCS := $(MODEL_DIR)/sc_model.c $(MODEL_DIR)/sc_model_build.c $(MODEL_DIR)/sc_encoder.c \
+	$(MODEL_DIR)/sc_compress.c $(MODEL_DIR)/sc_rate_check.c
 MODEL_DEPS := $(MODEL_SRCS) $(MODEL_DIR)/sc_model.h $(MODEL_DIR)/sc_model_internal.h \
 	$(MODEL_DIR)/sc_tables.h
 
@@ -12,9 +13,12 @@ MODEL_DEPS := $(MODEL_SRCS) $(MODEL_DIR)/sc_model.h $(MODEL_DIR)/sc_model_intern
 ENCODER_SAMPLE_PATTERNS := 40
 ENCODER_FULL_PATTERNS := 500
 
-TEST_TARGETS += model-test polys-check encoder-sample
+# Compressor: ATPG-like chain loads at L = 1,200, patterns per set
+COMPRESS_PATTERNS := 8
 
-.PHONY: model-test polys-check encoder-sample encoder-full
+TEST_TARGETS += model-test polys-check encoder-sample compress-sample
+
+.PHONY: model-test polys-check encoder-sample encoder-full compress-sample
 
 $(MODEL_BUILD)/%: $(MODEL_DIR)/%.c $(MODEL_DEPS)
 	@mkdir -p $(MODEL_BUILD)
@@ -43,3 +47,8 @@ encoder-full: $(MODEL_BUILD)/encoder_run
 	$(MODEL_BUILD)/encoder_run 2 $(ENCODER_FULL_PATTERNS) encoder-full-two-percent 95 || two=1; \
 	$(MODEL_BUILD)/encoder_run 3 $(ENCODER_FULL_PATTERNS) encoder-full-three-percent 80 || three=1; \
 	test $$two -eq 0 -a $$three -eq 0
+
+compress-sample: $(MODEL_BUILD)/compress_run
+	@echo "== compressor on ATPG-like sets"
+	$(MODEL_BUILD)/compress_run $(COMPRESS_PATTERNS) 1200 2 | tee $(MODEL_BUILD)/compress_run.log
+	@grep -q "COMPRESS PASSED" $(MODEL_BUILD)/compress_run.log

@@ -4,13 +4,17 @@
 
 TOP_DIR := $(BUILD)/top
 TOP_TB_F := dv/tb/files.f
-TOP_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c
+TOP_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
+	dv/model/sc_compress.c dv/model/sc_rate_check.c
 TOP_TB_SRC := $(shell cat $(TOP_TB_F))
 
 TOP_SHORT_TESTS := config_access linear_chan linear_tap mask_modes compare_pass compare_fail \
 	crc_retry load_corrupt_retry control_crc tap_abort trst_mid core_reset_mid core_reset_tap \
-	ack_drop mask_new_encoded random_mix period_single
-TOP_LONG_TESTS := linear_chan linear_tap period encoded
+	ack_drop mask_new_encoded random_mix period_single cw_chains cw_tap cw_ring cw_corners \
+	cw_crc_last cw_crc_length cw_crc_last_tap cw_trst cw_core_reset cw_long_run cw_random_mix \
+	abort_zero_fill stale_resume \
+	resume_after_commit resume_hunt
+TOP_LONG_TESTS := linear_chan linear_tap period encoded cw_chains
 
 TOP_TARGETS := $(addprefix top-short-,$(TOP_SHORT_TESTS)) $(addprefix top-long-,$(TOP_LONG_TESTS))
 TEST_TARGETS += $(TOP_TARGETS)

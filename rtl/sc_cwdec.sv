@@ -13,8 +13,9 @@ module sc_cwdec
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic i_flush,
-    input logic i_dict_direct,
+    input logic       i_flush,
+    input logic       i_dict_direct,
+    input load_bits_t i_load_bits,
 
     // Payload nibbles
     input  logic    i_nib_valid,
@@ -26,6 +27,7 @@ module sc_cwdec
     output logic                 o_seg_valid,
     output logic [          6:0] o_seg_len,
     output logic [SEG_WIDTH-1:0] o_seg_data,
+    output logic                 o_seg_last,
     input  logic                 i_seg_ready,
 
     // Control codewords
@@ -99,76 +101,98 @@ module sc_cwdec
   typedef logic [WINDOW_BITS-1:0] window_t;
   typedef logic [SEG_WIDTH-1:0] seg_data_t;
 
-  logic                            active_r;
-  state_e                          state_r;
-  state_e                          state_nxt;
-  window_t                         window_r;
-  window_t                         window_nxt;
-  logic      [     FILL_WIDTH-1:0] count_r;
-  logic      [     FILL_WIDTH-1:0] count_nxt;
-  logic                            last_seen_r;
-  logic                            last_seen_nxt;
-  logic      [ RUN_LEFT_WIDTH-1:0] run_left_r;
-  logic      [ RUN_LEFT_WIDTH-1:0] run_left_nxt;
-  logic                            run_value_r;
-  logic                            run_value_nxt;
-  logic                            seg_valid_r;
-  logic                            seg_valid_nxt;
-  logic      [  SEG_LEN_WIDTH-1:0] seg_len_r;
-  logic      [  SEG_LEN_WIDTH-1:0] seg_len_nxt;
-  seg_data_t                       seg_data_r;
-  seg_data_t                       seg_data_nxt;
-  logic                            ctl_valid_r;
-  logic                            ctl_valid_nxt;
-  ctl_op_e                         ctl_op_r;
-  logic      [               31:0] ctl_data_r;
-  logic      [               31:0] ctl_data_nxt;
-  logic      [DICT_INDEX_BITS-1:0] ctl_entry_r;
-  logic      [   LIT_LEN_BITS-1:0] ctl_len_r;
-  logic                            done_r;
-  logic                            done_nxt;
-  logic                            error_r;
-  logic                            error_nxt;
+  logic                             active_r;
+  state_e                           state_r;
+  state_e                           state_nxt;
+  window_t                          window_r;
+  window_t                          window_nxt;
+  logic       [     FILL_WIDTH-1:0] count_r;
+  logic       [     FILL_WIDTH-1:0] count_nxt;
+  logic                             last_seen_r;
+  logic                             last_seen_nxt;
+  logic       [ RUN_LEFT_WIDTH-1:0] run_left_r;
+  logic       [ RUN_LEFT_WIDTH-1:0] run_left_nxt;
+  logic                             run_value_r;
+  logic                             run_value_nxt;
+  logic                             seg_valid_r;
+  logic                             seg_valid_nxt;
+  logic       [  SEG_LEN_WIDTH-1:0] seg_len_r;
+  logic       [  SEG_LEN_WIDTH-1:0] seg_len_nxt;
+  seg_data_t                        seg_data_r;
+  seg_data_t                        seg_data_nxt;
+  logic                             ctl_valid_r;
+  logic                             ctl_valid_nxt;
+  ctl_op_e                          ctl_op_r;
+  logic       [               31:0] ctl_data_r;
+  logic       [               31:0] ctl_data_nxt;
+  logic       [DICT_INDEX_BITS-1:0] ctl_entry_r;
+  logic       [   LIT_LEN_BITS-1:0] ctl_len_r;
+  logic                             done_r;
+  logic                             done_nxt;
+  logic                             error_r;
+  logic                             error_nxt;
+  logic                             seg_last_r;
+  logic                             seg_last_nxt;
+  load_bits_t                       load_left_r;
+  load_bits_t                       load_left_nxt;
+  logic                             crc_wait_r;
+  logic                             crc_wait_nxt;
+  logic                             crc_early_r;
+  logic                             crc_early_nxt;
+  logic                             crc_early_take;
+  logic                             run_to_end;
+  logic                             crc_next;
+
+  // Load boundaries
+  logic                             load_mode;
+  load_bits_t                       load_left;
+  logic       [  SEG_LEN_WIDTH-1:0] load_room;
+  logic       [  SEG_LEN_WIDTH-1:0] data_len;
+  logic                             data_overflow;
+  logic                             load_control;
+  logic                             is_crc;
+  logic                             seg_emit;
+  logic                             run_emit;
 
   // Head decode
-  logic      [    PREFIX_BITS-1:0] prefix;
-  ctl_op_e                         opcode;
-  kind_e                           kind;
-  logic      [   CW_LEN_WIDTH-1:0] cw_len;
-  logic                            illegal;
-  logic                            complete;
-  logic      [   LIT_LEN_BITS-1:0] lit_len_field;
-  logic      [   RUN_LEN_BITS-1:0] run_len_field;
-  logic      [DICT_INDEX_BITS-1:0] dw_entry;
-  logic      [   LIT_LEN_BITS-1:0] dw_len_field;
-  logic      [      DICT_WORD-1:0] lit_data;
-  logic      [      DICT_WORD-1:0] dw_data;
-  logic      [DICT_INDEX_BITS-1:0] dict_index;
-  logic      [   LIT_LEN_BITS-1:0] dict_len;
-  logic      [      DICT_WORD-1:0] dict_data;
-  logic      [     RUN_LEN_BITS:0] run_total;
-  logic                            trailing_zero;
+  logic       [    PREFIX_BITS-1:0] prefix;
+  ctl_op_e                          opcode;
+  kind_e                            kind;
+  logic       [   CW_LEN_WIDTH-1:0] cw_len;
+  logic                             illegal;
+  logic                             complete;
+  logic       [   LIT_LEN_BITS-1:0] lit_len_field;
+  logic       [   RUN_LEN_BITS-1:0] run_len_field;
+  logic       [DICT_INDEX_BITS-1:0] dw_entry;
+  logic       [   LIT_LEN_BITS-1:0] dw_len_field;
+  logic       [      DICT_WORD-1:0] lit_data;
+  logic       [      DICT_WORD-1:0] dw_data;
+  logic       [DICT_INDEX_BITS-1:0] dict_index;
+  logic       [   LIT_LEN_BITS-1:0] dict_len;
+  logic       [      DICT_WORD-1:0] dict_data;
+  logic       [     RUN_LEN_BITS:0] run_total;
+  logic                             trailing_zero;
 
   // Cycle decisions
-  logic                            nib_accept;
-  logic                            out_free;
-  logic                            run_busy;
-  logic                            take_pad;
-  logic                            take_data;
-  logic                            take_ctl;
-  logic                            take_any;
-  logic                            frame_end;
-  logic                            raise_error;
-  logic                            raise_done;
-  window_t                         window_fill;
-  window_t                         window_shifted;
-  logic      [     FILL_WIDTH-1:0] count_fill;
+  logic                             nib_accept;
+  logic                             out_free;
+  logic                             run_busy;
+  logic                             take_pad;
+  logic                             take_data;
+  logic                             take_ctl;
+  logic                             take_any;
+  logic                             frame_end;
+  logic                             raise_error;
+  logic                             raise_done;
+  window_t                          window_fill;
+  window_t                          window_shifted;
+  logic       [     FILL_WIDTH-1:0] count_fill;
 
   // Dictionary write port
-  logic                            dict_write;
-  logic      [DICT_INDEX_BITS-1:0] dict_write_entry;
-  logic      [   LIT_LEN_BITS-1:0] dict_write_len;
-  logic      [      DICT_WORD-1:0] dict_write_data;
+  logic                             dict_write;
+  logic       [DICT_INDEX_BITS-1:0] dict_write_entry;
+  logic       [   LIT_LEN_BITS-1:0] dict_write_len;
+  logic       [      DICT_WORD-1:0] dict_write_data;
 
   // Ones in the low len bits
   function automatic seg_data_t low_mask(logic [SEG_LEN_WIDTH-1:0] len);
@@ -243,6 +267,21 @@ module sc_cwdec
 
   assign complete = count_r >= FILL_WIDTH'(cw_len);
 
+  // A zero load_left_r starts a fresh load of i_load_bits
+  assign load_mode = (i_load_bits != '0);
+  assign load_left = (load_left_r == '0) ? i_load_bits : load_left_r;
+  assign load_room = !load_mode ? SEG_FULL :
+      (load_left >= LOAD_BITS_WIDTH'(SEG_WIDTH)) ? SEG_FULL : SEG_LEN_WIDTH'(load_left);
+
+  // Dictionary entries and literals must fit in the load
+  assign data_len = (kind == KIND_DICT) ? SEG_LEN_WIDTH'(dict_len) + 1'b1 :
+      SEG_LEN_WIDTH'(lit_len_field) + 1'b1;
+  assign data_overflow = load_mode & (kind != KIND_RUN) & (LOAD_BITS_WIDTH'(data_len) > load_left);
+
+  // Control codewords allowed in a frame of loads
+  assign is_crc = (kind == KIND_CONTROL) & (opcode == CTL_CRC);
+  assign load_control = (opcode == CTL_MASK) | (opcode == CTL_DICT_WRITE) | (opcode == CTL_CRC);
+
   // Up to three trailing bits must be zero
   assign trailing_zero = (window_r[HEAD-:PREFIX_BITS] == '0);
 
@@ -250,6 +289,11 @@ module sc_cwdec
   assign nib_accept = i_nib_valid & o_nib_ready;
   assign out_free = ~seg_valid_r | i_seg_ready;
   assign run_busy = run_left_r != '0;
+  assign run_emit = run_busy & ~crc_wait_r & out_free;
+
+  // A held run that will complete the load lets its CRC codeword in early
+  assign run_to_end = run_busy & (LOAD_BITS_WIDTH'(run_left_r) >= load_left);
+  assign crc_next = crc_wait_r | (run_to_end & ~crc_early_r);
   assign frame_end = last_seen_r & (count_r < FILL_WIDTH'(PREFIX_BITS));
 
   always_comb begin
@@ -259,17 +303,36 @@ module sc_cwdec
     raise_error = 1'b0;
     raise_done  = 1'b0;
     if (state_r == ST_DECODE && !i_flush) begin
-      // PAD produces nothing, so it never waits for the output
-      if (complete && kind == KIND_PAD) begin
+      if (load_mode && crc_next) begin
+        // Only the CRC codeword may follow the codeword that completes a load
+        if (complete) begin
+          take_ctl    = is_crc;
+          raise_error = ~is_crc;
+        end else if (last_seen_r) begin
+          raise_error = 1'b1;
+        end
+      end else if (complete && kind == KIND_PAD) begin
+        // PAD produces nothing, so it never waits for the output
         take_pad = 1'b1;
+      end else if (load_mode && complete && kind == KIND_CONTROL) begin
+        // Take controls beside a held run; a CRC waits while a run may still reach the load end
+        if (illegal || !load_control) begin
+          raise_error = 1'b1;
+        end else if (opcode == CTL_CRC) begin
+          raise_error = ~run_busy;
+        end else begin
+          take_ctl = 1'b1;
+        end
       end else if (!run_busy && out_free) begin
         if (frame_end) begin
-          raise_done  = trailing_zero;
-          raise_error = ~trailing_zero;
+          raise_done  = trailing_zero & (load_left_r == '0);
+          raise_error = ~trailing_zero | (load_left_r != '0);
         end else if (complete && illegal) begin
           raise_error = 1'b1;
         end else if (complete && kind == KIND_CONTROL) begin
           take_ctl = 1'b1;
+        end else if (complete && data_overflow) begin
+          raise_error = 1'b1;
         end else if (complete) begin
           take_data = 1'b1;
         end else if (last_seen_r) begin
@@ -324,9 +387,10 @@ module sc_cwdec
     seg_data_nxt  = seg_data_r;
     run_left_nxt  = run_left_r;
     run_value_nxt = run_value_r;
-    if (run_busy && out_free) begin
+    if (run_emit) begin
       seg_valid_nxt = 1'b1;
       seg_len_nxt   = (run_left_r >= RUN_LEFT_WIDTH'(SEG_WIDTH)) ? SEG_FULL : SEG_LEN_WIDTH'(run_left_r);
+      if (seg_len_nxt > load_room) seg_len_nxt = load_room;
       seg_data_nxt = {SEG_WIDTH{run_value_r}} & low_mask(seg_len_nxt);
       run_left_nxt = run_left_r - RUN_LEFT_WIDTH'(seg_len_nxt);
     end else if (take_data) begin
@@ -343,8 +407,9 @@ module sc_cwdec
         default: begin
           seg_len_nxt = (run_total >= (RUN_LEN_BITS + 1)'(SEG_WIDTH)) ? SEG_FULL :
               SEG_LEN_WIDTH'(run_total);
-          seg_data_nxt = {SEG_WIDTH{window_r[RUN_VALUE_POS]}} & low_mask(seg_len_nxt);
-          run_left_nxt = RUN_LEFT_WIDTH'(run_total - (RUN_LEN_BITS + 1)'(seg_len_nxt));
+          if (seg_len_nxt > load_room) seg_len_nxt = load_room;
+          seg_data_nxt  = {SEG_WIDTH{window_r[RUN_VALUE_POS]}} & low_mask(seg_len_nxt);
+          run_left_nxt  = RUN_LEFT_WIDTH'(run_total - (RUN_LEN_BITS + 1)'(seg_len_nxt));
           run_value_nxt = window_r[RUN_VALUE_POS];
         end
       endcase
@@ -352,6 +417,35 @@ module sc_cwdec
     if (i_flush) begin
       seg_valid_nxt = 1'b0;
       run_left_nxt  = '0;
+    end
+
+    // An error drops the rest of a held run
+    if (raise_error) run_left_nxt = '0;
+  end
+
+  // Count the bits left in the load and wait for its CRC at the end
+  assign seg_emit = run_emit | take_data;
+  assign crc_early_take = load_mode & take_ctl & is_crc & ~crc_wait_r;
+
+  always_comb begin
+    seg_last_nxt  = seg_last_r & ~i_seg_ready;
+    load_left_nxt = load_left_r;
+    crc_wait_nxt  = crc_wait_r;
+    crc_early_nxt = crc_early_r | crc_early_take;
+    if (seg_emit && load_mode) begin
+      seg_last_nxt  = (LOAD_BITS_WIDTH'(seg_len_nxt) == load_left);
+      load_left_nxt = load_left - LOAD_BITS_WIDTH'(seg_len_nxt);
+      if (seg_last_nxt) begin
+        crc_wait_nxt  = ~crc_early_nxt;
+        crc_early_nxt = 1'b0;
+      end
+    end
+    if (take_ctl && crc_wait_r) crc_wait_nxt = 1'b0;
+    if (i_flush || raise_done || raise_error || state_r == ST_ERROR) begin
+      seg_last_nxt  = 1'b0;
+      load_left_nxt = '0;
+      crc_wait_nxt  = 1'b0;
+      crc_early_nxt = 1'b0;
     end
   end
 
@@ -389,6 +483,10 @@ module sc_cwdec
       ctl_len_r   <= '0;
       done_r      <= 1'b0;
       error_r     <= 1'b0;
+      seg_last_r  <= 1'b0;
+      load_left_r <= '0;
+      crc_wait_r  <= 1'b0;
+      crc_early_r <= 1'b0;
     end else begin
       active_r    <= 1'b1;
       state_r     <= state_nxt;
@@ -403,6 +501,10 @@ module sc_cwdec
       ctl_valid_r <= ctl_valid_nxt & ~i_flush;
       done_r      <= done_nxt;
       error_r     <= error_nxt;
+      seg_last_r  <= seg_last_nxt;
+      load_left_r <= load_left_nxt;
+      crc_wait_r  <= crc_wait_nxt;
+      crc_early_r <= crc_early_nxt;
       if (take_ctl) begin
         ctl_op_r    <= opcode;
         ctl_data_r  <= ctl_data_nxt;
@@ -444,6 +546,7 @@ module sc_cwdec
   assign o_seg_valid = seg_valid_r;
   assign o_seg_len = seg_len_r;
   assign o_seg_data = seg_data_r;
+  assign o_seg_last = seg_last_r;
   assign o_ctl_valid = ctl_valid_r;
   assign o_ctl_op = ctl_op_r;
   assign o_ctl_data = ctl_data_r;
@@ -476,6 +579,20 @@ module sc_cwdec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_seg_valid |-> o_seg_len >= 1 && o_seg_len <= SEG_LEN_WIDTH'(SEG_WIDTH))
   else $error("segment length out of range");
+
+  // A load ends exactly on a segment and is never overrun
+  a_load_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seg_emit && load_mode |-> LOAD_BITS_WIDTH'(seg_len_nxt) <= load_left)
+  else $error("segment crosses the load end");
+
+  a_crc_early_needs_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_early_r |-> run_busy)
+  else $error("early CRC without a run reaching the load end");
+
+  a_crc_wait_holds_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_wait_r |-> !seg_emit)
+  else $error("output while the CRC codeword is expected");
 
   // A held run only follows a run codeword in the decode state
   a_run_state :

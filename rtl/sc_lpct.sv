@@ -31,27 +31,29 @@ module sc_lpct
     input  reg_rsp_t i_lbist_rsp,
 
     // Codeword decoder
-    output logic                    o_cw_flush,
-    output logic                    o_cw_dict_direct,
-    output logic                    o_cw_nib_valid,
-    output nibble_t                 o_cw_nib_data,
-    output logic                    o_cw_nib_last,
-    input  logic                    i_cw_nib_ready,
-    input  logic                    i_cw_seg_valid,
-    input  logic    [          6:0] i_cw_seg_len,
-    input  logic    [SEG_WIDTH-1:0] i_cw_seg_data,
-    output logic                    o_cw_seg_ready,
-    input  logic                    i_cw_ctl_valid,
-    input  ctl_op_e                 i_cw_ctl_op,
-    input  logic    [         31:0] i_cw_ctl_data,
-    input  logic    [          3:0] i_cw_ctl_entry,
-    input  logic    [          4:0] i_cw_ctl_len,
-    input  logic                    i_cw_done,
-    input  logic                    i_cw_error,
-    output logic                    o_cw_dict_write,
-    output logic    [          3:0] o_cw_dict_entry,
-    output logic    [          4:0] o_cw_dict_len,
-    output logic    [         31:0] o_cw_dict_data,
+    output logic                       o_cw_flush,
+    output logic                       o_cw_dict_direct,
+    output load_bits_t                 o_cw_load_bits,
+    output logic                       o_cw_nib_valid,
+    output nibble_t                    o_cw_nib_data,
+    output logic                       o_cw_nib_last,
+    input  logic                       i_cw_nib_ready,
+    input  logic                       i_cw_seg_valid,
+    input  logic       [          6:0] i_cw_seg_len,
+    input  logic       [SEG_WIDTH-1:0] i_cw_seg_data,
+    input  logic                       i_cw_seg_last,
+    output logic                       o_cw_seg_ready,
+    input  logic                       i_cw_ctl_valid,
+    input  ctl_op_e                    i_cw_ctl_op,
+    input  logic       [         31:0] i_cw_ctl_data,
+    input  logic       [          3:0] i_cw_ctl_entry,
+    input  logic       [          4:0] i_cw_ctl_len,
+    input  logic                       i_cw_done,
+    input  logic                       i_cw_error,
+    output logic                       o_cw_dict_write,
+    output logic       [          3:0] o_cw_dict_entry,
+    output logic       [          4:0] o_cw_dict_len,
+    output logic       [         31:0] o_cw_dict_data,
 
     // Ring generator
     output logic    o_ring_clear,
@@ -149,6 +151,7 @@ module sc_lpct
 
   // Events
   logic                       ev_capture;
+  logic                       cw_seg_ready;
   logic                       ev_load_error;
   logic                       ev_frame_error;
   logic                       ev_control_error;
@@ -164,6 +167,38 @@ module sc_lpct
   logic                       ctl_misr_compare;
   logic                       ring_clear;
   logic                       ring_step;
+  nibble_t                    ring_inject;
+
+  // Receiver and CODEWORD payload path toward the sequencer
+  logic                       rx_load_step;
+  len_t                       rx_load_index;
+  logic                       rx_load_last;
+  logic                       rx_dec_valid;
+  logic                       rx_dec_take;
+  logic                       rx_capture;
+  logic                       rx_ring_clear;
+  logic                       rx_ring_step;
+  nibble_t                    rx_ring_inject;
+  logic                       cw_start;
+  logic                       cw_ring_dest;
+  logic                       cw_frame;
+  logic                       cw_idle;
+  logic                       cw_ring_clear;
+  logic                       cw_ring_step;
+  nibble_t                    cw_ring_inject;
+  logic                       cw_load_step;
+  logic                       cw_chain_step;
+  len_t                       cw_load_index;
+  logic                       cw_load_last;
+  slice_t                     cw_slice;
+  logic                       cw_dec_valid;
+  logic                       cw_dec_take;
+  logic                       cw_dec_mask_valid;
+  mask_t                      cw_dec_mask;
+  logic                       cw_fail;
+  logic                       cw_abort_needed;
+  logic                       slot_buffer_r;
+  slice_t                     seq_slice;
 
   // The tester streams only while it asks for and holds the path
   assign active = ate_en & (i_owner == OWNER_ATE);
@@ -249,19 +284,19 @@ module sc_lpct
       .i_tap_reset      (i_tap_reset),
       .i_overflow       (src_overflow),
       .o_boundary       (boundary),
-      .o_ring_clear     (ring_clear),
-      .o_ring_step      (ring_step),
-      .o_ring_inject    (o_ring_inject),
-      .o_load_step      (load_step),
-      .o_load_index     (load_index),
-      .o_load_last      (load_last),
+      .o_ring_clear     (rx_ring_clear),
+      .o_ring_step      (rx_ring_step),
+      .o_ring_inject    (rx_ring_inject),
+      .o_load_step      (rx_load_step),
+      .o_load_index     (rx_load_index),
+      .o_load_last      (rx_load_last),
       .o_load_abort     (load_abort),
       .i_ring_free      (ring_free),
       .i_ring_pending   (ring_pending),
       .i_abort_busy     (abort_busy),
       .i_load_crc       (load_crc),
-      .o_dec_valid      (dec_valid),
-      .o_dec_take       (dec_take),
+      .o_dec_valid      (rx_dec_valid),
+      .o_dec_take       (rx_dec_take),
       .o_dec_mode       (dec_mode),
       .o_cw_flush       (o_cw_flush),
       .o_cw_nib_valid   (o_cw_nib_valid),
@@ -271,6 +306,12 @@ module sc_lpct
       .i_cw_seg_valid   (i_cw_seg_valid),
       .i_cw_done        (i_cw_done),
       .i_cw_error       (i_cw_error),
+      .o_cw_start       (cw_start),
+      .o_cw_ring_dest   (cw_ring_dest),
+      .i_cw_index       (cw_load_index),
+      .i_cw_idle        (cw_idle),
+      .i_cw_fail        (cw_fail),
+      .i_cw_abort_needed(cw_abort_needed),
       .o_ctl_start      (ctl_start),
       .o_ctl_drop       (ctl_drop),
       .o_ctl_commit     (ctl_commit),
@@ -278,12 +319,74 @@ module sc_lpct
       .i_ctl_pending    (ctl_pending),
       .i_capture_count  (capture_count),
       .i_commit_count   (commit_count),
-      .o_capture        (ev_capture),
+      .o_capture        (rx_capture),
       .o_load_error     (ev_load_error),
       .o_frame_error    (ev_frame_error),
       .o_control_error  (ev_control_error),
       .o_resume_wait    (resume_wait)
   );
+
+  sc_lpct_slice u_slice (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_active        (active),
+      .i_chain_len     (chain_len),
+      .i_warmup        (warmup),
+      .i_start         (cw_start),
+      .i_ring_dest     (cw_ring_dest),
+      .i_flush         (o_cw_flush),
+      .o_frame         (cw_frame),
+      .o_idle          (cw_idle),
+      .o_load_bits     (o_cw_load_bits),
+      .i_seg_valid     (i_cw_seg_valid),
+      .i_seg_len       (i_cw_seg_len),
+      .i_seg_data      (i_cw_seg_data),
+      .i_seg_last      (i_cw_seg_last),
+      .o_seg_ready     (cw_seg_ready),
+      .i_ctl_valid     (i_cw_ctl_valid),
+      .i_ctl_op        (i_cw_ctl_op),
+      .i_ctl_data      (i_cw_ctl_data),
+      .o_ring_clear    (cw_ring_clear),
+      .o_ring_step     (cw_ring_step),
+      .o_ring_inject   (cw_ring_inject),
+      .o_load_step     (cw_load_step),
+      .o_chain_step    (cw_chain_step),
+      .o_load_index    (cw_load_index),
+      .o_load_last     (cw_load_last),
+      .o_slice         (cw_slice),
+      .i_ring_free     (ring_free),
+      .i_ring_pending  (ring_pending),
+      .i_abort_busy    (abort_busy),
+      .i_load_crc      (load_crc),
+      .o_dec_valid     (cw_dec_valid),
+      .o_dec_take      (cw_dec_take),
+      .o_dec_mask_valid(cw_dec_mask_valid),
+      .o_dec_mask      (cw_dec_mask),
+      .o_fail          (cw_fail),
+      .o_abort_needed  (cw_abort_needed)
+  );
+
+  // Merge the two issuers; the receiver and the payload path never step together
+  assign ring_clear = rx_ring_clear | cw_ring_clear;
+  assign ring_step = rx_ring_step | cw_ring_step;
+  assign ring_inject = cw_ring_step ? cw_ring_inject : rx_ring_inject;
+  assign load_step = rx_load_step | cw_load_step;
+  assign load_index = cw_load_step ? cw_load_index : rx_load_index;
+  assign load_last = cw_load_step ? cw_load_last : rx_load_last;
+  assign dec_valid = rx_dec_valid | cw_dec_valid;
+  assign dec_take = cw_dec_valid ? cw_dec_take : rx_dec_take;
+  assign ev_capture = rx_capture | (cw_dec_valid & cw_dec_take);
+
+  // The pending slot holds a buffer slice until the ring steps again
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_buffer_r <= 1'b0;
+    end else if (load_step) begin
+      slot_buffer_r <= cw_chain_step;
+    end
+  end
+
+  assign seq_slice = slot_buffer_r ? cw_slice : i_ring_slice;
 
   sc_lpct_seq u_seq (
       .i_clk                (i_clk),
@@ -302,7 +405,9 @@ module sc_lpct
       .i_dec_valid          (dec_valid),
       .i_dec_take           (dec_take),
       .i_dec_mode           (dec_mode),
-      .i_ring_slice         (i_ring_slice),
+      .i_dec_mask_valid     (cw_dec_mask_valid),
+      .i_dec_mask           (cw_dec_mask),
+      .i_ring_slice         (seq_slice),
       .i_ring_mask_bits     (i_ring_mask_bits),
       .i_commit_busy        (ctl_pending),
       .o_idle               (seq_idle),
@@ -349,14 +454,11 @@ module sc_lpct
   // Ring commands
   assign o_ring_clear = ring_clear;
   assign o_ring_step = ring_step;
+  assign o_ring_inject = ring_inject;
 
-  // Stage dictionary writes here and drain stray segments
-  assign o_cw_dict_direct = 1'b0;
-  assign o_cw_seg_ready = 1'b1;
-
-  // Segment data waits for CODEWORD frames, which are skipped for now
-  logic unused_segment;
-  assign unused_segment = ^{i_cw_seg_len, i_cw_seg_data};
+  // CODEWORD frames write the dictionary directly; segments outside them are drained
+  assign o_cw_dict_direct = cw_frame;
+  assign o_cw_seg_ready = cw_frame ? cw_seg_ready : 1'b1;
 
   // Stream mask updates win over a configuration write
   assign o_mask_write = seq_mask_write | ctl_mask_write | cfg_mask_write;
@@ -384,6 +486,14 @@ module sc_lpct
 
   a_shift_on_ready_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shift_pulse |-> i_path_ready);
+
+  a_one_issuer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((rx_load_step || rx_ring_step || rx_ring_clear) &&
+        (cw_load_step || cw_ring_step || cw_ring_clear)));
+
+  a_one_decision_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rx_dec_valid && cw_dec_valid));
 
   a_resp_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_wait |-> !load_step);

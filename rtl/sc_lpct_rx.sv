@@ -46,6 +46,14 @@ module sc_lpct_rx
     input  logic    i_cw_done,
     input  logic    i_cw_error,
 
+    // CODEWORD payload path
+    output logic o_cw_start,
+    output logic o_cw_ring_dest,
+    input  len_t i_cw_index,
+    input  logic i_cw_idle,
+    input  logic i_cw_fail,
+    input  logic i_cw_abort_needed,
+
     // Control staging
     output logic o_ctl_start,
     output logic o_ctl_drop,
@@ -86,7 +94,9 @@ module sc_lpct_rx
     RX_CW_CHECK  = 4'd9,
     RX_RES_FIELD = 4'd10,
     RX_RES_CHECK = 4'd11,
-    RX_WAIT      = 4'd12
+    RX_WAIT      = 4'd12,
+    RX_CW_PAY    = 4'd13,
+    RX_CW_END    = 4'd14
   } rx_state_e;
 
   rx_state_e                    state_r;
@@ -125,6 +135,12 @@ module sc_lpct_rx
   logic                         in_linear;
   logic                         in_control;
   logic                         ctl_fail_now;
+  logic                         in_codeword;
+  logic                         cw_fail;
+  logic       [            3:0] cw_mode;
+  logic       [ COUNT_BITS-1:0] cw_len;
+  logic                         cw_header_ok;
+  logic                         cw_start;
 
   // Outputs driven from the state machine
   logic                         ring_clear;
@@ -146,6 +162,14 @@ module sc_lpct_rx
   assign nib = i_nib_data;
   assign in_frame = (state_r != RX_HUNT) && (state_r != RX_WAIT);
   assign abort = in_frame & ((i_tap_reset & i_src_tap) | i_overflow);
+  assign in_codeword  = (state_r == RX_CW_FIELD) || (state_r == RX_CW_CHECK) ||
+                        (state_r == RX_CW_PAY) || (state_r == RX_CW_END);
+  assign cw_fail = ((state_r == RX_CW_PAY) || (state_r == RX_CW_END)) & (i_cw_error | i_cw_fail);
+
+  // Destination, mask mode and length of a CODEWORD header
+  assign cw_mode = field_r[19:16];
+  assign cw_len = field_r[15:0];
+  assign cw_header_ok = (nib == check_r) && (cw_len != '0) && !cw_mode[1] && (cw_mode[3:2] != 2'd3);
   assign crc_received = {field_r[CRC_WIDTH-5:0], nib};
   assign ctl_len = COUNT_BITS'(field_r[11:0]);
   assign in_linear    = (state_r == RX_LIN_WARM) || (state_r == RX_LIN_LOAD) ||
@@ -180,9 +204,11 @@ module sc_lpct_rx
       RX_CTL_PAY: can_take = ctl_bad_r | cw_slot;
       RX_CTL_CRC: can_take = (count_r != '0) | ctl_bad_r | cw_done_r | cw_error_r;
       RX_RES_CHECK: can_take = ~i_ctl_pending;
+      RX_CW_PAY: can_take = cw_slot;
+      RX_CW_END: can_take = (nib == NIB_IDLE);
       default: can_take = 1'b1;
     endcase
-    if (!i_active || abort) can_take = 1'b0;
+    if (!i_active || abort || cw_fail) can_take = 1'b0;
   end
 
   assign take = i_nib_valid & can_take;
@@ -215,6 +241,7 @@ module sc_lpct_rx
     load_error     = 1'b0;
     frame_error    = 1'b0;
     control_error  = 1'b0;
+    cw_start       = 1'b0;
 
     // Mark a failed CONTROL payload and stop feeding the decoder
     if (state_r == RX_CTL_PAY || state_r == RX_CTL_CRC) begin
@@ -238,10 +265,23 @@ module sc_lpct_rx
       idle_count_nxt = '0;
       ctl_drop = 1'b1;
       cw_flush = 1'b1;
-      load_abort = in_linear;
-      if (i_overflow || in_linear) load_error = 1'b1;
+      load_abort = in_linear | (in_codeword & i_cw_abort_needed);
+      if (i_overflow || in_linear || in_codeword) load_error = 1'b1;
       else if (in_control) control_error = 1'b1;
       else frame_error = 1'b1;
+    end else if (cw_fail) begin
+      // Abort a CODEWORD frame on a decode, CRC or rate error
+      state_nxt = RX_WAIT;
+      idle_count_nxt = '0;
+      cw_flush = 1'b1;
+      load_abort = i_cw_abort_needed;
+      load_error = 1'b1;
+    end else if (state_r == RX_CW_END) begin
+      // Drop IDLE nibbles and leave once the decoder has finished and the last load is decided
+      if (cw_done_r && i_cw_idle) begin
+        cw_flush  = 1'b1;
+        state_nxt = RX_HUNT;
+      end
     end else if (take) begin
       unique case (state_r)
         RX_HUNT: begin
@@ -374,11 +414,26 @@ module sc_lpct_rx
           if (count_r == '0) state_nxt = RX_CW_CHECK;
         end
 
-        // The decoder data path is not built, so every CODEWORD frame fails here
+        // Mask mode new needs the ring, so it holds when the chains are the destination
         RX_CW_CHECK: begin
-          frame_error    = 1'b1;
-          idle_count_nxt = '0;
-          state_nxt      = RX_WAIT;
+          if (cw_header_ok) begin
+            cw_start = 1'b1;
+            cw_flush = 1'b1;
+            count_nxt = cw_len - 1'b1;
+            mode_nxt  = (cw_mode[3:2] == 2'd2) ? MASK_FULL :
+                        (cw_mode[3:2] == 2'd1 && cw_mode[0]) ? MASK_NEW : MASK_HOLD;
+            state_nxt = RX_CW_PAY;
+          end else begin
+            frame_error    = 1'b1;
+            idle_count_nxt = '0;
+            state_nxt      = RX_WAIT;
+          end
+        end
+
+        RX_CW_PAY: begin
+          cw_push   = 1'b1;
+          count_nxt = count_r - 1'b1;
+          if (count_r == '0) state_nxt = RX_CW_END;
         end
 
         RX_RES_FIELD: begin
@@ -492,7 +547,7 @@ module sc_lpct_rx
   assign o_ring_step     = ring_step;
   assign o_ring_inject   = nib;
   assign o_load_step     = load_step;
-  assign o_load_index    = index_r;
+  assign o_load_index    = in_codeword ? i_cw_index : index_r;
   assign o_load_last     = (index_r == i_chain_len - 1'b1);
   assign o_load_abort    = load_abort;
   assign o_dec_valid     = dec_valid;
@@ -502,6 +557,8 @@ module sc_lpct_rx
   assign o_cw_nib_valid  = cw_nib_valid_r;
   assign o_cw_nib_data   = cw_nib_data_r;
   assign o_cw_nib_last   = cw_nib_last_r;
+  assign o_cw_start      = cw_start;
+  assign o_cw_ring_dest  = cw_mode[0];
   assign o_ctl_start     = ctl_start;
   assign o_ctl_drop      = ctl_drop;
   assign o_ctl_commit    = ctl_commit;
@@ -536,6 +593,14 @@ module sc_lpct_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {capture_event, load_error, frame_error, control_error, ctl_commit}
   ));
+
+  a_codeword_abort_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_abort && !in_linear |-> in_codeword && i_cw_abort_needed);
+
+  a_codeword_end_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == RX_CW_END && state_nxt == RX_HUNT |-> i_cw_idle && cw_done_r);
 
   a_cw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

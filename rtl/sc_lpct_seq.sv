@@ -22,6 +22,8 @@ module sc_lpct_seq
     input  logic                       i_dec_valid,
     input  logic                       i_dec_take,
     input  mask_mode_e                 i_dec_mode,
+    input  logic                       i_dec_mask_valid,
+    input  mask_t                      i_dec_mask,
 
     // Ring outputs after the last step
     input slice_t i_ring_slice,
@@ -80,6 +82,8 @@ module sc_lpct_seq
   logic                         dec_valid_r;
   logic                         dec_take_r;
   mask_mode_e                   dec_mode_r;
+  logic                         dec_mask_valid_r;
+  mask_t                        dec_mask_r;
   logic                         response_r;
   logic                         capture_start_r;
   logic                         capture_decide_r;
@@ -200,6 +204,8 @@ module sc_lpct_seq
       suppress_r       <= 1'b0;
       dec_take_r       <= 1'b0;
       dec_mode_r       <= MASK_HOLD;
+      dec_mask_valid_r <= 1'b0;
+      dec_mask_r       <= '0;
       response_r       <= 1'b0;
       capture_start_r  <= 1'b0;
       capture_decide_r <= 1'b0;
@@ -233,8 +239,10 @@ module sc_lpct_seq
 
       if (i_dec_valid) begin
         dec_valid_r <= 1'b1;
-        dec_take_r  <= i_dec_take;
-        dec_mode_r  <= i_dec_mode;
+        dec_take_r <= i_dec_take;
+        dec_mode_r <= i_dec_mode;
+        dec_mask_valid_r <= i_dec_mask_valid;
+        dec_mask_r <= i_dec_mask;
       end
       if (i_load_abort) suppress_r <= 1'b1;
 
@@ -246,7 +254,11 @@ module sc_lpct_seq
         cap_state_r      <= CAP_WINDOW;
         if (dec_valid_r) dec_valid_r <= 1'b0;
         else suppress_r <= 1'b0;
-        if (dec_valid_r && dec_take_r && dec_mode_r != MASK_HOLD) begin
+        // A MASK codeword of the load wins over the mask mode
+        if (dec_valid_r && dec_take_r && dec_mask_valid_r) begin
+          mask_write_r <= 1'b1;
+          mask_value_r <= dec_mask_r;
+        end else if (dec_valid_r && dec_take_r && dec_mode_r != MASK_HOLD) begin
           mask_write_r <= 1'b1;
           mask_value_r <= (dec_mode_r == MASK_NEW) ? mask_latched_r : '1;
         end

@@ -21,6 +21,8 @@ package sc_pkg;
   localparam int unsigned DICT_ENTRIES = 12;
   localparam int unsigned DICT_WORD = 32;
   localparam int unsigned SEG_WIDTH = 64;
+  localparam int unsigned LOAD_BITS_WIDTH = 18;
+  localparam int unsigned SLICE_BUFFER_DEPTH = 8;
   localparam int unsigned CUT_RESET_CYCLES = 16;
 
   typedef logic [NUM_CHAINS-1:0] slice_t;
@@ -28,6 +30,7 @@ package sc_pkg;
   typedef logic [3:0] nibble_t;
   typedef logic [COUNT_WIDTH-1:0] count_t;
   typedef logic [LEN_WIDTH-1:0] len_t;
+  typedef logic [LOAD_BITS_WIDTH-1:0] load_bits_t;
 
   // Stream nibbles (even parity, distance 2)
   localparam nibble_t NIB_IDLE = 4'h0;
@@ -73,21 +76,21 @@ package sc_pkg;
 
   // TAP controller states, IEEE 1149.1 encoding
   typedef enum logic [3:0] {
-    TAP_EXIT2_DR     = 4'h0,
-    TAP_EXIT1_DR     = 4'h1,
-    TAP_SHIFT_DR     = 4'h2,
-    TAP_PAUSE_DR     = 4'h3,
-    TAP_SELECT_IR    = 4'h4,
-    TAP_UPDATE_DR    = 4'h5,
-    TAP_CAPTURE_DR   = 4'h6,
-    TAP_SELECT_DR    = 4'h7,
-    TAP_EXIT2_IR     = 4'h8,
-    TAP_EXIT1_IR     = 4'h9,
-    TAP_SHIFT_IR     = 4'ha,
-    TAP_PAUSE_IR     = 4'hb,
-    TAP_RUN_IDLE     = 4'hc,
-    TAP_UPDATE_IR    = 4'hd,
-    TAP_CAPTURE_IR   = 4'he,
+    TAP_EXIT2_DR         = 4'h0,
+    TAP_EXIT1_DR         = 4'h1,
+    TAP_SHIFT_DR         = 4'h2,
+    TAP_PAUSE_DR         = 4'h3,
+    TAP_SELECT_IR        = 4'h4,
+    TAP_UPDATE_DR        = 4'h5,
+    TAP_CAPTURE_DR       = 4'h6,
+    TAP_SELECT_DR        = 4'h7,
+    TAP_EXIT2_IR         = 4'h8,
+    TAP_EXIT1_IR         = 4'h9,
+    TAP_SHIFT_IR         = 4'ha,
+    TAP_PAUSE_IR         = 4'hb,
+    TAP_RUN_IDLE         = 4'hc,
+    TAP_UPDATE_IR        = 4'hd,
+    TAP_CAPTURE_IR       = 4'he,
     TAP_TEST_LOGIC_RESET = 4'hf
   } tap_state_e;
 

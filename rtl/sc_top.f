@@ -16,6 +16,7 @@ rtl/sc_cwdec_dict.sv
 rtl/sc_cwdec.sv
 rtl/sc_lpct_src.sv
 rtl/sc_lpct_rx.sv
+rtl/sc_lpct_slice.sv
 rtl/sc_lpct_seq.sv
 rtl/sc_lpct_ctl.sv
 rtl/sc_lpct_regs.sv

@@ -263,34 +263,37 @@ module sc_top
   assign lbist_rsp = '{error: 1'b1, rdata: '0};
 
   // Codeword decoder
-  logic                       cw_flush;
-  logic                       cw_dict_direct;
-  logic                       cw_nib_valid;
-  nibble_t                    cw_nib_data;
-  logic                       cw_nib_last;
-  logic                       cw_nib_ready;
-  logic                       cw_seg_valid;
-  logic    [             6:0] cw_seg_len;
-  logic    [   SEG_WIDTH-1:0] cw_seg_data;
-  logic                       cw_seg_ready;
-  logic                       cw_ctl_valid;
-  ctl_op_e                    cw_ctl_op;
-  logic    [            31:0] cw_ctl_data;
-  logic    [             3:0] cw_ctl_entry;
-  logic    [             4:0] cw_ctl_len;
-  logic                       cw_done;
-  logic                       cw_error;
-  logic                       cw_dict_write;
-  logic    [             3:0] cw_dict_entry;
-  logic    [             4:0] cw_dict_len;
-  logic    [            31:0] cw_dict_data;
-  logic    [DICT_ENTRIES-1:0] cw_dict_parity_error;
+  logic                          cw_flush;
+  logic                          cw_dict_direct;
+  load_bits_t                    cw_load_bits;
+  logic                          cw_seg_last;
+  logic                          cw_nib_valid;
+  nibble_t                       cw_nib_data;
+  logic                          cw_nib_last;
+  logic                          cw_nib_ready;
+  logic                          cw_seg_valid;
+  logic       [             6:0] cw_seg_len;
+  logic       [   SEG_WIDTH-1:0] cw_seg_data;
+  logic                          cw_seg_ready;
+  logic                          cw_ctl_valid;
+  ctl_op_e                       cw_ctl_op;
+  logic       [            31:0] cw_ctl_data;
+  logic       [             3:0] cw_ctl_entry;
+  logic       [             4:0] cw_ctl_len;
+  logic                          cw_done;
+  logic                          cw_error;
+  logic                          cw_dict_write;
+  logic       [             3:0] cw_dict_entry;
+  logic       [             4:0] cw_dict_len;
+  logic       [            31:0] cw_dict_data;
+  logic       [DICT_ENTRIES-1:0] cw_dict_parity_error;
 
   sc_cwdec u_cwdec (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
       .i_flush            (cw_flush),
       .i_dict_direct      (cw_dict_direct),
+      .i_load_bits        (cw_load_bits),
       .i_nib_valid        (cw_nib_valid),
       .i_nib_data         (cw_nib_data),
       .i_nib_last         (cw_nib_last),
@@ -298,6 +301,7 @@ module sc_top
       .o_seg_valid        (cw_seg_valid),
       .o_seg_len          (cw_seg_len),
       .o_seg_data         (cw_seg_data),
+      .o_seg_last         (cw_seg_last),
       .i_seg_ready        (cw_seg_ready),
       .o_ctl_valid        (cw_ctl_valid),
       .o_ctl_op           (cw_ctl_op),
@@ -413,6 +417,7 @@ module sc_top
       .i_lbist_rsp            (lbist_rsp),
       .o_cw_flush             (cw_flush),
       .o_cw_dict_direct       (cw_dict_direct),
+      .o_cw_load_bits         (cw_load_bits),
       .o_cw_nib_valid         (cw_nib_valid),
       .o_cw_nib_data          (cw_nib_data),
       .o_cw_nib_last          (cw_nib_last),
@@ -420,6 +425,7 @@ module sc_top
       .i_cw_seg_valid         (cw_seg_valid),
       .i_cw_seg_len           (cw_seg_len),
       .i_cw_seg_data          (cw_seg_data),
+      .i_cw_seg_last          (cw_seg_last),
       .o_cw_seg_ready         (cw_seg_ready),
       .i_cw_ctl_valid         (cw_ctl_valid),
       .i_cw_ctl_op            (cw_ctl_op),

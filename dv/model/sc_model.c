@@ -27,6 +27,7 @@ enum parse_state {
   PARSE_CONTROL_PAYLOAD,
   PARSE_CONTROL_CRC,
   PARSE_CODEWORD_HEADER,
+  PARSE_CODEWORD_PAYLOAD,
   PARSE_RESUME
 };
 
@@ -99,6 +100,21 @@ struct model_state {
   uint8_t payload_bits[PAYLOAD_MAX * 4];
   int payload_bit_count;
   int resume_in_wait;
+
+  /* CODEWORD receiver */
+  int cw_ring;
+  int cw_left;
+  int cw_load_mask;
+  uint8_t cw_window[64];
+  int cw_window_count;
+  int cw_in_load;
+  int cw_expect_crc;
+  int cw_run_left;
+  int cw_run_value;
+  uint64_t cw_slice[2];
+  int cw_fill;
+  int cw_nibble;
+  int cw_nibble_index;
 };
 
 static struct model_state model;
@@ -753,14 +769,314 @@ static int control_nibble(int nibble) {
   return 0;
 }
 
-/* CODEWORD frame: not taken until the decoder's data path exists */
+/* CODEWORD frame */
 
-static int codeword_nibble(int nibble) {
-  model.field[model.count++] = nibble;
-  if (model.count < 6) {
+static void cw_start_load(void) {
+  model.count = 0;
+  model.cw_slice[0] = 0;
+  model.cw_slice[1] = 0;
+  model.cw_fill = 0;
+  model.cw_nibble_index = 0;
+  model.cw_nibble = 0;
+  model.ring = 0;
+  model.crc = 0xffff;
+}
+
+/*
+ * Load error in a CODEWORD frame. A load with some of its slices shifted is
+ * finished with zero slices, a load with all of them shifted only loses its
+ * capture, and an error before the first slice leaves the next unload alone.
+ */
+static int cw_error(void) {
+  uint64_t zero[2] = {0, 0};
+  int events;
+  model.cw_load_mask = -1;
+  if (model.cw_expect_crc) {
+    model.cw_expect_crc = 0;
+    return load_error();
+  }
+  if (model.cw_in_load && model.count > 0) {
+    for (int shift = model.count; shift < model.chain_len; shift++) {
+      load_shift(shift, zero);
+    }
+    finish_unload();
+    snapshot_load();
+    model.cw_in_load = 0;
+    return load_error();
+  }
+  model.cw_in_load = 0;
+  int keep = model.no_response;
+  events = load_error();
+  model.no_response = keep;
+  return events;
+}
+
+/* One slice into the chains */
+static int cw_shift(const uint64_t slice[2]) {
+  int events;
+  for (int c = 0; c < SC_NUM_CHAINS; c++) {
+    model.crc = sc_crc16_bit(model.crc, (int)((slice[c >> 6] >> (c & 63)) & 1));
+  }
+  events = load_shift(model.count, slice);
+  model.count++;
+  if (model.count == model.chain_len) {
+    finish_unload();
+    snapshot_load();
+    model.cw_in_load = 0;
+    model.cw_expect_crc = 1;
+    events |= SC_EV_LOAD_DONE;
+  }
+  return events;
+}
+
+/* One decoded bit into the chains or the ring */
+static int cw_output_bit(int bit) {
+  model.cw_in_load = 1;
+  if (!model.cw_ring) {
+    model.cw_slice[model.cw_fill >> 6] |= (uint64_t)(bit & 1) << (model.cw_fill & 63);
+    model.cw_fill++;
+    if (model.cw_fill < SC_NUM_CHAINS) {
+      return 0;
+    }
+    uint64_t slice[2] = {model.cw_slice[0], model.cw_slice[1]};
+    model.cw_slice[0] = 0;
+    model.cw_slice[1] = 0;
+    model.cw_fill = 0;
+    return cw_shift(slice);
+  }
+
+  model.cw_nibble |= (bit & 1) << model.cw_fill;
+  model.cw_fill++;
+  if (model.cw_fill < 4) {
     return 0;
   }
-  return frame_error();
+  model.ring = sc_ring_step(model.ring, (unsigned)model.cw_nibble);
+  model.cw_nibble = 0;
+  model.cw_fill = 0;
+  if (model.cw_nibble_index++ < model.warmup) {
+    return 0;
+  }
+  uint64_t slice[2];
+  sc_ps_slice(model.ring, slice);
+  int events = cw_shift(slice);
+  if (events & SC_EV_LOAD_DONE) {
+    model.latched_mask = sc_ps_mask(model.ring);
+  }
+  return events;
+}
+
+/* Feed held run bits until the run ends or a load completes */
+static int cw_drain_run(void) {
+  int events = 0;
+  while (model.cw_run_left > 0 && !model.cw_expect_crc) {
+    if (!model.cw_in_load) {
+      cw_start_load();
+    }
+    events |= cw_output_bit(model.cw_run_value);
+    model.cw_run_left--;
+  }
+  return events;
+}
+
+static int cw_capture(void) {
+  capture_all();
+  model.capture_count = saturate(model.capture_count, COUNT_MAX);
+  model.no_response = 0;
+  if (model.cw_load_mask >= 0) {
+    model.mask = model.cw_load_mask;
+  } else if (model.mask_mode == SC_MASK_NEW && model.cw_ring) {
+    model.mask = model.latched_mask;
+  } else if (model.mask_mode == SC_MASK_FULL) {
+    model.mask = 0xffff;
+  }
+  return SC_EV_CAPTURE;
+}
+
+static uint32_t cw_take(int *position, int width) {
+  uint32_t value = 0;
+  for (int b = 0; b < width; b++) {
+    value = (value << 1) | model.cw_window[(*position)++];
+  }
+  return value;
+}
+
+/* Length of the codeword at the front of the window, 0 while unknown */
+static int cw_needed(void) {
+  int have = model.cw_window_count;
+  int position = 0;
+  if (have < 4) {
+    return 0;
+  }
+  uint32_t prefix = cw_take(&position, 4);
+  if (!(prefix & 0x8) || (prefix & 0xc) == 0xc || prefix == 0xb) {
+    return 4;
+  }
+  if (prefix == 0x8) {
+    return have < 9 ? 0 : 9 + (int)cw_take(&position, 5) + 1;
+  }
+  if (prefix == 0x9) {
+    return 16;
+  }
+  if (have < 8) {
+    return 0;
+  }
+  switch (cw_take(&position, 4)) {
+    case 0x1:
+      return 24;
+    case 0x5:
+      if (have < 17) {
+        return 0;
+      }
+      position = 12;
+      return 17 + (int)cw_take(&position, 5) + 1;
+    case 0x6:
+      return 24;
+    default:
+      return 8;
+  }
+}
+
+/* Decode one complete codeword at the front of the window */
+static int cw_decode(int length) {
+  int position = 0;
+  int events = 0;
+  uint32_t prefix = cw_take(&position, 4);
+  int entry;
+
+  if (model.cw_expect_crc) {
+    if (prefix != 0xa || length != 24 || cw_take(&position, 4) != 0x6) {
+      return cw_error();
+    }
+    if ((uint16_t)cw_take(&position, 16) != model.crc) {
+      return cw_error();
+    }
+    model.cw_expect_crc = 0;
+    events |= cw_capture();
+    model.cw_load_mask = -1;
+    return events | cw_drain_run();
+  }
+
+  if (!(prefix & 0x8) || (prefix & 0xc) == 0xc) {
+    entry = (prefix & 0x8) ? 8 + (int)(prefix & 0x3) : (int)prefix;
+    for (int k = 0; k < model.dict_length[entry]; k++) {
+      if (!model.cw_in_load) {
+        cw_start_load();
+      }
+      if (model.cw_expect_crc) {
+        return events | cw_error();
+      }
+      int shift = model.dict_length[entry] - 1 - k;
+      events |= cw_output_bit((int)((model.dict_data[entry] >> shift) & 1));
+    }
+    return events;
+  }
+
+  switch (prefix) {
+    case 0x8: {
+      int count = (int)cw_take(&position, 5) + 1;
+      for (int k = 0; k < count; k++) {
+        if (!model.cw_in_load) {
+          cw_start_load();
+        }
+        if (model.cw_expect_crc) {
+          return events | cw_error();
+        }
+        events |= cw_output_bit(model.cw_window[position + k]);
+      }
+      return events;
+    }
+    case 0x9:
+      model.cw_run_left = (int)cw_take(&position, 11) + 1;
+      model.cw_run_value = (int)cw_take(&position, 1);
+      return cw_drain_run();
+    case 0xb:
+      return 0;
+    default:
+      break;
+  }
+
+  switch (cw_take(&position, 4)) {
+    case OP_MASK:
+      model.cw_load_mask = (int)cw_take(&position, 16);
+      return 0;
+    case OP_DICT_WRITE:
+      entry = (int)cw_take(&position, 4);
+      if (entry >= SC_DICT_ENTRIES) {
+        return cw_error();
+      }
+      model.dict_length[entry] = (int)cw_take(&position, 5) + 1;
+      model.dict_data[entry] = cw_take(&position, model.dict_length[entry]);
+      return 0;
+    default:
+      return cw_error();
+  }
+}
+
+/* Frame end: a load, a CRC or a run left open is an error */
+static int cw_end(void) {
+  for (int b = 0; b < model.cw_window_count; b++) {
+    if (model.cw_window[b]) {
+      return cw_error();
+    }
+  }
+  if (model.cw_in_load || model.cw_expect_crc || model.cw_run_left > 0) {
+    return cw_error();
+  }
+  return 0;
+}
+
+static int codeword_nibble(int nibble) {
+  int events = 0;
+
+  if (model.state == PARSE_CODEWORD_HEADER) {
+    int check = HEADER_SALT;
+    model.field[model.count++] = nibble;
+    if (model.count < 6) {
+      return 0;
+    }
+    for (int i = 0; i < 5; i++) {
+      check ^= model.field[i];
+    }
+    int mode = model.field[0];
+    model.cw_left =
+        (model.field[1] << 12) | (model.field[2] << 8) | (model.field[3] << 4) | model.field[4];
+    if (check != model.field[5] || model.cw_left == 0 || (mode & 0x2) ||
+        (mode >> 2) > SC_MASK_FULL) {
+      return frame_error();
+    }
+    model.cw_ring = mode & 0x1;
+    model.mask_mode = mode >> 2;
+    model.cw_window_count = 0;
+    model.cw_in_load = 0;
+    model.cw_expect_crc = 0;
+    model.cw_run_left = 0;
+    model.cw_load_mask = -1;
+    model.state = PARSE_CODEWORD_PAYLOAD;
+    return 0;
+  }
+
+  model.cw_left--;
+  for (int b = 3; b >= 0; b--) {
+    model.cw_window[model.cw_window_count++] = (uint8_t)((nibble >> b) & 1);
+  }
+  for (;;) {
+    int length = cw_needed();
+    if (length == 0 || length > model.cw_window_count) {
+      break;
+    }
+    events |= cw_decode(length);
+    if (model.state != PARSE_CODEWORD_PAYLOAD) {
+      return events;
+    }
+    memmove(model.cw_window, model.cw_window + length, (size_t)(model.cw_window_count - length));
+    model.cw_window_count -= length;
+  }
+
+  if (model.cw_left == 0) {
+    events |= cw_end();
+    model.state = PARSE_IDLE;
+  }
+  return events;
 }
 
 /* RESUME frame */
@@ -799,6 +1115,9 @@ static int start_frame(int nibble) {
       return SC_EV_HEADER;
     case 0x9:
       model.state = PARSE_CODEWORD_HEADER;
+      model.cw_in_load = 0;
+      model.cw_expect_crc = 0;
+      model.cw_run_left = 0;
       return SC_EV_HEADER;
     case 0xa:
       model.state = PARSE_CONTROL_LENGTH;
@@ -835,6 +1154,7 @@ int sc_model_push_nibble(int nibble) {
     case PARSE_CONTROL_CRC:
       return control_nibble(nibble);
     case PARSE_CODEWORD_HEADER:
+    case PARSE_CODEWORD_PAYLOAD:
       return codeword_nibble(nibble);
     default:
       return resume_nibble(nibble);
@@ -865,6 +1185,10 @@ void sc_model_tap_abort(void) {
     case PARSE_CONTROL_PAYLOAD:
     case PARSE_CONTROL_CRC:
       control_error();
+      return;
+    case PARSE_CODEWORD_HEADER:
+    case PARSE_CODEWORD_PAYLOAD:
+      cw_error();
       return;
     default:
       frame_error();

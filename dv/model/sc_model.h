@@ -105,6 +105,39 @@ void sc_model_build_codeword(int mode, int length, int check_flip);
 void sc_model_build_resume(int index, int control_count, int check_flip);
 int sc_model_build_control(int crc_flip, int check_flip); /* P, or -1 */
 
+/* Figures of the last CODEWORD build, for sc_model_cw_stat */
+#define SC_CW_STAT_DECODED_BITS 0
+#define SC_CW_STAT_PAYLOAD_NIBBLES 1
+#define SC_CW_STAT_STREAM_NIBBLES 2
+#define SC_CW_STAT_FRAMES 3
+#define SC_CW_STAT_ENTRIES 4
+#define SC_CW_STAT_RUNS 5
+#define SC_CW_STAT_LITERALS 6
+#define SC_CW_STAT_PADS 7
+#define SC_CW_STAT_DICT_WRITES 8
+#define SC_CW_STAT_MIDLOAD_WRITES 9
+#define SC_CW_STAT_SPANNING_RUNS 10
+#define SC_CW_STAT_IDLES 11
+#define SC_CW_STATS 12
+
+/* Compressor: patterns in decoded bit order, then CODEWORD frames */
+void sc_model_cw_clear(void);
+int sc_model_cw_add_atpg(int seed, int care_per_mille, int fill);
+int sc_model_cw_add_random(int seed);
+int sc_model_cw_add_injection(void);
+int sc_model_cw_set_bit(int index, int value);
+int sc_model_cw_set_mask(int mask);
+int sc_model_cw_bit(int pattern, int index);
+int sc_model_cw_pattern_count(void);
+void sc_model_cw_dict_reset(void);
+void sc_model_cw_dict_sync(void);
+int sc_model_build_cw_frames(int ring_destination, int mask_mode, int per_frame,
+                             int capture_config);
+long long sc_model_cw_stat(int field);
+int sc_model_cw_mark(int pattern, int kind);
+void sc_model_cw_dict_unknown(void);
+int sc_model_rate_check(int capture_config);
+
 /* Injection buffer of a LINEAR frame */
 void sc_model_inject_clear(void);
 void sc_model_inject_push(int nibble);

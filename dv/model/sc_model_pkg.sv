@@ -150,6 +150,53 @@ package sc_model_pkg;
     input int count
   );
 
+  // Compressor and CODEWORD frames
+  localparam int CW_STAT_DECODED_BITS = 0;
+  localparam int CW_STAT_PAYLOAD_NIBBLES = 1;
+  localparam int CW_STAT_STREAM_NIBBLES = 2;
+  localparam int CW_STAT_FRAMES = 3;
+  localparam int CW_STAT_ENTRIES = 4;
+  localparam int CW_STAT_RUNS = 5;
+  localparam int CW_STAT_LITERALS = 6;
+  localparam int CW_STAT_PADS = 7;
+  localparam int CW_STAT_DICT_WRITES = 8;
+  localparam int CW_STAT_MIDLOAD_WRITES = 9;
+  localparam int CW_STAT_SPANNING_RUNS = 10;
+  localparam int CW_STAT_IDLES = 11;
+  import "DPI-C" function void sc_model_cw_clear();
+  import "DPI-C" function int sc_model_cw_add_atpg(
+    input int seed,
+    input int care_per_mille,
+    input int fill
+  );
+  import "DPI-C" function int sc_model_cw_add_random(input int seed);
+  import "DPI-C" function int sc_model_cw_add_injection();
+  import "DPI-C" function int sc_model_cw_set_bit(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int sc_model_cw_set_mask(input int mask);
+  import "DPI-C" function int sc_model_cw_bit(
+    input int pattern,
+    input int index
+  );
+  import "DPI-C" function int sc_model_cw_pattern_count();
+  import "DPI-C" function void sc_model_cw_dict_reset();
+  import "DPI-C" function void sc_model_cw_dict_sync();
+  import "DPI-C" function int sc_model_build_cw_frames(
+    input int ring_destination,
+    input int mask_mode,
+    input int per_frame,
+    input int capture_config
+  );
+  import "DPI-C" function longint sc_model_cw_stat(input int field);
+  import "DPI-C" function int sc_model_cw_mark(
+    input int pattern,
+    input int kind
+  );
+  import "DPI-C" function void sc_model_cw_dict_unknown();
+  import "DPI-C" function int sc_model_rate_check(input int capture_config);
+
   // GF(2) encoder
   import "DPI-C" function void sc_model_care_clear();
   import "DPI-C" function int sc_model_care_add(

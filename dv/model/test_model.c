@@ -239,23 +239,20 @@ static void test_errors(void) {
   CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
   resume_now();
 
-  /* CODEWORD frames are not taken yet: a frame error that keeps the chains */
-  sc_model_build_codeword(0x0, 3, 0);
-  for (int i = 0; i < 3; i++) {
-    sc_model_build_raw(0xc);
+  /* CODEWORD headers that fail their check */
+  int bad_headers[4][7] = {
+      {0x9, 0x0, 0, 0, 0, 1, 0x5},
+      {0x9, 0x0, 0, 0, 0, 0, 0x5},
+      {0x9, 0x2, 0, 0, 0, 1, 0x6},
+      {0x9, 0xc, 0, 0, 0, 1, 0x8},
+  };
+  for (int h = 0; h < 4; h++) {
+    int frames_before = sc_model_status(SC_ST_FRAME_ERROR_COUNT);
+    events = push_nibbles(bad_headers[h], 7);
+    CHECK(events & SC_EV_FRAME_ERROR, "codeword header %d not a frame error", h);
+    CHECK_EQ(sc_model_status(SC_ST_FRAME_ERROR_COUNT), frames_before + 1);
+    resume_now();
   }
-  int before = sc_model_status(SC_ST_LOAD_ERROR_COUNT);
-  int frames_before = sc_model_status(SC_ST_FRAME_ERROR_COUNT);
-  events = push_stream();
-  CHECK(events & SC_EV_FRAME_ERROR, "codeword frame not a frame error");
-  CHECK(!(events & SC_EV_LOAD_ERROR), "codeword frame a load error");
-  CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), before);
-  CHECK_EQ(sc_model_status(SC_ST_FRAME_ERROR_COUNT), frames_before + 1);
-  resume_now();
-  sc_model_build_codeword(0x0, 3, 0x1);
-  events = push_stream();
-  CHECK(events & SC_EV_FRAME_ERROR, "codeword bad check not a frame error");
-  resume_now();
 
   /* CONTROL frame with a zero length */
   int empty_control[5] = {0xa, 0, 0, 0, 0x5};
@@ -696,12 +693,335 @@ static void test_encoder(void) {
   CHECK_EQ(sc_model_encode(0), 1);
 }
 
+/* CODEWORD payload written bit by bit */
+static uint8_t cw_bits[8192];
+static int cw_count;
+
+static void cw_put(uint32_t value, int width) {
+  for (int b = width - 1; b >= 0; b--) {
+    cw_bits[cw_count++] = (uint8_t)((value >> b) & 1);
+  }
+}
+
+static void cw_run(int length, int value) {
+  cw_put(0x9, 4);
+  cw_put((uint32_t)(length - 1), 11);
+  cw_put((uint32_t)value, 1);
+}
+
+static void cw_literal(uint32_t value, int length) {
+  cw_put(0x8, 4);
+  cw_put((uint32_t)(length - 1), 5);
+  cw_put(value, length);
+}
+
+static void cw_control(int opcode, uint32_t value, int width) {
+  cw_put(0xa, 4);
+  cw_put((uint32_t)opcode, 4);
+  cw_put(value, width);
+}
+
+static uint16_t crc_of(const uint8_t *bits, int count) {
+  uint16_t crc = 0xffff;
+  for (int i = 0; i < count; i++) {
+    crc = sc_crc16_bit(crc, bits[i]);
+  }
+  return crc;
+}
+
+/* Frame the payload with a header into the stream buffer */
+static void cw_build_only(int mode) {
+  int nibbles = (cw_count + 3) / 4;
+  sc_model_build_codeword(mode, nibbles, 0);
+  for (int i = 0; i < nibbles; i++) {
+    int nibble = 0;
+    for (int b = 0; b < 4; b++) {
+      nibble = (nibble << 1) | (4 * i + b < cw_count ? cw_bits[4 * i + b] : 0);
+    }
+    sc_model_build_raw(nibble);
+  }
+  cw_count = 0;
+}
+
+/* Frame the payload with a header and push it, returning the events */
+static int cw_frame(int mode) {
+  int nibbles = (cw_count + 3) / 4;
+  sc_model_build_codeword(mode, nibbles, 0);
+  for (int i = 0; i < nibbles; i++) {
+    int nibble = 0;
+    for (int b = 0; b < 4; b++) {
+      nibble = (nibble << 1) | (4 * i + b < cw_count ? cw_bits[4 * i + b] : 0);
+    }
+    sc_model_build_raw(nibble);
+  }
+  cw_count = 0;
+  return push_stream();
+}
+
+/* Loaded cells against decoded bits in shift order, L = 2 */
+static int load_equals(const uint8_t *load) {
+  for (int c = 0; c < SC_NUM_CHAINS; c++) {
+    for (int cell = 0; cell < 2; cell++) {
+      if (sc_model_loaded(c, cell) != load[(1 - cell) * SC_NUM_CHAINS + c]) {
+        return 0;
+      }
+    }
+  }
+  return 1;
+}
+
+static void test_codeword(void) {
+  uint8_t load[256];
+  uint8_t next[256];
+  int events;
+  printf("CODEWORD frame: runs across loads, dictionary writes, MASK, CRC and load errors\n");
+
+  /* One load from a run, then a CRC codeword */
+  small_setup(1);
+  memset(load, 1, sizeof(load));
+  cw_run(256, 1);
+  cw_control(0x6, crc_of(load, 256), 16);
+  events = cw_frame(0x0);
+  CHECK(events & SC_EV_CAPTURE, "run load not captured");
+  CHECK(!(events & (SC_EV_LOAD_ERROR | SC_EV_FRAME_ERROR)), "run load failed");
+  CHECK(load_equals(load), "run load differs");
+  CHECK_EQ(sc_model_status(SC_ST_CAPTURE_COUNT), 1);
+
+  /* A run held across the boundary, then six zero entries and a literal */
+  memset(next, 0, sizeof(next));
+  memset(next, 1, 44);
+  for (int i = 0; i < 20; i++) {
+    next[236 + i] = (uint8_t)((0xa5a5au >> (19 - i)) & 1);
+  }
+  cw_run(300, 1);
+  cw_control(0x6, crc_of(load, 256), 16);
+  for (int i = 0; i < 6; i++) {
+    cw_put(0x0, 4);
+  }
+  cw_literal(0xa5a5a, 20);
+  cw_control(0x6, crc_of(next, 256), 16);
+  events = cw_frame(0x0);
+  CHECK_EQ(sc_model_status(SC_ST_CAPTURE_COUNT), 3);
+  CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), 0);
+  CHECK(load_equals(next), "load after a held run differs");
+
+  /* A dictionary write takes effect at the next codeword, in mid-load */
+  memset(next, 0, sizeof(next));
+  cw_run(100, 0);
+  cw_control(0x5, (0x2u << 13) | (7u << 8) | 0xc3, 17);
+  for (int i = 0; i < 19; i++) {
+    cw_put(0x2, 4);
+    for (int b = 0; b < 8; b++) {
+      next[100 + 8 * i + b] = (uint8_t)((0xc3 >> (7 - b)) & 1);
+    }
+  }
+  cw_run(4, 0);
+  cw_control(0x6, crc_of(next, 256), 16);
+  events = cw_frame(0x0);
+  CHECK(events & SC_EV_CAPTURE, "dictionary load not captured");
+  CHECK(load_equals(next), "load after a dictionary write differs");
+  CHECK_EQ(sc_model_dict_length(2), 8);
+  CHECK_EQ(sc_model_dict_data(2), 0xc3);
+
+  /* MASK applies at the capture of its own load, header mode full otherwise */
+  cw_control(0x1, 0x1234, 16);
+  cw_run(256, 1);
+  cw_control(0x6, crc_of(load, 256), 16);
+  events = cw_frame(0x8);
+  CHECK(events & SC_EV_CAPTURE, "masked load not captured");
+  CHECK_EQ(sc_model_status(SC_ST_MASK), 0x1234);
+  cw_run(256, 1);
+  cw_control(0x6, crc_of(load, 256), 16);
+  cw_frame(0x8);
+  CHECK_EQ(sc_model_status(SC_ST_MASK), 0xffff);
+  sc_model_set_mask(0);
+
+  /* CRC mismatch: capture suppressed, next unload masked */
+  int captures = sc_model_status(SC_ST_CAPTURE_COUNT);
+  int compacted = sc_model_status(SC_ST_COMPACTED_COUNT);
+  cw_control(0x1, 0x00ff, 16);
+  cw_run(256, 1);
+  cw_control(0x6, crc_of(load, 256) ^ 0x10, 16);
+  events = cw_frame(0x0);
+  CHECK(events & SC_EV_LOAD_ERROR, "bad CRC not a load error");
+  CHECK(!(events & SC_EV_CAPTURE), "bad CRC captured");
+  CHECK_EQ(sc_model_status(SC_ST_MASK), 0);
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+  resume_now();
+  cw_run(256, 0);
+  memset(next, 0, sizeof(next));
+  cw_control(0x6, crc_of(next, 256), 16);
+  cw_frame(0x0);
+  CHECK_EQ(sc_model_status(SC_ST_CAPTURE_COUNT), captures + 1);
+  CHECK_EQ(sc_model_status(SC_ST_COMPACTED_COUNT), compacted + 1);
+
+  /* Errors inside a load: the load is finished with zero slices */
+  struct {
+    const char *name;
+    int shifted;
+  } cases[6] = {{"PAD after a completed load", 2}, {"CRC codeword in mid-load", 1},
+                {"literal past the load", 2},      {"payload ending in mid-load", 1},
+                {"EXPECT_HI codeword", 1},         {"nonzero bits after the last codeword", 2}};
+  for (int k = 0; k < 6; k++) {
+    int loads = sc_model_status(SC_ST_LOAD_ERROR_COUNT);
+    cw_run(k == 2 ? 250 : (cases[k].shifted == 2 ? 256 : 140), 1);
+    switch (k) {
+      case 0:
+        cw_put(0xb, 4);
+        break;
+      case 1:
+        cw_control(0x6, 0, 16);
+        break;
+      case 2:
+        cw_literal(0, 8);
+        break;
+      case 3:
+        break;
+      case 4:
+        cw_control(0x3, 0, 32);
+        break;
+      default:
+        cw_control(0x6, crc_of(load, 256), 16);
+        cw_put(0x1, 3);
+        break;
+    }
+    events = cw_frame(0x0);
+    CHECK(events & SC_EV_LOAD_ERROR, "%s not a load error", cases[k].name);
+    CHECK(!(events & SC_EV_CAPTURE) || k == 5, "%s captured", cases[k].name);
+    CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), loads + 1);
+    CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+    resume_now();
+  }
+
+  /* An error before the first slice leaves the next unload alone */
+  cw_run(256, 0);
+  cw_control(0x6, crc_of(next, 256), 16);
+  cw_frame(0x0);
+  compacted = sc_model_status(SC_ST_COMPACTED_COUNT);
+  cw_run(100, 0);
+  cw_control(0x7, 0, 0);
+  events = cw_frame(0x0);
+  CHECK(events & SC_EV_LOAD_ERROR, "unknown opcode not a load error");
+  CHECK(!(events & SC_EV_SHIFT), "error before the first slice shifted");
+  resume_now();
+  cw_run(256, 0);
+  cw_control(0x6, crc_of(next, 256), 16);
+  cw_frame(0x0);
+  CHECK_EQ(sc_model_status(SC_ST_COMPACTED_COUNT), compacted + 1);
+
+  /* A TAP abort in mid-load runs zero slices */
+  cw_run(128, 1);
+  cw_run(128, 1);
+  cw_control(0x6, crc_of(load, 256), 16);
+  int nibbles = (cw_count + 3) / 4;
+  sc_model_build_codeword(0x0, nibbles, 0);
+  for (int i = 0; i < 7 + 4; i++) {
+    int nibble = 0;
+    for (int b = 0; b < 4 && i >= 7; b++) {
+      nibble = (nibble << 1) | cw_bits[4 * (i - 7) + b];
+    }
+    events = sc_model_push_nibble(i < 7 ? sc_model_stream_nibble(i) : nibble);
+  }
+  CHECK(events & SC_EV_SHIFT, "first slice not shifted");
+  sc_model_stream_clear();
+  cw_count = 0;
+  sc_model_tap_abort();
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+  CHECK_EQ(sc_model_loaded(5, 0), 0);
+  CHECK_EQ(sc_model_loaded(5, 1), 1);
+  resume_now();
+
+  /* Ring destination: the same loads as a LINEAR frame with the same nibbles */
+  small_setup(2);
+  sc_model_inject_random(77);
+  sc_model_build_linear(SC_MASK_NEW, 0);
+  events = push_stream();
+  CHECK(events & SC_EV_CAPTURE, "reference LINEAR not captured");
+  int mask = sc_model_status(SC_ST_MASK);
+  uint8_t linear_load[256];
+  uint16_t linear_crc = 0;
+  for (int c = 0; c < SC_NUM_CHAINS; c++) {
+    linear_load[c] = (uint8_t)sc_model_loaded(c, 1);
+    linear_load[SC_NUM_CHAINS + c] = (uint8_t)sc_model_loaded(c, 0);
+  }
+  linear_crc = crc_of(linear_load, 256);
+  sc_model_set_mask(0);
+  uint32_t injected = 0;
+  for (int i = 0; i < 4; i++) {
+    for (int b = 0; b < 4; b++) {
+      injected = (injected << 1) | ((uint32_t)(sc_model_inject_nibble(i) >> b) & 1);
+    }
+  }
+  cw_literal(injected, 16);
+  cw_control(0x6, linear_crc, 16);
+  events = cw_frame(0x5);
+  CHECK(events & SC_EV_CAPTURE, "ring load not captured");
+  CHECK(load_equals(linear_load), "ring load differs from the LINEAR load");
+  CHECK_EQ(sc_model_status(SC_ST_MASK), mask);
+
+  /* Compressor round trip at L = 2, chains and ring */
+  small_setup(2);
+  sc_model_cw_clear();
+  sc_model_cw_dict_reset();
+  for (int p = 0; p < 6; p++) {
+    sc_model_cw_add_atpg(p, 50, p % 3);
+  }
+  CHECK(sc_model_build_cw_frames(0, SC_MASK_HOLD, 3, 0x144) > 0, "chain frames not built");
+  CHECK_EQ(sc_model_rate_check(0x144), 0);
+  events = push_stream();
+  CHECK_EQ(sc_model_status(SC_ST_CAPTURE_COUNT), 6);
+  CHECK(!(events & (SC_EV_LOAD_ERROR | SC_EV_FRAME_ERROR)), "compressed chain frames failed");
+  for (int c = 0; c < SC_NUM_CHAINS; c++) {
+    CHECK_EQ(sc_model_loaded(c, 0), sc_model_cw_bit(5, SC_NUM_CHAINS + c));
+  }
+  sc_model_cw_clear();
+  for (int p = 0; p < 3; p++) {
+    sc_model_inject_random(p);
+    sc_model_cw_add_injection();
+  }
+  CHECK(sc_model_build_cw_frames(1, SC_MASK_HOLD, 2, 0x144) > 0, "ring frames not built");
+  CHECK_EQ(sc_model_rate_check(0x144), 0);
+  events = push_stream();
+  CHECK_EQ(sc_model_status(SC_ST_CAPTURE_COUNT), 9);
+  CHECK(!(events & (SC_EV_LOAD_ERROR | SC_EV_FRAME_ERROR)), "compressed ring frames failed");
+  sc_model_cw_clear();
+
+  /* The rate check finds a header too close to a frame and an overfull bucket */
+  small_setup(2);
+  for (int copy = 0; copy < 2; copy++) {
+    for (int i = 0; i < 4; i++) {
+      cw_run(64, 0);
+    }
+    cw_control(0x6, 0, 16);
+    cw_build_only(0x0);
+    sc_model_build_idle(3);
+  }
+  CHECK_EQ(sc_model_rate_check(0x144), 1);
+  sc_model_stream_clear();
+  cw_run(256, 0);
+  cw_run(256, 0);
+  cw_build_only(0x0);
+  CHECK_EQ(sc_model_rate_check(0x144), 2);
+  sc_model_stream_clear();
+
+  /* A dictionary codeword may not end while a run is still counted */
+  for (int i = 0; i < 16; i++) {
+    cw_put(0xb, 4);
+  }
+  cw_run(200, 0);
+  cw_put(0x0, 4);
+  cw_build_only(0x0);
+  CHECK_EQ(sc_model_rate_check(0x144), 1);
+  sc_model_stream_clear();
+}
+
 int main(void) {
   test_arithmetic();
   test_cut();
   test_linear();
   test_errors();
   test_control();
+  test_codeword();
   test_misr();
   test_compare();
   test_x_and_abort();

@@ -14,6 +14,7 @@ package sc_tb_tests_pkg;
     localparam logic [31:0] CAPTURE_DEFAULT = 32'h144;
     localparam int unsigned OWN_POLL_LIMIT = 40;
     localparam int unsigned DONE_CYCLES = 200;
+    localparam int RESUME_IDLES = 9;
 
     virtual sc_tb_if vif;
     tap_bfm tap;
@@ -175,10 +176,26 @@ package sc_tb_tests_pkg;
 
     // Send a nibble list that the test has altered
     task send_nibbles(input nibble_t nibbles[$]);
-      logic [3:0] capture;
       sb.feed(nibbles);
+      transmit(nibbles);
+    endtask
+
+    // Nibbles to the DUT alone, after the model has taken them
+    task transmit(input nibble_t nibbles[$]);
+      logic [3:0] capture;
       if (channel_source) chan.push(nibbles);
       else tap.cwdata_stream(nibbles, -1, capture);
+    endtask
+
+    // Send the stream, checking first that the model decodes the compressor input
+    task cw_send();
+      nibble_t nibbles[$];
+      int first_image;
+      sb.take_stream(nibbles);
+      first_image = cut.expected_loads.size();
+      sb.feed(nibbles);
+      cw_check_queue(first_image);
+      transmit(nibbles);
     endtask
 
     // Stream builders
@@ -195,7 +212,7 @@ package sc_tb_tests_pkg;
     endfunction
 
     function void add_resume(input int index, input int control_count);
-      sc_model_build_idle(int'(RESUME_IDLE_MIN) + 1);
+      sc_model_build_idle(RESUME_IDLES);
       sc_model_build_resume(index, control_count, 0);
     endfunction
 
@@ -1136,6 +1153,728 @@ package sc_tb_tests_pkg;
     endtask
 
 
+    // Queue ATPG-like chain loads for the compressor, patterns first to first + count - 1
+    function void cw_queue_atpg(input int first, input int count, input int care_per_mille,
+                                input int fill);
+      sc_model_cw_clear();
+      for (int p = first; p < first + count; p++)
+      if (sc_model_cw_add_atpg(int'(seed_base) + p, care_per_mille, fill) < 0)
+        $fatal(1, "%s: compressor refused pattern %0d", test_name, p);
+    endfunction
+
+    // Compress the queue into CODEWORD frames and report the figures
+    function void cw_build(input bit ring, input int mask_mode, input int per_frame);
+      int nibbles;
+      int violations;
+      longint bits;
+      nibbles = sc_model_build_cw_frames(int'(ring), mask_mode, per_frame, int'(capture_config));
+      if (nibbles < 0) $fatal(1, "%s: CODEWORD build failed", test_name);
+      violations = sc_model_rate_check(int'(capture_config));
+      if (violations != 0)
+        $fatal(1, "%s: the compressed stream breaks the rate rule (%0d)", test_name, violations);
+      bits = sc_model_cw_stat(CW_STAT_DECODED_BITS);
+      $display(
+          "%s: %0d loads, %0d decoded bits in %0d nibbles (%0d frames), ratio %0.2f, %0d entries %0d runs %0d literals %0d PAD %0d IDLE, %0d dictionary writes (%0d in mid-load), %0d runs across loads",
+          test_name, sc_model_cw_pattern_count(), bits, nibbles, sc_model_cw_stat(CW_STAT_FRAMES),
+          real'(bits) / (4.0 * real'(nibbles)), sc_model_cw_stat(CW_STAT_ENTRIES),
+          sc_model_cw_stat(CW_STAT_RUNS), sc_model_cw_stat(CW_STAT_LITERALS), sc_model_cw_stat(
+          CW_STAT_PADS), sc_model_cw_stat(CW_STAT_IDLES), sc_model_cw_stat(CW_STAT_DICT_WRITES),
+          sc_model_cw_stat(CW_STAT_MIDLOAD_WRITES), sc_model_cw_stat(CW_STAT_SPANNING_RUNS));
+    endfunction
+
+    // Every queued chain load must be what the model loaded at its capture
+    task cw_check_queue(input int first_image);
+      chain_image image;
+      int count;
+      int errors;
+      count  = sc_model_cw_pattern_count();
+      errors = 0;
+      if (cut.expected_loads.size() < first_image + count)
+        $fatal(
+            1,
+            "%s: %0d loads expected in the model, %0d pending",
+            test_name,
+            count,
+            cut.expected_loads.size() - first_image
+        );
+      for (int p = 0; p < count; p++) begin
+        image = cut.expected_loads[first_image+p];
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          for (int k = 0; k < lengths[c]; k++) begin
+            int slice;
+            slice = int'(load_length) - 1 - k;
+            if (image.bits[c][k] !== sc_model_cw_bit(p, slice * NUM_CHAINS + c) [0]) errors++;
+          end
+        end
+      end
+      if (errors != 0)
+        $fatal(
+            1, "%s: model decoded %0d bits that differ from the compressor input", test_name, errors
+        );
+    endtask
+
+    // Compressed chain loads end to end, every load checked bit for bit at its capture
+    task test_cw_chains(input bit channels, input int patterns, input int care_per_mille,
+                        input int per_frame);
+      take_path(channels, load_length, WARMUP_LENGTH);
+      sc_model_cw_dict_reset();
+
+      // X sources in groups 2 and 9, hidden by the MASK codeword of each set's first load
+      for (int k = 0; k < lengths[17]; k += 3) sc_model_cut_set_x(17, k);
+      for (int k = 0; k < lengths[75]; k += 3) sc_model_cut_set_x(75, k);
+      for (int fill = 0; fill < 3; fill++) begin
+        sc_model_cw_dict_sync();
+        sc_model_cw_clear();
+        for (int p = 0; p < patterns; p++) begin
+          void'(sc_model_cw_add_atpg(int'(seed_base) + 100 * fill + p, care_per_mille, fill));
+          if (p == 0) void'(sc_model_cw_set_mask(32'h0204 | (32'h0400 << fill)));
+        end
+        cw_build(1'b0, MODEL_MASK_HOLD, per_frame);
+        cw_send();
+        $display("%s: fill %0d sent, model loads equal the compressor input", test_name, fill);
+      end
+      add_expect();
+      add_linear(MODEL_MASK_HOLD, seed_base + 99, 0);
+      send();
+      add_expect();
+      send();
+      wait_done();
+      check_mask_register();
+      check_status("end");
+      if (sc_model_status(ST_FAIL) != 0 || sc_model_status(ST_COMPARE_DONE) != 1)
+        $fatal(1, "%s: expected every compare to pass", test_name);
+      if (cut.checked_loads != sc_model_status(ST_CAPTURE_COUNT))
+        $fatal(
+            1,
+            "%s: %0d loads checked, model captured %0d",
+            test_name,
+            cut.checked_loads,
+            sc_model_status(
+                ST_CAPTURE_COUNT
+            )
+        );
+      $display("%s: %0d loads checked bit for bit", test_name, cut.checked_loads);
+    endtask
+
+    // Encoded LINEAR patterns sent as ring injections through the decoder
+    task test_cw_ring(input bit channels);
+      int encoded;
+      take_path(channels, load_length, WARMUP_LENGTH);
+      sc_model_cw_dict_reset();
+      sc_model_cw_clear();
+      encoded = 0;
+      for (int i = 0; encoded < 4 && i < 20; i++) begin
+        int unsigned state;
+        state = seed_base + i;
+        sc_model_care_clear();
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          for (int k = 0; k < lengths[c]; k++) begin
+            state ^= state << 13;
+            state ^= state >> 17;
+            state ^= state << 5;
+            if ((state % 100) < 2) void'(sc_model_care_add(c, k, int'(state[20])));
+          end
+        end
+        if (i % 2 == 1) sc_model_care_mask(int'(state >> 8));
+        if (sc_model_encode(int'(state)) != 1) continue;
+        if (sc_model_cw_add_injection() != 0) $fatal(1, "%s: injection refused", test_name);
+        encoded++;
+      end
+      for (int i = 0; i < 2; i++) begin
+        sc_model_inject_random(seed_base + 50 + i);
+        void'(sc_model_cw_add_injection());
+      end
+      cw_build(1'b1, MODEL_MASK_NEW, 3);
+      send();
+      add_linear(MODEL_MASK_HOLD, seed_base + 99, 0);
+      send();
+      add_expect();
+      send();
+      wait_done();
+      check_mask_register();
+      check_status("end");
+      if (sc_model_status(ST_CAPTURE_COUNT) != encoded + 3)
+        $fatal(
+            1,
+            "%s: model captured %0d, expected %0d",
+            test_name,
+            sc_model_status(
+                ST_CAPTURE_COUNT
+            ),
+            encoded + 3
+        );
+      $display("%s: %0d ring loads checked bit for bit", test_name, cut.checked_loads);
+    endtask
+
+    // Dictionary rewritten inside a load, and runs held across load boundaries
+    task test_cw_corners();
+      take_path(1'b1, load_length, WARMUP_LENGTH);
+      sc_model_cw_dict_reset();
+
+      // Dense words that change halfway through every load
+      sc_model_cw_clear();
+      for (int p = 0; p < 4; p++) begin
+        void'(sc_model_cw_add_atpg(seed_base + p, 0, 0));
+        for (int i = 0; i < int'(load_length) * NUM_CHAINS; i++) begin
+          int word;
+          word = (i < int'(load_length) * NUM_CHAINS / 2) ? 'h6 + p : 'h9 + 2 * p;
+          void'(sc_model_cw_set_bit(i, (word >> (i % 4)) & 1));
+        end
+      end
+      cw_build(1'b0, MODEL_MASK_HOLD, 2);
+      if (sc_model_cw_stat(CW_STAT_MIDLOAD_WRITES) == 0)
+        $fatal(1, "%s: no dictionary write inside a load", test_name);
+      cw_send();
+
+      // Zero stretches across every boundary
+      queue_boundary_runs();
+      if (sc_model_cw_stat(CW_STAT_SPANNING_RUNS) == 0)
+        $fatal(1, "%s: no run across a load boundary", test_name);
+      cw_send();
+      add_linear(MODEL_MASK_HOLD, seed_base + 99, 0);
+      send();
+      add_expect();
+      send();
+      wait_done();
+      check_status("end");
+      if (sc_model_status(ST_FAIL) != 0 || sc_model_status(ST_COMPARE_DONE) != 1)
+        $fatal(1, "%s: expected the compare to pass", test_name);
+    endtask
+
+    // Loads whose last and next first 300 bits are equal, so runs cross the boundary
+    function void queue_boundary_runs();
+      int bits;
+      bits = int'(load_length) * NUM_CHAINS;
+      sc_model_cw_dict_sync();
+      sc_model_cw_clear();
+      for (int p = 0; p < 4; p++) begin
+        void'(sc_model_cw_add_atpg(seed_base + 10 + p, 30, p % 2));
+        for (int i = 0; i < 300; i++) begin
+          void'(sc_model_cw_set_bit(i, p % 2));
+          void'(sc_model_cw_set_bit(bits - 1 - i, (p + 1) % 2));
+        end
+      end
+      cw_build(1'b0, MODEL_MASK_HOLD, 4);
+    endfunction
+
+    // Error-free signature of a compressed set, from the model alone
+    function logic [63:0] cw_reference_signature(input int count, input int care_per_mille,
+                                                 input int fill, input int per_frame);
+      nibble_t nibbles[$];
+      sc_model_reset();
+      sc_model_config(int'(load_length), int'(WARMUP_LENGTH));
+      sc_model_take_path();
+      sc_model_cw_dict_reset();
+      cw_queue_atpg(0, count, care_per_mille, fill);
+      if (sc_model_build_cw_frames(0, MODEL_MASK_HOLD, per_frame, int'(capture_config)) < 0)
+        $fatal(1, "%s: CODEWORD build failed", test_name);
+      add_linear(MODEL_MASK_HOLD, seed_base + 99, 0);
+      sb.take_stream(nibbles);
+      void'(feed_model_only(nibbles));
+      cw_reference_signature = 64'(sc_model_signature());
+      sc_model_reset();
+      sc_model_cw_dict_reset();
+      for (int c = 0; c < NUM_CHAINS; c++) sc_model_set_chain_length(c, int'(lengths[c]));
+    endfunction
+
+    // Flip one stream bit, counted as the compressor marks it (bit 3 of a nibble first)
+    function void flip_stream_bit(ref nibble_t nibbles[$], input int bit_index);
+      nibbles[bit_index/4][3-(bit_index%4)] ^= 1'b1;
+    endfunction
+
+    // RESUME at the model's counts, then the patterns from the first one not captured
+    task cw_resume_and_resend(input int count, input int care_per_mille, input int fill,
+                              input int per_frame, input int base_captures);
+      int next;
+      next = sc_model_status(ST_CAPTURE_COUNT) - base_captures;
+      $display("%s: RESUME at %0d, resending patterns %0d to %0d with a rewritten dictionary",
+               test_name, sc_model_status(ST_CAPTURE_COUNT), next, count - 1);
+      add_resume(sc_model_status(ST_CAPTURE_COUNT), sc_model_status(ST_CONTROL_COMMIT_COUNT));
+      send();
+      sc_model_cw_dict_unknown();
+      cw_queue_atpg(next, count - next, care_per_mille, fill);
+      cw_build(1'b0, MODEL_MASK_HOLD, per_frame);
+      cw_send();
+    endtask
+
+    // Load error in the last codewords of a load, frames in flight, RESUME and resend
+    task test_cw_retry(input int corrupt_kind, input bit channels);
+      localparam int Patterns = 6;
+      localparam int Care = 30;
+      localparam int Fill = 0;
+      localparam int PerFrame = 2;
+      localparam int ErrorPattern = 3;
+      logic [63:0] reference;
+      nibble_t nibbles[$];
+      int mark;
+      reference = cw_reference_signature(Patterns, Care, Fill, PerFrame);
+      $display("%s: error-free signature %h", test_name, reference);
+      take_path(channels, load_length, WARMUP_LENGTH);
+      sc_model_cw_dict_reset();
+      cw_queue_atpg(0, Patterns, Care, Fill);
+      cw_build(1'b0, MODEL_MASK_HOLD, PerFrame);
+      sb.take_stream(nibbles);
+      if (corrupt_kind == 0) begin
+        mark = sc_model_cw_mark(ErrorPattern, 0) + 8 + 5;
+        $display("%s: CRC codeword of pattern %0d corrupted at stream bit %0d", test_name,
+                 ErrorPattern, mark);
+      end else begin
+        mark = sc_model_cw_mark(ErrorPattern, 1);
+        if (mark < 0)
+          $fatal(1, "%s: pattern %0d has no data codeword of its own", test_name, ErrorPattern);
+        $display("%s: prefix of the last data codeword of pattern %0d flipped at stream bit %0d",
+                 test_name, ErrorPattern, mark);
+      end
+      flip_stream_bit(nibbles, mark);
+      send_nibbles(nibbles);
+      wait_done();
+      check_status("after the error");
+      if (sc_model_status(
+              ST_LOAD_ERROR_COUNT
+          ) != 1 || sc_model_status(
+              ST_CAPTURE_COUNT
+          ) != ErrorPattern)
+        $fatal(
+            1,
+            "%s: model shows %0d load errors and %0d captures, expected 1 and %0d",
+            test_name,
+            sc_model_status(
+                ST_LOAD_ERROR_COUNT
+            ),
+            sc_model_status(
+                ST_CAPTURE_COUNT
+            ),
+            ErrorPattern
+        );
+      if (sb.dropped_count == 0) $fatal(1, "%s: no frame in flight was dropped", test_name);
+      cw_resume_and_resend(Patterns, Care, Fill, PerFrame, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 99, 0);
+      send();
+      wait_done();
+      check_status("end");
+      check_signature_equals("end", "the error-free run", reference);
+      if (sc_model_status(ST_CAPTURE_COUNT) != Patterns + 1)
+        $fatal(
+            1,
+            "%s: model captured %0d, expected %0d",
+            test_name,
+            sc_model_status(
+                ST_CAPTURE_COUNT
+            ),
+            Patterns + 1
+        );
+    endtask
+
+    // TRST in Shift-DR in the middle of a CODEWORD load sent through CWDATA
+    task test_cw_trst();
+      localparam int Patterns = 4;
+      localparam int Care = 30;
+      localparam int Fill = 1;
+      localparam int PerFrame = 2;
+      logic [63:0] reference;
+      nibble_t nibbles[$];
+      nibble_t taken[$];
+      logic [3:0] capture;
+      int abort_nibble;
+      reference = cw_reference_signature(Patterns, Care, Fill, PerFrame);
+      $display("%s: error-free signature %h", test_name, reference);
+      take_path(1'b0, load_length, WARMUP_LENGTH);
+      sc_model_cw_dict_reset();
+      cw_queue_atpg(0, Patterns, Care, Fill);
+      cw_build(1'b0, MODEL_MASK_HOLD, PerFrame);
+      abort_nibble = (sc_model_cw_mark(0, 0) + sc_model_cw_mark(1, 0)) / 8;
+      sb.take_stream(nibbles);
+      for (int i = 0; i < abort_nibble; i++) taken.push_back(nibbles[i]);
+      sb.feed(taken);
+      tap.cwdata_stream(nibbles, abort_nibble, capture);
+      sc_model_tap_abort();
+      $display("%s: TRST after %0d of %0d nibbles, in the second load of the first frame",
+               test_name, abort_nibble, nibbles.size());
+      repeat (DONE_CYCLES) @(posedge vif.clk);
+      check_status("after the TAP reset");
+      if (sc_model_status(ST_RESUME_WAIT) != 1 || sc_model_status(ST_LOAD_ERROR_COUNT) != 1)
+        $fatal(1, "%s: model not in resume wait after one load error", test_name);
+      cw_resume_and_resend(Patterns, Care, Fill, PerFrame, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 99, 0);
+      send();
+      wait_done();
+      check_status("end");
+      check_signature_equals("end", "the error-free run", reference);
+    endtask
+
+    // CONTROL frame with a compare against the model's good signature, optionally a MISR reset
+    function void add_compare(input bit misr_reset);
+      sc_model_ctl_clear();
+      sc_model_ctl_expect(sc_model_good_signature());
+      if (misr_reset) sc_model_ctl_misr_reset();
+      if (sc_model_build_control(0, 0) < 0) $fatal(1, "%s: CONTROL build failed", test_name);
+    endfunction
+
+    // IDLE nibbles and a RESUME frame with the given counts
+    function void add_resume_after(input int idles, input int index, input int control_count);
+      sc_model_build_idle(idles);
+      sc_model_build_resume(index, control_count, 0);
+    endfunction
+
+    task expect_model(input string what, input int field, input int value);
+      if (sc_model_status(field) != value)
+        $fatal(
+            1,
+            "%s: %s is %0d in the model, expected %0d",
+            test_name,
+            what,
+            sc_model_status(
+                field
+            ),
+            value
+        );
+    endtask
+
+    // Both compares pass, counts as the protocol model gives
+    task check_protocol_end(input int captures, input int commits);
+      wait_done();
+      check_status("end");
+      expect_model("capture count", ST_CAPTURE_COUNT, captures);
+      expect_model("commit count", ST_CONTROL_COMMIT_COUNT, commits);
+      expect_model("fail flag", ST_FAIL, 0);
+      expect_model("compare done", ST_COMPARE_DONE, 1);
+      expect_model("resume wait", ST_RESUME_WAIT, 0);
+    endtask
+
+    // TRST in P1's load, RESUME (1, 0), P1, C0 (compare, MISR reset), P2, C1
+    task test_abort_zero_fill();
+      nibble_t nibbles[$];
+      nibble_t taken[$];
+      logic [3:0] capture;
+      int abort_nibble;
+      take_path(1'b0, load_length, WARMUP_LENGTH);
+      add_linear(MODEL_MASK_HOLD, seed_base + 0, 0);
+      send();
+      add_linear(MODEL_MASK_HOLD, seed_base + 1, 0);
+      sb.take_stream(nibbles);
+      abort_nibble = 1 + WARMUP_LENGTH + load_length / 2;
+      for (int i = 0; i < abort_nibble; i++) taken.push_back(nibbles[i]);
+      sb.feed(taken);
+      tap.cwdata_stream(nibbles, abort_nibble, capture);
+      sc_model_tap_abort();
+      $display("%s: TRST after %0d nibbles of P1", test_name, abort_nibble);
+      repeat (DONE_CYCLES) @(posedge vif.clk);
+      check_status("after the TAP reset");
+      expect_model("load error count", ST_LOAD_ERROR_COUNT, 1);
+      add_resume_after(RESUME_IDLES, 1, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 1, 0);
+      send();
+      add_compare(1'b1);
+      send();
+      add_linear(MODEL_MASK_HOLD, seed_base + 2, 0);
+      send();
+      add_compare(1'b0);
+      send();
+      check_protocol_end(3, 2);
+      expect_model("load error count", ST_LOAD_ERROR_COUNT, 1);
+    endtask
+
+    // A bad header, RESUME (2, 0) and C0, a stale copy of both, then RESUME (2, 1)
+    task test_stale_resume();
+      nibble_t c0[$];
+      take_path(1'b1, load_length, WARMUP_LENGTH);
+      add_linear(MODEL_MASK_HOLD, seed_base + 0, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 1, 0);
+      sc_model_build_raw(4'h1);
+      add_resume_after(RESUME_IDLES, 2, 0);
+      send();
+      add_compare(1'b1);
+      sb.take_stream(c0);
+      send_nibbles(c0);
+      expect_model("commit count after the first C0", ST_CONTROL_COMMIT_COUNT, 1);
+      add_resume_after(RESUME_IDLES, 2, 0);
+      send();
+      send_nibbles(c0);
+      wait_done();
+      check_status("after the stale RESUME");
+      expect_model("frame error count", ST_FRAME_ERROR_COUNT, 2);
+      expect_model("commit count after the stale C0", ST_CONTROL_COMMIT_COUNT, 1);
+      add_resume_after(RESUME_IDLES, 2, 1);
+      add_linear(MODEL_MASK_HOLD, seed_base + 2, 0);
+      send();
+      add_compare(1'b0);
+      send();
+      check_protocol_end(3, 2);
+    endtask
+
+    // C0 with eight effects, a bad header at once, RESUME (2, 0) refused, RESUME (2, 1)
+    task test_resume_after_commit();
+      take_path(1'b1, load_length, WARMUP_LENGTH);
+      add_linear(MODEL_MASK_HOLD, seed_base + 0, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 1, 0);
+      send();
+      sc_model_ctl_clear();
+      sc_model_ctl_mask(16'h0003);
+      sc_model_ctl_expect(sc_model_good_signature());
+      sc_model_ctl_misr_reset();
+      for (int e = 0; e < 4; e++) sc_model_ctl_dict_write(2 + e, 8, 8'h5a ^ e);
+      if (sc_model_build_control(0, 0) < 0) $fatal(1, "%s: CONTROL build failed", test_name);
+      sc_model_build_raw(4'h1);
+      add_resume_after(RESUME_IDLES, 2, 0);
+      add_resume_after(RESUME_IDLES, 2, 1);
+      send();
+      wait_done();
+      check_status("after both RESUME frames");
+      expect_model("frame error count", ST_FRAME_ERROR_COUNT, 2);
+      add_linear(MODEL_MASK_HOLD, seed_base + 2, 0);
+      send();
+      add_compare(1'b0);
+      send();
+      check_protocol_end(3, 2);
+      check_mask_register();
+    endtask
+
+    // Pattern whose last three load nibbles are IDLE, IDLE, RESUME header
+    function void add_false_resume_pattern(input int seed);
+      int total;
+      sc_model_inject_random(seed);
+      total = sc_model_inject_length();
+      begin
+        int kept[$];
+        for (int i = 0; i < total; i++) kept.push_back(sc_model_inject_nibble(i));
+        kept[total-3] = 0;
+        kept[total-2] = 0;
+        kept[total-1] = 'hc;
+        sc_model_inject_clear();
+        foreach (kept[i]) sc_model_inject_push(kept[i]);
+      end
+      if (sc_model_build_linear(MODEL_MASK_HOLD, 0) != 0) $fatal(1, "%s: build failed", test_name);
+    endfunction
+
+    // A RESUME hidden in a dropped load, with nine and with two IDLE nibbles
+    task test_resume_hunt();
+      int frame_errors;
+      take_path(1'b1, load_length, WARMUP_LENGTH);
+
+      // Nine IDLE nibbles: the RESUME is recognized
+      add_linear(MODEL_MASK_HOLD, seed_base + 0, 16'h0010);
+      add_false_resume_pattern(seed_base + 1);
+      add_resume_after(RESUME_IDLES, 0, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 0, 0);
+      add_false_resume_pattern(seed_base + 1);
+      send();
+      wait_done();
+      check_status("after nine IDLE nibbles");
+      expect_model("capture count", ST_CAPTURE_COUNT, 2);
+      expect_model("resume wait", ST_RESUME_WAIT, 0);
+      frame_errors = sc_model_status(ST_FRAME_ERROR_COUNT);
+
+      // Two IDLE nibbles: the RESUME is taken as the fields of the false one
+      add_linear(MODEL_MASK_HOLD, seed_base + 2, 16'h0010);
+      add_false_resume_pattern(seed_base + 3);
+      add_resume_after(2, 2, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 2, 0);
+      add_false_resume_pattern(seed_base + 3);
+
+      // The resent P3 starts a second false RESUME, which the idle channel completes
+      sc_model_build_idle(RESUME_IDLES);
+      send();
+      wait_done();
+      check_status("after two IDLE nibbles");
+      expect_model("resume wait", ST_RESUME_WAIT, 1);
+      expect_model("capture count", ST_CAPTURE_COUNT, 2);
+      expect_model("frame error count", ST_FRAME_ERROR_COUNT, frame_errors + 2);
+
+      // Recover with nine
+      add_resume_after(RESUME_IDLES, 2, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 2, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 3, 0);
+      send();
+      add_compare(1'b0);
+      send();
+      check_protocol_end(4, 1);
+    endtask
+
+    // Core reset alone in the middle of a CODEWORD frame, then a fresh stream
+    task test_cw_core_reset();
+      take_path(1'b1, load_length, WARMUP_LENGTH);
+      sc_model_cw_dict_reset();
+      cw_queue_atpg(0, 4, 30, 0);
+      cw_build(1'b0, MODEL_MASK_HOLD, 4);
+      cw_send();
+      repeat (3 * load_length) @(posedge vif.clk);
+      $display("%s: core reset with a CODEWORD frame on the channels", test_name);
+      chan.flush();
+      core_reset(5);
+      repeat (4) @(posedge vif.clk);
+      sc_model_reset();
+      cut.clear();
+      sb.clear_counts();
+
+      // The dictionary is back at its reset contents
+      take_path(1'b1, load_length, WARMUP_LENGTH);
+      sc_model_cw_dict_reset();
+      cw_queue_atpg(10, 3, 30, 1);
+      cw_build(1'b0, MODEL_MASK_HOLD, 3);
+      cw_send();
+      add_linear(MODEL_MASK_HOLD, seed_base + 99, 0);
+      send();
+      add_expect();
+      send();
+      wait_done();
+      check_status("end");
+      expect_model("capture count", ST_CAPTURE_COUNT, 4);
+      expect_model("fail flag", ST_FAIL, 0);
+    endtask
+
+    // Bits of a hand-built payload, most significant first
+    function void put_bits(ref bit payload[$], input int value, input int width);
+      for (int b = width - 1; b >= 0; b--) payload.push_back(bit'((value >> b) & 1));
+    endfunction
+
+    // Chain loads of two 2,048-bit runs, each followed by 12 PAD nibbles, at channel rate
+    task test_cw_long_run();
+      bit payload[$];
+      bit load_bits[$];
+      logic [15:0] crc;
+      int nibbles;
+      int bits_per_load;
+      take_path(1'b1, load_length, WARMUP_LENGTH);
+      bits_per_load = int'(load_length) * NUM_CHAINS;
+      for (int p = 0; p < 2; p++) begin
+        int left;
+        int value;
+        load_bits.delete();
+        left  = bits_per_load;
+        value = 1 - p;
+
+        // Wait out the pause that covers the capture before the load
+        for (int i = 0; i < 16; i++) put_bits(payload, 'hb, 4);
+        while (left > 0) begin
+          int n;
+          n = left < 2048 ? left : 2048;
+          put_bits(payload, 'h9, 4);
+          put_bits(payload, n - 1, 11);
+          put_bits(payload, value, 1);
+          for (int i = 0; i < n; i++) load_bits.push_back(bit'(value));
+          if (left > n) for (int i = 0; i < 12; i++) put_bits(payload, 'hb, 4);
+          left -= n;
+          value = 1 - value;
+        end
+        crc = 16'hffff;
+        foreach (load_bits[i])
+        crc = {crc[14:0], 1'b0} ^ ((crc[15] ^ load_bits[i]) ? 16'h1021 : 16'h0);
+        put_bits(payload, 'ha6, 8);
+        put_bits(payload, int'(crc), 16);
+        for (int i = 0; i < 12; i++) put_bits(payload, 'hb, 4);
+      end
+      nibbles = (payload.size() + 3) / 4;
+      sc_model_build_codeword(0, nibbles, 0);
+      for (int i = 0; i < nibbles; i++) begin
+        int nibble;
+        nibble = 0;
+        for (int b = 0; b < 4; b++)
+        nibble = (nibble << 1) | ((4 * i + b < payload.size()) ? int'(payload[4*i+b]) : 0);
+        sc_model_build_raw(nibble);
+      end
+      sc_model_build_idle(32);
+      if (sc_model_rate_check(int'(capture_config)) != 0)
+        $fatal(1, "%s: the hand-built frame breaks the rate rule", test_name);
+      $display("%s: %0d payload nibbles for %0d bits of runs", test_name, nibbles,
+               2 * bits_per_load);
+      send();
+      add_linear(MODEL_MASK_HOLD, seed_base + 99, 0);
+      send();
+      wait_done();
+      check_status("end");
+      expect_model("capture count", ST_CAPTURE_COUNT, 3);
+      expect_model("load error count", ST_LOAD_ERROR_COUNT, 0);
+    endtask
+
+    // Random stream of CODEWORD, LINEAR, CONTROL and RESUME frames with CRC errors
+    task test_cw_random_mix(input int unsigned steps);
+      int unsigned state;
+      state = seed_base;
+      void'($urandom(seed_base));
+      take_path(1'b1, load_length, WARMUP_LENGTH);
+      sc_model_cw_dict_reset();
+      for (int step = 0; step < steps; step++) begin
+        int unsigned choice;
+        nibble_t nibbles[$];
+        state ^= state << 13;
+        state ^= state >> 17;
+        state ^= state << 5;
+        choice = state % 100;
+        sc_model_cw_dict_sync();
+        if (sc_model_status(ST_RESUME_WAIT) == 1 && choice >= 30) begin
+          $display("%s: step %0d: RESUME at %0d", test_name, step, sc_model_status(ST_CAPTURE_COUNT
+                   ));
+          add_resume(sc_model_status(ST_CAPTURE_COUNT), sc_model_status(ST_CONTROL_COMMIT_COUNT));
+          send();
+        end else if (choice < 45) begin
+          int loads;
+          loads = 1 + int'(state >> 8) % 3;
+          sc_model_cw_clear();
+          for (int p = 0; p < loads; p++) begin
+            void'(sc_model_cw_add_atpg(
+                int'(state) + p, 5 + int'(state >> 12) % 80, int'(state >> 20) % 3
+            ));
+            if (((state >> (24 + p)) & 1) != 0) void'(sc_model_cw_set_mask(int'(state >> 4)));
+          end
+          $display("%s: step %0d: CODEWORD frame of %0d chain loads", test_name, step, loads);
+          cw_build(1'b0, int'(state >> 16) % 3, 3);
+          if (sc_model_status(ST_RESUME_WAIT) == 1) send();
+          else cw_send();
+        end else if (choice < 55) begin
+          sc_model_cw_clear();
+          for (int p = 0; p < 2; p++) begin
+            sc_model_inject_random(int'(state) + p);
+            void'(sc_model_cw_add_injection());
+          end
+          $display("%s: step %0d: CODEWORD frame of 2 ring loads", test_name, step);
+          cw_build(1'b1, int'(state >> 16) % 3, 2);
+          send();
+        end else if (choice < 65) begin
+          int loads;
+          int victim;
+          loads  = 2 + int'(state >> 8) % 2;
+          victim = int'(state >> 12) % loads;
+          sc_model_cw_clear();
+          for (int p = 0; p < loads; p++)
+          void'(sc_model_cw_add_atpg(int'(state) + p, 30, int'(state >> 20) % 3));
+          $display("%s: step %0d: CODEWORD frame with a bad CRC in load %0d of %0d", test_name,
+                   step, victim, loads);
+          cw_build(1'b0, MODEL_MASK_HOLD, loads);
+          sb.take_stream(nibbles);
+          flip_stream_bit(nibbles, sc_model_cw_mark(victim, 0) + 8 + int'(state >> 16) % 16);
+          send_nibbles(nibbles);
+        end else if (choice < 75) begin
+          add_linear(MODEL_MASK_HOLD, state, 0);
+          send();
+        end else if (choice < 85) begin
+          add_expect();
+          send();
+        end else if (choice < 92) begin
+          wait_done();
+          channel_source = !channel_source;
+          $display("%s: step %0d: source %s", test_name, step,
+                   channel_source ? string'("channels") : string'("CWDATA"));
+          tap.config_write(CFG_CTRL, CTRL_ATE_EN | (channel_source ? CTRL_CHAN_EN : 32'h0));
+        end else begin
+          wait_done();
+          check_status($sformatf("step %0d", step));
+        end
+      end
+      if (sc_model_status(ST_RESUME_WAIT) == 1) begin
+        add_resume(sc_model_status(ST_CAPTURE_COUNT), sc_model_status(ST_CONTROL_COMMIT_COUNT));
+        send();
+      end
+      add_linear(MODEL_MASK_HOLD, seed_base + 1, 0);
+      send();
+      add_expect();
+      send();
+      wait_done();
+      check_status("end");
+      $display("%s: %0d loads checked bit for bit, %0d load errors, %0d frame errors", test_name,
+               cut.checked_loads, sc_model_status(ST_LOAD_ERROR_COUNT), sc_model_status(
+               ST_FRAME_ERROR_COUNT));
+    endtask
+
     // Test selection
     task run(input string name);
       int rates[$];
@@ -1170,6 +1909,21 @@ package sc_tb_tests_pkg;
         "ack_drop": test_ack_drop();
         "core_reset_tap": test_core_reset_tap();
         "config_access": test_config_access();
+        "cw_chains": test_cw_chains(1'b1, long_chains ? 2 : 3, 30, 2);
+        "cw_tap": test_cw_chains(1'b0, 2, 30, 2);
+        "cw_ring": test_cw_ring(1'b1);
+        "cw_corners": test_cw_corners();
+        "cw_crc_last": test_cw_retry(0, 1'b1);
+        "cw_crc_length": test_cw_retry(1, 1'b1);
+        "cw_crc_last_tap": test_cw_retry(0, 1'b0);
+        "cw_trst": test_cw_trst();
+        "cw_core_reset": test_cw_core_reset();
+        "cw_long_run": test_cw_long_run();
+        "cw_random_mix": test_cw_random_mix(60);
+        "abort_zero_fill": test_abort_zero_fill();
+        "stale_resume": test_stale_resume();
+        "resume_after_commit": test_resume_after_commit();
+        "resume_hunt": test_resume_hunt();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask

@@ -36,30 +36,32 @@ module tb_cwdec;
     FRAME_KINDS
   } frame_kind_e;
 
-  logic                       clk = 1'b0;
-  logic                       rst_n;
-  logic                       flush;
-  logic                       dict_direct;
-  logic                       nib_valid;
-  nibble_t                    nib_data;
-  logic                       nib_last;
-  logic                       nib_ready;
-  logic                       seg_valid;
-  logic    [             6:0] seg_len;
-  logic    [   SEG_WIDTH-1:0] seg_data;
-  logic                       seg_ready;
-  logic                       ctl_valid;
-  ctl_op_e                    ctl_op;
-  logic    [            31:0] ctl_data;
-  logic    [             3:0] ctl_entry;
-  logic    [             4:0] ctl_len;
-  logic                       done;
-  logic                       error;
-  logic                       dict_write;
-  logic    [             3:0] dict_entry;
-  logic    [             4:0] dict_len;
-  logic    [            31:0] dict_data;
-  logic    [DICT_ENTRIES-1:0] parity_error;
+  logic                          clk = 1'b0;
+  logic                          rst_n;
+  logic                          flush;
+  logic                          dict_direct;
+  load_bits_t                    load_bits;
+  logic                          seg_last;
+  logic                          nib_valid;
+  nibble_t                       nib_data;
+  logic                          nib_last;
+  logic                          nib_ready;
+  logic                          seg_valid;
+  logic       [             6:0] seg_len;
+  logic       [   SEG_WIDTH-1:0] seg_data;
+  logic                          seg_ready;
+  logic                          ctl_valid;
+  ctl_op_e                       ctl_op;
+  logic       [            31:0] ctl_data;
+  logic       [             3:0] ctl_entry;
+  logic       [             4:0] ctl_len;
+  logic                          done;
+  logic                          error;
+  logic                          dict_write;
+  logic       [             3:0] dict_entry;
+  logic       [             4:0] dict_len;
+  logic       [            31:0] dict_data;
+  logic       [DICT_ENTRIES-1:0] parity_error;
 
   always #5 clk = ~clk;
 
@@ -68,6 +70,7 @@ module tb_cwdec;
       .i_rst_n            (rst_n),
       .i_flush            (flush),
       .i_dict_direct      (dict_direct),
+      .i_load_bits        (load_bits),
       .i_nib_valid        (nib_valid),
       .i_nib_data         (nib_data),
       .i_nib_last         (nib_last),
@@ -75,6 +78,7 @@ module tb_cwdec;
       .o_seg_valid        (seg_valid),
       .o_seg_len          (seg_len),
       .o_seg_data         (seg_data),
+      .o_seg_last         (seg_last),
       .i_seg_ready        (seg_ready),
       .o_ctl_valid        (ctl_valid),
       .o_ctl_op           (ctl_op),
@@ -340,12 +344,38 @@ module tb_cwdec;
     endcase
   endtask
 
-  bit rst_n_q = 1'b0;
-  bit parity_injected = 1'b0;
+  bit      rst_n_q = 1'b0;
+  bit      parity_injected = 1'b0;
+
+  // Loads: collect the output bits, load ends and control codewords
+  bit      load_test = 1'b0;
+  bit      load_out               [$];
+  int      load_ends              [$];
+  ctl_op_e load_ops               [$];
+  int      load_op_at             [$];
+  int      load_run_busy_ops = 0;
+  bit      load_done;
+  bit      load_error;
+
+  always @(negedge clk) begin
+    if (rst_n && load_test) begin
+      if (seg_valid && seg_ready) begin
+        for (int k = 0; k < int'(seg_len); k++) load_out.push_back(seg_data[k]);
+        if (seg_last) load_ends.push_back(load_out.size());
+      end
+      if (ctl_valid) begin
+        load_ops.push_back(ctl_op);
+        load_op_at.push_back(load_out.size());
+        if (u_dut.run_busy) load_run_busy_ops++;
+      end
+      if (done) load_done = 1'b1;
+      if (error) load_error = 1'b1;
+    end
+  end
 
   always @(negedge clk) begin
     event_t ev;
-    if (rst_n) begin
+    if (rst_n && !load_test) begin
       ev = error_event();
       if (seg_valid && seg_ready) begin
         ev.kind = EV_SEG;
@@ -545,6 +575,184 @@ module tb_cwdec;
       nib_last  = 1'b0;
       if (max_gap < 0) idle_cycles(1);
     end
+  endtask
+
+  // One frame cut into loads, checked against the expected bits, load ends and controls
+  task automatic load_case(input string name, input int bits_per_load, ref bit bits[$],
+                           input bit expect_error, ref bit want_out[$], input int want_ops,
+                           input int want_beside_run);
+    int stalls;
+    int cycles;
+    $display("load mode: %s", name);
+    while (bits.size() % 4 != 0) bits.push_back(1'b0);
+    load_test = 1'b1;
+    load_out.delete();
+    load_ends.delete();
+    load_ops.delete();
+    load_op_at.delete();
+    load_run_busy_ops = 0;
+    load_done = 1'b0;
+    load_error = 1'b0;
+    load_bits = load_bits_t'(bits_per_load);
+    pulse_flush();
+    send_nibbles(bits, 0, bits.size() / 4, 0, stalls);
+    nib_valid = 1'b0;
+    nib_last = 1'b0;
+    cycles = 0;
+    while (!load_done && !load_error) begin
+      @(posedge clk);
+      #1;
+      if (++cycles > RESULT_TIMEOUT) $fatal(1, "TEST FAILED: %s: no done or error", name);
+    end
+    idle_cycles(4);
+    if (load_error != expect_error)
+      fail($sformatf("%s: error %0b, expected %0b", name, load_error, expect_error));
+    if (!expect_error) begin
+      if (load_out != want_out) fail($sformatf("%s: output bits differ", name));
+      if (load_ends.size() != want_out.size() / bits_per_load)
+        fail($sformatf("%s: %0d load ends for %0d bits", name, load_ends.size(), want_out.size()));
+      foreach (load_ends[k])
+      if (load_ends[k] != (k + 1) * bits_per_load)
+        fail($sformatf("%s: load end at bit %0d", name, load_ends[k]));
+      if (load_ops.size() != want_ops)
+        fail($sformatf("%s: %0d control codewords, expected %0d", name, load_ops.size(), want_ops));
+      if (load_run_busy_ops < want_beside_run)
+        fail($sformatf(
+             "%s: %0d controls beside a held run, expected %0d",
+             name,
+             load_run_busy_ops,
+             want_beside_run
+             ));
+    end
+    load_test = 1'b0;
+    load_bits = '0;
+    pulse_flush();
+    ref_dict_reset_from_dut();
+  endtask
+
+  // The load tests write the dictionary, so the reference takes its contents back
+  task automatic ref_dict_reset_from_dut();
+    for (int entry = 0; entry < DICT_ENTRIES; entry++) begin
+      ref_len[entry]  = u_dut.u_dict.len_r[entry];
+      ref_data[entry] = u_dut.u_dict.data_r[entry];
+    end
+  endtask
+
+  task automatic gen_crc(ref bit bits[$]);
+    push_bits(bits, 4'b1010, 4);
+    push_bits(bits, 4'h6, 4);
+    push_random(bits, 16);
+  endtask
+
+  task automatic run_load_tests();
+    bit bits  [$];
+    bit want  [$];
+    bit value;
+
+    // A run across two load ends, each followed by its CRC codeword
+    bits.delete();
+    want.delete();
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 599, 11);
+    bits.push_back(1'b1);
+    repeat (600) want.push_back(1'b1);
+    gen_crc(bits);
+    gen_crc(bits);
+    push_bits(bits, 4'b1000, 4);
+    push_bits(bits, 31, 5);
+    for (int k = 0; k < 32; k++) begin
+      value = $urandom_range(0, 1);
+      bits.push_back(value);
+      want.push_back(value);
+    end
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 135, 11);
+    bits.push_back(1'b0);
+    repeat (136) want.push_back(1'b0);
+    gen_crc(bits);
+    push_bits(bits, 4'b1011, 4);
+    load_case("run across two load ends", 256, bits, 1'b0, want, 3, 2);
+
+    // DICT_WRITE and MASK beside a held run, the written entry read right after
+    bits.delete();
+    want.delete();
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 2047, 11);
+    bits.push_back(1'b0);
+    repeat (2048) want.push_back(1'b0);
+    push_bits(bits, 4'b1010, 4);
+    push_bits(bits, 4'h5, 4);
+    push_bits(bits, 3, 4);
+    push_bits(bits, 7, 5);
+    for (int k = 0; k < 8; k++) bits.push_back(k % 3 == 0);
+    push_bits(bits, 4'b1010, 4);
+    push_bits(bits, 4'h1, 4);
+    push_random(bits, 16);
+    push_bits(bits, 3, 4);
+    for (int k = 0; k < 8; k++) want.push_back(k % 3 == 0);
+    push_bits(bits, 4'b1000, 4);
+    push_bits(bits, 31, 5);
+    for (int k = 0; k < 32; k++) begin
+      value = $urandom_range(0, 1);
+      bits.push_back(value);
+      want.push_back(value);
+    end
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 4096 - 2048 - 40 - 1, 11);
+    bits.push_back(1'b1);
+    repeat (4096 - 2048 - 40) want.push_back(1'b1);
+    gen_crc(bits);
+    load_case("controls beside a held run", 4096, bits, 1'b0, want, 3, 2);
+
+    // Errors
+    bits.delete();
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 255, 11);
+    bits.push_back(1'b0);
+    push_bits(bits, 4'b0001, 4);
+    load_case("data codeword instead of the CRC", 256, bits, 1'b1, want, 0, 0);
+
+    bits.delete();
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 255, 11);
+    bits.push_back(1'b0);
+    push_bits(bits, 4'b1011, 4);
+    gen_crc(bits);
+    load_case("PAD before the CRC", 256, bits, 1'b1, want, 0, 0);
+
+    bits.delete();
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 99, 11);
+    bits.push_back(1'b0);
+    gen_crc(bits);
+    load_case("CRC before the load end", 256, bits, 1'b1, want, 0, 0);
+
+    bits.delete();
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 99, 11);
+    bits.push_back(1'b0);
+    load_case("payload ends in mid-load", 256, bits, 1'b1, want, 0, 0);
+
+    bits.delete();
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 239, 11);
+    bits.push_back(1'b0);
+    push_bits(bits, 4'b1000, 4);
+    push_bits(bits, 31, 5);
+    push_random(bits, 32);
+    load_case("literal overflows the load", 256, bits, 1'b1, want, 0, 0);
+
+    bits.delete();
+    push_bits(bits, 4'b1010, 4);
+    push_bits(bits, 4'h2, 4);
+    push_random(bits, 32);
+    load_case("EXPECT_LO in a frame of loads", 256, bits, 1'b1, want, 0, 0);
+
+    bits.delete();
+    push_bits(bits, 4'b1001, 4);
+    push_bits(bits, 255, 11);
+    bits.push_back(1'b0);
+    load_case("CRC missing at the end", 256, bits, 1'b1, want, 0, 0);
   endtask
 
   task automatic wait_result();
@@ -761,6 +969,7 @@ module tb_cwdec;
     rst_n       = 1'b0;
     flush       = 1'b0;
     dict_direct = 1'b1;
+    load_bits   = '0;
     nib_valid   = 1'b0;
     nib_data    = '0;
     nib_last    = 1'b0;
@@ -809,6 +1018,7 @@ module tb_cwdec;
     end
 
     run_no_stall();
+    run_load_tests();
 
     // Flip one stored bit of each entry in turn; only that entry may flag it
     parity_injected = 1'b1;

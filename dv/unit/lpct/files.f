@@ -4,6 +4,7 @@ rtl/sc_crc16.sv
 rtl/sc_ring.sv
 rtl/sc_lpct_src.sv
 rtl/sc_lpct_rx.sv
+rtl/sc_lpct_slice.sv
 rtl/sc_lpct_seq.sv
 rtl/sc_lpct_ctl.sv
 rtl/sc_lpct_regs.sv

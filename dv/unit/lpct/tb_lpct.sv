@@ -115,6 +115,7 @@ module tb_lpct;
       .i_lbist_rsp            (lbist_rsp),
       .o_cw_flush             (cw_flush),
       .o_cw_dict_direct       (cw_dict_direct),
+      .o_cw_load_bits         (),
       .o_cw_nib_valid         (cw_nib_valid),
       .o_cw_nib_data          (cw_nib_data),
       .o_cw_nib_last          (cw_nib_last),
@@ -122,6 +123,7 @@ module tb_lpct;
       .i_cw_seg_valid         (cw_seg_valid),
       .i_cw_seg_len           (7'd0),
       .i_cw_seg_data          ('0),
+      .i_cw_seg_last          (1'b0),
       .o_cw_seg_ready         (),
       .i_cw_ctl_valid         (cw_ctl_valid),
       .i_cw_ctl_op            (cw_ctl_op),
@@ -482,10 +484,11 @@ module tb_lpct;
     q.push_back(check);
   endtask
 
-  task automatic codeword_frame(input int length, ref nibble_t q[$]);
+  // Build a CODEWORD frame whose payload is PAD codewords only
+  task automatic codeword_frame(input int length, input nibble_t mode, ref nibble_t q[$]);
     nibble_t check;
     logic [19:0] fields;
-    fields = {4'h0, 16'(length)};
+    fields = {mode, 16'(length)};
     check  = HEADER_CHECK_SALT;
     q.push_back(NIB_CODEWORD);
     for (int k = 4; k >= 0; k--) begin
@@ -493,7 +496,7 @@ module tb_lpct;
       check ^= fields[4*k+:4];
     end
     q.push_back(check);
-    for (int n = 0; n < length; n++) q.push_back(4'($urandom()));
+    for (int n = 0; n < length; n++) q.push_back(CW_PAD);
   endtask
 
   // ---------------------------------------------------------------------
@@ -1017,9 +1020,16 @@ module tb_lpct;
     wait_drained(4000);
     expect_resume_wait(1'b0);
 
-    // A CODEWORD header is a frame error until the decoder data path exists
-    $display("[%0d] CODEWORD frame", cycle);
-    codeword_frame(40, chan_queue);
+    // A CODEWORD frame of PAD codewords carries no load and is taken quietly
+    $display("[%0d] CODEWORD frame without a load", cycle);
+    codeword_frame(40, 4'h0, chan_queue);
+    wait_drained(4000);
+    check_counts(load_errors, frame_errors, control_errors);
+    expect_resume_wait(1'b0);
+
+    // Mask mode 3 fails the CODEWORD header check
+    $display("[%0d] CODEWORD header with mask mode 3", cycle);
+    codeword_frame(40, 4'hc, chan_queue);
     wait_drained(4000);
     frame_errors++;
     check_counts(load_errors, frame_errors, control_errors);
