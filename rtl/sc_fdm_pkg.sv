@@ -7,6 +7,7 @@ package sc_fdm_pkg;
     logic [3:0] state;
     logic [1:0] mode;
     logic [1:0] idle_count;
+    logic       waiting;
   } fdm_rx_frame_t;
 
   // Frame receiver, decoder handshake
@@ -139,6 +140,9 @@ package sc_fdm_pkg;
     logic [3:0] ctl_op;
     logic       done;
     logic       error;
+    logic       seg_last;
+    logic       crc_wait;
+    logic       crc_early;
   } fdm_cwdec_t;
 
 endpackage

@@ -273,6 +273,8 @@ module sc_top
   // Codeword decoder
   logic                          cw_flush;
   logic                          cw_dict_direct;
+  load_bits_t                    cw_load_bits;
+  logic                          cw_seg_last;
   logic                          cw_nib_valid;
   nibble_t                       cw_nib_data;
   logic                          cw_nib_last;
@@ -299,6 +301,7 @@ module sc_top
       .i_rst_n            (rst_n),
       .i_flush            (cw_flush),
       .i_dict_direct      (cw_dict_direct),
+      .i_load_bits        (cw_load_bits),
       .i_nib_valid        (cw_nib_valid),
       .i_nib_data         (cw_nib_data),
       .i_nib_last         (cw_nib_last),
@@ -306,6 +309,7 @@ module sc_top
       .o_seg_valid        (cw_seg_valid),
       .o_seg_len          (cw_seg_len),
       .o_seg_data         (cw_seg_data),
+      .o_seg_last         (cw_seg_last),
       .i_seg_ready        (cw_seg_ready),
       .o_ctl_valid        (cw_ctl_valid),
       .o_ctl_op           (cw_ctl_op),
@@ -423,6 +427,7 @@ module sc_top
       .i_lbist_rsp            (lbist_rsp),
       .o_cw_flush             (cw_flush),
       .o_cw_dict_direct       (cw_dict_direct),
+      .o_cw_load_bits         (cw_load_bits),
       .o_cw_nib_valid         (cw_nib_valid),
       .o_cw_nib_data          (cw_nib_data),
       .o_cw_nib_last          (cw_nib_last),
@@ -430,6 +435,7 @@ module sc_top
       .i_cw_seg_valid         (cw_seg_valid),
       .i_cw_seg_len           (cw_seg_len),
       .i_cw_seg_data          (cw_seg_data),
+      .i_cw_seg_last          (cw_seg_last),
       .o_cw_seg_ready         (cw_seg_ready),
       .i_cw_ctl_valid         (cw_ctl_valid),
       .i_cw_ctl_op            (cw_ctl_op),

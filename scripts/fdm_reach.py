@@ -64,7 +64,8 @@ class Partition:
 
 
 PARTITIONS = [
-    Partition("RX_FRAME", "sc_lpct_rx", ".frame", 8, "state_r[3:0] mode_r[1:0] idle_count_r[1:0]"),
+    Partition("RX_FRAME", "sc_lpct_rx", ".frame", 9,
+              "state_r[3:0] mode_r[1:0] idle_count_r[1:0] waiting_r"),
     Partition("RX_DECODE", "sc_lpct_rx", ".decode", 5,
               "ctl_bad_r cw_done_r cw_error_r cw_nib_valid_r cw_nib_last_r"),
     Partition("SEQ_LOAD", "sc_lpct_seq", ".load", 10,
@@ -86,8 +87,9 @@ PARTITIONS = [
     Partition("OCC_PULSE", "sc_occ", ".pulse", 10,
               "gate_en_r shift_pulse_r capture_pulse_r second_pulse_r decided_r take_r "
               "capture_done_r refused_r ate_blocked_r lbist_blocked_r"),
-    Partition("CWDEC", "sc_cwdec", "", 11,
-              "active_r state_r last_seen_r seg_valid_r ctl_valid_r ctl_op_r[3:0] done_r error_r"),
+    Partition("CWDEC", "sc_cwdec", "", 14,
+              "active_r state_r last_seen_r seg_valid_r ctl_valid_r ctl_op_r[3:0] done_r error_r "
+              "seg_last_r crc_wait_r crc_early_r"),
 ]
 
 
