@@ -7,7 +7,8 @@ Each finding below was shown with a concrete failing case. The table gives the
 fix now in the design, or the reason there is none, and the test or run that
 covers it. A finding on a unit that is not built yet names the rule that the
 specification already carries and the test planned for it in the verification
-plan.
+plan. The protocol models of the retry exchange found further cases, which are
+listed in their own document with their tests.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +27,8 @@ plan.
      - A TAP abort clears the receiver and goes straight to resume wait, where
        only a RESUME frame after two IDLE nibbles is recognized. Skipping by
        length is used only where the rest of the frame will still arrive.
-     - ``make top-short-tap_abort`` (LINEAR frames). The held run and partial
-       slice of CODEWORD frames are not built yet.
+     - ``make top-short-tap_abort``, ``make top-short-cw_trst``,
+       ``make unit-cwframe``
    * - DR-2
      - ``i_rst_n`` alone zeroes the FIFO read pointer while the write pointer
        stays at 13, or TRST alone flips a request toggle, so stale nibbles or
@@ -78,8 +79,9 @@ plan.
      - high
      - The stream obeys a rate rule, the compressor pads, and a FIFO overflow
        is a load error.
-     - Not built yet (CODEWORD frames); the channel FIFO overflow is covered
-       by ``make unit-lpct``.
+     - ``make unit-cwframe`` (zero backpressure cycles on worst-case
+       streams), ``make top-short-cw_long_run``, ``make compress-sample``
+       (rate rule checked on every compressed stream)
    * - DR-8
      - A multi-nibble LINEAR header squeezes the warm-up to 2 to 6 nibbles,
        or a 16-nibble warm-up breaks the L + C + 8 period budget.
@@ -101,7 +103,7 @@ plan.
        decodes into 38 slices and is refused as a load underflow.
      - medium
      - A CODEWORD frame names its destination, chains or ring injectors.
-     - Not built yet (CODEWORD frames).
+     - ``make top-short-cw_ring``, ``make top-short-cw_random_mix``
    * - DR-11
      - CODEWORD load 10 fails after 500 of 1,200 shifts. The 700 slices of
        response 9 still in the chains are never compacted, so the signature
@@ -155,4 +157,7 @@ plan.
      - Reset indications are asserted and released through synchronizer
        flops (two stages) and pointers and toggles use three stages, so the
        indication never arrives after a pointer movement of the same reset.
+       A domain's own reset is still asserted at once into its synchronous
+       flops, because every one of them is reset while it lasts and none
+       keeps running on a half-reset state.
      - ``make unit-afifo``, ``make unit-xhs``, ``make unit-sync``

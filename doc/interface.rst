@@ -1041,14 +1041,14 @@ Partitions
      - Reachable values
    * - RX_FRAME
      - ``sc_lpct_rx``
-     - ``state_r`` (4), ``mode_r`` (2), ``idle_count_r`` (2)
-     - 8
-     - 81
+     - ``state_r`` (4), ``mode_r`` (2), ``idle_count_r`` (2), ``waiting_r``
+     - 9
+     - 105
    * - RX_DECODE
      - ``sc_lpct_rx``
      - ``ctl_bad_r``, ``cw_done_r``, ``cw_error_r``, ``cw_nib_valid_r``, ``cw_nib_last_r``
      - 5
-     - 21
+     - 25
    * - SEQ_LOAD
      - ``sc_lpct_seq``
      - ``ring_pending_r``, ``ring_last_r``, ``chain_valid_r``, ``chain_last_r``, ``chain_response_r``, ``fill_r``, ``owed_r``, ``drain_r`` (3)
@@ -1086,15 +1086,16 @@ Partitions
      - 87
    * - CWDEC
      - ``sc_cwdec``
-     - ``active_r``, ``state_r``, ``last_seen_r``, ``seg_valid_r``, ``ctl_valid_r``, ``ctl_op_r`` (4), ``done_r``, ``error_r``
-     - 11
-     - 55
+     - ``active_r``, ``state_r``, ``last_seen_r``, ``seg_valid_r``, ``ctl_valid_r``, ``ctl_op_r`` (4), ``done_r``, ``error_r``, ``seg_last_r``, ``crc_wait_r``, ``crc_early_r``
+     - 14
+     - 181
 
 The flops are listed from the most significant bit of the partition value,
 which is the order of the fields of the partition types in ``sc_fdm_pkg``,
 with multi-bit registers in their own bit order. Each unit shows its
-partitions on an output port ``o_fdm_state``. The 10 partitions hold 95
-flops.
+partitions on an output port ``o_fdm_state``. The 10 partitions hold 99
+flops. The control flops of the slice assembler ``sc_lpct_slice`` are not in
+a partition yet.
 
 Datapath registers are not part of any partition: the ring, slices, CRC
 registers, MISR, compactor, shift and field data, FIFO contents and pointers,
@@ -1120,7 +1121,8 @@ adds the values along its trace and the proof is repeated until it holds.
 Every listed value was seen in the simulation or in a counterexample trace,
 so it is reachable, and the final proof shows that no other value is. A
 proof that fails to converge, times out or returns an undecided result fails
-the flow. The flow takes about three minutes with two jobs.
+the flow. The flow takes about eleven minutes with two jobs, most of it on
+the CWDEC partition.
 
 ``make fdm-table`` regenerates ``rtl/sc_fdm_table_pkg.sv``, which records the
 SHA-256 of the RTL files it was made from. ``make fdm-table-check`` reruns the

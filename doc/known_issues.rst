@@ -23,23 +23,13 @@ Features not built
        DR-6 have no covering test yet.
    * - MISR checkpoints every 256 patterns and ring seeding as the LBIST PRPG
      - Not built (the ring has the seed port, which is tied off).
-   * - Fault detection unit (partitions of control flops, SymbiYosys
-       reachability flow, parity checks, alarm)
-     - Not built. ``o_fault`` is 0 and the STATUS alarm bit is 0. Parity bits
-       of the configuration registers, the mask register and the dictionary
-       entries are kept and checked in their units but not yet collected.
-   * - CODEWORD frames (decoded data into the chains or the ring injectors,
-       the stream rate rule, FIFO sizing formula, retry of CODEWORD loads,
-       held runs across a pattern boundary)
-     - Not built. The codeword decoder is complete and decodes CONTROL
-       frames. A CODEWORD header is a frame error. Review findings DR-7 and
-       DR-10 have no covering test yet.
-   * - Greedy retargeting compressor in the reference model
-     - Not built.
    * - LBIST stuck-at coverage of 90% in 16,384 patterns with kyupy, and the
-       fault-injection campaign of 10,000 flips
-     - Not run, because the LBIST manager and the fault detection unit are
-       not built.
+       fault-injection campaign of 10,000 flips during LBIST sessions
+     - Not run, because the LBIST manager is not built.
+   * - Fault detection over the slice assembler of CODEWORD frames
+     - The control flops of ``sc_lpct_slice`` (buffer pointers, pending CRC
+       and mask flags, frame and start flags) are in no partition yet, so a
+       flip there is not detected.
    * - coverage, formal and place-and-route targets, gate-level simulation of
        the synthesized netlist
      - Not run yet.
@@ -52,8 +42,10 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - none at the time of writing
-     - 
+   * - CI run time
+     - The requirements aim at ten minutes for lint, elab and test. The
+       suite takes about ten minutes on two cores with ``make -j2``, and the
+       mutant runs add about ten more.
 
 Limits and weaknesses
 ---------------------
@@ -63,17 +55,27 @@ Limits and weaknesses
 
    * - Item
      - Detail
-   * - Protocol test cases
-     - The cases that the protocol models derived (``abort_zero_fill``,
-       ``overflow_in_control``, ``stale_resume``, ``resume_after_commit`` and
-       ``resume_hunt``, described in the protocol models document) are not
-       written as top-level tests yet.
+   * - False RESUME in dropped CODEWORD payloads
+     - Dictionary entry 0 is coded as ``4'h0``, so a dropped CODEWORD payload
+       often holds IDLE-like nibbles followed by ``4'hc`` and starts a false
+       RESUME, which fails its check and counts as a frame error. A false
+       RESUME that passes its 4-bit check with counts that happen to match
+       would end resume wait inside a dropped frame. The risk is highest
+       early in a test, when both counts are 0. A RESUME protected by a CRC-16
+       instead of a check nibble would remove it.
+   * - Protocol test case ``overflow_in_control``
+     - Not written, because an input FIFO overflow inside a CONTROL payload
+       cannot be forced from the pins without a testbench hook.
    * - Capture count
      - The capture count saturates at 65,535, after which RESUME no longer
        protects pattern order. A test program clears the counters before that.
-   * - Diagnostic mode and channel overflow
-     - ``o_resp`` in diagnostic mode and an overflow of the channel input FIFO
-       are checked in unit tests only, not at the top level.
+   * - Reachable values of the fault detection partitions
+     - The values are proved per unit with free inputs. A value that a unit
+       reaches only with inputs that ``sc_top`` never drives (for example the
+       LBIST request) is listed, so a fault that produces it goes undetected.
+   * - Diagnostic mode
+     - ``o_resp`` in diagnostic mode is checked in unit tests only, not at the
+       top level.
    * - X in simulation
      - Verilator is two-state, so X cells are modelled as random values with
        an unknown flag in the model. A leak shows as a signature mismatch.
@@ -81,3 +83,6 @@ Limits and weaknesses
      - A reset of the TAP side of the crossings alone must last at least
        three core cycles. TRST always meets this in the top, because the TAP
        stays in Test-Logic-Reset afterwards and keeps the core side blocked.
+   * - Timing
+     - The synthesis figures are taken before placement with ideal clocks.
+       The Gray pointers of the FIFO carry no maximum-delay constraint yet.

@@ -266,8 +266,8 @@ below. The models use the reading given here.
    (RESUME recognition model).
 #. MISR_RESET, like the compare, acts after every unload shift issued before
    the CONTROL frame's header.
-#. CODEWORD frames, not yet built, are modeled as the section "CODEWORD
-   frame" describes them with the chains as destination. A resent CODEWORD frame starts at the
+#. CODEWORD frames are modeled as the section "CODEWORD frame" describes them
+   with the chains as destination. A resent CODEWORD frame starts at the
    first pattern not taken, with an empty decoder (no held run and no partial
    slice), so the compressor must encode it afresh.
 #. A header nibble is corrupted by one flipped bit at most, so it never
@@ -297,9 +297,13 @@ What the models leave out
 Test cases
 ----------
 
-Every counterexample above becomes a top-level test. None is written yet.
-Each test streams the frames from the tester's side and checks STATUS, the
-MISR and every compare against the reference model.
+Every counterexample above becomes a top-level test. Four are written and
+pass. ``top-short-overflow_in_control`` is not written, because an overflow
+of the input FIFO inside a CONTROL payload cannot be forced from the pins
+without a testbench hook. In ``top-short-resume_hunt`` the resent P1 also
+starts a false RESUME, so the frame error count rises by two, on which the
+RTL and the model agree. Each test streams the frames from the tester's side
+and checks STATUS, the MISR and every compare against the reference model.
 
 .. list-table::
    :header-rows: 1

@@ -18,8 +18,14 @@ Reference model
 The model (dv/model) holds the ring generator and phase shifter, the CRC-16,
 the frame receiver with all error rules and resume wait, the mask register,
 the per-chain length cut-off, the compactor, the MISR and its compare, the
-status counters, the TAP controller, stream builders for every frame type and
-the GF(2) encoder. It also holds the capture function of the testbench's CUT,
+status counters, the TAP controller, stream builders for every frame type,
+the GF(2) encoder and the compressor. The compressor follows the greedy
+retargeting heuristic of *Design for Testability, Debugging and
+Reliability* (chapter on the embedded compression architecture, section
+"Heuristisches Retargeting-Werkzeug"):
+it chooses the dictionary from the most frequent data words, encodes each
+pattern greedily with dictionary, run-length and literal codewords, and
+rewrites dictionary entries where that pays. It also holds the capture function of the testbench's CUT,
 so the CUT model and the model compute responses with the same function. X
 cells carry an unknown flag in the model and a random value in the CUT model,
 and the model reports an error if an unknown bit would reach its MISR
@@ -40,7 +46,8 @@ Testbenches
      - Contents
    * - dv/unit/<unit>
      - one per unit (sync, afifo, xhs, tap, crc16, ring, xmask, cmp, misr,
-       occ, cwdec, lpct), each against reference code in the testbench
+       occ, cwdec, lpct, fdm) and one for CODEWORD frames through the
+       receiver (cwframe), each against reference code in the testbench
    * - dv/tb
      - ``sc_top`` in two builds (short unequal chains of 20 to 32 cells with
        L = 32, long chains of 1,150 to 1,200 cells with L = 1,200), a TAP
@@ -125,6 +132,47 @@ Tests
        repeats a TAP write; the CUT reset window after a core reset
    * - ``jtag-openocd``
      - OpenOCD scans BYPASS, IDCODE, VERSION through CONFIG and STATUS
+   * - ``top-short-cw_chains``, ``top-long-cw_chains``, ``top-short-cw_tap``
+     - ATPG-like pattern sets with zero, one and repeat fill, compressed by
+       the model's greedy retargeting compressor into CODEWORD frames for the
+       chains, from the channels and through CWDATA, MASK codewords hiding X
+       sources, chains bit for bit
+   * - ``top-short-cw_ring``
+     - encoded patterns played into the ring injectors by CODEWORD frames,
+       mask mode new
+   * - ``top-short-cw_corners``
+     - a dictionary write in the middle of a load and runs across load
+       boundaries (the test fails if either never happens)
+   * - ``top-short-cw_crc_last``, ``top-short-cw_crc_last_tap``,
+       ``top-short-cw_crc_length``
+     - a CRC error on a load's last codeword, including a corruption that
+       changes the codeword's length, with frames in flight, RESUME and a
+       resend that gives the error-free signature
+   * - ``top-short-cw_trst``, ``top-short-cw_core_reset``
+     - TRST in Shift-DR with data in the decoder, and a core reset in a
+       CODEWORD frame
+   * - ``top-short-cw_long_run``, ``top-short-cw_random_mix``
+     - 2,048-bit runs at the channel rate, and random mixes of every frame
+       type with errors and source changes
+   * - ``top-short-abort_zero_fill``, ``top-short-stale_resume``,
+       ``top-short-resume_after_commit``, ``top-short-resume_hunt``
+     - the cases that the protocol models found
+   * - ``unit-cwframe``
+     - CODEWORD frames through the receiver and the real decoder on long
+       worst-case streams; prints the backpressure cycles of the decoder and
+       the receiver, which must be 0
+   * - ``compress-sample``
+     - the compressor on ATPG-like sets, with an independent check of the
+       rate rule on every stream and the decoded loads read back
+   * - ``unit-fdm``, ``jtag-fdm_*``
+     - every partition with a value outside its table, every parity input,
+       alarm latency, latching and release by reset only, at unit level and
+       through the pins
+   * - ``fdm-table-hash``
+     - the committed table of reachable values was made from the current RTL
+   * - ``tables-check``, ``regs-check``
+     - the constant tables match their generator, and the register header
+       matches the package
 
 Invariants
 ----------
@@ -145,14 +193,20 @@ Invariants
    * - five TCK with TMS high reach Test-Logic-Reset
      - ``jtag-tlr_walk``, ``unit-tap`` and an assertion in sc_tap
    * - sc_fdm never fires without a fault
-     - not checked yet, because the fault detection unit is not built
+     - an assertion bound into ``sc_top`` in both top-level testbenches, on in
+       every test that does not inject a fault
+
+Protocol models
+---------------
+
+The frame, CRC and RESUME exchange between tester and receiver is checked with
+two Murphi models under ``make model`` (Rumur, outside CI). Their sizes,
+findings and the decisions they forced are in the protocol models document.
 
 Not run yet
 -----------
 
-Coverage, formal proofs, the place-and-route flow and gate-level simulation
-are not run yet. The test plan for the units that are not built carries these
-cases: the LBIST sessions with DR-5 and DR-6, the fault detection unit with
-its never-fires assertion, CODEWORD frames with DR-1 (held run and partial
-slice), DR-7 and DR-10, and a Murphi model of the frame, CRC and RESUME
-exchange before the CODEWORD retry logic is written.
+Coverage, formal proofs of the ordering and ownership properties, the
+place-and-route flow and gate-level simulation are not run yet. The LBIST
+manager is not built, so its sessions, the review findings DR-5 and DR-6, the
+LBIST coverage target and the fault-injection campaign have no test yet.

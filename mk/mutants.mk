@@ -23,6 +23,7 @@ MUTANT_UNITS += sync sync_rst clkgate  # unit-sync passes
 MUTANT_UNITS += afifo  # unit-afifo passes
 MUTANT_UNITS += xhs  # unit-xhs passes
 MUTANT_UNITS += crc16  # unit-crc16 passes
+MUTANT_UNITS += fdm  # unit-fdm passes
 
 # Catching tests of the enabled rows, run first so that a kill means a failing mutant
 MUTANT_TESTS = $(sort $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" \

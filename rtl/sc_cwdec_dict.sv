@@ -23,8 +23,9 @@ module sc_cwdec_dict
   typedef logic [LIT_LEN_BITS-1:0] entry_len_t;
   typedef logic [DICT_WORD-1:0] entry_data_t;
 
-  entry_len_t                     len_r            [DICT_ENTRIES];
-  entry_data_t                    data_r           [DICT_ENTRIES];
+  // Packed arrays keep the entries as plain flops rather than a memory
+  entry_len_t  [DICT_ENTRIES-1:0] len_r;
+  entry_data_t [DICT_ENTRIES-1:0] data_r;
   logic        [DICT_ENTRIES-1:0] parity_r;
   logic        [DICT_ENTRIES-1:0] parity_error_r;
   logic        [DICT_ENTRIES-1:0] parity_error_nxt;
@@ -50,20 +51,27 @@ module sc_cwdec_dict
         data_r[entry]   <= reset_data(entry);
         parity_r[entry] <= entry_parity(entry_len_t'(DICT_WORD - 1), reset_data(entry));
       end
-    end else if (i_write && (i_write_entry < DICT_INDEX_BITS'(DICT_ENTRIES))) begin
-      len_r[i_write_entry]    <= i_write_len;
-      data_r[i_write_entry]   <= i_write_data;
-      parity_r[i_write_entry] <= write_parity;
+    end else if (i_write) begin
+      for (int unsigned entry = 0; entry < DICT_ENTRIES; entry++) begin
+        if (i_write_entry == DICT_INDEX_BITS'(entry)) begin
+          len_r[entry]    <= i_write_len;
+          data_r[entry]   <= i_write_data;
+          parity_r[entry] <= write_parity;
+        end
+      end
     end
   end
 
-  // Read one entry
+  // Read one entry. The select compares against every entry so that the
+  // codes above the last entry read 0 without an undefined branch.
   always_comb begin
     o_read_len  = '0;
     o_read_data = '0;
-    if (i_read_entry < DICT_INDEX_BITS'(DICT_ENTRIES)) begin
-      o_read_len  = len_r[i_read_entry];
-      o_read_data = data_r[i_read_entry];
+    for (int unsigned entry = 0; entry < DICT_ENTRIES; entry++) begin
+      if (i_read_entry == DICT_INDEX_BITS'(entry)) begin
+        o_read_len  = len_r[entry];
+        o_read_data = data_r[entry];
+      end
     end
   end
 

@@ -55,7 +55,6 @@ module sc_lpct_slice
   localparam int unsigned DEPTH = SLICE_BUFFER_DEPTH;
   localparam int unsigned PTR_WIDTH = $clog2(DEPTH);
   localparam int unsigned FILL_WIDTH = $clog2(NUM_CHAINS);
-  localparam int unsigned SEG_LEN_WIDTH = 7;
   localparam int unsigned NIBBLE_SLOTS = NUM_CHAINS / 4;
   localparam int unsigned NIB_PTR_WIDTH = $clog2(NIBBLE_SLOTS);
   localparam int unsigned PATTERN_WIDTH = LEN_WIDTH + 1;

@@ -296,7 +296,8 @@ def write_proof(work, part, ports):
     if part.unit == "sc_occ":
         files.append(str(work / "sc_clkgate_stub.sv"))
     files.append(str(directory / "fdm_reach_top.sv"))
-    sby = ["[options]", "mode prove", "", "[engines]", "abc --keep-going pdr", "", "[script]",
+    engine = getattr(part, "engine", "abc --keep-going pdr")
+    sby = ["[options]", "mode prove", "", "[engines]", engine, "", "[script]",
            "read_slang --top fdm_reach_top " + " ".join(Path(f).name for f in files),
            "prep -top fdm_reach_top", "", "[files]"] + files + [""]
     (directory / "reach.sby").write_text("\n".join(sby))
@@ -368,6 +369,14 @@ def prove(work, part, ports):
             part.seconds = time.time() - start
             log(f"  {part.name}: proved with {len(part.values)} values in round {part.rounds}")
             return
+        # yosys-witness can fail to convert one of several traces of a
+        # keep-going run; repeat the round with one counterexample per run
+        if status == "ERROR" and getattr(part, "engine", "") != "abc pdr" \
+                and "yosys-witness" in result.stdout:
+            log(f"  {part.name}: trace conversion failed, repeating with single-trace pdr")
+            part.engine = "abc pdr"
+            part.rounds -= 1
+            continue
         if status != "FAIL":
             raise RuntimeError(f"{part.name}: pdr returned {status}\n{result.stdout[-3000:]}")
         traces = list(job.glob("engine_*/trace*.vcd"))

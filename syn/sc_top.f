@@ -1,4 +1,6 @@
 rtl/sc_pkg.sv
+rtl/sc_fdm_pkg.sv
+rtl/sc_fdm_table_pkg.sv
 rtl/sc_tables_pkg.sv
 rtl/sc_sync.sv
 rtl/sc_sync_rst.sv
@@ -16,8 +18,11 @@ rtl/sc_cwdec_dict.sv
 rtl/sc_cwdec.sv
 rtl/sc_lpct_src.sv
 rtl/sc_lpct_rx.sv
+rtl/sc_lpct_slice.sv
 rtl/sc_lpct_seq.sv
 rtl/sc_lpct_ctl.sv
 rtl/sc_lpct_regs.sv
 rtl/sc_lpct.sv
+rtl/sc_fdm_part.sv
+rtl/sc_fdm.sv
 rtl/sc_top.sv

@@ -1,4 +1,5 @@
 rtl/sc_pkg.sv
+rtl/sc_fdm_pkg.sv
 rtl/sc_tables_pkg.sv
 rtl/sc_crc16.sv
 rtl/sc_ring.sv

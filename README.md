@@ -5,23 +5,29 @@ an automotive radar back end, written in SystemVerilog. An IEEE 1149.1 TAP and
 four low-pin-count channels feed a frame receiver, which drives a 64-bit ring
 generator and phase shifter in front of 128 scan chains. The unload side masks
 X by chain group, compacts 128 chains into 8 outputs and compares a 64-bit
-MISR signature on chip. An on-chip clock controller produces the shift and
-capture pulses and keeps scan enable low unless the functional side has
-acknowledged the quiesce request.
+MISR signature on chip. A codeword decoder with a reloadable dictionary can
+sit in front of the ring or feed the chains directly. An on-chip clock
+controller produces the shift and capture pulses and keeps scan enable low
+unless the functional side has acknowledged the quiesce request. A fault
+detection unit checks the subsystem's own control flops against their
+reachable values and raises the fault line.
 
 ```
- TCK TMS TDI TRST                       i_chan[3:0]            o_quiesce_req / i_quiesce_ack
-        │                                    │                          │
-     sc_tap ──CWDATA nibbles (sc_afifo)──► sc_lpct ◄─── CONFIG ────     sc_occ ──► o_cut_clk, o_scan_en,
-        │   register access, status (sc_xhs) │  │                         ▲          o_cut_rst_n
-        │                                    │  └─► sc_cwdec (CONTROL)    │ shift, capture
-        │                                    ▼                            │
-        │                      sc_ring (ring generator, phase shifter) ──►│ o_chain_si[127:0]
-        │                                                                  ▼
-        │                                                          CUT scan chains
-        │                                                                  │ i_chain_so[127:0]
+ TCK TMS TDI TRST                     i_chan[3:0]              o_quiesce_req / i_quiesce_ack
+        │                                  │                               │
+     sc_tap ──CWDATA nibbles (sc_afifo)──► sc_lpct ◄── CONFIG           sc_occ ──► o_cut_clk, o_scan_en,
+        │  register access, status (sc_xhs)  │   ▲                         ▲          o_cut_rst_n
+        │                                    │   └── sc_cwdec ◄─ payload   │ shift, capture
+        │                      slices ◄──────┤       (CONTROL, CODEWORD)   │
+        │                                    ▼                             │
+        │           sc_ring (ring generator, phase shifter) ── load mux ──►│ o_chain_si[127:0]
+        │                                                                   ▼
+        │                                                           CUT scan chains
+        │                                                                   │ i_chain_so[127:0]
  o_tdo ◄┴─── STATUS ◄── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off)
                                         └──► o_resp[1:0] (diagnostic mode)
+
+ sc_fdm: control-flop partitions and parity of sc_lpct, sc_occ, sc_cwdec, sc_xmask ──► o_fault, STATUS
 ```
 
 ## Features
@@ -31,26 +37,27 @@ acknowledged the quiesce request.
 | IEEE 1149.1 TAP: 16-state controller, 8-bit IR, BYPASS, IDCODE, SAMPLE/PRELOAD and EXTEST control of an external boundary-scan register | built |
 | Private TAP registers CWDATA, CONFIG, LBIST and STATUS, crossing to the core through a Gray-pointer FIFO and toggle handshakes | built |
 | Resets of one clock domain alone, with synchronized reset indications and realignment of the crossings | built |
-| Frame receiver for LINEAR, CONTROL and RESUME frames from the channels or from TDI, CRC-16 per load, resume wait after every error | built |
+| Frame receiver for LINEAR, CODEWORD, CONTROL and RESUME frames from the channels or from TDI (TAP-only patterns), CRC-16 per load, resume wait after every error | built |
 | 64-bit ring generator (8 feedback taps, 16 injected bits) and 144-output phase shifter from a generated constant table | built |
 | X masking of 16 groups (hold, new mask from the ring, full mask, CONTROL MASK), forced full mask and MISR hold on unloads without a response, per-chain length cut-off | built |
 | XOR compactor 128 to 8 with distinct odd-weight columns, diagnostic routing to the response pins | built |
 | 64-bit MISR, on-chip compare, first failing index, mismatch count | built |
 | Clock controller: quiesce handshake, settle windows, single and launch-on-capture double pulses, CUT reset after a core reset | built |
-| Codeword decoder (dictionary, literal, run-length and control codewords) | built, used for CONTROL frames only |
-| CODEWORD frames (decoded data into the chains or the ring) and the stream rate rule | not built |
+| Codeword decoder (reloadable dictionary with parity, literal, run-length and control codewords, one codeword per cycle) | built |
+| CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
 | In-system LBIST manager with APB4 registers, sessions, checkpoints and diagnosis | not built |
-| Fault detection over the control flops | not built |
+| Fault detection over ten partitions of control flops, with reachable values proved by SymbiYosys, and parity checks | built |
 
-Until the LBIST manager and the fault detection unit are built, the APB4
-completer answers every access at once with `PSLVERR` high, `o_fault` and
-`o_irq` are 0, and `i_lbist_start` and `i_wake_req` are ignored.
+Until the LBIST manager is built, the APB4 completer answers every access at
+once with `PSLVERR` high, `o_irq` is 0, and `i_lbist_start` and `i_wake_req`
+are ignored.
 
 ## Documents
 
 - doc/interface.rst: ports, registers, stream and codeword formats, errors and resets
 - doc/verification.rst: testbenches, tests, reference model and what each target runs
 - doc/design_review.rst: review findings with their fixes and covering tests
+- doc/protocol.rst: the protocol models of the retry exchange and what they found
 - doc/known_issues.rst: failing tests, missed targets and features not built
 - include/sc_regs.h: register map for tester and host software
 
@@ -59,17 +66,19 @@ completer answers every access at once with `PSLVERR` high, `o_fault` and
 The test command, which CI runs on a clean clone through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make -j2 lint elab test mutants
 ```
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, with the waivers in rtl/lint |
 | `make elab` | Yosys reads the whole design and fails on any unintended latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit tests, the reference model self-test, the polynomial check, the encoder sample, the top-level and TAP-level tests and the OpenOCD scan |
+| `make test` | unit tests, the reference model self-test, the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level and TAP-level tests, the OpenOCD scan and the fault-table hash |
 | `make mutants` | the committed mutant table, each mutant on a copy of rtl/ against its catching test |
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 and OpenSTA timing at the slow corner |
+| `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
+| `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
 
 Verilator 5.052, slang, Yosys 0.69, OpenOCD, Python 3 with `galois`, and the
 IHP SG13G2 PDK under `$PDK_ROOT` (for `make synth`) are expected.
@@ -78,9 +87,9 @@ IHP SG13G2 PDK under `$PDK_ROOT` (for `make synth`) are expected.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Patterns encoded at 2% care bits, L = 1,200, W = 8 | at least 95% | MEASURED_2 | `make encoder-full` |
-| Patterns encoded at 3% care bits | at least 80% | MEASURED_3 | `make encoder-full` |
-| Linear pattern period with continuous channels | at most L + C + 8 shift cycles | MEASURED_PERIOD | `make top-long-period` |
-| Core clock at the slow SG13G2 corner | 80 MHz | MEASURED_CLK | `make synth` |
-| TCK at the slow corner | 20 MHz | MEASURED_TCK | `make synth` |
-| Cell count after synthesis | | MEASURED_CELLS | `make synth` |
+| Patterns encoded at 2% care bits, L = 1,200, W = 8 | at least 95% | 500 of 500 (100.0%) | `make encoder-full` |
+| Patterns encoded at 3% care bits | at least 80% | 445 of 500 (89.0%) | `make encoder-full` |
+| Linear pattern period with continuous channels, L = 1,200, C = 5, W = 8 | at most L + C + 8 = 1,213 shift cycles | 1,213 shift cycles | `make top-long-period` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +5.24 ns, hold +0.26 ns | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.16 ns, hold +0.27 ns | `make synth` |
+| Cells after synthesis (flops) | | 12,275 (2,512), 230,533 um2 | `make synth` |
