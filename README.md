@@ -90,6 +90,8 @@ IHP SG13G2 PDK under `$PDK_ROOT` (for `make synth`) are expected.
 | Patterns encoded at 2% care bits, L = 1,200, W = 8 | at least 95% | 500 of 500 (100.0%) | `make encoder-full` |
 | Patterns encoded at 3% care bits | at least 80% | 445 of 500 (89.0%) | `make encoder-full` |
 | Linear pattern period with continuous channels, L = 1,200, C = 5, W = 8 | at most L + C + 8 = 1,213 shift cycles | 1,213 shift cycles | `make top-long-period` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +5.24 ns, hold +0.26 ns | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.16 ns, hold +0.27 ns | `make synth` |
-| Cells after synthesis (flops) | | 12,275 (2,512), 230,533 um2 | `make synth` |
+| Backpressure cycles of the decoder and the receiver on worst-case continuous CODEWORD streams | 0 | 0 (decoder), 0 (receiver) | `make unit-cwframe` |
+| Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) | | 4.66 and 1.36 | `make compress-sample` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +5.43 ns, hold +0.27 ns | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.06 ns, hold +0.27 ns | `make synth` |
+| Cells after synthesis (flops) | | 26,655 (4,641), 455,530 um2 | `make synth` |
