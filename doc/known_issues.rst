@@ -63,6 +63,9 @@ Limits and weaknesses
        would end resume wait inside a dropped frame. The risk is highest
        early in a test, when both counts are 0. A RESUME protected by a CRC-16
        instead of a check nibble would remove it.
+   * - Equivalence of mutant M10
+     - The equivalence that waives M10 was shown with a hand-run eqy check,
+       which is not yet a make target.
    * - Protocol test case ``overflow_in_control``
      - Not written, because an input FIFO overflow inside a CONTROL payload
        cannot be forced from the pins without a testbench hook.

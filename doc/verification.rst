@@ -196,6 +196,16 @@ Invariants
      - an assertion bound into ``sc_top`` in both top-level testbenches, on in
        every test that does not inject a fault
 
+Mutants
+-------
+
+The mutant table holds deliberate test bugs: one-line faults drawn with
+``shuf`` across the units, half in control logic, each applied to a copy of
+the RTL and run against its catching unit test by ``make mutants``. Of the 32
+rows, 31 are killed. M10 survives and is waived as equivalent, because the
+changed comparison gives the same segment length at the only value where the
+two differ.
+
 Protocol models
 ---------------
 

@@ -92,6 +92,7 @@ IHP SG13G2 PDK under `$PDK_ROOT` (for `make synth`) are expected.
 | Linear pattern period with continuous channels, L = 1,200, C = 5, W = 8 | at most L + C + 8 = 1,213 shift cycles | 1,213 shift cycles | `make top-long-period` |
 | Backpressure cycles of the decoder and the receiver on worst-case continuous CODEWORD streams | 0 | 0 (decoder), 0 (receiver) | `make unit-cwframe` |
 | Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) | | 4.66 and 1.36 | `make compress-sample` |
+| Mutants of the committed table killed by their catching tests | all, at most two waived | 31 of 32, one waived as equivalent (M10) | `make mutants` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +5.43 ns, hold +0.27 ns | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.06 ns, hold +0.27 ns | `make synth` |
 | Cells after synthesis (flops) | | 26,655 (4,641), 455,530 um2 | `make synth` |
