@@ -43,9 +43,10 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - CI run time
-     - The requirements aim at ten minutes for lint, elab and test. The
-       suite takes about ten minutes on two cores with ``make -j2``, and the
-       mutant runs add about ten more.
+     - The requirements aim at ten minutes for lint, elab and test. On a
+       clean clone, ``.ci/run`` with ``make -j2 lint elab test mutants`` took
+       19 minutes 16 seconds, of which lint, elab and test took about 15 and
+       the mutant runs the rest.
 
 Limits and weaknesses
 ---------------------
