@@ -10,6 +10,7 @@ rtl/sc_lpct_seq.sv
 rtl/sc_lpct_ctl.sv
 rtl/sc_lpct_regs.sv
 rtl/sc_lpct.sv
+dv/unit/lpct/tb_lpct_ref_pkg.sv
 dv/unit/lpct/tb_lpct_occ.sv
 dv/unit/lpct/tb_lpct_cwdec.sv
 dv/unit/lpct/tb_lpct.sv

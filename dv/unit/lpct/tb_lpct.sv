@@ -2,13 +2,10 @@
 
 module tb_lpct;
   import sc_pkg::*;
-  import sc_tables_pkg::PS_ROW;
+  import tb_lpct_ref_pkg::*;
 
   localparam int unsigned STREAM_SEED = 32'h1a9c_7001;
   localparam int TIMEOUT_CYCLES = 200000;
-  localparam int RING_TAPS = 8;
-  localparam int RING_TAP_SRC[RING_TAPS] = '{43, 27, 53, 57, 25, 35, 43, 13};
-  localparam int RING_TAP_DST[RING_TAPS] = '{10, 17, 25, 29, 36, 48, 60, 62};
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
@@ -247,30 +244,6 @@ module tb_lpct;
     else if (mask_write) mask_r <= mask_value;
   end
 
-  // ---------------------------------------------------------------------
-  // Reference arithmetic written from the specification
-
-  function automatic logic [63:0] ring_next(logic [63:0] r, nibble_t nib);
-    logic [63:0] n;
-    n = {r[62:0], r[63]};
-    for (int t = 0; t < RING_TAPS; t++) n[RING_TAP_DST[t]] ^= r[RING_TAP_SRC[t]];
-    for (int k = 0; k < 4; k++) begin
-      for (int b = 0; b < 4; b++) n[16*k+4*b+3] ^= nib[k];
-    end
-    return n;
-  endfunction
-
-  function automatic logic phase_out(logic [63:0] r, int o);
-    return ^(r & PS_ROW[o]);
-  endfunction
-
-  function automatic logic [15:0] crc_bit(logic [15:0] crc, logic data_bit);
-    logic feedback;
-    feedback = crc[15] ^ data_bit;
-    crc = {crc[14:0], 1'b0};
-    if (feedback) crc ^= 16'h1021;
-    return crc;
-  endfunction
 
   // ---------------------------------------------------------------------
   // Expected chain traffic and events
