@@ -66,7 +66,7 @@ are ignored.
 The test command, which CI runs on a clean clone through `.ci/run`, is:
 
 ```
-make -j2 lint elab test mutants
+make -j8 lint elab test mutants
 ```
 
 | Target | What it runs |
