@@ -7,6 +7,7 @@
 #include "sc_tables.h"
 
 #define COUNT_MAX 0xffff
+#define CAPTURE_COUNT_MASK 0xffff
 #define SMALL_COUNT_MAX 0xff
 #define HEADER_SALT 0x5
 #define RESUME_IDLE_MIN 2
@@ -88,7 +89,7 @@ struct model_state {
   enum parse_state state;
   int count;
   int idle_run;
-  int field[8];
+  int field[SC_RESUME_NIBBLES];
   int mask_mode;
   uint64_t ring;
   uint16_t crc;
@@ -96,6 +97,7 @@ struct model_state {
   int latched_mask;
   int unload_mask;
   int unload_response;
+  int last_outputs;
   int payload_length;
   uint8_t payload_bits[PAYLOAD_MAX * 4];
   int payload_bit_count;
@@ -288,6 +290,7 @@ void sc_model_reset(void) {
   model.resume_wait = 0;
   model.state = PARSE_IDLE;
   model.idle_run = 0;
+  model.last_outputs = 0;
   memset(model.chain, 0, sizeof(model.chain));
   memset(model.loaded, 0, sizeof(model.loaded));
   memset(model.base, 0, sizeof(model.base));
@@ -490,8 +493,9 @@ static int load_shift(int shift, const uint64_t slice[2]) {
     }
   }
 
+  model.last_outputs = (int)compact_words(faulty);
   if (model.unload_response) {
-    model.misr = sc_misr_step(model.misr, compact_words(faulty));
+    model.misr = sc_misr_step(model.misr, (unsigned)model.last_outputs);
     model.good_misr = sc_misr_step(model.good_misr, compact_words(good));
     if (leak) {
       model.x_leak_count = saturate(model.x_leak_count, COUNT_MAX);
@@ -586,7 +590,7 @@ static int linear_nibble(int nibble) {
         break;
       }
       capture_all();
-      model.capture_count = saturate(model.capture_count, COUNT_MAX);
+      model.capture_count = (model.capture_count + 1) & CAPTURE_COUNT_MASK;
       model.no_response = 0;
       if (model.mask_mode == SC_MASK_NEW) {
         model.mask = model.latched_mask;
@@ -880,7 +884,7 @@ static int cw_drain_run(void) {
 
 static int cw_capture(void) {
   capture_all();
-  model.capture_count = saturate(model.capture_count, COUNT_MAX);
+  model.capture_count = (model.capture_count + 1) & CAPTURE_COUNT_MASK;
   model.no_response = 0;
   if (model.cw_load_mask >= 0) {
     model.mask = model.cw_load_mask;
@@ -1081,18 +1085,23 @@ static int codeword_nibble(int nibble) {
 
 /* RESUME frame */
 
+static int resume_field(int first, int count) {
+  int value = 0;
+  for (int i = first; i < first + count; i++) {
+    value = (value << 4) | model.field[i];
+  }
+  return value;
+}
+
 static int resume_nibble(int nibble) {
-  int check = HEADER_SALT;
   model.field[model.count++] = nibble;
-  if (model.count < 7) {
+  if (model.count < SC_RESUME_NIBBLES - 1) {
     return 0;
   }
-  for (int i = 0; i < 6; i++) {
-    check ^= model.field[i];
-  }
-  int index = (model.field[0] << 12) | (model.field[1] << 8) | (model.field[2] << 4) | model.field[3];
-  int control = (model.field[4] << 4) | model.field[5];
-  if (check != model.field[6] || index != model.capture_count || control != model.commit_count) {
+  int index = resume_field(0, 4);
+  int control = resume_field(4, 2);
+  if (resume_field(6, 4) != sc_model_resume_crc(index, control) ||
+      index != model.capture_count || control != model.commit_count) {
     return frame_error();
   }
   model.state = PARSE_IDLE;
@@ -1281,6 +1290,8 @@ long long sc_model_expect(void) { return (long long)model.expect; }
 int sc_model_dict_length(int entry) {
   return entry >= 0 && entry < SC_DICT_ENTRIES ? model.dict_length[entry] : -1;
 }
+
+int sc_model_last_outputs(void) { return model.last_outputs; }
 
 int sc_model_dict_data(int entry) {
   return entry >= 0 && entry < SC_DICT_ENTRIES ? (int)model.dict_data[entry] : 0;

@@ -17,6 +17,10 @@ extern "C" {
 #define SC_MAX_NIBBLES (SC_MAX_WARMUP + SC_MAX_CHAIN_LEN)
 #define SC_DICT_ENTRIES 12
 
+/* RESUME frame: header, 6 count nibbles, 4 CRC nibbles, after at least 12 IDLE nibbles */
+#define SC_RESUME_NIBBLES 11
+#define SC_RESUME_PREAMBLE 12
+
 /* Events returned by sc_model_push_nibble */
 #define SC_EV_SHIFT 0x0001           /* one load shift ran on this nibble */
 #define SC_EV_LOAD_DONE 0x0002       /* last load shift of a LINEAR frame */
@@ -93,6 +97,7 @@ long long sc_model_expect(void);
 int sc_model_loaded(int chain, int cell); /* -1 outside the chain */
 int sc_model_dict_length(int entry);
 int sc_model_dict_data(int entry);
+int sc_model_last_outputs(void); /* compactor outputs of the last load shift */
 
 /* Stream builders */
 void sc_model_stream_clear(void);
@@ -102,7 +107,8 @@ void sc_model_build_idle(int count);
 void sc_model_build_raw(int nibble);
 int sc_model_build_linear(int mask_mode, int crc_flip); /* 0, or -1 without W + L nibbles */
 void sc_model_build_codeword(int mode, int length, int check_flip);
-void sc_model_build_resume(int index, int control_count, int check_flip);
+void sc_model_build_resume(int index, int control_count, int crc_flip);
+int sc_model_resume_crc(int index, int control_count);
 int sc_model_build_control(int crc_flip, int check_flip); /* P, or -1 */
 
 /* Figures of the last CODEWORD build, for sc_model_cw_stat */

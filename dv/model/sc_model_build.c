@@ -121,16 +121,21 @@ void sc_model_build_codeword(int mode, int length, int check_flip) {
   append(check ^ check_flip);
 }
 
-void sc_model_build_resume(int index, int control_count, int check_flip) {
-  int check = HEADER_SALT;
-  for (int i = 0; i < 4; i++) {
-    check ^= (index >> (4 * i)) & 0xf;
+/* CRC-16 of the 24 count bits of a RESUME frame, in stream order */
+int sc_model_resume_crc(int index, int control_count) {
+  uint32_t fields = ((uint32_t)(index & 0xffff) << 8) | (uint32_t)(control_count & 0xff);
+  uint16_t crc = 0xffff;
+  for (int b = 23; b >= 0; b--) {
+    crc = sc_crc16_bit(crc, (int)((fields >> b) & 1));
   }
-  check ^= (control_count & 0xf) ^ ((control_count >> 4) & 0xf);
+  return crc;
+}
+
+void sc_model_build_resume(int index, int control_count, int crc_flip) {
   append(0xc);
   append_field((uint32_t)index, 4);
   append_field((uint32_t)control_count, 2);
-  append(check ^ check_flip);
+  append_field((uint32_t)(sc_model_resume_crc(index, control_count) ^ (crc_flip & 0xffff)), 4);
 }
 
 /* Control codeword list */

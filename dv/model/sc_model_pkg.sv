@@ -38,6 +38,10 @@ package sc_model_pkg;
   localparam int ST_WARMUP = 17;
   localparam int ST_IN_FRAME = 18;
 
+  // RESUME frame length and the IDLE nibbles the tester sends before it
+  localparam int RESUME_NIBBLES = 11;
+  localparam int RESUME_PREAMBLE = 12;
+
   // Mask modes and capture results
   localparam int MODEL_MASK_HOLD = 0;
   localparam int MODEL_MASK_NEW = 1;
@@ -99,6 +103,7 @@ package sc_model_pkg;
   );
   import "DPI-C" function int sc_model_dict_length(input int entry);
   import "DPI-C" function int sc_model_dict_data(input int entry);
+  import "DPI-C" function int sc_model_last_outputs();
 
   // Stream builders
   import "DPI-C" function void sc_model_stream_clear();
@@ -118,7 +123,11 @@ package sc_model_pkg;
   import "DPI-C" function void sc_model_build_resume(
     input int index,
     input int control_count,
-    input int check_flip
+    input int crc_flip
+  );
+  import "DPI-C" function int sc_model_resume_crc(
+    input int index,
+    input int control_count
   );
   import "DPI-C" function int sc_model_build_control(
     input int crc_flip,

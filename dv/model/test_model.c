@@ -64,7 +64,7 @@ static int zero_linear(int mask_mode, int crc_flip) {
 }
 
 static int resume_now(void) {
-  sc_model_build_idle(2);
+  sc_model_build_idle(SC_RESUME_PREAMBLE);
   sc_model_build_resume(sc_model_status(SC_ST_CAPTURE_COUNT),
                         sc_model_status(SC_ST_CONTROL_COMMIT_COUNT), 0);
   return push_stream();
@@ -210,19 +210,60 @@ static void test_errors(void) {
   CHECK_EQ(sc_model_status(SC_ST_FRAME_ERROR_COUNT), 1);
   CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
 
-  /* A RESUME with a bad check is a frame error */
-  sc_model_build_idle(2);
-  sc_model_build_resume(0, 0, 0x4);
-  events = push_stream();
-  CHECK(events & SC_EV_FRAME_ERROR, "bad check not a frame error");
+  /* A RESUME with any single CRC bit flipped is a frame error */
+  for (int b = 0; b < 16; b++) {
+    int frames_before = sc_model_status(SC_ST_FRAME_ERROR_COUNT);
+    sc_model_build_idle(2);
+    sc_model_build_resume(0, 0, 1 << b);
+    events = push_stream();
+    CHECK(events & SC_EV_FRAME_ERROR, "CRC bit %d flipped not a frame error", b);
+    CHECK_EQ(sc_model_status(SC_ST_FRAME_ERROR_COUNT), frames_before + 1);
+    CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+  }
 
-  /* Hand-built RESUME for index 0, count 0: check 5 */
-  int resume[10] = {0, 0, 0xc, 0, 0, 0, 0, 0, 0, 0x5};
-  events = push_nibbles(resume, 10);
+  /* CRC-16 of 24 zero bits, and counts cut to their field widths */
+  CHECK_EQ(sc_model_resume_crc(0, 0), 0xcc9c);
+  CHECK_EQ(sc_model_resume_crc(0x10000, 0x100), 0xcc9c);
+
+  /* Old 7-field RESUME with its check nibble, and all-zero fields with a zero CRC */
+  int old_format[13] = {0, 0, 0xc, 0, 0, 0, 0, 0, 0, 0x5, 0, 0, 0};
+  int zero_crc[13] = {0, 0, 0xc, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  events = push_nibbles(old_format, 13);
+  CHECK(events & SC_EV_FRAME_ERROR, "RESUME with the old check accepted");
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+  events = push_nibbles(zero_crc, 13);
+  CHECK(events & SC_EV_FRAME_ERROR, "RESUME with a zero CRC accepted");
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+
+  /* The RESUME takes exactly ten nibbles after its header */
+  events = push_nibbles(zero_crc, 12);
+  CHECK(!(events & (SC_EV_FRAME_ERROR | SC_EV_RESUME)), "RESUME decided before its last nibble");
+  CHECK_EQ(sc_model_status(SC_ST_IN_FRAME), 1);
+  events = sc_model_push_nibble(0);
+  CHECK(events & SC_EV_FRAME_ERROR, "RESUME not decided at its last nibble");
+  CHECK_EQ(sc_model_status(SC_ST_IN_FRAME), 0);
+
+  /* Hand-built RESUME for index 0, count 0: CRC 16'hcc9c */
+  int resume[13] = {0, 0, 0xc, 0, 0, 0, 0, 0, 0, 0xc, 0xc, 0x9, 0xc};
+  events = push_nibbles(resume, 13);
   CHECK(events & SC_EV_RESUME, "resume not accepted");
   CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 0);
   events = zero_linear(SC_MASK_HOLD, 0);
   CHECK(events & SC_EV_CAPTURE, "no capture after resume");
+
+  /* Builder layout: header, counts most significant nibble first, CRC bits 15:12 first */
+  sc_model_build_resume(0x1234, 0x56, 0);
+  CHECK_EQ(sc_model_stream_length(), SC_RESUME_NIBBLES);
+  int layout[7] = {0xc, 0x1, 0x2, 0x3, 0x4, 0x5, 0x6};
+  for (int i = 0; i < 7; i++) {
+    CHECK_EQ(sc_model_stream_nibble(i), layout[i]);
+  }
+  int crc_field = 0;
+  for (int i = 7; i < SC_RESUME_NIBBLES; i++) {
+    crc_field = (crc_field << 4) | sc_model_stream_nibble(i);
+  }
+  CHECK_EQ(crc_field, sc_model_resume_crc(0x1234, 0x56));
+  sc_model_stream_clear();
 
   /* A matching RESUME outside resume wait is a no-op */
   events = resume_now();
@@ -599,8 +640,54 @@ static void test_x_and_abort(void) {
   CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 0);
 }
 
+static void test_outputs(void) {
+  uint8_t unload[SC_NUM_CHAINS];
+  int loaded[SC_NUM_CHAINS][2];
+  printf("compactor outputs of each unload shift\n");
+  small_setup(1);
+
+  /* The first unload carries no response, so every output is zero */
+  sc_model_inject_random(11);
+  CHECK_EQ(sc_model_build_linear(SC_MASK_HOLD, 0), 0);
+  for (int i = 0; i < sc_model_stream_length(); i++) {
+    if (sc_model_push_nibble(sc_model_stream_nibble(i)) & SC_EV_SHIFT) {
+      CHECK_EQ(sc_model_last_outputs(), 0);
+    }
+  }
+  sc_model_stream_clear();
+  for (int c = 0; c < SC_NUM_CHAINS; c++) {
+    loaded[c][0] = sc_model_loaded(c, 0);
+    loaded[c][1] = sc_model_loaded(c, 1);
+  }
+
+  /* The next unload shifts out the captured cells, cell 1 first, group 3 masked */
+  sc_model_set_mask(0x0008);
+  sc_model_inject_random(12);
+  CHECK_EQ(sc_model_build_linear(SC_MASK_HOLD, 0), 0);
+  int shift = 0;
+  int seen = 0;
+  for (int i = 0; i < sc_model_stream_length(); i++) {
+    if (!(sc_model_push_nibble(sc_model_stream_nibble(i)) & SC_EV_SHIFT)) {
+      continue;
+    }
+    int cell = 1 - shift;
+    for (int c = 0; c < SC_NUM_CHAINS; c++) {
+      int right = cell + 1 < 2 ? loaded[(c + 1) % SC_NUM_CHAINS][cell + 1] : 0;
+      int other = loaded[(c + 37) % SC_NUM_CHAINS][cell];
+      int value = sc_model_cut_capture(c, cell, loaded[c][cell], right, other);
+      unload[c] = (uint8_t)(c / 8 == 3 ? 0 : value);
+    }
+    CHECK_EQ(sc_model_last_outputs(), sc_compact(unload));
+    seen |= sc_model_last_outputs();
+    shift++;
+  }
+  sc_model_stream_clear();
+  CHECK_EQ(shift, 2);
+  CHECK(seen != 0, "every output zero, the check saw nothing");
+}
+
 static void test_saturation(void) {
-  printf("counter saturation and commit count wrap\n");
+  printf("counter saturation, capture count and commit count wrap\n");
   small_setup(1);
   for (int c = 0; c < SC_NUM_CHAINS; c++) {
     sc_model_set_chain_length(c, 1);
@@ -622,11 +709,34 @@ static void test_saturation(void) {
   }
   CHECK_EQ(sc_model_status(SC_ST_CONTROL_ERROR_COUNT), 255);
 
-  for (int i = 0; i < 65540; i++) {
+  /* The capture count wraps, and a retry across the wrap carries the wrapped count */
+  for (int i = 0; i < 65535; i++) {
     zero_linear(SC_MASK_HOLD, 0);
   }
   CHECK_EQ(sc_model_status(SC_ST_CAPTURE_COUNT), 65535);
-  CHECK_EQ(resume_now() & SC_EV_RESUME, SC_EV_RESUME);
+  CHECK(zero_linear(SC_MASK_HOLD, 1) & SC_EV_LOAD_ERROR, "load error at the wrap not flagged");
+  sc_model_build_idle(SC_RESUME_PREAMBLE);
+  sc_model_build_resume(65535, sc_model_status(SC_ST_CONTROL_COMMIT_COUNT), 0);
+  CHECK(push_stream() & SC_EV_RESUME, "RESUME at 65,535 refused");
+  CHECK(zero_linear(SC_MASK_HOLD, 0) & SC_EV_CAPTURE, "resent pattern not captured");
+  CHECK_EQ(sc_model_status(SC_ST_CAPTURE_COUNT), 0);
+  CHECK_EQ((unsigned)sc_model_status_word(0) >> 16, 0);
+  zero_linear(SC_MASK_HOLD, 0);
+  CHECK(zero_linear(SC_MASK_HOLD, 1) & SC_EV_LOAD_ERROR, "load error after the wrap not flagged");
+  sc_model_build_idle(SC_RESUME_PREAMBLE);
+  sc_model_build_resume(65535, sc_model_status(SC_ST_CONTROL_COMMIT_COUNT), 0);
+  CHECK(push_stream() & SC_EV_FRAME_ERROR, "RESUME with the saturated count accepted");
+  sc_model_build_idle(SC_RESUME_PREAMBLE);
+  sc_model_build_resume(65537, sc_model_status(SC_ST_CONTROL_COMMIT_COUNT), 0);
+  CHECK(push_stream() & SC_EV_RESUME, "RESUME with the wrapped count refused");
+  for (int i = 0; i < 4; i++) {
+    zero_linear(SC_MASK_HOLD, 0);
+  }
+  CHECK_EQ(sc_model_status(SC_ST_CAPTURE_COUNT), 5);
+  CHECK_EQ((unsigned)sc_model_status_word(0) >> 16, 5);
+
+  /* The count of compacted responses, behind the first failing index, saturates */
+  CHECK_EQ(sc_model_status(SC_ST_COMPACTED_COUNT), 65535);
 
   for (int i = 0; i < 65540; i++) {
     sc_model_push_nibble(0x1);
@@ -1025,6 +1135,7 @@ int main(void) {
   test_misr();
   test_compare();
   test_x_and_abort();
+  test_outputs();
   test_saturation();
   test_encoder();
   printf("model self-test: %d checks\n", checks);
