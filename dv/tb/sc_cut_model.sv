@@ -58,9 +58,13 @@ module sc_cut_model
         // double pulse is counted but not modelled, as in the reference model.
         if (!in_capture) begin
           capture_pattern = sc_tb_pkg::cut.check_load();
-          $display(
-              "cut: pattern %0d load matches the model after %0d shifts, capturing at cycle %0d",
-              capture_pattern, sc_tb_pkg::cut.shifts, cycle);
+          if (capture_pattern % sc_tb_pkg::load_report_interval == 0)
+            $display(
+                "cut: pattern %0d load matches the model after %0d shifts, capturing at cycle %0d",
+                capture_pattern,
+                sc_tb_pkg::cut.shifts,
+                cycle
+            );
           pulses_in_window = 0;
           sc_tb_pkg::cut.window_cycles.push_back(cycle);
           sc_tb_pkg::cut.capture(capture_pattern);

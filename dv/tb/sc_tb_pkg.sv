@@ -181,6 +181,9 @@ package sc_tb_pkg;
     int         x_leak_count;
     int         dropped_count;
     int         shift_count;
+    int         last_events;
+    bit         record_outputs;
+    int         shift_outputs        [$];
     chain_image pending;
 
     function new(cut_chains cut);
@@ -200,7 +203,10 @@ package sc_tb_pkg;
       x_leak_count         = 0;
       dropped_count        = 0;
       shift_count          = 0;
+      last_events          = 0;
+      record_outputs       = 1'b0;
       pending              = null;
+      shift_outputs.delete();
     endfunction
 
     // Copy the model's loaded chain contents
@@ -218,9 +224,14 @@ package sc_tb_pkg;
     // Feed nibbles to the model in stream order
     function void feed(nibble_t nibbles[$]);
       int events;
+      last_events = 0;
       foreach (nibbles[i]) begin
         events = sc_model_push_nibble(int'(nibbles[i]));
-        if (events & EV_SHIFT) shift_count++;
+        last_events |= events;
+        if (events & EV_SHIFT) begin
+          shift_count++;
+          if (record_outputs) shift_outputs.push_back(sc_model_last_outputs());
+        end
         if (events & EV_LOAD_DONE) begin
           load_done_count++;
           pending = snapshot();
@@ -286,5 +297,8 @@ package sc_tb_pkg;
 
   // CUT pulses in every capture window, from CAPTURE.DOUBLE
   int unsigned capture_pulses_expected = 2;
+
+  // The CUT model reports every checked load whose pattern index is a multiple of this
+  int unsigned load_report_interval = 1;
 
 endpackage

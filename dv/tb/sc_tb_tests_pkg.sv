@@ -14,7 +14,7 @@ package sc_tb_tests_pkg;
     localparam logic [31:0] CAPTURE_DEFAULT = 32'h144;
     localparam int unsigned OWN_POLL_LIMIT = 40;
     localparam int unsigned DONE_CYCLES = 200;
-    localparam int RESUME_IDLES = 9;
+    localparam int RESUME_IDLES = RESUME_PREAMBLE;
 
     virtual sc_tb_if vif;
     tap_bfm tap;
@@ -23,6 +23,7 @@ package sc_tb_tests_pkg;
     int lengths[NUM_CHAINS];
     string test_name;
     bit channel_source;
+    bit diag_on;
     bit split_tap_frames;
     logic [31:0] capture_config;
     int unsigned seed_base;
@@ -226,6 +227,7 @@ package sc_tb_tests_pkg;
     task check_status(input string step);
       status_t status;
       logic [STATUS_DR_WIDTH-1:0] raw;
+      logic [1:0] expected_resp;
       int unsigned errors;
       read_status(status);
       raw = status;
@@ -242,8 +244,9 @@ package sc_tb_tests_pkg;
       if (raw[111:96] !== 16'(sc_model_status_word(3))) errors++;
       if (raw[191:128] !== 64'(sc_model_signature())) errors++;
 
-      // Response pins show resume wait and the sticky fail flag
-      if (vif.resp !== {sc_model_status(ST_FAIL) == 1, sc_model_status(ST_RESUME_WAIT) == 1}) begin
+      // Response pins show resume wait and the sticky fail flag, unless they carry compactor outputs
+      expected_resp = {sc_model_status(ST_FAIL) == 1, sc_model_status(ST_RESUME_WAIT) == 1};
+      if (!diag_on && vif.resp !== expected_resp) begin
         $display("%s: %s: o_resp %b, expected fail %0d resume wait %0d", test_name, step, vif.resp,
                  sc_model_status(ST_FAIL), sc_model_status(ST_RESUME_WAIT));
         errors++;
@@ -1646,12 +1649,12 @@ package sc_tb_tests_pkg;
       if (sc_model_build_linear(MODEL_MASK_HOLD, 0) != 0) $fatal(1, "%s: build failed", test_name);
     endfunction
 
-    // A RESUME hidden in a dropped load, with nine and with two IDLE nibbles
+    // A RESUME hidden in a dropped load, with twelve and with two IDLE nibbles
     task test_resume_hunt();
       int frame_errors;
       take_path(1'b1, load_length, WARMUP_LENGTH);
 
-      // Nine IDLE nibbles: the RESUME is recognized
+      // Twelve IDLE nibbles: the RESUME is recognized
       add_linear(MODEL_MASK_HOLD, seed_base + 0, 16'h0010);
       add_false_resume_pattern(seed_base + 1);
       add_resume_after(RESUME_IDLES, 0, 0);
@@ -1659,7 +1662,7 @@ package sc_tb_tests_pkg;
       add_false_resume_pattern(seed_base + 1);
       send();
       wait_done();
-      check_status("after nine IDLE nibbles");
+      check_status("after twelve IDLE nibbles");
       expect_model("capture count", ST_CAPTURE_COUNT, 2);
       expect_model("resume wait", ST_RESUME_WAIT, 0);
       frame_errors = sc_model_status(ST_FRAME_ERROR_COUNT);
@@ -1680,7 +1683,7 @@ package sc_tb_tests_pkg;
       expect_model("capture count", ST_CAPTURE_COUNT, 2);
       expect_model("frame error count", ST_FRAME_ERROR_COUNT, frame_errors + 2);
 
-      // Recover with nine
+      // Recover with twelve
       add_resume_after(RESUME_IDLES, 2, 0);
       add_linear(MODEL_MASK_HOLD, seed_base + 2, 0);
       add_linear(MODEL_MASK_HOLD, seed_base + 3, 0);
@@ -1924,8 +1927,13 @@ package sc_tb_tests_pkg;
         "stale_resume": test_stale_resume();
         "resume_after_commit": test_resume_after_commit();
         "resume_hunt": test_resume_hunt();
-        default: $fatal(1, "unknown test %s", test_name);
+        default: run_more(test_name);
       endcase
+    endtask
+
+    // Tests of a derived class
+    virtual task run_more(input string name);
+      $fatal(1, "unknown test %s", name);
     endtask
 
   endclass

@@ -6,6 +6,7 @@ module tb_top
   import sc_tb_pkg::*;
   import sc_tap_bfm_pkg::*;
   import sc_tb_tests_pkg::*;
+  import sc_tb_rx_tests_pkg::*;
 #(
     parameter bit LONG_CHAINS = 1'b0
 );
@@ -137,7 +138,7 @@ module tb_top
 
   // Build the testbench objects and run the selected test
   initial begin
-    top_test test;
+    rx_test test;
     tap_bfm tap;
     string name;
     int lengths[NUM_CHAINS];
