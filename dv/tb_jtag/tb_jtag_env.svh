@@ -672,7 +672,8 @@ class tb_jtag_env;
     if (vif.resp[0] !== 1'b1) $fatal(1, "vif.resp[0] low in resume wait");
 
     $display("trst_cwdata: RESUME, then a CONTROL frame");
-    frame = {NIB_IDLE, NIB_IDLE};
+    frame.delete();
+    repeat (RESUME_PREAMBLE) frame.push_back(NIB_IDLE);
     frame = {frame, resume_frame(16'd0, 8'd0), NIB_IDLE, NIB_IDLE};
     frame = {frame, control_mask_frame(16'hbeef), NIB_IDLE, NIB_IDLE};
     cwdata_stream(frame, captured);

@@ -43,6 +43,7 @@ package tb_jtag_pkg;
   localparam int BSR_CELLS = 24;
   localparam int BSR_INPUT_CELLS = 12;
   localparam int POLL_LIMIT = 8;
+  localparam int RESUME_PREAMBLE = 12;
   localparam int WALK_CYCLES = 4000;
   localparam int unsigned WALK_SEED = 32'h0000_1149;
   localparam int unsigned DATA_SEED = 32'h5c1a_cca0;
@@ -117,22 +118,17 @@ package tb_jtag_pkg;
     return frame;
   endfunction
 
-  // Build a RESUME frame with the expected capture and commit counts
+  // Build a RESUME frame with the expected capture and commit counts, protected by its CRC
   function automatic nibble_list_t resume_frame(bit [15:0] index, bit [7:0] commits);
     nibble_list_t frame;
-    bit [3:0] check;
-    check = HEADER_CHECK_SALT ^ index[15:12] ^ index[11:8] ^ index[7:4] ^ index[3:0] ^
-        commits[7:4] ^ commits[3:0];
-    frame = {
-      NIB_RESUME,
-      index[15:12],
-      index[11:8],
-      index[7:4],
-      index[3:0],
-      commits[7:4],
-      commits[3:0],
-      check
-    };
+    bit [23:0] fields;
+    bit [15:0] crc;
+    fields = {index, commits};
+    crc = CRC_INIT;
+    for (int i = 23; i >= 0; i--) crc = crc16_step(crc, fields[i]);
+    frame = {NIB_RESUME};
+    for (int i = 5; i >= 0; i--) frame.push_back(fields[4*i+:4]);
+    for (int i = 3; i >= 0; i--) frame.push_back(crc[4*i+:4]);
     return frame;
   endfunction
 
