@@ -25,8 +25,8 @@ model:
 	$(PROTOCOL_RUN) resume_before_commit $(FRAME_RETRY) \
 		"CONTROL frame committed out of order or twice" RESUME_WAITS_FOR_COMMIT=false || status=1; \
 	$(PROTOCOL_RUN) resume_hunt $(RESUME_HUNT) pass || status=1; \
-	$(PROTOCOL_RUN) resume_hunt_eight_idles $(RESUME_HUNT) \
-		"tester's RESUME is recognized" IDLES=8 || status=1; \
+	$(PROTOCOL_RUN) resume_hunt_eleven_idles $(RESUME_HUNT) \
+		"tester's RESUME is recognized" IDLES=11 || status=1; \
 	$(PROTOCOL_RUN) resume_hunt_two_idles $(RESUME_HUNT) \
 		"tester's RESUME is recognized" IDLES=2 || status=1; \
 	echo "== protocol summary"; \

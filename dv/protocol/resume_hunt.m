@@ -1,9 +1,9 @@
 -- RESUME recognition in resume wait
 
 const
-  IDLES : 9;
+  IDLES : 12;
   TAIL : 12;
-  RESUME_FIELDS : 7;
+  RESUME_FIELDS : 10;
 
 type
   Nibble : enum { IDLE, RESUME_HEADER, OTHER };
@@ -43,7 +43,7 @@ begin
   case PARSE:
     field := field + 1;
     if field = RESUME_FIELDS then
-      -- A RESUME built from dropped payload fails its check or its counts
+      -- A RESUME built from dropped payload fails its CRC or its counts
       if own then
         phase := ACCEPTED;
       else
@@ -94,7 +94,7 @@ begin
   sent := sent + 1;
 end;
 
--- Count and check nibbles can take any value
+-- Count and CRC nibbles can take any value
 ruleset nibble : Nibble do
   rule "send RESUME field"
     !tail_open & sent > IDLES & sent < IDLES + 1 + RESUME_FIELDS
