@@ -86,8 +86,9 @@ The following errors can happen, at most ``ERRORS`` times in one run:
      - Load error. The next unload is left as it was and the receiver enters
        resume wait.
    * - RESUME frame corrupted while the receiver is in resume wait
-     - The frame is not recognized and is dropped. The receiver stays in
-       resume wait.
+     - The frame is not recognized (a corrupted header) or fails its CRC, and
+       the receiver stays in resume wait. The model drops the frame in both
+       cases.
    * - TAP reset inside a frame
      - The frame is aborted by its type (LINEAR or CODEWORD as a load error
        with zero slices, CONTROL as a control error, RESUME as a frame error)
@@ -158,22 +159,23 @@ In resume wait the receiver drops every nibble and starts a RESUME frame only
 at a RESUME header nibble that follows at least two IDLE nibbles. The model
 feeds the receiver up to 12 arbitrary nibbles of dropped frames (IDLE, RESUME
 header or any other value), then the tester's ``IDLES`` IDLE nibbles and its
-RESUME frame, whose seven field and check nibbles can also take any value. A
-RESUME frame that starts inside dropped payload is taken to fail its check or
+RESUME frame, whose ten count and CRC nibbles can also take any value. A
+RESUME frame that starts inside dropped payload is taken to fail its CRC or
 its counts. The invariant is that the receiver recognizes the tester's RESUME
 header and checks the tester's own fields.
 
-With ``IDLES`` at 9 the invariant holds. With 8 or fewer it fails: a dropped
+With ``IDLES`` at 12 the invariant holds. With 11 or fewer it fails: a dropped
 payload ending in IDLE, IDLE, RESUME header starts a RESUME frame that takes
-the tester's IDLE nibbles and RESUME header as its fields, and the tester's
-RESUME is dropped.
+ten of the tester's IDLE nibbles as its fields, and fewer than two IDLE
+nibbles are left before the tester's RESUME header, so the tester's RESUME is
+dropped.
 
 Results
 -------
 
 These figures come from ``make model``. The run times are those of the
 verifiers alone. The whole target, with the generation and compilation of
-nine verifiers, takes about 30 seconds.
+nine verifiers, takes about 20 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -195,8 +197,8 @@ nine verifiers, takes about 30 seconds.
      - 0.4 s
    * - ``resume_hunt``
      - no error
-     - 676
-     - 1,083
+     - 933
+     - 1,427
      - 0.01 s
 
 Each variant below stops at its first error. Its state count depends on the
@@ -223,8 +225,8 @@ thread schedule, so only the failing property is given.
      - ``RESUME_WAITS_FOR_COMMIT``: RESUME is checked while the effects of a
        committed CONTROL frame are still being applied
      - CONTROL frame committed out of order or twice
-   * - ``resume_hunt_eight_idles``, ``resume_hunt_two_idles``
-     - ``IDLES`` at 8 and at 2
+   * - ``resume_hunt_eleven_idles``, ``resume_hunt_two_idles``
+     - ``IDLES`` at 11 and at 2
      - tester's RESUME is recognized
 
 Decisions
@@ -262,7 +264,7 @@ below. The models use the reading given here.
 #. The tester may look at ``o_resp[0]`` and STATUS at any time, also while its
    own RESUME is in flight. The counts in RESUME make a RESUME sent on stale
    information harmless (``resume_ignores_commits``).
-#. The tester sends at least nine IDLE nibbles before a RESUME frame, not two
+#. The tester sends at least 12 IDLE nibbles before a RESUME frame, not two
    (RESUME recognition model).
 #. MISR_RESET, like the compare, acts after every unload shift issued before
    the CONTROL frame's header.
@@ -279,10 +281,11 @@ What the models leave out
 * Nibble timing, the capture window, the unload pipeline latency and the
   receiver's stalls, apart from the wait for CONTROL effects. A compare or a
   MISR reset is taken to see every unload issued before its frame.
-* A RESUME frame built by chance from dropped payload that passes its check
+* A RESUME frame built by chance from dropped payload that passes its CRC
   and matches both counts. It would end resume wait in the middle of a dropped
-  frame. Its check nibble and both counts must match, so it is rare but not
-  impossible.
+  frame. A payload that carries both current counts after two zero nibbles and
+  a ``4'hc`` still passes the CRC with a probability of only 2^-16
+  (``top-short-false_resume`` sends such a payload).
 * Headers corrupted by more than one bit, and CRC or check collisions.
 * Nibbles dropped by a full CWDATA FIFO (the overrun flag). The tester must
   pace TDI so that this never happens.
@@ -290,9 +293,10 @@ What the models leave out
   CTRL.CLEAR.
 * Mask register values, dictionary contents and X masking. They follow from
   the order of captures and commits that the model checks.
-* Counter widths. The capture count saturates at 65,535, after which the
-  index in RESUME no longer protects the order of patterns. A stream longer
-  than that must be split with CTRL.CLEAR.
+* Counter widths. The capture count wraps modulo 65,536 and the commit count
+  modulo 256, and RESUME compares the wrapped values. Order is protected
+  because far fewer frames than that are ever in flight
+  (``top-short-capture_wrap`` retries on both sides of the wrap).
 
 Test cases
 ----------
@@ -313,38 +317,38 @@ and checks STATUS, the MISR and every compare against the reference model.
      - Expected result
    * - ``top-short-abort_zero_fill``
      - TAP source. P0 and P1 as LINEAR frames, TRST in the middle of P1's
-       load, then nine IDLE nibbles, RESUME (1, 0), P1, C0 (compare, then
+       load, then 12 IDLE nibbles, RESUME (1, 0), P1, C0 (compare, then
        MISR_RESET), P2 and C1 (compare).
      - One load error. P0's response is compacted in full by the zero-slice
        shifts and the resent P1 load is unloaded masked. Both compares pass,
        capture count 3, commit count 2.
    * - ``top-short-overflow_in_control``
      - Channel source. P0, P1, then C0 with an input FIFO overflow inside its
-       payload, then nine IDLE nibbles, RESUME (2, 0), C0, P2 and C1.
+       payload, then 12 IDLE nibbles, RESUME (2, 0), C0, P2 and C1.
      - One load error, C0 not committed the first time. P1's response enters
        the MISR during P2's load, not masked. Both compares pass, commit
        count 2.
    * - ``top-short-stale_resume``
-     - P0, P1, a bad header nibble (``4'h1``), nine IDLE nibbles, RESUME
-       (2, 0), C0, then nine IDLE nibbles, RESUME (2, 0) and C0 again, then
-       nine IDLE nibbles, RESUME (2, 1), P2 and C1.
+     - P0, P1, a bad header nibble (``4'h1``), 12 IDLE nibbles, RESUME
+       (2, 0), C0, then 12 IDLE nibbles, RESUME (2, 0) and C0 again, then
+       12 IDLE nibbles, RESUME (2, 1), P2 and C1.
      - The first RESUME is accepted and C0 commits once. The second RESUME
        is refused as a frame error and the second C0 is dropped. The third
        RESUME is accepted. Commit count 2, the MISR is reset once and both
        compares pass.
    * - ``top-short-resume_after_commit``
      - P0, P1, C0 carrying eight effects, followed at once by a bad header
-       nibble, then nine IDLE nibbles and RESUME (2, 0) as early as the
-       stream allows, then RESUME (2, 1) after nine more IDLE nibbles, P2 and
+       nibble, then 12 IDLE nibbles and RESUME (2, 0) as early as the
+       stream allows, then RESUME (2, 1) after 12 more IDLE nibbles, P2 and
        C1.
      - C0 commits once. RESUME (2, 0) is refused, because C0 is counted
        before the check. RESUME (2, 1) is accepted and both compares pass.
    * - ``top-short-resume_hunt``
      - P0 with a corrupted CRC nibble, followed by P1 whose last three load
-       nibbles are ``4'h0``, ``4'h0``, ``4'hc``, then nine IDLE nibbles and
+       nibbles are ``4'h0``, ``4'h0``, ``4'hc``, then 12 IDLE nibbles and
        RESUME (0, 0), P0 and P1. A second run sends only two IDLE nibbles
        before the RESUME.
-     - With nine IDLE nibbles the RESUME is accepted and both patterns are
+     - With 12 IDLE nibbles the RESUME is accepted and both patterns are
        captured once. With two the RESUME is lost, resume wait stays set and
        the frame error count rises by one for the RESUME frame started inside
        P1's dropped load.

@@ -73,7 +73,10 @@ Tests
        mid-traffic and an access in the first cycle after each reset
    * - ``model-test``
      - the model's pieces against hand-worked values (CRC check value
-       ``16'h29b1``, ring and MISR steps, frames, error paths, saturation)
+       ``16'h29b1``, ring and MISR steps, frames, error paths, saturation),
+       the RESUME CRC (``16'hcc9c`` for zero counts, every single-bit CRC
+       error and the former check nibble refused), a retry on both sides of
+       the capture count wrap, and the compactor outputs of each shift
    * - ``polys-check``
      - with galois: the ring's characteristic polynomial, computed from its
        transition matrix, is primitive of degree 64 and equals the table; the
@@ -157,6 +160,31 @@ Tests
    * - ``top-short-abort_zero_fill``, ``top-short-stale_resume``,
        ``top-short-resume_after_commit``, ``top-short-resume_hunt``
      - the cases that the protocol models found
+   * - ``top-short-false_resume``
+     - after a load error, a CODEWORD frame in flight whose payload holds two
+       IDLE nibbles, a RESUME header, the current capture and commit counts
+       and the check nibble of the former RESUME format: resume wait holds on
+       ``o_resp[0]`` and in STATUS until the real RESUME, and the final
+       signature equals the model's error-free run
+   * - ``top-short-false_resume_zero``
+     - the same with both counts at zero and a payload of all-zero fields and
+       CRC nibbles
+   * - ``top-short-resume_soak``
+     - LINEAR, CODEWORD and compare items with a CRC error in about a third
+       of the patterns, each followed by one to three LINEAR or CODEWORD
+       frames that the receiver drops, then RESUME and a resend; the final
+       signature equals the model's error-free run
+   * - ``top-short-capture_wrap``
+     - 65,542 patterns with CRC errors at capture count 65,535 and at 2 after
+       the wrap, a RESUME with the saturated count refused, STATUS capture
+       count modulo 65,536, the final signature equal to the error-free run,
+       and the first failing index of a later mismatch held at 65,535 (about
+       100 s)
+   * - ``top-short-diag_mode``
+     - all 64 (SEL0, SEL1) pairs with X cells in masked groups, ``o_resp``
+       against the model's compactor outputs of every shift, DIAG_EN cleared
+       between patterns, then resume wait and fail on ``o_resp`` once DIAG_EN
+       is clear
    * - ``unit-cwframe``
      - CODEWORD frames through the receiver and the real decoder on long
        worst-case streams; prints the backpressure cycles of the decoder and
@@ -173,6 +201,13 @@ Tests
    * - ``tables-check``, ``regs-check``
      - the constant tables match their generator, and the register header
        matches the package
+
+The interface specification says that in diagnostic mode ``o_resp`` carries
+the outputs "a fixed number of cycles after the shift" but gives no number.
+``top-short-diag_mode`` therefore measures the latency on its first pattern
+with a response, as the smallest delay at which every shift of the pattern
+matches the model, and checks every later shift at that delay. It measures 2
+cycles.
 
 Invariants
 ----------
