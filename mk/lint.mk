@@ -6,6 +6,7 @@ SYN_F := syn/sc_top.f
 SYN_LINT_FILES := syn/sg13g2_cells_bb.sv
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang_waivers.txt
+SLANG_SYN_WAIVERS := rtl/lint/slang_waivers_syn.txt
 SLANG_FLAGS := --top sc_top -Weverything --diag-json
 # Count of sc_clkgate instances, each holding exactly one latch
 CLKGATE_COUNT := 1
@@ -49,7 +50,8 @@ lint-slang-syn:
 	@rm -f $(LINT_DIR)/slang_syn.json
 	$(SLANG) -f $(SYN_F) $(SYN_LINT_FILES) $(SLANG_FLAGS) $(LINT_DIR)/slang_syn.json > $(LINT_DIR)/slang_syn.log 2>&1 || \
 		{ cat $(LINT_DIR)/slang_syn.log; exit 1; }
-	$(PYTHON) scripts/slang_lint.py --label slang-syn --waivers $(SLANG_WAIVERS) $(LINT_DIR)/slang_syn.json
+	$(PYTHON) scripts/slang_lint.py --label slang-syn --waivers $(SLANG_WAIVERS) \
+		--waivers $(SLANG_SYN_WAIVERS) $(LINT_DIR)/slang_syn.json
 
 # Elaborate in Yosys; the log must show every check and no warning
 elab:

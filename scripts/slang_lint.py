@@ -18,18 +18,19 @@ def load_waivers(path):
             fields = body.split()
             if len(fields) != 2 or not reason.strip():
                 sys.exit(f"{path}:{number}: waiver needs a rule, a symbol pattern and a '# reason'")
-            waivers.append({"rule": fields[0], "pattern": fields[1], "line": number, "used": 0})
+            waivers.append({"rule": fields[0], "pattern": fields[1], "file": path, "line": number,
+                            "used": 0})
     return waivers
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--waivers", required=True, action="append")
     parser.add_argument("--label", required=True)
     parser.add_argument("diagnostics")
     args = parser.parse_args()
 
-    waivers = load_waivers(args.waivers)
+    waivers = [waiver for path in args.waivers for waiver in load_waivers(path)]
     try:
         with open(args.diagnostics, encoding="utf-8") as handle:
             diagnostics = json.load(handle)
@@ -53,18 +54,19 @@ def main():
         else:
             waiver["used"] += 1
 
-    # Report the result
+    # Report the result; a waiver that matches nothing is stale and fails the run
     for diagnostic in failures:
         print(
             f"{args.label}: {diagnostic.get('severity')}: {diagnostic.get('location')}: "
             f"{diagnostic.get('message')} [-W{diagnostic.get('optionName')}] ({diagnostic.get('symbolPath', '')})"
         )
-    for waiver in waivers:
-        if waiver["used"] == 0:
-            print(f"{args.label}: note: waiver on line {waiver['line']} matched nothing")
+    stale = [waiver for waiver in waivers if waiver["used"] == 0]
+    for waiver in stale:
+        print(f"{args.label}: error: waiver on {waiver['file']}:{waiver['line']} matched nothing")
     waived = sum(waiver["used"] for waiver in waivers)
-    print(f"{args.label}: {len(diagnostics)} diagnostics, {waived} waived, {len(failures)} open")
-    return 1 if failures else 0
+    print(f"{args.label}: {len(diagnostics)} diagnostics, {waived} waived, {len(failures)} open, "
+          f"{len(stale)} stale waivers")
+    return 1 if failures or stale else 0
 
 
 if __name__ == "__main__":

@@ -12,9 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sc_top.sv" -match "*: 'i_lbist_start'"  
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sc_top.sv" -match "*: 'i_p*'"  // APB4 inputs of the sc_lbist register file, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sc_top.sv" -match "*: 'lbist_req'"  // LBIST register access goes to sc_lbist, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sc_top.sv" -match "*: 'misr_response_count'"  // pattern count for sc_lbist, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sc_top.sv" -match "*: 'ring_state'"  // ring state for sc_lbist and sc_fdm, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sc_top.sv" -match "*: 'cw_dict_parity_error'"  // parity errors go to sc_fdm, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sc_top.sv" -match "*: 'cfg_parity_error'"  // parity errors go to sc_fdm, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sc_top.sv" -match "*: 'ring_state'"  // ring state for sc_lbist, which is not built yet
 
 // Synthesis variant
 lint_off -rule DECLFILENAME -file "*syn/sc_clkgate_sg13g2.sv"  // library mapping of sc_clkgate keeps the module name of the RTL wrapper
