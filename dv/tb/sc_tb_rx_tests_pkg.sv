@@ -414,6 +414,23 @@ package sc_tb_rx_tests_pkg;
       chan.push(nibbles);
     endfunction
 
+    // STATUS capture count against every capture the testbench counted, modulo 65,536
+    task check_capture_field(input string step);
+      status_t status;
+      read_status(status);
+      $display("%s: %s: STATUS capture count %0d after %0d captures", test_name, step,
+               status.capture_count, sb.capture_count);
+      if (status.capture_count != 16'(sb.capture_count % CAPTURE_COUNT_WRAP))
+        $fatal(
+            1,
+            "%s: %s: STATUS capture count %0d after %0d captures",
+            test_name,
+            step,
+            status.capture_count,
+            sb.capture_count
+        );
+    endtask
+
     // More than 65,536 captures, with load errors and RESUME frames on both sides of the wrap
     task test_capture_wrap();
       localparam int Pool = 32;
@@ -499,10 +516,12 @@ package sc_tb_rx_tests_pkg;
         if (j == CAPTURE_COUNT_WRAP) begin
           wait_done();
           check_status("after the wrap");
+          check_capture_field("after the wrap");
         end
       end
       wait_done();
       check_status("end");
+      check_capture_field("end");
       expect_model("capture count", ST_CAPTURE_COUNT, Total % CAPTURE_COUNT_WRAP);
       if (sb.capture_count != Total || cut.checked_loads != Total)
         $fatal(
