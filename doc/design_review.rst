@@ -47,9 +47,14 @@ listed in their own document with their tests.
        failing index are wrong on a good die.
      - high
      - After an error the receiver drops every frame until a RESUME frame
-       whose counts match the receiver's.
+       whose counts match the receiver's. The RESUME carries a CRC-16 over
+       its counts, and a dropped payload ends the wait with a probability of
+       at most 2^-40 at each position. The capture count wraps modulo 65,536
+       and keeps the order protected for any number of patterns.
      - ``make top-short-crc_retry``, ``make top-short-random_mix``,
-       ``make model`` (frame retry model)
+       ``make top-short-false_resume``, ``make top-short-false_resume_zero``,
+       ``make top-short-resume_soak``, ``make top-short-capture_wrap``,
+       ``make unit-lpct``, ``make model`` (frame retry model)
    * - DR-4
      - The 1,200 masked shifts after a suppressed capture still advance the
        MISR, so every later expected signature fails after one channel bit

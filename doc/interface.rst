@@ -380,7 +380,7 @@ shifted in are ignored.
    * - 15:11
      - zero
    * - 31:16
-     - capture count: captured patterns
+     - capture count: captured patterns, modulo 65,536
    * - 47:32
      - first failing index (valid when fail is set)
    * - 63:48
@@ -398,7 +398,9 @@ shifted in are ignored.
    * - 191:128
      - MISR signature
 
-Counters saturate at their maximum.
+The capture count and the control commit count wrap. Every other counter
+saturates at its maximum, and so does the count of compacted responses that
+gives the first failing index.
 
 Configuration registers
 -----------------------
@@ -468,7 +470,8 @@ RISE_SETTLE cycles and reports the path owned. The first unload after taking
 the path carries no captured response. Clearing ATE_EN aborts a frame in
 progress without further shifts, lets a launch-capture pair in progress
 finish, lowers ``o_scan_en``, waits FALL_SETTLE cycles, returns the CUT clock
-to pass-through and drops ``o_quiesce_req``.
+to pass-through and drops ``o_quiesce_req``. ``o_chain_si`` is 0 from the first
+cycle of the release.
 
 ``o_scan_en`` rises only while ``i_quiesce_ack`` is high. If the acknowledge
 falls while the tester owns the path, ``o_scan_en`` falls at once, the path is
@@ -795,14 +798,26 @@ RESUME frame
    * - 1
      - header ``4'hc``
    * - 4
-     - pattern index: the capture count the tester expects
+     - pattern index: the capture count the tester expects, modulo 65,536
    * - 2
-     - control count: the control commit count modulo 256 the tester expects
-   * - 1
-     - check over the six preceding field nibbles
+     - control count: the control commit count the tester expects, modulo 256
+   * - 4
+     - CRC-16 over the 24 field bits
 
-A RESUME frame is accepted when its check holds and both counts equal the
-receiver's. Otherwise it is a frame error.
+The CRC is computed as the section "CRC-16" gives, over the six field nibbles
+in stream order with each nibble bit 3 first, and its nibbles carry bits 15:12
+first. A RESUME frame is accepted when its CRC holds and both counts equal the
+receiver's. Otherwise it is a frame error. For example, the fields of a
+RESUME with both counts at zero are six ``4'h0`` nibbles and their CRC is
+``16'hcc9c``, so the frame is ``4'hc``, six ``4'h0``, then ``4'hc``, ``4'hc``,
+``4'h9``, ``4'hc``. An all-zero or IDLE-like tail after a ``4'hc`` therefore
+never forms a valid RESUME.
+
+A dropped payload forms a false RESUME that ends resume wait only if a
+``4'hc`` follows two zero nibbles, the 24 field bits equal the current counts
+and the CRC holds. For random payload this has a probability of at most
+2^-40 at each such position. A payload that happens to carry the current
+counts still needs a matching CRC, with a probability of 2^-16.
 
 Codewords
 ---------
@@ -936,8 +951,8 @@ The CRC uses the polynomial ``x^16 + x^12 + x^5 + 1`` (``16'h1021``), an
 initial value of ``16'hffff``, no reflection and no final XOR. Bits enter most
 significant first in the usual shift form. For a pattern load the bits are the
 slices in shift order, and within a slice chain 0 first. For a CONTROL payload
-the bits are the payload bits in stream order. The CRC nibbles carry bits
-15:12 first.
+the bits are the payload bits in stream order, and for a RESUME frame the 24
+field bits in stream order. The CRC nibbles carry bits 15:12 first.
 
 Unload, mask and compactor
 --------------------------
@@ -1140,7 +1155,8 @@ Error behavior
    * - Event
      - Action
    * - header nibble not in the code, a header check that fails, a RESUME
-       with wrong counts, a TAP reset during a TAP-sourced RESUME frame
+       with a CRC mismatch or wrong counts, a TAP reset during a TAP-sourced
+       RESUME frame
      - frame error: flag and count, then resume wait
    * - CRC mismatch, FIFO overflow, a TAP reset during a TAP-sourced LINEAR
        or CODEWORD frame, the load errors of a CODEWORD frame
@@ -1167,10 +1183,12 @@ Error behavior
 In resume wait ``o_resp[0]`` is high and the receiver drops every nibble. It
 leaves resume wait only through a RESUME frame, which it recognizes after at
 least two IDLE nibbles. A dropped payload can still contain two zero nibbles
-and a ``4'hc``, which then starts a false RESUME that takes the next seven
-nibbles as its fields and fails as a frame error. The tester therefore sends
-at least nine IDLE nibbles before its RESUME, so a false RESUME always ends
-inside them and the real one is recognized. The RESUME carries the capture
+and a ``4'hc``, which then starts a false RESUME that takes the next ten
+nibbles as its fields and CRC. Apart from the small probability given in the
+section "RESUME frame", it fails as a frame error. The tester therefore
+sends at least 12 IDLE nibbles before its RESUME (ten for a false RESUME to
+end and two for recognition), so a false RESUME always ends inside them and
+the real one is recognized. The RESUME carries the capture
 count and the control commit count that the tester read or expected, and the
 tester then resends from the first pattern or CONTROL frame that was not
 taken. The receiver compares the counts only after every capture and commit
@@ -1183,9 +1201,6 @@ A TAP reset while no TAP-sourced frame is in progress clears the FIFO and
 leaves the receiver where it was. Because nibbles may have been lost with the
 FIFO, the tester reads STATUS after a TAP reset and resumes from a frame
 boundary, with IDLE nibbles and a RESUME frame when resume wait is set.
-
-The capture count saturates at 65,535, so a test that needs the RESUME
-protection captures fewer patterns between two CTRL.CLEAR writes.
 
 When DIAG_EN is clear, ``o_resp[0]`` shows resume wait and ``o_resp[1]`` the
 sticky fail flag, which the fault detection alarm also sets.

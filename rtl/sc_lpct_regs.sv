@@ -258,7 +258,9 @@ module sc_lpct_regs
     end
   end
 
-  // Sticky flags and counters, where a clear wins over an event in the same cycle
+  // Sticky flags and counters, where a clear wins over an event in the same cycle.
+  // The capture count wraps, so that RESUME keeps the retry order for any
+  // number of patterns, and the other counters saturate.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear_r) begin
       capture_count_r       <= '0;
@@ -272,7 +274,7 @@ module sc_lpct_regs
       overrun_r             <= 1'b0;
       refused_r             <= 1'b0;
     end else begin
-      if (i_capture && capture_count_r != '1) capture_count_r <= capture_count_r + 1'b1;
+      if (i_capture) capture_count_r <= capture_count_r + 1'b1;
       if (i_load_error && load_error_count_r != '1) begin
         load_error_count_r <= load_error_count_r + 1'b1;
       end
@@ -405,15 +407,24 @@ module sc_lpct_regs
       clear_r
   ) && $past(
       i_rst_n
-  ) |-> capture_count_r >= $past(
-      capture_count_r
-  ) && load_error_count_r >= $past(
+  ) |-> load_error_count_r >= $past(
       load_error_count_r
   ) && frame_error_count_r >= $past(
       frame_error_count_r
   ) && control_error_count_r >= $past(
       control_error_count_r
   ));
+
+  a_capture_count_wraps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      clear_r
+  ) && $past(
+      i_rst_n
+  ) |-> capture_count_r == $past(
+      capture_count_r
+  ) + count_t'($past(
+      i_capture
+  )));
 `endif
 
 endmodule

@@ -96,7 +96,7 @@ module sc_lpct_rx
     RX_CW_FIELD  = 4'd8,
     RX_CW_CHECK  = 4'd9,
     RX_RES_FIELD = 4'd10,
-    RX_RES_CHECK = 4'd11,
+    RX_RES_CRC   = 4'd11,
     RX_WAIT      = 4'd12,
     RX_CW_PAY    = 4'd13,
     RX_CW_END    = 4'd14
@@ -117,9 +117,9 @@ module sc_lpct_rx
   len_t                         index_nxt;
   logic       [            1:0] idle_count_r;
   logic       [            1:0] idle_count_nxt;
-  logic       [  CRC_WIDTH-1:0] ctl_crc_r;
-  logic       [  CRC_WIDTH-1:0] ctl_crc_nxt;
-  logic       [  CRC_WIDTH-1:0] ctl_crc_step;
+  logic       [  CRC_WIDTH-1:0] crc_r;
+  logic       [  CRC_WIDTH-1:0] crc_nxt;
+  logic       [  CRC_WIDTH-1:0] crc_step;
   logic                         ctl_bad_r;
   logic                         ctl_bad_nxt;
   logic                         cw_done_r;
@@ -144,6 +144,7 @@ module sc_lpct_rx
   logic       [ COUNT_BITS-1:0] cw_len;
   logic                         cw_header_ok;
   logic                         cw_start;
+  logic                         resume_match;
 
   // Outputs driven from the state machine
   logic                         ring_clear;
@@ -181,14 +182,19 @@ module sc_lpct_rx
                         (state_r == RX_CTL_PAY) || (state_r == RX_CTL_CRC);
   assign cw_slot = ~cw_nib_valid_r | i_cw_nib_ready;
 
-  // Payload bits enter the CRC bit 3 first
+  // CONTROL payload and RESUME bits enter the CRC bit 3 first
   sc_crc16 #(
       .DATA_WIDTH(4)
-  ) u_ctl_crc (
-      .i_crc (ctl_crc_r),
+  ) u_crc (
+      .i_crc (crc_r),
       .i_data({nib[0], nib[1], nib[2], nib[3]}),
-      .o_crc (ctl_crc_step)
+      .o_crc (crc_step)
   );
+
+  // The RESUME CRC nibbles run through the same update, so a matching CRC
+  // leaves a zero remainder after the last one
+  assign resume_match = (crc_step == '0) && (field_r[23:8] == i_capture_count) &&
+                        (field_r[7:0] == i_commit_count);
 
   // Decide whether the nibble at the head can be taken this cycle
   always_comb begin
@@ -206,7 +212,7 @@ module sc_lpct_rx
       RX_LIN_CRC: can_take = (count_r != '0) | ~i_ring_pending;
       RX_CTL_PAY: can_take = ctl_bad_r | cw_slot;
       RX_CTL_CRC: can_take = (count_r != '0) | ctl_bad_r | cw_done_r | cw_error_r;
-      RX_RES_CHECK: can_take = ~i_ctl_pending;
+      RX_RES_CRC: can_take = (count_r != '0) | ~i_ctl_pending;
       RX_CW_PAY: can_take = cw_slot;
       RX_CW_END: can_take = (nib == NIB_IDLE);
       default: can_take = 1'b1;
@@ -216,7 +222,7 @@ module sc_lpct_rx
 
   assign take = i_nib_valid & can_take;
   assign ctl_fail_now = ctl_bad_r | cw_error_r | ~cw_done_r | i_ctl_stage_error |
-                        (ctl_crc_r != crc_received);
+                        (crc_r != crc_received);
 
   // Frame state machine
   always_comb begin
@@ -227,7 +233,7 @@ module sc_lpct_rx
     mode_nxt       = mode_r;
     index_nxt      = index_r;
     idle_count_nxt = idle_count_r;
-    ctl_crc_nxt    = ctl_crc_r;
+    crc_nxt        = crc_r;
     ctl_bad_nxt    = ctl_bad_r;
     ring_clear     = 1'b0;
     ring_step      = 1'b0;
@@ -309,7 +315,7 @@ module sc_lpct_rx
               state_nxt = RX_CW_FIELD;
             end
             NIB_RESUME: begin
-              check_nxt = HEADER_CHECK_SALT;
+              crc_nxt   = CRC_INIT;
               count_nxt = COUNT_BITS'(RESUME_FIELD_NIBBLES - 1);
               state_nxt = RX_RES_FIELD;
             end
@@ -370,7 +376,7 @@ module sc_lpct_rx
         RX_CTL_CHECK: begin
           if (nib == check_r && ctl_len != '0) begin
             count_nxt   = ctl_len - 1'b1;
-            ctl_crc_nxt = CRC_INIT;
+            crc_nxt     = CRC_INIT;
             ctl_bad_nxt = 1'b0;
             ctl_start   = 1'b1;
             cw_flush    = 1'b1;
@@ -383,9 +389,9 @@ module sc_lpct_rx
         end
 
         RX_CTL_PAY: begin
-          ctl_crc_nxt = ctl_crc_step;
-          cw_push     = ~ctl_bad_nxt;
-          count_nxt   = count_r - 1'b1;
+          crc_nxt   = crc_step;
+          cw_push   = ~ctl_bad_nxt;
+          count_nxt = count_r - 1'b1;
           if (count_r == '0) begin
             count_nxt = COUNT_BITS'(CRC_NIBBLES - 1);
             state_nxt = RX_CTL_CRC;
@@ -441,28 +447,39 @@ module sc_lpct_rx
 
         RX_RES_FIELD: begin
           field_nxt = {field_r[FIELD_WIDTH-5:0], nib};
-          check_nxt = check_r ^ nib;
+          crc_nxt   = crc_step;
           count_nxt = count_r - 1'b1;
-          if (count_r == '0) state_nxt = RX_RES_CHECK;
+          if (count_r == '0) begin
+            count_nxt = COUNT_BITS'(CRC_NIBBLES - 1);
+            state_nxt = RX_RES_CRC;
+          end
         end
 
-        RX_RES_CHECK: begin
-          if (nib == check_r && field_r[23:8] == i_capture_count &&
-              field_r[7:0] == i_commit_count) begin
-            state_nxt = RX_HUNT;
-          end else begin
-            frame_error    = 1'b1;
-            idle_count_nxt = '0;
-            state_nxt      = RX_WAIT;
+        // Compare the counts after the captures and commits ahead of the frame
+        RX_RES_CRC: begin
+          crc_nxt   = crc_step;
+          count_nxt = count_r - 1'b1;
+          if (count_r == '0) begin
+            if (resume_match) begin
+              state_nxt = RX_HUNT;
+            end else begin
+              frame_error    = 1'b1;
+              idle_count_nxt = '0;
+              state_nxt      = RX_WAIT;
+            end
           end
         end
 
         // Resume wait drops every nibble and looks for IDLE, IDLE, RESUME
         RX_WAIT: begin
+          // Clear the IDLE count on the way out, because it has no use
+          // outside resume wait and a stale count would only widen the
+          // reachable values of the partition
           if (nib == NIB_RESUME && idle_count_r == IDLE_COUNT_MAX) begin
-            check_nxt = HEADER_CHECK_SALT;
-            count_nxt = COUNT_BITS'(RESUME_FIELD_NIBBLES - 1);
-            state_nxt = RX_RES_FIELD;
+            crc_nxt        = CRC_INIT;
+            count_nxt      = COUNT_BITS'(RESUME_FIELD_NIBBLES - 1);
+            idle_count_nxt = '0;
+            state_nxt      = RX_RES_FIELD;
           end else if (nib == NIB_IDLE) begin
             if (idle_count_r != IDLE_COUNT_MAX) idle_count_nxt = idle_count_r + 1'b1;
           end else begin
@@ -515,7 +532,7 @@ module sc_lpct_rx
       waiting_r <= 1'b0;
     end else if (state_nxt == RX_WAIT) begin
       waiting_r <= 1'b1;
-    end else if (state_r == RX_RES_CHECK && state_nxt == RX_HUNT) begin
+    end else if (state_r == RX_RES_CRC && state_nxt == RX_HUNT) begin
       waiting_r <= 1'b0;
     end
   end
@@ -529,7 +546,7 @@ module sc_lpct_rx
       mode_r       <= MASK_HOLD;
       index_r      <= '0;
       idle_count_r <= '0;
-      ctl_crc_r    <= CRC_INIT;
+      crc_r        <= CRC_INIT;
       ctl_bad_r    <= 1'b0;
     end else begin
       state_r      <= state_nxt;
@@ -539,7 +556,7 @@ module sc_lpct_rx
       mode_r       <= mode_nxt;
       index_r      <= index_nxt;
       idle_count_r <= idle_count_nxt;
-      ctl_crc_r    <= ctl_crc_nxt;
+      crc_r        <= crc_nxt;
       ctl_bad_r    <= ctl_bad_nxt;
     end
   end
@@ -605,7 +622,7 @@ module sc_lpct_rx
 
   a_commit_needs_crc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ctl_commit |-> ctl_crc_r == crc_received && cw_done_r && !cw_error_r && !ctl_bad_r);
+      ctl_commit |-> crc_r == crc_received && cw_done_r && !cw_error_r && !ctl_bad_r);
 
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -625,6 +642,14 @@ module sc_lpct_rx
       cw_nib_valid_r && !i_cw_nib_ready && !cw_flush |=> cw_nib_valid_r && $stable(
       cw_nib_data_r
   ));
+
+  a_idle_count_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_count_r != '0 |-> state_r == RX_WAIT);
+
+  a_resume_needs_crc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active && state_r == RX_RES_CRC && state_nxt == RX_HUNT |-> count_r == '0 &&
+      resume_match && !i_ctl_pending);
 
   a_control_needs_free_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_start |-> !i_ctl_pending);

@@ -7,6 +7,7 @@ module sc_lpct_seq
     input logic i_rst_n,
 
     input logic i_active,
+    input logic i_path_drop,
     input len_t i_chain_len,
 
     // Receiver
@@ -196,6 +197,9 @@ module sc_lpct_seq
         fill_index_r <= fill_index_r + 1'b1;
         if (fill_index_r == i_chain_len - 1'b1) fill_r <= 1'b0;
       end
+
+      // Clear the chain inputs on the edge that takes the path away
+      if (i_path_drop) chain_r <= '0;
     end
   end
 

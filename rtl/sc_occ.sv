@@ -17,6 +17,7 @@ module sc_occ
     input  logic   i_lbist_req,
     output owner_e o_owner,
     output logic   o_path_ready,
+    output logic   o_path_drop,
     output logic   o_refused,
 
     // Quiesce handshake
@@ -365,6 +366,10 @@ module sc_occ
   assign o_scan_en = scan_en_r;
   assign o_cut_rst_n = cut_rst_n_r;
 
+  // The owner leaves at the next edge, where the receiver also clears the
+  // chain inputs, so they are zero from the first cycle without an owner
+  assign o_path_drop = (owner_r != OWNER_NONE) && (owner_nxt == OWNER_NONE);
+
   // Expose the control flops
   assign o_fdm_state.owner = '{
           state: state_r,
@@ -450,6 +455,19 @@ module sc_occ
   a_cut_reset_functional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cut_rst_n_r |-> !scan_en_r && gate_en_r)
   else $error("CUT reset without a running clock or with scan enable high");
+
+  a_path_drop_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_path_drop |=> owner_r == OWNER_NONE)
+  else $error("path drop without the owner leaving");
+
+  a_owner_leaves_by_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      owner_r != OWNER_NONE && !o_path_drop |=> owner_r != OWNER_NONE)
+  else $error("owner left without a path drop");
+
+  a_no_shift_at_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_path_drop |-> !shift_pulse_nxt)
+  else $error("shift pulse issued on the edge that drops the path");
 
   a_path_ready_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) path_ready_r |-> owner_r != OWNER_NONE)

@@ -350,6 +350,7 @@ module sc_top
   // Clock controller and ownership
   logic         ate_req;
   logic         path_ready;
+  logic         path_drop;
   logic         refused;
   capture_cfg_t capture_cfg;
   logic         slice_valid;
@@ -366,6 +367,7 @@ module sc_top
       .i_lbist_req     (1'b0),
       .o_owner         (owner),
       .o_path_ready    (path_ready),
+      .o_path_drop     (path_drop),
       .o_refused       (refused),
       .o_quiesce_req   (o_quiesce_req),
       .i_quiesce_ack   (i_quiesce_ack),
@@ -457,6 +459,7 @@ module sc_top
       .o_ate_req              (ate_req),
       .i_owner                (owner),
       .i_path_ready           (path_ready),
+      .i_path_drop            (path_drop),
       .i_refused              (refused),
       .o_capture_cfg          (capture_cfg),
       .o_slice_valid          (slice_valid),
@@ -573,5 +576,37 @@ module sc_top
   assign o_prdata  = '0;
   assign o_pslverr = 1'b1;
   assign o_irq     = 1'b0;
+
+`ifndef SYNTHESIS
+  // Check the quiesce handshake at the CUT
+  a_scan_en_after_ack :
+  assert property (@(posedge i_clk) disable iff (!rst_n) $rose(o_scan_en) |-> $past(i_quiesce_ack))
+  else $error("o_scan_en rose without i_quiesce_ack in the previous cycle");
+
+  a_scan_en_under_request :
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_scan_en |-> o_quiesce_req)
+  else $error("o_scan_en high while o_quiesce_req is low");
+
+  // Check that the fault line holds until the core reset
+  a_fault_sticky :
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_fault |=> o_fault)
+  else $error("o_fault fell without a core reset");
+
+  // Check the chain inputs in functional mode
+  a_chain_si_unowned :
+  assert property (@(posedge i_clk) disable iff (!rst_n) owner == OWNER_NONE |-> o_chain_si == '0)
+  else $error("o_chain_si not zero while no owner holds the scan path");
+
+  // Check that no TAP nibble crosses while either side is in reset
+  a_no_read_in_reset :
+  assert property (@(posedge i_clk) !(fifo_valid && fifo_ready && (!rst_n || tap_reset_core)))
+  else $error("stream FIFO read while the core or the TAP is in reset");
+
+  // TRST sets the TAP reset flop at once, so sampling that flop on TCK also
+  // covers TRST low without using the asynchronous reset as data
+  a_no_write_in_reset :
+  assert property (@(posedge i_tck) !(tap_nib_valid && tap_nib_ready && (core_reset_tck || tap_reset)))
+  else $error("stream FIFO written while the core or the TAP is in reset");
+`endif
 
 endmodule

@@ -151,6 +151,7 @@ module tb_cwframe;
       .o_ate_req              (ate_req),
       .i_owner                (owner),
       .i_path_ready           (path_ready),
+      .i_path_drop            (1'b0),
       .i_refused              (1'b0),
       .o_capture_cfg          (capture_cfg),
       .o_slice_valid          (slice_valid),
@@ -925,17 +926,14 @@ module tb_cwframe;
   endtask
 
   task automatic resume_frame(ref nibble_t q[$]);
-    nibble_t check;
     logic [23:0] fields;
+    logic [15:0] crc;
     fields = {16'(ref_capture_count), 8'(ref_commit_count)};
-    check  = HEADER_CHECK_SALT;
-    repeat (9) q.push_back(NIB_IDLE);
+    crc    = resume_crc(16'(ref_capture_count), 8'(ref_commit_count));
+    repeat (RESUME_PREAMBLE) q.push_back(NIB_IDLE);
     q.push_back(NIB_RESUME);
-    for (int k = 5; k >= 0; k--) begin
-      q.push_back(fields[4*k+:4]);
-      check ^= fields[4*k+:4];
-    end
-    q.push_back(check);
+    for (int k = 5; k >= 0; k--) q.push_back(fields[4*k+:4]);
+    for (int k = 3; k >= 0; k--) q.push_back(crc[4*k+:4]);
     repeat (4) q.push_back(NIB_IDLE);
   endtask
 
@@ -977,18 +975,22 @@ module tb_cwframe;
     int error_load;
     int shifts_before;
     int captured_before;
+    int frame_nibbles;
     check_shifts    = 1'b0;
     shifts_before   = shift_count;
     captured_before = int'(snap.capture_count);
     codeword_frame(f, q, error_load);
+    frame_nibbles = q.size();
     expected_shifts.delete();
     expected_masks.delete();
-    wait_cycles(delay);
     if (by_tap_reset) begin
+      // Reset when half the frame has been sent, so the reset always hits it
+      while (q.size() > frame_nibbles / 2) @(posedge clk);
       tap_reset = 1'b1;
       wait_cycles(4);
       tap_reset = 1'b0;
     end else begin
+      wait_cycles(delay);
       occ_stall = 1'b1;
       wait_cycles(600);
       occ_stall = 1'b0;

@@ -142,6 +142,7 @@ module tb_lpct;
       .o_ate_req              (ate_req),
       .i_owner                (owner),
       .i_path_ready           (path_ready),
+      .i_path_drop            (1'b0),
       .i_refused              (1'b0),
       .o_capture_cfg          (capture_cfg),
       .o_slice_valid          (slice_valid),
@@ -442,13 +443,26 @@ module tb_lpct;
     for (int k = 3; k >= 0; k--) q.push_back(crc[4*k+:4]);
   endtask
 
-  task automatic resume_frame(input int index, input int control, ref nibble_t q[$]);
+  // Build a RESUME frame after its IDLE preamble, with a CRC that can be flipped
+  task automatic resume_frame(input int index, input int control, ref nibble_t q[$],
+                              input logic [15:0] crc_flip = '0);
+    logic [23:0] fields;
+    logic [15:0] crc;
+    fields = {16'(index), 8'(control)};
+    crc    = resume_crc(16'(index), 8'(control)) ^ crc_flip;
+    repeat (RESUME_PREAMBLE) q.push_back(NIB_IDLE);
+    q.push_back(NIB_RESUME);
+    for (int k = 5; k >= 0; k--) q.push_back(fields[4*k+:4]);
+    for (int k = 3; k >= 0; k--) q.push_back(crc[4*k+:4]);
+  endtask
+
+  // Build a RESUME frame in the format with a 4-bit check, which is no longer valid
+  task automatic old_resume_frame(input int index, input int control, ref nibble_t q[$]);
     nibble_t check;
     logic [23:0] fields;
     fields = {16'(index), 8'(control)};
     check  = HEADER_CHECK_SALT;
-    q.push_back(NIB_IDLE);
-    q.push_back(NIB_IDLE);
+    repeat (RESUME_PREAMBLE) q.push_back(NIB_IDLE);
     q.push_back(NIB_RESUME);
     for (int k = 5; k >= 0; k--) begin
       q.push_back(fields[4*k+:4]);
@@ -543,7 +557,7 @@ module tb_lpct;
 
   task automatic check_counts(input int load_errors, input int frame_errors,
                               input int control_errors);
-    if (int'(snap.capture_count) != ref_capture_count) begin
+    if (int'(snap.capture_count) != (ref_capture_count % 65536)) begin
       $fatal(1, "capture count %0d, expected %0d", snap.capture_count, ref_capture_count);
     end
     if (int'(snap.control_commit_count) != (ref_commit_count % 256)) begin
@@ -856,6 +870,24 @@ module tb_lpct;
 
     // A RESUME with a wrong index is a frame error, the right one leaves resume wait
     resume_frame(ref_capture_count + 1, ref_commit_count, chan_queue);
+    wait_drained(2000);
+    frame_errors++;
+    check_counts(load_errors, frame_errors, 0);
+    expect_resume_wait(1'b1);
+
+    // A RESUME with matching counts and one CRC bit flipped is a frame error
+    for (int b = 0; b < 16; b += 5) begin
+      resume_frame(ref_capture_count, ref_commit_count, chan_queue, 16'(1) << b);
+      wait_drained(2000);
+      frame_errors++;
+      check_counts(load_errors, frame_errors, 0);
+      expect_resume_wait(1'b1);
+    end
+
+    // A RESUME with the former 4-bit check takes the IDLE nibbles after it as
+    // its CRC and fails
+    old_resume_frame(ref_capture_count, ref_commit_count, chan_queue);
+    repeat (3) chan_queue.push_back(NIB_IDLE);
     wait_drained(2000);
     frame_errors++;
     check_counts(load_errors, frame_errors, 0);
@@ -1174,6 +1206,28 @@ module tb_lpct;
     resume_frame(ref_capture_count, ref_commit_count, tap_queue);
     wait_drained(4000);
     expect_resume_wait(1'b0);
+
+    // The capture count wraps at 65,536 and RESUME compares the wrapped count
+    $display("[%0d] capture count wrap", cycle);
+    // Hold the assertions off around the force, which is not a count step
+    $assertoff;
+    force u_dut.u_regs.capture_count_r = 16'hfffe;
+    #1;
+    release u_dut.u_regs.capture_count_r;
+    wait_cycles(2);
+    $asserton;
+    ref_capture_count = 65534;
+    linear_frame(MASK_HOLD, 1'b0, tap_queue, mask_bits);
+    linear_frame(MASK_HOLD, 1'b0, tap_queue, mask_bits);
+    wait_drained(8000);
+    check_counts(1, 1, 1);
+    if (snap.capture_count != 16'h0000)
+      $fatal(1, "capture count %h after the wrap", snap.capture_count);
+    resume_frame(ref_capture_count, ref_commit_count, tap_queue);
+    wait_drained(4000);
+    check_counts(1, 1, 1);
+    expect_resume_wait(1'b0);
+    ref_capture_count = ref_capture_count % 65536;
 
     // The commit count wraps at 256 and the control error count saturates
     $display("[%0d] commit count wrap and control error saturation", cycle);

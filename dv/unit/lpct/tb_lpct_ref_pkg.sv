@@ -34,4 +34,17 @@ package tb_lpct_ref_pkg;
     return crc;
   endfunction
 
+  // IDLE nibbles the tester sends before a RESUME
+  localparam int RESUME_PREAMBLE = 12;
+
+  // Compute the CRC-16 of the RESUME fields, each nibble bit 3 first
+  function automatic logic [15:0] resume_crc(logic [15:0] index, logic [7:0] control);
+    logic [23:0] fields;
+    logic [15:0] crc;
+    fields = {index, control};
+    crc = 16'hffff;
+    for (int k = 23; k >= 0; k--) crc = crc_bit(crc, fields[k]);
+    return crc;
+  endfunction
+
 endpackage
