@@ -1058,7 +1058,7 @@ Partitions
      - ``sc_lpct_rx``
      - ``state_r`` (4), ``mode_r`` (2), ``idle_count_r`` (2), ``waiting_r``
      - 9
-     - 105
+     - 57
    * - RX_DECODE
      - ``sc_lpct_rx``
      - ``ctl_bad_r``, ``cw_done_r``, ``cw_error_r``, ``cw_nib_valid_r``, ``cw_nib_last_r``
