@@ -975,8 +975,9 @@ The compactor maps chain ``c`` to the 8-bit column ``CMP_COLUMN[c]``, which is
 the ``c``-th value, in increasing order, of the 8-bit numbers with an odd
 number of ones. Output ``k`` of a shift is the XOR of the masked unload bits of
 the chains whose column has bit ``k`` set. In diagnostic mode (CTRL.DIAG_EN)
-``o_resp[0]`` carries output SEL0 and ``o_resp[1]`` output SEL1, a fixed
-number of cycles after the shift.
+``o_resp[0]`` carries output SEL0 and ``o_resp[1]`` output SEL1 of each
+unload shift, two ``i_clk`` cycles after the edge at which the CUT shifts.
+Between two shifts the value on ``o_resp`` is not specified.
 
 MISR and compare
 ----------------
