@@ -23,8 +23,8 @@ Features not built
        DR-6 have no covering test yet.
    * - MISR checkpoints every 256 patterns and ring seeding as the LBIST PRPG
      - Not built (the ring has the seed port, which is tied off).
-   * - LBIST stuck-at coverage of 90% in 16,384 patterns with kyupy, and the
-       fault-injection campaign of 10,000 flips during LBIST sessions
+   * - Fault-injection campaign of 10,000 flips in the control flops during
+       LBIST sessions
      - Not run, because the LBIST manager is not built.
    * - Fault detection over the slice assembler of CODEWORD frames
      - The control flops of ``sc_lpct_slice`` (buffer pointers, pending CRC
@@ -56,30 +56,16 @@ Limits and weaknesses
 
    * - Item
      - Detail
-   * - False RESUME in dropped CODEWORD payloads
-     - Dictionary entry 0 is coded as ``4'h0``, so a dropped CODEWORD payload
-       often holds IDLE-like nibbles followed by ``4'hc`` and starts a false
-       RESUME, which fails its check and counts as a frame error. A false
-       RESUME that passes its 4-bit check with counts that happen to match
-       would end resume wait inside a dropped frame. The risk is highest
-       early in a test, when both counts are 0. A RESUME protected by a CRC-16
-       instead of a check nibble would remove it.
    * - Equivalence of mutant M10
      - The equivalence that waives M10 was shown with a hand-run eqy check,
        which is not yet a make target.
    * - Protocol test case ``overflow_in_control``
      - Not written, because an input FIFO overflow inside a CONTROL payload
        cannot be forced from the pins without a testbench hook.
-   * - Capture count
-     - The capture count saturates at 65,535, after which RESUME no longer
-       protects pattern order. A test program clears the counters before that.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example the
        LBIST request) is listed, so a fault that produces it goes undetected.
-   * - Diagnostic mode
-     - ``o_resp`` in diagnostic mode is checked in unit tests only, not at the
-       top level.
    * - X in simulation
      - Verilator is two-state, so X cells are modelled as random values with
        an unknown flag in the model. A leak shows as a signature mismatch.

@@ -79,9 +79,12 @@ make -j8 lint elab test mutants
 | `make synth` | Yosys synthesis for IHP SG13G2 and OpenSTA timing at the slow corner |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
+| `make lbist-coverage` | kyupy stuck-at fault simulation of the range-FFT butterfly and decimation filter under 16,384 LBIST loads, writing dv/coverage/results.rst |
+| `make lbist-signature` | the expected MISR signature of an LBIST session on that circuit (`LBIST_SEED`, `LBIST_PATTERNS`, `LBIST_GROUP_MASK`) |
 
-Verilator 5.052, slang, Yosys 0.69, OpenOCD, Python 3 with `galois`, and the
-IHP SG13G2 PDK under `$PDK_ROOT` (for `make synth`) are expected.
+Verilator 5.052, slang, Yosys 0.69, Icarus Verilog, OpenOCD, Python 3 with
+`galois`, `kyupy` 0.0.5 and `numba`, and the IHP SG13G2 PDK under `$PDK_ROOT`
+(for `make synth` and the cell models of the coverage flow) are expected.
 
 ## Measured results
 
@@ -92,6 +95,7 @@ IHP SG13G2 PDK under `$PDK_ROOT` (for `make synth`) are expected.
 | Linear pattern period with continuous channels, L = 1,200, C = 5, W = 8 | at most L + C + 8 = 1,213 shift cycles | 1,213 shift cycles | `make top-long-period` |
 | Backpressure cycles of the decoder and the receiver on worst-case continuous CODEWORD streams | 0 | 0 (decoder), 0 (receiver) | `make unit-cwframe` |
 | Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) | | 4.66 and 1.36 | `make compress-sample` |
+| LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in dv/coverage/results.rst) | `make lbist-coverage` |
 | Mutants of the committed table killed by their catching tests | all, at most two waived | 31 of 32, one waived as equivalent (M10) | `make mutants` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +5.43 ns, hold +0.27 ns | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.06 ns, hold +0.27 ns | `make synth` |
