@@ -19,11 +19,11 @@ TEST_TARGETS += jtag jtag-openocd
 
 jtag-build: $(JTAG_DIR)/sim/tb_jtag
 
-$(JTAG_DIR)/sim/tb_jtag: $(RTL_FILES) $(JTAG_TB_FILES) $(JTAG_MODEL) dv/model/sc_tap_model.h
+$(JTAG_DIR)/sim/tb_jtag: $(RTL_FILES) $(JTAG_TB_FILES) $(TOP_BINDS) $(JTAG_MODEL) dv/model/sc_tap_model.h
 	@echo "== jtag: build testbench"
 	@mkdir -p $(JTAG_DIR)/sim
 	$(VERILATOR) $(SIM_FLAGS) --timescale 1ns/1ps -Irtl -f $(RTL_F) -f $(JTAG_TB_F) \
-		$(CURDIR)/$(JTAG_MODEL) -CFLAGS -I$(CURDIR)/dv/model --top-module tb_jtag \
+		$(TOP_BINDS) $(CURDIR)/$(JTAG_MODEL) -CFLAGS -I$(CURDIR)/dv/model --top-module tb_jtag \
 		-Mdir $(JTAG_DIR)/sim -o tb_jtag > $(JTAG_DIR)/sim/build.log 2>&1 || \
 		{ tail -40 $(JTAG_DIR)/sim/build.log; exit 1; }
 

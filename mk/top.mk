@@ -7,6 +7,8 @@ TOP_TB_F := dv/tb/files.f
 TOP_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
 	dv/model/sc_compress.c dv/model/sc_rate_check.c
 TOP_TB_SRC := $(shell cat $(TOP_TB_F))
+# Bind modules added to every build of sc_top, empty except in coverage builds
+TOP_BINDS ?=
 
 TOP_SHORT_TESTS := config_access linear_chan linear_tap mask_modes compare_pass compare_fail \
 	crc_retry load_corrupt_retry control_crc tap_abort trst_mid core_reset_mid core_reset_tap \
@@ -25,11 +27,11 @@ top: $(TOP_TARGETS)
 
 # Build one variant: $(1) name, $(2) LONG_CHAINS value
 define TOP_BUILD
-$(TOP_DIR)/$(1)/sim: $(RTL_FILES) $(TOP_TB_SRC) $(TOP_MODEL_C) $(wildcard dv/model/*.h)
+$(TOP_DIR)/$(1)/sim: $(RTL_FILES) $(TOP_TB_SRC) $(TOP_BINDS) $(TOP_MODEL_C) $(wildcard dv/model/*.h)
 	@echo "== top build $(1)"
 	@mkdir -p $(TOP_DIR)/$(1)
 	$(VERILATOR) $(SIM_FLAGS) -Irtl -Idv/tb -Idv/model -f $(RTL_F) -f $(TOP_TB_F) \
-		$(TOP_MODEL_C) -CFLAGS "-O2 -I$(CURDIR)/dv/model" -GLONG_CHAINS=$(2) \
+		$(TOP_BINDS) $(TOP_MODEL_C) -CFLAGS "-O2 -I$(CURDIR)/dv/model" -GLONG_CHAINS=$(2) \
 		--top-module tb_top -Mdir $(TOP_DIR)/$(1) -o sim > $(TOP_DIR)/$(1)/build.log 2>&1 || \
 		{ tail -40 $(TOP_DIR)/$(1)/build.log; exit 1; }
 endef
