@@ -1,0 +1,66 @@
+# Code coverage of the RTL
+
+CODECOV_DIR := $(BUILD)/codecov
+CODECOV_DATA_DIR := $(CODECOV_DIR)/data
+CODECOV_LOG_DIR := $(CODECOV_DIR)/logs
+CODECOV_FLAGS := --coverage-line --coverage-user
+CODECOV_TARGET := 90
+CODECOV_WAIVERS := dv/coverage_waivers.txt
+CODECOV_POINTS := dv/common/tb_cover_points.sv
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# Testbenches built before the tests that share them, relative to the build folder
+CODECOV_BUILDS += top/short/sim top/long/sim jtag/sim/tb_jtag
+# Tests that build their own testbench, run beside those builds
+CODECOV_UNIT_TESTS += $(UNIT_TARGETS)
+# Tests run on the shared builds. jtag-openocd is left out because its
+# harness is a C++ server built without the simulation flags.
+CODECOV_TESTS += $(TOP_TARGETS) $(addprefix jtag-,$(JTAG_TESTS))
+
+# The test targets of the other fragments, built into the coverage folder
+CODECOV_MAKE = $(MAKE) --no-print-directory BUILD=$(CODECOV_DIR) \
+	'SIM_FLAGS=$(SIM_FLAGS) $(CODECOV_FLAGS)' 'TOP_BINDS=$(CODECOV_POINTS)'
+
+.PHONY: coverage codecov-build
+
+# The lists are read in the recipe, so fragments included later can add to them
+coverage:
+	@start=$$(date +%s); \
+	elapsed() { echo "$$(( $$(date +%s) - start )) s"; }; \
+	rm -rf $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR) $(CODECOV_DIR)/merged.dat; \
+	mkdir -p $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR); \
+	echo "== coverage: $(words $(CODECOV_BUILDS)) shared builds and $(words $(CODECOV_UNIT_TESTS)) unit tests"; \
+	$(MAKE) --no-print-directory codecov-build $(addprefix codecov-run-,$(CODECOV_UNIT_TESTS)); \
+	echo "== coverage: $(words $(CODECOV_TESTS)) tests on the shared builds, $$(elapsed) so far"; \
+	$(MAKE) --no-print-directory $(addprefix codecov-run-,$(CODECOV_TESTS)); \
+	echo "== coverage: merge $(words $(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)) data files, $$(elapsed) so far"; \
+	$(VERILATOR_COVERAGE) --write $(CODECOV_DIR)/merged.dat \
+		$(addprefix $(CODECOV_DATA_DIR)/,$(addsuffix .dat,$(CODECOV_UNIT_TESTS) $(CODECOV_TESTS))); \
+	rm -rf $(CODECOV_DIR)/annotated; \
+	$(VERILATOR_COVERAGE) --annotate $(CODECOV_DIR)/annotated $(CODECOV_DIR)/merged.dat > /dev/null; \
+	$(PYTHON) scripts/coverage_report.py --data $(CODECOV_DIR)/merged.dat --files $(RTL_F) \
+		--waivers $(CODECOV_WAIVERS) --points $(CODECOV_POINTS) --target $(CODECOV_TARGET) \
+		--report $(CODECOV_DIR)/report.txt --uncovered $(CODECOV_DIR)/uncovered.txt \
+		--target-name coverage && status=0 || status=$$?; \
+	if [ $$status -eq 0 ]; then echo "coverage: passed in $$(elapsed)"; \
+	else echo "coverage: FAILED after $$(elapsed)"; fi; \
+	exit $$status
+
+codecov-build:
+	@start=$$(date +%s); \
+	mkdir -p $(CODECOV_LOG_DIR); \
+	echo "coverage: building $(CODECOV_BUILDS)"; \
+	$(CODECOV_MAKE) $(addprefix $(CODECOV_DIR)/,$(CODECOV_BUILDS)) > $(CODECOV_LOG_DIR)/build.log 2>&1 || \
+		{ tail -40 $(CODECOV_LOG_DIR)/build.log; echo "coverage: shared builds FAILED"; exit 1; }; \
+	echo "coverage: shared builds done in $$(( $$(date +%s) - start )) s"
+
+# Run one test with its own data file, log kept in the coverage folder
+codecov-run-%:
+	@start=$$(date +%s); \
+	mkdir -p $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR); \
+	rm -f $(CODECOV_DATA_DIR)/$*.dat; \
+	$(CODECOV_MAKE) 'SIM_RUN_FLAGS=$(SIM_RUN_FLAGS) +verilator+coverage+file+$(CODECOV_DATA_DIR)/$*.dat' $* \
+		> $(CODECOV_LOG_DIR)/$*.log 2>&1 || \
+		{ tail -40 $(CODECOV_LOG_DIR)/$*.log; echo "coverage: $* FAILED"; exit 1; }; \
+	test -s $(CODECOV_DATA_DIR)/$*.dat || { echo "coverage: $* wrote no coverage data"; exit 1; }; \
+	echo "coverage: $* passed in $$(( $$(date +%s) - start )) s"
