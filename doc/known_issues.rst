@@ -30,8 +30,8 @@ Features not built
      - The control flops of ``sc_lpct_slice`` (buffer pointers, pending CRC
        and mask flags, frame and start flags) are in no partition yet, so a
        flip there is not detected.
-   * - coverage, formal and place-and-route targets, gate-level simulation of
-       the synthesized netlist
+   * - formal and place-and-route targets, gate-level simulation of the
+       synthesized netlist
      - Not run yet.
 
 Failing tests and missed targets
@@ -42,6 +42,11 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
+   * - ``make coverage``, cover point ``c_crc_codeword_missing``
+     - Not hit, so the target fails. No top-level test sends a codeword other
+       than CRC after the codeword that completes a load. The CRC tests
+       corrupt the CRC codeword itself or make the last data codeword overflow
+       the load, which end in a CRC mismatch or an overflow error instead.
    * - CI run time
      - The requirements aim at ten minutes for lint, elab and test. On a
        clean clone, ``.ci/run`` with ``make -j2 lint elab test mutants`` took

@@ -213,10 +213,179 @@ The frame, CRC and RESUME exchange between tester and receiver is checked with
 two Murphi models under ``make model`` (Rumur, outside CI). Their sizes,
 findings and the decisions they forced are in the protocol models document.
 
+Code coverage
+-------------
+
+``make coverage`` measures the line and branch coverage of the files of
+rtl/sc_top.f and the cover points of the corner cases. It builds every unit
+testbench, both builds of the top-level testbench and the TAP-level testbench
+again with Verilator ``--coverage-line --coverage-user`` into
+``<build>/codecov``, so the ordinary builds are left as they are. The shared
+builds and the unit tests run first, then every top-level and TAP-level test
+runs on the shared builds with its own data file. ``verilator_coverage``
+merges the data files, and scripts/coverage_report.py writes the table per RTL
+file, the cover points and the exclusions to ``<build>/codecov/report.txt``.
+Every missed line and arm is listed in ``uncovered.txt`` beside it, and the
+annotated sources are in ``annotated/``. The OpenOCD test is left out, because
+its harness is not built with the simulation flags.
+
+The target fails when the lines or the branches of all RTL files together are
+below 90%, when a test fails or leaves no data file, when a cover point is not
+hit and when an exclusion no longer fits the data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - What Verilator counts
+   * - Line
+     - a source line spanned by a line or branch point, that is a statement
+       in an always block, function or task. Continuous assignments and
+       declarations carry no point. A line is covered when a point that spans
+       it was hit in any instance.
+   * - Branch
+     - each arm of an ``if``, an absent ``else`` included, and of ``?:``
+       inside procedural code (Verilator's branch points), and each arm of an
+       ``if``/``else if`` chain and each case item, ``default`` included
+       (line points that Verilator marks ``elsif``, ``if``, ``else`` and
+       ``case``). An arm is covered when it was taken in any instance.
+   * - Cover point
+     - a ``cover property`` of dv/common/tb_cover_points.sv, which is bound
+       into every ``sc_top`` of the coverage builds, counted over all tests
+
+Exclusions
+^^^^^^^^^^
+
+Each exclusion is a line of dv/coverage_waivers.txt with its reason. Four
+kinds are allowed:
+
+- ``assertions``: an ```ifndef SYNTHESIS`` block. Verilator gives every named
+  property declaration a line point that it never counts.
+- ``elaboration``: a constant function that is only evaluated into a
+  parameter, so it never runs in simulation.
+- ``unreachable``: a default arm that no legal state or input reaches. The
+  target fails if such an arm is hit, so the reason is checked on every run.
+- ``pending``: a cover point of a unit that is not built yet. The target fails
+  if it is hit, so the entry is removed when the unit lands.
+
+An exclusion that matches no point also fails the target.
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured by ``make coverage``
+   * - Lines of rtl/sc_top.f
+     - at least 90%
+     - 1,625 of 1,626 (99.9%)
+   * - Branches of rtl/sc_top.f
+     - at least 90%
+     - 706 of 708 (99.7%)
+   * - Excluded points
+     -
+     - 60 (42 in assertion blocks, 14 in constant functions, 4 unreachable
+       default arms)
+   * - Cover points hit
+     - all
+     - 11 of 13 (one pending, one not hit)
+   * - Run time from a clean build folder
+     - ten minutes with ``-j8``
+     - 7 min 31 s with ``-j3`` on a shared 8-core machine, 15 min of CPU
+       time, nearly all of it in the 17 Verilator builds
+
+Without the exclusions the figures are 1,654 of 1,756 lines (94.2%) and 714
+of 724 branches (98.6%). The missed line and arms are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Missed case
+   * - sc_lpct_rx, the ``else`` of the abort reason
+     - a TAP reset while a RESUME frame from the TAP source is being received,
+       which ends it with a frame error. No test resets the TAP in a RESUME.
+   * - sc_lpct_slice, the second buffer write of ``push_two``
+     - the last segment of a ring load crossing a slice boundary, so that it
+       fills two entries. At L = 32 and W = 8 a ring load holds 160 bits, and
+       only a run segment of 33 to 64 bits ending the load crosses bit 128.
+       The tests end no ring load with such a run.
+
+Cover points
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Hits
+   * - ``c_dict_write_mid_load``
+     - dictionary write while a load is partly decoded
+     - 3,429
+   * - ``c_rewritten_entry_used``
+     - an entry rewritten in the current load is decoded later in that load
+     - 24,042
+   * - ``c_run_across_load``
+     - a held run gives the first segment of the next load
+     - 35
+   * - ``c_run_through_capture``
+     - a run is held while the capture window is open
+     - 918
+   * - ``c_trst_shift_dr_with_data``
+     - TRST falls in Shift-DR with CWDATA selected while the stream FIFO, the
+       decoder window or its output holds data
+     - 1
+   * - ``c_crc_mismatch_codeword_load``
+     - the CRC of a CODEWORD load does not match
+     - 6
+   * - ``c_last_codeword_overflow``
+     - the last codeword of a load changed its length and overflows the load
+     - 1
+   * - ``c_crc_codeword_missing``
+     - the codeword after the one that completes a load is not its CRC
+       codeword
+     - 0, see the known issues
+   * - ``c_wake_launch_capture``
+     - wake request between the launch and the capture pulse of an LBIST
+       pattern
+     - 0, pending until the LBIST manager is built
+   * - ``c_control_beside_run``
+     - PAD, MASK or DICT_WRITE decoded beside a held run
+     - 1,478
+   * - ``c_crc_beside_run``
+     - CRC codeword taken early beside the run that completes the load
+     - 3
+   * - ``c_nibble_in_capture``
+     - a payload nibble taken while the capture window is open
+     - 584
+   * - ``c_longest_run``
+     - a run of 2,048 bits decoded
+     - 5
+
+Adding a testbench
+^^^^^^^^^^^^^^^^^^
+
+A make fragment adds its own testbench to the flow through three lists, which
+``make coverage`` reads only when it runs, so the order of the includes does
+not matter:
+
+- ``CODECOV_BUILDS``: a build shared by several tests, as a file target
+  relative to the build folder (``lbist/sim``, for example);
+- ``CODECOV_TESTS``: the test targets run on those builds;
+- ``CODECOV_UNIT_TESTS``: test targets that build their own testbench.
+
+Each test target must pass ``$(SIM_RUN_FLAGS)`` to its simulation, and a
+build that contains ``sc_top`` must add ``$(TOP_BINDS)`` to its sources, so
+the cover points are bound into it.
+
 Not run yet
 -----------
 
-Coverage, formal proofs of the ordering and ownership properties, the
-place-and-route flow and gate-level simulation are not run yet. The LBIST
+Formal proofs of the ordering and ownership properties, the place-and-route
+flow and gate-level simulation are not run yet. The LBIST
 manager is not built, so its sessions, the review findings DR-5 and DR-6, the
 LBIST coverage target and the fault-injection campaign have no test yet.
