@@ -150,6 +150,7 @@ void sc_model_inject_push(int nibble);
 void sc_model_inject_random(int seed);
 int sc_model_inject_length(void);
 int sc_model_inject_nibble(int index);
+int sc_model_inject_crc(void); /* CRC-16 of the L slices, or -1 without W + L nibbles */
 
 /* Control codeword list of a CONTROL frame */
 void sc_model_ctl_clear(void);

@@ -80,22 +80,18 @@ int sc_model_inject_nibble(int index) {
   return index >= 0 && index < sc_inject_count ? sc_inject_buffer[index] : -1;
 }
 
-/* LINEAR frame from the injection buffer */
-int sc_model_build_linear(int mask_mode, int crc_flip) {
-  static const int header[3] = {0x3, 0x5, 0x6};
+/* CRC-16 of the L slices that the injection buffer gives, or -1 without W + L nibbles */
+int sc_model_inject_crc(void) {
   int warmup = sc_model_warmup_length();
   int total = warmup + sc_model_load_length();
   uint64_t ring = 0;
   uint64_t slice[2];
   uint16_t crc = 0xffff;
 
-  if (mask_mode < 0 || mask_mode > 2 || sc_inject_count != total) {
+  if (sc_inject_count != total) {
     return -1;
   }
-
-  append(header[mask_mode]);
   for (int i = 0; i < total; i++) {
-    append(sc_inject_buffer[i]);
     ring = sc_ring_step(ring, sc_inject_buffer[i]);
     if (i < warmup) {
       continue;
@@ -104,6 +100,22 @@ int sc_model_build_linear(int mask_mode, int crc_flip) {
     for (int c = 0; c < SC_NUM_CHAINS; c++) {
       crc = sc_crc16_bit(crc, (int)((slice[c >> 6] >> (c & 63)) & 1));
     }
+  }
+  return crc;
+}
+
+/* LINEAR frame from the injection buffer */
+int sc_model_build_linear(int mask_mode, int crc_flip) {
+  static const int header[3] = {0x3, 0x5, 0x6};
+  int crc = sc_model_inject_crc();
+
+  if (mask_mode < 0 || mask_mode > 2 || crc < 0) {
+    return -1;
+  }
+
+  append(header[mask_mode]);
+  for (int i = 0; i < sc_inject_count; i++) {
+    append(sc_inject_buffer[i]);
   }
   append_field((uint32_t)(crc ^ (crc_flip & 0xffff)), 4);
   return 0;

@@ -140,6 +140,7 @@ package sc_model_pkg;
   import "DPI-C" function void sc_model_inject_random(input int seed);
   import "DPI-C" function int sc_model_inject_length();
   import "DPI-C" function int sc_model_inject_nibble(input int index);
+  import "DPI-C" function int sc_model_inject_crc();
 
   // Control codewords
   import "DPI-C" function void sc_model_ctl_clear();

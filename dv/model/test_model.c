@@ -154,6 +154,9 @@ static void test_linear(void) {
     CHECK_EQ(sc_model_stream_nibble(i), frame[i]);
   }
   sc_model_stream_clear();
+  CHECK_EQ(sc_model_inject_crc(), crc);
+  sc_model_inject_push(0);
+  CHECK_EQ(sc_model_inject_crc(), -1);
 
   /* W = 5 and nibble 1 first: slices 0 and 1 follow the ring steps */
   small_setup(5);
