@@ -185,6 +185,28 @@ Tests
        against the model's compactor outputs of every shift, DIAG_EN cleared
        between patterns, then resume wait and fail on ``o_resp`` once DIAG_EN
        is clear
+   * - ``top-short-cw_crc_missing``
+     - a chain load followed by a codeword other than its CRC codeword: the
+       next load's first data codeword (the CRC codeword dropped), one
+       dictionary entry or run more than the load holds, and a PAD codeword.
+       Each is a load error after all L slices, with the capture suppressed,
+       the shift count of the model at the CUT and resume wait on
+       ``o_resp[0]``. RESUME and a resend give the error-free signature.
+   * - ``top-short-cw_ring_cross``
+     - ring loads at W = 4 (144 bits) whose last segment, a literal, a
+       dictionary entry or a run of 17 to 32 bits, crosses bit 128 of the
+       slice buffer. The stream meets the rate rule, and every load is checked
+       bit for bit in mask modes hold and new.
+   * - ``top-short-cw_ring_run_end``
+     - ring loads at W = 8 (160 bits) that end with runs of 33 to 64 bits,
+       which cross bit 128. Such a run cannot meet the rate rule, whose ring
+       bucket holds 32 bits, and the test fails if the rate check does not
+       report it. Every load must still be bit for bit equal to the model.
+   * - ``top-short-resume_trst``
+     - TRST during a RESUME frame sent through CWDATA, once outside resume
+       wait and once in resume wait after a load error. Each is a frame error
+       that leaves the receiver in resume wait, and IDLE nibbles, a RESUME and
+       a resend give the error-free signature.
    * - ``unit-cwframe``
      - CODEWORD frames through the receiver and the real decoder on long
        worst-case streams; prints the backpressure cycles of the decoder and

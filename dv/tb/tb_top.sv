@@ -7,6 +7,7 @@ module tb_top
   import sc_tap_bfm_pkg::*;
   import sc_tb_tests_pkg::*;
   import sc_tb_rx_tests_pkg::*;
+  import sc_tb_cw_tests_pkg::*;
 #(
     parameter bit LONG_CHAINS = 1'b0
 );
@@ -138,7 +139,7 @@ module tb_top
 
   // Build the testbench objects and run the selected test
   initial begin
-    rx_test test;
+    cw_test test;
     tap_bfm tap;
     string name;
     int lengths[NUM_CHAINS];
