@@ -42,11 +42,12 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - ``make coverage``, cover point ``c_crc_codeword_missing``
-     - Not hit, so the target fails. No top-level test sends a codeword other
-       than CRC after the codeword that completes a load. The CRC tests
-       corrupt the CRC codeword itself or make the last data codeword overflow
-       the load, which end in a CRC mismatch or an overflow error instead.
+   * - ``make coverage``, two exclusions of dv/coverage_waivers.txt
+     - The ``unreachable`` entries for the default arms of sc_occ and
+       sc_lpct_rx name lines 257 and 473, but the arms now start on lines 258
+       and 490. The entries match no point, so the target fails, and the two
+       arms count as missed (1,632 of 1,635 lines and 712 of 714 branches).
+       Every cover point but the pending one is hit.
    * - CI run time
      - The requirements aim at ten minutes for lint, elab and test. On a
        clean clone, ``.ci/run`` with ``make -j2 lint elab test mutants`` took

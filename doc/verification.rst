@@ -338,38 +338,41 @@ Results
      - Measured by ``make coverage``
    * - Lines of rtl/sc_top.f
      - at least 90%
-     - 1,625 of 1,626 (99.9%)
+     - 1,632 of 1,635 (99.8%)
    * - Branches of rtl/sc_top.f
      - at least 90%
-     - 706 of 708 (99.7%)
+     - 712 of 714 (99.7%)
    * - Excluded points
      -
-     - 60 (42 in assertion blocks, 14 in constant functions, 4 unreachable
+     - 58 (42 in assertion blocks, 14 in constant functions, 2 unreachable
        default arms)
    * - Cover points hit
      - all
-     - 11 of 13 (one pending, one not hit)
+     - 12 of 13 (one pending)
    * - Run time from a clean build folder
      - ten minutes with ``-j8``
-     - 7 min 31 s with ``-j3`` on a shared 8-core machine, 15 min of CPU
-       time, nearly all of it in the 17 Verilator builds
+     - 6 min 52 s with ``-j3`` on a shared 8-core machine, most of it in the
+       17 Verilator builds
 
-Without the exclusions the figures are 1,654 of 1,756 lines (94.2%) and 714
-of 724 branches (98.6%). The missed line and arms are these:
+Without the exclusions the figures are 1,661 of 1,762 lines (94.3%) and 720
+of 728 branches (98.9%). Every line and arm that is not excluded is covered
+apart from two default arms, which no legal state reaches:
 
 .. list-table::
    :header-rows: 1
 
    * - Place
      - Missed case
-   * - sc_lpct_rx, the ``else`` of the abort reason
-     - a TAP reset while a RESUME frame from the TAP source is being received,
-       which ends it with a frame error. No test resets the TAP in a RESUME.
-   * - sc_lpct_slice, the second buffer write of ``push_two``
-     - the last segment of a ring load crossing a slice boundary, so that it
-       fills two entries. At L = 32 and W = 8 a ring load holds 160 bits, and
-       only a run segment of 33 to 64 bits ending the load crosses bit 128.
-       The tests end no ring load with such a run.
+   * - sc_occ, the ``default`` arm of the phase case (line 258)
+     - Its ``unreachable`` exclusion names line 257, so it matches no point
+       and the arm counts as missed.
+   * - sc_lpct_rx, the ``default`` arm of the state case (line 490)
+     - Its ``unreachable`` exclusion names line 473, so it matches no point
+       and the arm counts as missed.
+
+Both exclusions name the lines that the arms had in an earlier version of the
+RTL. The target fails on the two entries that match no point until they name
+the new lines.
 
 Cover points
 ^^^^^^^^^^^^
@@ -382,43 +385,43 @@ Cover points
      - Hits
    * - ``c_dict_write_mid_load``
      - dictionary write while a load is partly decoded
-     - 3,429
+     - 3,489
    * - ``c_rewritten_entry_used``
      - an entry rewritten in the current load is decoded later in that load
-     - 24,042
+     - 24,414
    * - ``c_run_across_load``
      - a held run gives the first segment of the next load
      - 35
    * - ``c_run_through_capture``
      - a run is held while the capture window is open
-     - 918
+     - 919
    * - ``c_trst_shift_dr_with_data``
      - TRST falls in Shift-DR with CWDATA selected while the stream FIFO, the
        decoder window or its output holds data
      - 1
    * - ``c_crc_mismatch_codeword_load``
      - the CRC of a CODEWORD load does not match
-     - 6
+     - 9
    * - ``c_last_codeword_overflow``
      - the last codeword of a load changed its length and overflows the load
      - 1
    * - ``c_crc_codeword_missing``
      - the codeword after the one that completes a load is not its CRC
        codeword
-     - 0, see the known issues
+     - 4
    * - ``c_wake_launch_capture``
      - wake request between the launch and the capture pulse of an LBIST
        pattern
      - 0, pending until the LBIST manager is built
    * - ``c_control_beside_run``
      - PAD, MASK or DICT_WRITE decoded beside a held run
-     - 1,478
+     - 1,504
    * - ``c_crc_beside_run``
      - CRC codeword taken early beside the run that completes the load
      - 3
    * - ``c_nibble_in_capture``
      - a payload nibble taken while the capture window is open
-     - 584
+     - 676
    * - ``c_longest_run``
      - a run of 2,048 bits decoded
      - 5
