@@ -195,7 +195,7 @@ Top-level ports
      - 1
      - ``i_clk``
      - fault line to the safety controller, high while the fault detection
-       alarm is set
+       alarm is set or an LBIST session has failed
    * - ``o_irq``
      - out
      - 1
@@ -207,12 +207,8 @@ Top-level ports
 lengths of 11 bits, one per chain, each at most 1,200 (default 1,200 for every
 chain).
 
-The LBIST manager is not built yet. Until it is, the following ports sit at
-fixed values: ``o_pready`` is 1, ``o_prdata`` is 0 and ``o_pslverr`` is 1, so
-every APB access completes at once with an error and no effect. ``o_irq`` is
-0.
-``i_lbist_start`` and ``i_wake_req`` are ignored. A register access through
-the LBIST instruction completes with the error bit set.
+The APB4 completer, ``i_lbist_start``, ``i_wake_req``, ``o_fault`` and
+``o_irq`` belong to the LBIST manager, described in its own section.
 
 TAP controller
 --------------
@@ -1000,6 +996,317 @@ and the next load shift comes no earlier than RISE_SETTLE cycles later.
 Shift pulses are at least two cycles apart. A launch-capture pair is never
 split.
 
+LBIST manager
+-------------
+
+The LBIST manager runs logic BIST sessions on the CUT in the car, without a
+tester. It holds four session descriptors, a table of expected checkpoint
+signatures and the results, in a register file that software reaches through
+APB4 and a tester through the LBIST instruction of the TAP. A run is started by
+CTRL.START or by a rising edge of ``i_lbist_start`` and executes every enabled
+session in the order 0 to 3 under one ownership of the scan path.
+
+Session
+~~~~~~~
+
+A run takes the scan path as the ownership section describes, with the LBIST
+manager as the owner: it raises ``o_quiesce_req``, waits for
+``i_quiesce_ack`` for at most QUIESCE_TIMEOUT cycles, raises ``o_scan_en`` and
+waits RISE_SETTLE cycles. Each enabled session ``s`` with seed ``S``, ``N``
+patterns (PATTERNS + 1), chain length ``L`` and group mask ``G`` then runs as
+follows.
+
+1. The ring is loaded with ``S`` and the MISR is cleared, and ``G`` is written
+   to the mask register. Nothing else of the tester's state changes, but the
+   MISR and the mask register keep the session's values afterwards.
+2. Patterns 0 to ``N - 1`` are loaded with ``L`` shifts each and captured. The
+   load data come from the ring, which runs without injection for the whole
+   session: with ``R_0 = S`` and ``R_{j+1}`` one ring step of ``R_j`` with
+   zero channel bits, shift ``j`` of the session (counted from 0 over every
+   load, the flush included) puts phase-shifter output ``c`` of ``R_j`` on
+   ``o_chain_si[c]``. Pattern ``p`` is loaded by shifts ``pL`` to
+   ``pL + L - 1``.
+3. Each capture is one CUT pulse (MODE.DOUBLE clear) or a launch-on-capture
+   double pulse (MODE.DOUBLE set), with the settle windows of TIMING. Every
+   pattern is captured.
+4. The response of pattern ``p`` is unloaded during the load of pattern
+   ``p + 1``, through the mask, the compactor and the MISR exactly as in
+   section "Unload, mask and compactor". The unload during the load of pattern
+   0 carries no response and is fully masked, and the MISR holds through it.
+   After the last capture a flush load of ``L`` shifts unloads the response of
+   pattern ``N - 1``.
+5. When the flush unload has entered the MISR, the signature is compared with
+   EXPECT. A match gives PASS. A mismatch gives FAIL with cause MISMATCH at once.
+6. After a FAIL the diagnosis re-run follows when CTRL.DIAG_EN is set and
+   TABLE_TAG is valid and names session ``s``. Otherwise the result keeps
+   DIAG = NONE.
+
+Shifts run at one per two cycles. From the first shift pulse of one pattern to
+the first shift pulse of the next, at most ``2L + F + R + 8`` cycles pass,
+where ``F`` and ``R`` are the fall and rise settle cycles of TIMING.
+
+When the last enabled session has ended, or a run is aborted, the manager
+releases the path. ``o_scan_en`` falls after any launch-capture pair in
+progress and settles for FALL_SETTLE cycles. If ``o_scan_en`` rose during the
+run, the controlled reset sequence follows: ``o_cut_rst_n`` is held low for
+TIMING.RESET_CYCLES cycles with ``o_cut_clk`` running and ``o_scan_en`` low,
+then released. Only then is ``o_quiesce_req`` dropped, ``o_cut_clk`` returned
+to pass-through and the run reported done (IRQ.DONE set, STATUS.BUSY clear).
+If ``o_scan_en`` never rose in the run (a quiesce timeout, or a wake request
+or stop before the acknowledge), the CUT was not touched, so only
+``o_quiesce_req`` is dropped and ``o_cut_rst_n`` stays high.
+
+Checkpoints and diagnosis
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A session of ``N`` patterns has ``W = ceil(N / 256)`` windows. Window ``w``
+below ``W - 1`` ends at checkpoint ``w``, the MISR signature right after the
+response of pattern ``256w + 255`` has entered it. The MISR is not cleared
+between windows, so a checkpoint is the running signature. The last window
+``W - 1`` ends at the final signature after the flush. The MISR records every
+checkpoint of a session in CHECKPOINT, in the first run and in the re-run.
+
+The checkpoint table holds 256 entries of 64 bits in a single-port RAM.
+Entry ``w`` is the expected checkpoint ``w`` of the session named in
+TABLE_TAG. Only entries 0 to ``W - 2`` are used, because the last window is
+compared with EXPECT.
+
+The re-run starts the session again from its seed, in the same ownership,
+with the first unload masked. At each checkpoint ``w < W - 1`` the signature
+is compared with table entry ``w``, and at the end the final signature with
+EXPECT. The first mismatch stops the re-run at once (after any launch-capture
+pair in progress) and gives DIAG = FOUND and WINDOW = ``w``. A re-run that
+reaches its end without a mismatch gives DIAG = NOT_REPRODUCED. A re-run that
+is aborted gives DIAG = UNKNOWN. In every case RESULT stays FAIL and CAUSE
+stays MISMATCH, so nothing after the first mismatch can clear a FAIL. The run
+then goes on with the next enabled session.
+
+Aborts
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event during a run
+     - Cause
+     - Result of the current session
+   * - ``i_wake_req`` high
+     - WAKE
+     - ABORTED
+   * - session cycle count reaches WATCHDOG
+     - WATCHDOG
+     - ABORTED
+   * - no ``i_quiesce_ack`` within QUIESCE_TIMEOUT cycles of the request
+     - QUIESCE
+     - ABORTED
+   * - CTRL.STOP written
+     - STOP
+     - ABORTED
+   * - fault detection alarm
+     - ALARM
+     - FAIL
+   * - the tester owns the path, so the request is refused
+     - REFUSED
+     - ABORTED
+
+The watchdog counts ``i_clk`` cycles from the start of each session and
+restarts at the re-run. An abort stops the run after any launch-capture pair in
+progress, so a wake request between launch and capture lets the pair complete.
+Every enabled session that has not ended gets the same result and cause. A
+session whose RESULT is already FAIL keeps FAIL and CAUSE MISMATCH and gets
+DIAG = UNKNOWN. Then the path is released as above, with the controlled reset
+sequence only if ``o_scan_en`` rose. A run started while the alarm is set
+does not request the path and reports every enabled session as FAIL with cause
+ALARM. A run with no enabled session ends at once with IRQ.DONE set.
+
+Register file
+~~~~~~~~~~~~~
+
+The register file has 64 words of 32 bits. APB4 reaches word ``a`` at byte
+address ``4a``, and the LBIST instruction at register address ``a``. The APB
+completer has no wait states (``o_pready`` is always 1). A read returns the
+value in the cycle of its access phase and a write takes effect at the end of
+that cycle. ``i_pprot`` is ignored.
+
+An access is refused (``o_pslverr`` high on APB, the error bit on the TAP) and
+has no effect when:
+
+- the address is not listed below, or ``i_paddr[1:0]`` or ``i_paddr[11:8]`` is
+  not zero;
+- it writes a read-only register, or an APB write has ``i_pstrb`` other than
+  ``4'hf``;
+- it writes a session descriptor, TIMING, QUIESCE_TIMEOUT, WATCHDOG,
+  TABLE_TAG, TABLE_INDEX, TABLE_DATA_LO or TABLE_DATA_HI while STATUS.BUSY is
+  set, or writes CTRL with START or CLEAR set while BUSY is set;
+- a field value is out of range;
+- the core is in reset (APB only; the TAP reports the core as not ready).
+
+The register file takes one access per cycle. When an APB access phase and a
+TAP access meet in one cycle, the APB access is executed in that cycle and the
+TAP access in the next. A TAP read then returns the value that the APB write
+left, and a TAP write to the same register overwrites it. A write in the cycle
+of a start (by CTRL.START or ``i_lbist_start``) is accepted and used by the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Fields
+     - Reset
+   * - ``6'h00``
+     - CTRL
+     - 0 START: write 1 starts a run, reads 0.
+       1 STOP: write 1 aborts a run with cause STOP, reads 0.
+       2 IRQ_EN: ``o_irq`` follows IRQ.DONE.
+       3 DIAG_EN: a FAIL is followed by the diagnosis re-run.
+       4 CLEAR: write 1 sets every RESULT to its reset value and clears
+       STATUS.DONE, reads 0
+     - 0
+   * - ``6'h01``
+     - STATUS
+     - read only. 0 BUSY: a run is in progress.
+       1 DONE: the last run has ended (cleared by a start and by CLEAR).
+       2 FAIL: a session of the last run has RESULT FAIL, or the alarm is
+       set. 3 ABORTED: a session of the last run was aborted.
+       4 ALARM: the fault detection alarm is set.
+       5 RERUN: the diagnosis re-run is in progress.
+       7:6 SESSION: the session running, or the last one run.
+       12:8 STATE: the sequencer state (``sc_lbist_pkg``)
+     - 0
+   * - ``6'h02``
+     - IRQ
+     - 0 DONE: set when a run ends, write 1 to clear
+     - 0
+   * - ``6'h03``
+     - TIMING
+     - 3:0 FALL_SETTLE, 7:4 RISE_SETTLE, each 1 to 15;
+       15:8 RESET_CYCLES, 1 to 255
+     - 4, 4, 16
+   * - ``6'h04``
+     - QUIESCE_TIMEOUT
+     - 15:0 cycles, 1 to 65,535
+     - 1,024
+   * - ``6'h05``
+     - WATCHDOG
+     - 31:0 cycles per session, at least 1
+     - ``32'hffff_ffff``
+   * - ``6'h06``
+     - TABLE_TAG
+     - 1:0 SESSION the table belongs to, 8 VALID
+     - 0
+   * - ``6'h07``
+     - TABLE_INDEX
+     - 7:0 the table entry that TABLE_DATA reaches
+     - 0
+   * - ``6'h08``
+     - TABLE_DATA_LO
+     - write: stages bits 31:0 of an entry; read: bits 31:0 of entry
+       TABLE_INDEX
+     - 
+   * - ``6'h09``
+     - TABLE_DATA_HI
+     - write: stores bits 63:32 with the staged low word in entry
+       TABLE_INDEX, then TABLE_INDEX increments by 1 (modulo 256);
+       read: bits 63:32 of entry TABLE_INDEX
+     - 
+   * - ``6'h0a``, ``6'h0b``
+     - CHECKPOINT_LO, _HI
+     - read only, the last checkpoint signature
+     - 0
+   * - ``6'h0c``, ``6'h0d``
+     - SIGNATURE_LO, _HI
+     - read only, the MISR signature
+     - 0
+   * - ``6'h0e``
+     - PROGRESS
+     - read only. 15:0 patterns captured in the current run of the session
+       (modulo 65,536), 23:16 the current window
+     - 0
+   * - ``6'h0f``
+     - VERSION
+     - read only, ``32'h0001_0000``
+     - 
+   * - ``6'h10 + 8s``
+     - SEED_LO of session ``s``
+     - 31:0 seed bits 31:0
+     - 1
+   * - ``6'h11 + 8s``
+     - SEED_HI
+     - 31:0 seed bits 63:32
+     - 0
+   * - ``6'h12 + 8s``
+     - PATTERNS
+     - 15:0 ``N - 1``, so 1 to 65,536 patterns
+     - 0
+   * - ``6'h13 + 8s``
+     - MODE
+     - 10:0 L, 1 to 1,200; 16 DOUBLE; 31 ENABLE
+     - L 1,200, 0, 0
+   * - ``6'h14 + 8s``
+     - MASK
+     - 15:0 group mask ``G``
+     - 0
+   * - ``6'h15 + 8s``, ``6'h16 + 8s``
+     - EXPECT_LO, _HI
+     - expected final signature, bits 31:0 and 63:32
+     - 0
+   * - ``6'h17 + 8s``
+     - RESULT
+     - read only. 3:0 RESULT, 6:4 CAUSE, 9:8 DIAG, 23:16 WINDOW
+     - 0
+
+Bits not listed read as 0 and ignore writes; a range check applies after the
+unlisted bits are dropped. The table entries have no reset value. A read of
+TABLE_DATA returns the entry that TABLE_INDEX names, read from the RAM when
+TABLE_INDEX last changed or the entry was last written. A run does not change
+the table or TABLE_INDEX.
+
+The result codes keep a Hamming distance of two, so one flipped bit never
+turns one legal value into another:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Values
+   * - RESULT
+     - NONE ``4'b0000``, RUNNING ``4'b0011``, PASS ``4'b0101``,
+       ABORTED ``4'b0110``, FAIL ``4'b1001``
+   * - CAUSE
+     - NONE 0, MISMATCH 1, WAKE 2, WATCHDOG 3, QUIESCE 4, ALARM 5, STOP 6,
+       REFUSED 7
+   * - DIAG
+     - NONE 0, FOUND 1, NOT_REPRODUCED 2, UNKNOWN 3
+
+A start sets the RESULT of every session to NONE, then each enabled session to
+RUNNING when it begins and to its result when it ends. While the fault
+detection alarm is set, every RESULT reads as FAIL with cause ALARM and
+STATUS.FAIL and STATUS.ALARM are set, so no register shows a pass.
+
+``o_fault`` is high while the alarm is set or while a session of the last run
+has RESULT FAIL; CLEAR and the next start clear the second part. ``o_irq`` is
+IRQ.DONE and CTRL.IRQ_EN. Every stored field of CTRL, TIMING,
+QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the session descriptors carries an
+even parity bit per register, checked every cycle by the fault detection
+unit. The checkpoint table carries no parity: a corrupted entry can only move
+the reported window, because PASS and FAIL come from EXPECT.
+
+Ownership with a run
+~~~~~~~~~~~~~~~~~~~~
+
+While the LBIST manager holds the path, CTRL.ATE_EN of the configuration
+registers is refused by the clock controller and the refused flag of STATUS is
+set. A run started while the tester holds the path ends at once with cause
+REFUSED. The stream receiver drops channel and CWDATA data while the LBIST
+manager owns the path, as for any stream data without ownership.
+
+A core reset in a run resets the manager with the rest of the core: results,
+descriptors and table tag return to their reset values, and the CUT returns to
+functional mode through the CUT reset of the ownership section. A TAP reset
+in a run has no effect on the run. It drops a TAP access in flight, as for
+CONFIG.
+
 Fault detection
 ---------------
 
@@ -1247,3 +1554,13 @@ Concurrent requests
      - the new access is dropped and flagged
    * - TAP reset and core reset at once
      - each side resets, and both realign when both indications are released
+   * - APB access phase and a TAP access to the LBIST register file in one
+       cycle
+     - the APB access first, the TAP access in the next cycle
+   * - a write to a session descriptor in the cycle of a start
+     - accepted, and used by the run
+   * - wake request, watchdog or stop between launch and capture
+     - the pair completes, then the run is aborted
+   * - CTRL.ATE_EN set while an LBIST run holds the path, or a start while
+       the tester holds it
+     - refused and flagged
