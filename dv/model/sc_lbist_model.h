@@ -1,0 +1,41 @@
+/* LBIST session reference model */
+
+#ifndef SC_LBIST_MODEL_H
+#define SC_LBIST_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Sizes */
+#define SC_LBIST_WINDOW_PATTERNS 256
+#define SC_LBIST_MAX_PATTERNS 65536
+#define SC_LBIST_MAX_WINDOWS 256
+#define SC_LBIST_MAX_DEFECTS 64
+
+/* Defects scheduled by pattern window and run */
+void sc_lbist_model_reset(void);
+void sc_lbist_model_defect_window(int chain, int cell, int stuck_value, int first_pattern,
+                                  int last_pattern, int runs);
+
+/* Session: returns W, or -1 for arguments out of range */
+int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, int double_pulse,
+                       int run);
+
+/* Results of the last run */
+long long sc_lbist_model_signature(void);
+long long sc_lbist_model_checkpoint(int window);
+int sc_lbist_model_windows(void);
+int sc_lbist_model_load_bit(int pattern, int chain, int cell);
+int sc_lbist_model_x_leak(void);
+int sc_lbist_model_first_failing_window(const long long *table, int table_entries,
+                                        long long expected);
+
+/* Built-in checks, 0 when they pass */
+int sc_lbist_model_selftest(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
