@@ -13,16 +13,23 @@ extern "C" {
 #define SC_LBIST_MAX_WINDOWS 256
 #define SC_LBIST_MAX_DEFECTS 64
 
-/* Defects scheduled by pattern window and run */
+/* Defects scheduled by pattern window and run (runs: bit 0 first run, bit 1 re-run) */
 void sc_lbist_model_reset(void);
 void sc_lbist_model_defect_window(int chain, int cell, int stuck_value, int first_pattern,
                                   int last_pattern, int runs);
+
+/* Capture function of the main model with the scheduled defects of pattern and run applied */
+int sc_lbist_model_cut_capture(int pattern, int run, int chain, int cell, int self, int right,
+                               int other);
 
 /* Session: returns W, or -1 for arguments out of range */
 int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, int double_pulse,
                        int run);
 
-/* Results of the last run */
+/* Results of the last run. An unknown bit enters the MISR as 0 and counts in x_leak, so the
+   signature is only meaningful when x_leak is 0. load_bit is -1 for a cell the load does not
+   write. first_failing_window is -1 without a mismatch, -2 for a table of fewer than W - 1
+   entries. */
 long long sc_lbist_model_signature(void);
 long long sc_lbist_model_checkpoint(int window);
 int sc_lbist_model_windows(void);
