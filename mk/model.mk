@@ -52,3 +52,24 @@ compress-sample: $(MODEL_BUILD)/compress_run
 	@echo "== compressor on ATPG-like sets"
 	$(MODEL_BUILD)/compress_run $(COMPRESS_PATTERNS) 1200 2 | tee $(MODEL_BUILD)/compress_run.log
 	@grep -q "COMPRESS PASSED" $(MODEL_BUILD)/compress_run.log
+
+# LBIST session model: self-test, then the Python reference on short sessions
+LBIST_MODEL_SRCS := $(MODEL_DIR)/sc_lbist_model.c $(MODEL_DIR)/test_lbist_model.c
+LBIST_MODEL_DEPS := $(LBIST_MODEL_SRCS) $(MODEL_DIR)/sc_lbist_model.h $(MODEL_DEPS)
+
+TEST_TARGETS += model-lbist
+
+.PHONY: model-lbist
+
+$(MODEL_BUILD)/test_lbist_model: $(LBIST_MODEL_DEPS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) $(MODEL_SRCS) $(LBIST_MODEL_SRCS) -o $@
+
+model-lbist: $(MODEL_BUILD)/test_lbist_model
+	@echo "== LBIST model self-test and Python reference"
+	self=0; reference=0; \
+	$(MODEL_BUILD)/test_lbist_model > $(MODEL_BUILD)/test_lbist_model.log 2>&1 || self=1; \
+	cat $(MODEL_BUILD)/test_lbist_model.log; \
+	grep -q "TEST PASSED" $(MODEL_BUILD)/test_lbist_model.log || self=1; \
+	$(PYTHON) scripts/check_lbist_model.py $(MODEL_BUILD)/test_lbist_model || reference=1; \
+	test $$self -eq 0 -a $$reference -eq 0

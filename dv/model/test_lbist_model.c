@@ -130,6 +130,56 @@ static void test_zero_seed(void) {
   CHECK_EQ(sc_lbist_model_signature(), misr);
 }
 
+/* One pattern, captured cell by cell with the scalar capture function */
+static void test_capture_cells(void) {
+  const int length = 9;
+  const int mask = 0x0210;
+  int loaded[SC_NUM_CHAINS][16];
+  int captured[SC_NUM_CHAINS][16];
+  printf("one pattern against the scalar capture function\n");
+  setup(length);
+  for (int c = 0; c < SC_NUM_CHAINS; c += 3) {
+    sc_model_set_chain_length(c, 1 + c % length);
+  }
+  sc_model_cut_set_defect(7, 0, 1);
+  sc_model_cut_set_defect(60, 8, 0);
+  sc_lbist_model_defect_window(61, 3, 1, 0, 0, 1);
+  sc_lbist_model_defect_window(62, 3, 1, 1, 1, 1);
+  CHECK_EQ(sc_lbist_model_run(SEED_A, 1, length, mask, 0, 0), 1);
+  CHECK_EQ(sc_lbist_model_x_leak(), 0);
+
+  for (int c = 0; c < SC_NUM_CHAINS; c++) {
+    for (int i = 0; i < sc_model_chain_length(c); i++) {
+      loaded[c][i] = sc_lbist_model_load_bit(0, c, i);
+      CHECK(loaded[c][i] >= 0, "cell %d of chain %d not loaded", i, c);
+    }
+  }
+  for (int c = 0; c < SC_NUM_CHAINS; c++) {
+    int right = (c + SC_CUT_RIGHT_OFFSET) % SC_NUM_CHAINS;
+    int other = (c + SC_CUT_OTHER_OFFSET) % SC_NUM_CHAINS;
+    for (int i = 0; i < sc_model_chain_length(c); i++) {
+      int right_value = i + 1 < sc_model_chain_length(right) ? loaded[right][i + 1] : 0;
+      int other_value = i < sc_model_chain_length(other) ? loaded[other][i] : 0;
+      captured[c][i] =
+          sc_lbist_model_cut_capture(0, 0, c, i, loaded[c][i], right_value, other_value);
+    }
+  }
+
+  uint64_t misr = 0;
+  for (int j = 0; j < length; j++) {
+    uint8_t bits[SC_NUM_CHAINS];
+    for (int c = 0; c < SC_NUM_CHAINS; c++) {
+      int chain_length = sc_model_chain_length(c);
+      bits[c] = 0;
+      if (j < chain_length && !((mask >> (c / 8)) & 1)) {
+        bits[c] = (uint8_t)captured[c][chain_length - 1 - j];
+      }
+    }
+    misr = sc_misr_step(misr, sc_compact(bits));
+  }
+  CHECK_EQ(sc_lbist_model_signature(), misr);
+}
+
 static void test_run_options(void) {
   printf("seeds, pulses and runs\n");
   setup(11);
@@ -323,6 +373,8 @@ static void test_cut_capture(void) {
   CHECK_EQ(sc_lbist_model_cut_capture(11, 1, 4, 1, 1, 1, 1), 0);
   sc_lbist_model_defect_window(4, 9, 1, 0, 100, 3);
   CHECK_EQ(sc_lbist_model_cut_capture(11, 1, 4, 9, 0, 0, 0), 0);
+  printf("three windows out of range, each refused with a message:\n");
+  fflush(stdout);
   sc_lbist_model_defect_window(128, 0, 1, 0, 1, 3);
   sc_lbist_model_defect_window(0, 0, 2, 0, 1, 3);
   sc_lbist_model_defect_window(0, 0, 1, 5, 4, 3);
@@ -429,6 +481,7 @@ int main(int argc, char **argv) {
   test_builtin();
   test_windows();
   test_zero_seed();
+  test_capture_cells();
   test_run_options();
   test_load_bits();
   test_x_cells();
