@@ -26,8 +26,9 @@ int sc_lbist_model_cut_capture(int pattern, int run, int chain, int cell, int se
 int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, int double_pulse,
                        int run);
 
-/* Results of the last run. An unknown bit enters the MISR as 0 and counts in x_leak, so the
-   signature is only meaningful when x_leak is 0. load_bit is -1 for a cell the load does not
+/* Results of the last run. The CUT starts every run unknown. An unknown unload bit of an
+   unmasked group enters the MISR as 0 and counts once in x_leak, so the signature holds only
+   when x_leak is 0. load_bit is -1 for a cell the load does not
    write. first_failing_window is -1 without a mismatch, -2 for a table of fewer than W - 1
    entries. */
 long long sc_lbist_model_signature(void);
