@@ -28,9 +28,8 @@ int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, in
 
 /* Results of the last run. The CUT starts every run unknown. An unknown unload bit of an
    unmasked group enters the MISR as 0 and counts once in x_leak, so the signature holds only
-   when x_leak is 0. load_bit is -1 for a cell the load does not
-   write. first_failing_window is -1 without a mismatch, -2 for a table of fewer than W - 1
-   entries. */
+   when x_leak is 0. load_bit is -1 for a cell the load does not write. first_failing_window
+   is -1 without a mismatch, and -2 for a table of fewer than W - 1 entries. */
 long long sc_lbist_model_signature(void);
 long long sc_lbist_model_checkpoint(int window);
 int sc_lbist_model_windows(void);
