@@ -1,0 +1,28 @@
+// Functional side: quiesce acknowledge with a programmable delay
+
+module tb_lbist_func (
+    input  logic i_clk,
+    input  logic i_quiesce_req,
+    output logic o_quiesce_ack
+);
+
+  int unsigned request_cycles;
+
+  initial begin
+    request_cycles = 0;
+    o_quiesce_ack  = 1'b0;
+  end
+
+  // Acknowledge after the delay, or never for a negative delay, and drop it with the request
+  always @(posedge i_clk) begin
+    if (!i_quiesce_req) begin
+      request_cycles = 0;
+      o_quiesce_ack <= #1ns 1'b0;
+    end else begin
+      if (tb_lbist_pkg::quiesce_ack_delay >= 0 && request_cycles >= tb_lbist_pkg::quiesce_ack_delay)
+        o_quiesce_ack <= #1ns 1'b1;
+      request_cycles++;
+    end
+  end
+
+endmodule
