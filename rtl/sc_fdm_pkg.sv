@@ -100,7 +100,7 @@ package sc_fdm_pkg;
 
   // Clock controller, ownership sequence
   typedef struct packed {
-    logic [2:0] state;
+    logic [3:0] state;
     logic [1:0] phase;
     logic [1:0] holder;
     logic [1:0] owner;

@@ -6,8 +6,11 @@
 // i_capture_start: the last load shift has been issued, scan enable may fall.
 // i_capture_decide with i_capture_take: pulse the capture (1) or skip it (0).
 // o_capture_done: the capture window closed, scan enable is up and settled.
+// o_holder names the requester from the request to the end of the release;
+// o_owner names it only while the path may be used.
 module sc_occ
   import sc_pkg::*;
+  import sc_lbist_pkg::RESET_CYCLES_WIDTH;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,14 +19,18 @@ module sc_occ
     input  logic   i_ate_req,
     input  logic   i_lbist_req,
     output owner_e o_owner,
+    output owner_e o_holder,
     output logic   o_path_ready,
     output logic   o_refused,
+    output logic   o_lbist_refused,
+    output logic   o_idle,
 
     // Quiesce handshake
     output logic o_quiesce_req,
     input  logic i_quiesce_ack,
 
-    input capture_cfg_t i_capture_cfg,
+    input capture_cfg_t                          i_capture_cfg,
+    input logic         [RESET_CYCLES_WIDTH-1:0] i_reset_cycles,
 
     // Shift and capture requests
     input  logic i_slice_valid,
@@ -44,15 +51,17 @@ module sc_occ
 
   localparam int unsigned SETTLE_WIDTH = 4;
   localparam logic [SETTLE_WIDTH-1:0] SETTLE_MAX = '1;
-  localparam int unsigned CUT_RESET_WIDTH = $clog2(CUT_RESET_CYCLES + 1);
+  localparam int unsigned CUT_RESET_WIDTH = RESET_CYCLES_WIDTH;
   localparam logic [CUT_RESET_WIDTH-1:0] CUT_RESET_LAST = CUT_RESET_WIDTH'(CUT_RESET_CYCLES);
 
-  typedef enum logic [2:0] {
-    ST_IDLE    = 3'd0,
-    ST_QUIESCE = 3'd1,
-    ST_RISE    = 3'd2,
-    ST_OWNED   = 3'd3,
-    ST_RELEASE = 3'd4
+  // Even-weight codes, so one flipped bit never gives another legal state
+  typedef enum logic [3:0] {
+    ST_IDLE    = 4'b0000,
+    ST_QUIESCE = 4'b0011,
+    ST_RISE    = 4'b0101,
+    ST_OWNED   = 4'b0110,
+    ST_RELEASE = 4'b1001,
+    ST_RESET   = 4'b1010
   } state_e;
 
   typedef enum logic [1:0] {
@@ -103,6 +112,7 @@ module sc_occ
   logic                         lbist_blocked_nxt;
   logic   [CUT_RESET_WIDTH-1:0] cut_reset_count_r;
   logic   [CUT_RESET_WIDTH-1:0] cut_reset_count_nxt;
+  logic   [CUT_RESET_WIDTH-1:0] cut_reset_last;
   logic                         cut_rst_n_r;
   logic                         cut_rst_n_nxt;
 
@@ -117,6 +127,7 @@ module sc_occ
   logic                         rise_settled;
   logic                         fall_settled;
   logic                         fall_settled_now;
+  logic                         cut_reset_start;
 
   // Decode requests
   assign ate_want = i_ate_req & ~ate_blocked_r;
@@ -260,10 +271,23 @@ module sc_occ
         endcase
       end
 
+      // Scan enable always rose before a release, so an LBIST release
+      // resets the CUT before the functional side gets it back
       ST_RELEASE: begin
         release_nxt = 1'b0;
         decided_nxt = 1'b0;
-        if (fall_settled) begin
+        if (fall_settled && holder_r == OWNER_LBIST) begin
+          state_nxt = ST_RESET;
+        end else if (fall_settled) begin
+          state_nxt       = ST_IDLE;
+          holder_nxt      = OWNER_NONE;
+          quiesce_req_nxt = 1'b0;
+        end
+      end
+
+      // Hand the path back one cycle after the CUT reset is released
+      ST_RESET: begin
+        if (cut_rst_n_r) begin
           state_nxt       = ST_IDLE;
           holder_nxt      = OWNER_NONE;
           quiesce_req_nxt = 1'b0;
@@ -281,18 +305,25 @@ module sc_occ
   // drops its scan outputs before the CUT clock returns to pass-through
   assign path_ready_nxt = (state_nxt == ST_OWNED) & ~release_nxt;
   assign owner_nxt = path_ready_nxt ? holder_nxt : OWNER_NONE;
-  assign gate_en_nxt = (state_nxt == ST_IDLE) | (state_nxt == ST_QUIESCE) | shift_pulse_nxt |
-      capture_pulse_nxt;
+  assign gate_en_nxt = (state_nxt == ST_IDLE) | (state_nxt == ST_QUIESCE) |
+      (state_nxt == ST_RESET) | shift_pulse_nxt | capture_pulse_nxt;
   assign stable_count_nxt = (scan_en_nxt != scan_en_r) ? SETTLE_WIDTH'(1) : stable_count_inc;
   assign ate_blocked_nxt = i_ate_req & (ate_blocked_r | ate_conflict);
   assign lbist_blocked_nxt = i_lbist_req & (lbist_blocked_r | lbist_conflict);
 
-  // Hold the CUT in reset for CUT_RESET_CYCLES cycles after the core leaves reset
+  // Hold the CUT in reset for CUT_RESET_CYCLES cycles after the core leaves
+  // reset, and for i_reset_cycles cycles after an LBIST release
+  assign cut_reset_start = (state_r == ST_RELEASE) & (state_nxt == ST_RESET);
+  assign cut_reset_last = (state_r == ST_RESET) ? i_reset_cycles : CUT_RESET_LAST;
+
   always_comb begin
     cut_reset_count_nxt = cut_reset_count_r;
     cut_rst_n_nxt       = cut_rst_n_r;
-    if (!cut_rst_n_r) begin
-      if (cut_reset_count_r == CUT_RESET_LAST) begin
+    if (cut_reset_start) begin
+      cut_reset_count_nxt = CUT_RESET_WIDTH'(1);
+      cut_rst_n_nxt       = 1'b0;
+    end else if (!cut_rst_n_r) begin
+      if (cut_reset_count_r >= cut_reset_last) begin
         cut_rst_n_nxt = 1'b1;
       end else begin
         cut_reset_count_nxt = cut_reset_count_r + 1'b1;
@@ -357,8 +388,11 @@ module sc_occ
   );
 
   assign o_owner = owner_r;
+  assign o_holder = holder_r;
   assign o_path_ready = path_ready_r;
   assign o_refused = refused_r;
+  assign o_lbist_refused = lbist_blocked_r;
+  assign o_idle = (state_r == ST_IDLE) & ~quiesce_req_r;
   assign o_quiesce_req = quiesce_req_r;
   assign o_shift_pulse = shift_pulse_r;
   assign o_capture_done = capture_done_r;
@@ -439,7 +473,8 @@ module sc_occ
 
   a_gate_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      gate_en_r |-> (state_r == ST_IDLE) || (state_r == ST_QUIESCE) || shift_pulse_r || capture_pulse_r)
+      gate_en_r |-> (state_r == ST_IDLE) || (state_r == ST_QUIESCE) || (state_r == ST_RESET) ||
+      shift_pulse_r || capture_pulse_r)
   else $error("CUT pulse outside pass-through, shift or capture");
 
   a_test_pulse_owned :
@@ -450,6 +485,21 @@ module sc_occ
   a_cut_reset_functional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cut_rst_n_r |-> !scan_en_r && gate_en_r)
   else $error("CUT reset without a running clock or with scan enable high");
+
+  a_reset_after_lbist :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_RESET |-> holder_r == OWNER_LBIST && quiesce_req_r && !scan_en_r)
+  else $error("CUT reset sequence outside an LBIST release");
+
+  a_release_after_cut_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_RESET && !cut_rst_n_r |=> quiesce_req_r)
+  else $error("quiesce request dropped while the CUT is in reset");
+
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {ST_IDLE, ST_QUIESCE,
+      ST_RISE, ST_OWNED, ST_RELEASE, ST_RESET})
+  else $error("clock controller state is not a legal code");
 
   a_path_ready_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) path_ready_r |-> owner_r != OWNER_NONE)

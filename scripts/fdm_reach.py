@@ -19,7 +19,7 @@ ROOT = Path(__file__).resolve().parent.parent
 RTL = ROOT / "rtl"
 TABLE = RTL / "sc_fdm_table_pkg.sv"
 
-COMMON_FILES = ["sc_pkg.sv", "sc_fdm_pkg.sv"]
+COMMON_FILES = ["sc_pkg.sv", "sc_lbist_pkg.sv", "sc_fdm_pkg.sv"]
 UNIT_FILES = {
     "sc_lpct_rx": ["sc_crc16.sv", "sc_lpct_rx.sv"],
     "sc_lpct_seq": ["sc_crc16.sv", "sc_lpct_seq.sv"],
@@ -81,8 +81,8 @@ PARTITIONS = [
               "ate_en_r chan_en_r diag_en_r ctrl_parity_r clear_r mask_write_r rsp_valid_r "
               "lbist_wait_r lbist_req_valid_r snap_valid_r"),
     Partition("SRC", "sc_lpct_src", "", 4, "phase_r src_tap_r overrun_r overflow_r"),
-    Partition("OCC_OWNER", "sc_occ", ".owner", 14,
-              "state_r[2:0] phase_r[1:0] holder_r[1:0] owner_r[1:0] quiesce_req_r scan_en_r "
+    Partition("OCC_OWNER", "sc_occ", ".owner", 15,
+              "state_r[3:0] phase_r[1:0] holder_r[1:0] owner_r[1:0] quiesce_req_r scan_en_r "
               "path_ready_r release_r cut_rst_n_r"),
     Partition("OCC_PULSE", "sc_occ", ".pulse", 10,
               "gate_en_r shift_pulse_r capture_pulse_r second_pulse_r decided_r take_r "

@@ -2,8 +2,7 @@
 
 module tb_occ;
   import sc_pkg::*;
-
-
+  import sc_lbist_pkg::RESET_CYCLES_WIDTH;
 
   localparam int unsigned SESSIONS = 3000;
   localparam int unsigned SEED_OCC_SESSIONS = 32'd1200;
@@ -33,7 +32,8 @@ module tb_occ;
     M_SHIFT,
     M_CAP,
     M_RISE,
-    M_RELEASE
+    M_RELEASE,
+    M_CUT_RESET
   } mode_e;
 
   typedef enum int {
@@ -45,6 +45,7 @@ module tb_occ;
     C_PULSE,
     C_RISE,
     C_RELEASE,
+    C_CUT_RESET,
     C_FUNC,
     C_COUNT
   } class_e;
@@ -71,8 +72,12 @@ module tb_occ;
   logic         capture_start;
   logic         capture_decide;
   logic         capture_take;
+  logic [RESET_CYCLES_WIDTH-1:0] reset_cycles_cfg;
 
   owner_e       owner;
+  owner_e       holder;
+  logic         lbist_refused;
+  logic         idle;
   logic         path_ready;
   logic         refused;
   logic         quiesce_req;
@@ -88,11 +93,15 @@ module tb_occ;
       .i_ate_req       (ate_req),
       .i_lbist_req     (lbist_req),
       .o_owner         (owner),
+      .o_holder        (holder),
       .o_path_ready    (path_ready),
       .o_refused       (refused),
+      .o_lbist_refused (lbist_refused),
+      .o_idle          (idle),
       .o_quiesce_req   (quiesce_req),
       .i_quiesce_ack   (quiesce_ack),
       .i_capture_cfg   (cfg),
+      .i_reset_cycles  (reset_cycles_cfg),
       .i_slice_valid   (slice_valid),
       .o_shift_pulse   (shift_pulse),
       .i_capture_start (capture_start),
@@ -120,6 +129,10 @@ module tb_occ;
   int unsigned captures_skipped = 0;
   int unsigned refusals = 0;
   int unsigned cut_resets_checked = 0;
+  int unsigned lbist_resets_checked = 0;
+  int unsigned lbist_quiesce_abandoned = 0;
+  int unsigned lbist_refused_cycles = 0;
+  int unsigned long_resets_checked = 0;
 
   mode_e       mode;
   owner_e      m_holder;
@@ -144,6 +157,10 @@ module tb_occ;
   int unsigned rst_high_edges;
   int unsigned cut_low_cycles;
   bit          cut_reset_counting;
+  int          t_cut_high;
+  int unsigned lbist_low_cycles;
+  int unsigned session_reset_cycles;
+  bit          m_cut_rst_n;
 
   int unsigned cov_release            [C_COUNT];
   int unsigned cov_ack_drop           [C_COUNT];
@@ -167,6 +184,7 @@ module tb_occ;
       M_SHIFT: return C_SHIFT;
       M_RISE: return C_RISE;
       M_RELEASE: return C_RELEASE;
+      M_CUT_RESET: return C_CUT_RESET;
       M_CAP: begin
         if (decided && take && n >= t_first) return C_PULSE;
         if (decided && take) return C_FALL_COMMITTED;
@@ -246,8 +264,8 @@ module tb_occ;
     // Check the CUT edge against the mode of the cycle that ended
     if (!checking) begin
       // Nothing is known before the first reset
-    end else if (mode == M_FUNC || mode == M_WAIT) begin
-      if (!cut) fail("no CUT clock edge in pass-through");
+    end else if (mode == M_FUNC || mode == M_WAIT || mode == M_CUT_RESET) begin
+      if (!cut) fail("no CUT clock edge in pass-through or in the CUT reset");
     end else if (cut) begin
       if (sp_q) begin
         if (!se_q) fail("shift edge with scan enable low");
@@ -314,6 +332,7 @@ module tb_occ;
       hreq = (m_holder == OWNER_LBIST) ? in_lbist : in_ate;
       leave = !hreq || !in_ack || release_pending;
       if (mode inside {M_WAIT, M_SETUP, M_SHIFT, M_CAP, M_RISE} && !release_pending) begin
+        if (!hreq && mode == M_WAIT && m_holder == OWNER_LBIST) lbist_quiesce_abandoned++;
         if (!hreq) cov_release[classify(n)]++;
         else if (!in_ack && mode != M_WAIT) cov_ack_drop[classify(n)]++;
       end
@@ -411,8 +430,21 @@ module tb_occ;
           end
         end
 
+        // Scan enable rose before every release, so LBIST resets the CUT
         M_RELEASE: begin
-          if (n == t_release_end) begin
+          if (n == t_release_end && m_holder == OWNER_LBIST) begin
+            mode             = M_CUT_RESET;
+            t_cut_high       = n + max2(1, int'(session_reset_cycles));
+            lbist_low_cycles = 0;
+          end else if (n == t_release_end) begin
+            mode          = M_FUNC;
+            m_holder      = OWNER_NONE;
+            m_quiesce_req = 1'b0;
+          end
+        end
+
+        M_CUT_RESET: begin
+          if (n == t_cut_high + 1) begin
             mode          = M_FUNC;
             m_holder      = OWNER_NONE;
             m_quiesce_req = 1'b0;
@@ -421,6 +453,19 @@ module tb_occ;
 
         default: fail("model in an unknown mode");
       endcase
+
+      // Length of the reset sequence after an LBIST release, measured on the pin
+      if (mode == M_CUT_RESET && !cut_rst_n) lbist_low_cycles++;
+      if (mode == M_CUT_RESET && n == t_cut_high) begin
+        if (lbist_low_cycles != session_reset_cycles)
+          fail($sformatf(
+               "LBIST CUT reset held for %0d cycles, expected %0d",
+               lbist_low_cycles,
+               session_reset_cycles
+               ));
+        lbist_resets_checked++;
+        if (session_reset_cycles > 100) long_resets_checked++;
+      end
 
       // CUT reset length after each core reset
       if (cut_reset_counting && cut_rst_n) begin
@@ -443,9 +488,16 @@ module tb_occ;
       m_owner = ((mode inside {M_SHIFT, M_CAP, M_RISE}) && !release_pending) ? m_holder :
           OWNER_NONE;
       expect_bit("o_path_ready", path_ready, m_owner != OWNER_NONE);
-      expect_bit("o_cut_rst_n", cut_rst_n, rst_high_edges > CUT_RESET_LOW_CYCLES);
+      m_cut_rst_n = (rst_high_edges > CUT_RESET_LOW_CYCLES) &&
+          !(mode == M_CUT_RESET && n < t_cut_high);
+      expect_bit("o_cut_rst_n", cut_rst_n, m_cut_rst_n);
+      expect_bit("o_lbist_refused", lbist_refused, lbist_blocked);
+      expect_bit("o_idle", idle, mode == M_FUNC && !m_quiesce_req);
       if (owner !== m_owner)
         fail($sformatf("o_owner is %s, expected %s", owner.name(), m_owner.name()));
+      if (holder !== m_holder)
+        fail($sformatf("o_holder is %s, expected %s", holder.name(), m_holder.name()));
+      if (lbist_refused) lbist_refused_cycles++;
       if (!cut_rst_n && scan_en) fail("scan enable high during the CUT reset");
       if (refused) refusals++;
     end
@@ -468,7 +520,7 @@ module tb_occ;
     model_edge();
     if (edge_index >= trace_from && edge_index < trace_to)
       $display(
-          "edge %0d: %s %s sv=%b sp=%b se=%b cs=%b dec=%b done=%b ready=%b ate=%b lbist=%b ack=%b rst=%b",
+          "edge %0d: %s %s sv=%b sp=%b se=%b cs=%b dec=%b done=%b ready=%b ate=%b lbist=%b ack=%b rst=%b cut_rst=%b ref=%b",
           edge_index,
           mode.name(),
           stim.name(),
@@ -482,7 +534,9 @@ module tb_occ;
           ate_req,
           lbist_req,
           quiesce_ack,
-          rst_n
+          rst_n,
+          cut_rst_n,
+          lbist_refused
       );
     edge_index++;
   end
@@ -520,6 +574,7 @@ module tb_occ;
   bit       disturb_armed;
   int       conflict_cycles;
   int       reset_cycles;
+  int       late_conflict_delay;
   int       session_count = 0;
   stim_e    stim_last;
   int       stim_cycles = 0;
@@ -539,7 +594,11 @@ module tb_occ;
     cfg.fall_settle <= 4'($urandom_range(0, 3) == 0 ? $urandom_range(1, 15) : $urandom_range(1, 4));
     cfg.rise_settle <= 4'($urandom_range(0, 3) == 0 ? $urandom_range(1, 15) : $urandom_range(1, 4));
     cfg.double_pulse <= 1'($urandom_range(0, 1));
-    session_owner = ($urandom_range(0, 3) == 0) ? OWNER_LBIST : OWNER_ATE;
+    session_owner = ($urandom_range(0, 1) == 0) ? OWNER_LBIST : OWNER_ATE;
+    session_reset_cycles = ($urandom_range(0, 19) == 0) ? $urandom_range(200, 255) :
+        $urandom_range(1, 24);
+    reset_cycles_cfg <= RESET_CYCLES_WIDTH'(session_reset_cycles);
+    late_conflict_delay = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 40) : 0;
     pick = $urandom_range(0, 99);
     if (pick < 25) disturb = D_NONE;
     else if (pick < 45) disturb = D_RELEASE;
@@ -670,7 +729,10 @@ module tb_occ;
       end
 
       S_REQUEST: begin
-        if (path_ready) begin
+        // The other side won the path, so this request stays refused: withdraw it
+        if (holder != OWNER_NONE && holder != session_owner) begin
+          stim = S_END;
+        end else if (path_ready) begin
           new_pattern();
           stim = S_LOAD;
         end
@@ -719,6 +781,14 @@ module tb_occ;
 
       S_END: begin
         if (!shift_pulse) slice_valid <= 1'b0;
+        // Ask for the path from the other side while this one is released
+        if (late_conflict_delay > 0 && conflict_cycles == 0) begin
+          late_conflict_delay--;
+          if (late_conflict_delay == 0 && quiesce_req) begin
+            set_other_req(1'b1);
+            conflict_cycles = $urandom_range(1, 6);
+          end
+        end
         // A request still waiting for the acknowledge is withdrawn later
         if (reset_cycles == 0 && (!quiesce_req || stim_cycles > 40)) begin
           set_holder_req(1'b0);
@@ -744,6 +814,9 @@ module tb_occ;
     lbist_req      = 1'b0;
     quiesce_ack    = 1'b0;
     cfg            = '{rise_settle: 4'd4, fall_settle: 4'd4, double_pulse: 1'b1};
+    reset_cycles_cfg = RESET_CYCLES_WIDTH'(16);
+    session_reset_cycles = 16;
+    late_conflict_delay = 0;
     slice_valid    = 1'b0;
     capture_start  = 1'b0;
     capture_decide = 1'b0;
@@ -776,7 +849,10 @@ module tb_occ;
 
     $display("shift edges %0d, capture edges %0d, taken %0d, skipped %0d, refusals %0d",
              shift_edges, capture_edges, captures_taken, captures_skipped, refusals);
-    $display("CUT reset lengths checked: %0d", cut_resets_checked);
+    $display("CUT reset lengths checked: %0d after a core reset, %0d after LBIST (%0d long)",
+             cut_resets_checked, lbist_resets_checked, long_resets_checked);
+    $display("LBIST requests withdrawn before the acknowledge: %0d, refused LBIST cycles: %0d",
+             lbist_quiesce_abandoned, lbist_refused_cycles);
 
     // Every phase must have seen its disturbances
     ok = 1'b1;
@@ -798,7 +874,7 @@ module tb_occ;
       end
     end
     foreach (cov_conflict[c]) begin
-      if (c <= C_RELEASE && cov_conflict[c] == 0) begin
+      if (c <= C_CUT_RESET && cov_conflict[c] == 0) begin
         where = class_e'(c);
         $display("ERROR: no conflicting request in phase %s", where.name());
         ok = 1'b0;
@@ -806,6 +882,15 @@ module tb_occ;
     end
     if (cov_reset[C_SHIFT] == 0 || cov_reset[C_PULSE] + cov_reset[C_FALL_COMMITTED] == 0) begin
       $display("ERROR: no reset in the shift or capture phase");
+      ok = 1'b0;
+    end
+    if (lbist_resets_checked < 50 || long_resets_checked == 0) begin
+      $display("ERROR: only %0d LBIST reset sequences checked, %0d long", lbist_resets_checked,
+               long_resets_checked);
+      ok = 1'b0;
+    end
+    if (lbist_quiesce_abandoned == 0 || lbist_refused_cycles == 0) begin
+      $display("ERROR: no withdrawn or no refused LBIST request");
       ok = 1'b0;
     end
     if (cut_resets_checked < 10) begin
