@@ -2,6 +2,7 @@
 
 module sc_misr
   import sc_pkg::*;
+  import sc_lbist_pkg::WINDOW_PATTERNS;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,29 +25,43 @@ module sc_misr
     output logic                    o_fail,
     output count_t                  o_first_fail_index,
     output count_t                  o_mismatch_count,
-    output count_t                  o_response_count
+    output count_t                  o_response_count,
+
+    // LBIST checkpoints
+    input  logic                  i_checkpoint_en,
+    output logic                  o_unload_done,
+    output logic                  o_checkpoint_valid,
+    output logic [MISR_WIDTH-1:0] o_checkpoint
 );
 
   localparam int unsigned INPUT_SPACING = MISR_WIDTH / CMP_WIDTH;
   localparam logic [MISR_WIDTH-1:0] FEEDBACK = MISR_POLY[MISR_WIDTH-1:0];
   localparam count_t COUNT_MAX = '1;
+  localparam int unsigned WINDOW_WIDTH = $clog2(WINDOW_PATTERNS);
+  localparam logic [WINDOW_WIDTH-1:0] WINDOW_LAST = WINDOW_WIDTH'(WINDOW_PATTERNS - 1);
 
-  logic   [MISR_WIDTH-1:0] signature_r;
-  logic   [MISR_WIDTH-1:0] signature_step;
-  logic   [MISR_WIDTH-1:0] signature_nxt;
-  logic                    compare_done_r;
-  logic                    compare_done_nxt;
-  logic                    fail_r;
-  logic                    fail_nxt;
-  count_t                  first_fail_index_r;
-  count_t                  first_fail_index_nxt;
-  count_t                  mismatch_count_r;
-  count_t                  mismatch_count_nxt;
-  count_t                  response_count_r;
-  count_t                  response_count_nxt;
-  logic                    step;
-  logic                    response_done;
-  logic                    mismatch;
+  logic   [  MISR_WIDTH-1:0] signature_r;
+  logic   [  MISR_WIDTH-1:0] signature_step;
+  logic   [  MISR_WIDTH-1:0] signature_nxt;
+  logic                      compare_done_r;
+  logic                      compare_done_nxt;
+  logic                      fail_r;
+  logic                      fail_nxt;
+  count_t                    first_fail_index_r;
+  count_t                    first_fail_index_nxt;
+  count_t                    mismatch_count_r;
+  count_t                    mismatch_count_nxt;
+  count_t                    response_count_r;
+  count_t                    response_count_nxt;
+  logic   [WINDOW_WIDTH-1:0] window_count_r;
+  logic   [WINDOW_WIDTH-1:0] window_count_nxt;
+  logic                      unload_done_r;
+  logic                      checkpoint_valid_r;
+  logic                      checkpoint_valid_nxt;
+  logic   [  MISR_WIDTH-1:0] checkpoint_r;
+  logic                      step;
+  logic                      response_done;
+  logic                      mismatch;
 
   assign step          = i_valid && i_has_response;
   assign response_done = step && i_last;
@@ -104,6 +119,39 @@ module sc_misr
     end
   end
 
+  // Count the responses of a window; the last one closes a checkpoint
+  always_comb begin
+    window_count_nxt     = window_count_r;
+    checkpoint_valid_nxt = 1'b0;
+    if (i_clear || i_clear_signature) begin
+      window_count_nxt = '0;
+    end else if (response_done) begin
+      window_count_nxt     = window_count_r + 1'b1;
+      checkpoint_valid_nxt = i_checkpoint_en & (window_count_r == WINDOW_LAST);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_count_r     <= '0;
+      unload_done_r      <= 1'b0;
+      checkpoint_valid_r <= 1'b0;
+    end else begin
+      window_count_r     <= window_count_nxt;
+      unload_done_r      <= response_done;
+      checkpoint_valid_r <= checkpoint_valid_nxt;
+    end
+  end
+
+  // Checkpoint register, the signature that includes the window's last response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checkpoint_r <= '0;
+    end else if (checkpoint_valid_nxt) begin
+      checkpoint_r <= signature_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       signature_r        <= '0;
@@ -128,6 +176,9 @@ module sc_misr
   assign o_first_fail_index = first_fail_index_r;
   assign o_mismatch_count   = mismatch_count_r;
   assign o_response_count   = response_count_r;
+  assign o_unload_done      = unload_done_r;
+  assign o_checkpoint_valid = checkpoint_valid_r;
+  assign o_checkpoint       = checkpoint_r;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -167,6 +218,16 @@ module sc_misr
 
   a_mismatch_count_monotonic :
   assert property (!i_clear |=> mismatch_count_r >= $past(mismatch_count_r));
+
+  // Check the checkpoints
+  a_checkpoint_enabled :
+  assert property (checkpoint_valid_r |-> $past(i_checkpoint_en) && unload_done_r);
+
+  a_checkpoint_is_signature :
+  assert property (checkpoint_valid_r |-> checkpoint_r == signature_r);
+
+  a_checkpoint_held :
+  assert property (!checkpoint_valid_nxt |=> $stable(checkpoint_r));
 `endif
 
 endmodule

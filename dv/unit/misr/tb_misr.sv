@@ -9,6 +9,8 @@ module tb_misr;
   localparam logic [63:0] STIMULUS_SEED = 64'h0000_0000_0515_0064;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned SATURATION_CYCLES = 66000;
+  localparam int unsigned CHECKPOINT_CYCLES = 80000;
+  localparam int unsigned WINDOW = 256;
 
   // x^64 + x^4 + x^3 + x + 1 from the specification
   localparam signature_t SPEC_FEEDBACK = 64'h1b;
@@ -30,6 +32,10 @@ module tb_misr;
   count_t     first_fail_index;
   count_t     mismatch_count;
   count_t     response_count;
+  logic       checkpoint_en = 1'b0;
+  logic       unload_done;
+  logic       checkpoint_valid;
+  signature_t checkpoint;
 
   sc_misr u_dut (
       .i_clk             (clk),
@@ -47,7 +53,11 @@ module tb_misr;
       .o_fail            (fail),
       .o_first_fail_index(first_fail_index),
       .o_mismatch_count  (mismatch_count),
-      .o_response_count  (response_count)
+      .o_response_count  (response_count),
+      .i_checkpoint_en   (checkpoint_en),
+      .o_unload_done     (unload_done),
+      .o_checkpoint_valid(checkpoint_valid),
+      .o_checkpoint      (checkpoint)
   );
 
   initial clk = 1'b0;
@@ -102,6 +112,11 @@ module tb_misr;
   count_t      model_first_fail_index;
   count_t      model_mismatch_count;
   count_t      model_response_count;
+  int unsigned model_window;
+  signature_t  model_checkpoint;
+  logic        model_unload_done;
+  logic        model_checkpoint_valid;
+  int unsigned checkpoints_seen = 0;
   int unsigned checks = 0;
   int unsigned mismatches_seen = 0;
   int unsigned matches_seen = 0;
@@ -113,6 +128,10 @@ module tb_misr;
     model_first_fail_index = '0;
     model_mismatch_count = '0;
     model_response_count = '0;
+    model_window = 0;
+    model_checkpoint = '0;
+    model_unload_done = 1'b0;
+    model_checkpoint_valid = 1'b0;
   endtask
 
   task automatic check_outputs(string where);
@@ -144,6 +163,19 @@ module tb_misr;
       $fatal(
           1, "%s: response count %0d, expected %0d", where, response_count, model_response_count
       );
+    if (unload_done !== model_unload_done || checkpoint_valid !== model_checkpoint_valid)
+      $fatal(
+          1,
+          "%s: unload done %b checkpoint valid %b, expected %b %b",
+          where,
+          unload_done,
+          checkpoint_valid,
+          model_unload_done,
+          model_checkpoint_valid
+      );
+    if (checkpoint !== model_checkpoint)
+      $fatal(1, "%s: checkpoint %h, expected %h", where, checkpoint, model_checkpoint);
+    if (checkpoint_valid) checkpoints_seen++;
     checks++;
   endtask
 
@@ -159,8 +191,18 @@ module tb_misr;
     compare = do_compare;
     expected = value;
 
+    // Every unload marked last with a response ends, whatever clears it
+    model_unload_done = in_valid && response && is_last;
+    model_checkpoint_valid = 1'b0;
+
     if (do_clear) begin
-      model_reset();
+      model_signature = '0;
+      model_compare_done = 1'b0;
+      model_fail = 1'b0;
+      model_first_fail_index = '0;
+      model_mismatch_count = '0;
+      model_response_count = '0;
+      model_window = 0;
     end else begin
       if (do_compare) begin
         model_compare_done = 1'b1;
@@ -177,7 +219,17 @@ module tb_misr;
         model_signature = reference_step(model_signature, bits);
         if (is_last) model_response_count = saturating_increment(model_response_count);
       end
-      if (clear_signature) model_signature = '0;
+      if (clear_signature) begin
+        model_signature = '0;
+        model_window = 0;
+      end else if (in_valid && response && is_last) begin
+        // A checkpoint is the signature right after the window's last response
+        if (model_window == WINDOW - 1 && checkpoint_en) begin
+          model_checkpoint = model_signature;
+          model_checkpoint_valid = 1'b1;
+        end
+        model_window = (model_window + 1) % WINDOW;
+      end
     end
 
     @(posedge clk);
@@ -287,6 +339,57 @@ module tb_misr;
           mismatch_count,
           first_fail_index
       );
+
+    $display("misr: checkpoints of 600 one-shift patterns after a signature clear");
+    begin
+      signature_t trajectory[$];
+      signature_t running;
+      int unsigned first_valid;
+      int unsigned valid_count;
+      checkpoint_en = 1'b1;
+      cycle(1'b1, 1'b0, '0, 1'b0, 1'b0, 1'b0, '0, "clear");
+      cycle(1'b0, 1'b1, 8'h11, 1'b1, 1'b1, 1'b0, '0, "response before the window");
+      clear_signature = 1'b1;
+      cycle(1'b0, 1'b0, '0, 1'b0, 1'b0, 1'b0, '0, "signature clear opens the window");
+      running = '0;
+      first_valid = 0;
+      valid_count = 0;
+      for (int p = 0; p < 600; p++) begin
+        column_t bits;
+        bits = column_t'(rand64());
+        running = reference_step(running, bits);
+        trajectory.push_back(running);
+        cycle(1'b0, 1'b1, bits, 1'b1, 1'b1, 1'b0, '0, $sformatf("pattern %0d", p));
+        if (checkpoint_valid) begin
+          valid_count++;
+          if (p != 255 && p != 511)
+            $fatal(1, "checkpoint after pattern %0d, expected after 255 and 511", p);
+          if (checkpoint !== trajectory[p])
+            $fatal(1, "checkpoint after pattern %0d is %h, expected %h", p, checkpoint,
+                   trajectory[p]);
+        end
+      end
+      if (valid_count != 2) $fatal(1, "%0d checkpoints in 600 patterns, expected 2", valid_count);
+      if (signature !== running) $fatal(1, "signature after 600 patterns differs");
+
+      $display("misr: no checkpoint while disabled, window restarts at the signature clear");
+      checkpoint_en = 1'b0;
+      for (int p = 0; p < 300; p++)
+        cycle(1'b0, 1'b1, column_t'(rand64()), 1'b1, chance(50), 1'b0, '0, "disabled");
+      checkpoint_en = 1'b1;
+      clear_signature = 1'b1;
+      cycle(1'b0, 1'b1, 8'h3c, 1'b1, 1'b1, 1'b0, '0, "clear with a response");
+    end
+
+    $display("misr: %0d random cycles with checkpoints", CHECKPOINT_CYCLES);
+    for (int n = 0; n < CHECKPOINT_CYCLES; n++) begin
+      if (chance(1) && chance(20)) checkpoint_en = !checkpoint_en;
+      if (chance(1) && chance(5)) clear_signature = 1'b1;
+      cycle(chance(1) && chance(2), chance(70), column_t'(rand64()), chance(90), chance(60),
+            chance(1), pick_expected(), $sformatf("checkpoint cycle %0d", n));
+    end
+    $display("misr: %0d checkpoints seen", checkpoints_seen);
+    if (checkpoints_seen < 40) $fatal(1, "too few checkpoints");
 
     $display("misr: %0d checks", checks);
     $display("TEST PASSED");
