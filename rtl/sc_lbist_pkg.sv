@@ -133,4 +133,49 @@ package sc_lbist_pkg;
     LB_ST_REPORT  = 5'b10010
   } lbist_state_e;
 
+  // Register file fields and fault detection sizes
+
+  // APB4 completer
+  localparam int unsigned LB_APB_ADDR_WIDTH = 12;
+  localparam int unsigned LB_DATA_WIDTH = 32;
+  localparam int unsigned LB_STRB_WIDTH = LB_DATA_WIDTH / 8;
+  localparam int unsigned LB_PROT_WIDTH = 3;
+
+  // Field positions, least significant bit of each field
+  localparam int unsigned LB_CTRL_START = 0;
+  localparam int unsigned LB_CTRL_STOP = 1;
+  localparam int unsigned LB_CTRL_IRQ_EN = 2;
+  localparam int unsigned LB_CTRL_DIAG_EN = 3;
+  localparam int unsigned LB_CTRL_CLEAR = 4;
+  localparam int unsigned LB_STATUS_BUSY = 0;
+  localparam int unsigned LB_STATUS_DONE = 1;
+  localparam int unsigned LB_STATUS_FAIL = 2;
+  localparam int unsigned LB_STATUS_ABORTED = 3;
+  localparam int unsigned LB_STATUS_ALARM = 4;
+  localparam int unsigned LB_STATUS_RERUN = 5;
+  localparam int unsigned LB_STATUS_SESSION = 6;
+  localparam int unsigned LB_STATUS_STATE = 8;
+  localparam int unsigned LB_IRQ_DONE = 0;
+  localparam int unsigned LB_TIMING_FALL = 0;
+  localparam int unsigned LB_TIMING_RISE = 4;
+  localparam int unsigned LB_TIMING_RESET_CYCLES = 8;
+  localparam int unsigned LB_TAG_SESSION = 0;
+  localparam int unsigned LB_TAG_VALID = 8;
+  localparam int unsigned LB_PROGRESS_PATTERNS = 0;
+  localparam int unsigned LB_PROGRESS_WINDOW = 16;
+  localparam int unsigned LB_MODE_LEN = 0;
+  localparam int unsigned LB_MODE_DOUBLE = 16;
+  localparam int unsigned LB_MODE_ENABLE = 31;
+  localparam int unsigned LB_RESULT_RESULT = 0;
+  localparam int unsigned LB_RESULT_CAUSE = 4;
+  localparam int unsigned LB_RESULT_DIAG = 8;
+  localparam int unsigned LB_RESULT_WINDOW = 16;
+  localparam int unsigned LB_SETTLE_WIDTH = 4;
+
+  // Parity bits: CTRL, TIMING, QUIESCE_TIMEOUT, WATCHDOG and TABLE_TAG, then
+  // the seven stored words of each descriptor, session 0 first
+  localparam int unsigned LB_PARITY_GLOBAL = 5;
+  localparam int unsigned LB_DESCRIPTOR_STORED = 7;
+  localparam int unsigned LB_PARITY_BITS = LB_PARITY_GLOBAL + NUM_SESSIONS * LB_DESCRIPTOR_STORED;
+
 endpackage

@@ -1,0 +1,1025 @@
+// LBIST register file
+
+module sc_lbist_regs
+  import sc_pkg::*;
+  import sc_lbist_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 completer
+    input  logic                         i_psel,
+    input  logic                         i_penable,
+    input  logic                         i_pwrite,
+    input  logic [LB_APB_ADDR_WIDTH-1:0] i_paddr,
+    input  logic [    LB_DATA_WIDTH-1:0] i_pwdata,
+    input  logic [    LB_STRB_WIDTH-1:0] i_pstrb,
+    input  logic [    LB_PROT_WIDTH-1:0] i_pprot,
+    output logic                         o_pready,
+    output logic [    LB_DATA_WIDTH-1:0] o_prdata,
+    output logic                         o_pslverr,
+
+    // TAP access
+    input  logic     i_tap_req_valid,
+    input  reg_req_t i_tap_req,
+    output logic     o_tap_rsp_valid,
+    output reg_rsp_t o_tap_rsp,
+
+    // To the sequencer
+    output logic                                o_start,
+    output logic                                o_stop,
+    output lbist_session_t                      o_sessions       [NUM_SESSIONS],
+    output lbist_timing_t                       o_timing,
+    output logic           [ TIMEOUT_WIDTH-1:0] o_quiesce_timeout,
+    output logic           [WATCHDOG_WIDTH-1:0] o_watchdog,
+    output logic                                o_diag_en,
+    output logic                                o_table_valid,
+    output session_index_t                      o_table_session,
+
+    // From the sequencer
+    input logic                               i_busy,
+    input logic                               i_started,
+    input logic                               i_done,
+    input logic                               i_report_write,
+    input session_index_t                     i_report_session,
+    input lbist_report_t                      i_report,
+    input logic                               i_rerun,
+    input session_index_t                     i_session,
+    input lbist_state_e                       i_state,
+    input logic           [PATTERN_WIDTH-1:0] i_progress_patterns,
+    input window_t                            i_progress_window,
+
+    // Alarm, MISR and fault line
+    input  logic                  i_alarm,
+    input  logic [MISR_WIDTH-1:0] i_misr_signature,
+    input  logic [MISR_WIDTH-1:0] i_checkpoint,
+    output logic                  o_irq,
+    output logic                  o_fail,
+
+    // Checkpoint table RAM
+    output logic                     o_ram_en,
+    output logic                     o_ram_we,
+    output window_t                  o_ram_addr,
+    output logic    [MISR_WIDTH-1:0] o_ram_wdata,
+    input  logic    [MISR_WIDTH-1:0] i_ram_rdata,
+
+    // Fault detection
+    output logic [LB_PARITY_BITS-1:0] o_parity_error
+);
+
+  localparam int unsigned OFFSET_WIDTH = $clog2(SESSION_STRIDE);
+  localparam int unsigned DESCRIPTOR_WORDS = NUM_SESSIONS * SESSION_STRIDE;
+  localparam int unsigned WORD_LSB = $clog2(LB_STRB_WIDTH);
+  localparam int unsigned RESULT_WIDTH = $bits(lbist_result_e);
+  localparam int unsigned CAUSE_WIDTH = $bits(lbist_cause_e);
+  localparam int unsigned DIAG_WIDTH = $bits(lbist_diag_e);
+  localparam int unsigned STATE_WIDTH = $bits(lbist_state_e);
+  localparam int unsigned HALF_WIDTH = MISR_WIDTH / 2;
+  localparam int unsigned MASK_WIDTH = $bits(mask_t);
+  localparam int unsigned PARITY_CTRL = 0;
+  localparam int unsigned PARITY_TIMING = 1;
+  localparam int unsigned PARITY_QUIESCE = 2;
+  localparam int unsigned PARITY_WATCHDOG = 3;
+  localparam int unsigned PARITY_TAG = 4;
+
+  typedef logic [REG_ADDR_WIDTH-1:0] word_t;
+  typedef logic [LB_DATA_WIDTH-1:0] data_t;
+  typedef logic [MISR_WIDTH-1:0] entry_t;
+  typedef logic [OFFSET_WIDTH-1:0] offset_t;
+  typedef logic [LB_DESCRIPTOR_STORED-1:0] descriptor_parity_t;
+
+  localparam word_t LAST_WORD = LB_SESSION_BASE + word_t'(DESCRIPTOR_WORDS - 1);
+  localparam logic [LB_STRB_WIDTH-1:0] FULL_STROBE = '1;
+  localparam lbist_timing_t TIMING_RESET = '{
+      fall_settle: LB_SETTLE_RESET,
+      rise_settle: LB_SETTLE_RESET,
+      reset_cycles: RESET_CYCLES_RESET
+  };
+
+  // Parity of the descriptor reset values: the seed words and MODE carry ones
+  function automatic descriptor_parity_t descriptor_parity_reset();
+    descriptor_parity_t parity;
+    parity             = '0;
+    parity[LB_SEED_LO] = ^SEED_RESET[MISR_WIDTH/2-1:0];
+    parity[LB_SEED_HI] = ^SEED_RESET[SEED_WIDTH-1:MISR_WIDTH/2];
+    parity[LB_MODE]    = ^CHAIN_LEN_RESET;
+    return parity;
+  endfunction
+
+  localparam descriptor_parity_t DESCRIPTOR_PARITY_RESET = descriptor_parity_reset();
+
+  // Checkpoint table port operations
+  typedef enum logic [2:0] {
+    OP_NONE      = 3'd0,
+    OP_WRITE     = 3'd1,
+    OP_DRAIN     = 3'd2,
+    OP_READ_CUR  = 3'd3,
+    OP_READ_NEXT = 3'd4,
+    OP_READ_POST = 3'd5
+  } table_op_e;
+
+  // Register decode
+
+  function automatic logic is_descriptor(word_t word);
+    return word >= LB_SESSION_BASE && word <= LAST_WORD;
+  endfunction
+
+  function automatic session_index_t word_session(word_t word);
+    return session_index_t'((word - LB_SESSION_BASE) >> OFFSET_WIDTH);
+  endfunction
+
+  function automatic offset_t word_offset(word_t word);
+    return offset_t'(word - LB_SESSION_BASE);
+  endfunction
+
+  function automatic logic is_listed(word_t word);
+    return word <= LAST_WORD;
+  endfunction
+
+  function automatic logic is_read_only(word_t word);
+    if (is_descriptor(word)) begin
+      return word_offset(word) == LB_RESULT;
+    end
+    return word inside {LB_STATUS, LB_CHECKPOINT_LO, LB_CHECKPOINT_HI, LB_SIGNATURE_LO,
+                        LB_SIGNATURE_HI, LB_PROGRESS, LB_VERSION};
+  endfunction
+
+  // Registers that hold still while a run is in progress
+  function automatic logic is_run_guarded(word_t word, data_t wdata);
+    if (is_descriptor(word)) begin
+      return 1'b1;
+    end
+    if (word == LB_CTRL) begin
+      return wdata[LB_CTRL_START] | wdata[LB_CTRL_CLEAR];
+    end
+    return word inside {LB_TIMING, LB_QUIESCE_TIMEOUT, LB_WATCHDOG, LB_TABLE_TAG, LB_TABLE_INDEX,
+                        LB_TABLE_DATA_LO, LB_TABLE_DATA_HI};
+  endfunction
+
+  function automatic logic is_out_of_range(word_t word, data_t wdata);
+    len_t length;
+    length = wdata[LB_MODE_LEN+:LEN_WIDTH];
+    if (is_descriptor(word)) begin
+      return word_offset(word) == LB_MODE && (length == '0 || length > len_t'(MAX_CHAIN_LEN));
+    end
+    unique case (word)
+      LB_TIMING:
+      return wdata[LB_TIMING_FALL+:LB_SETTLE_WIDTH] == '0 ||
+          wdata[LB_TIMING_RISE+:LB_SETTLE_WIDTH] == '0 ||
+          wdata[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] == '0;
+      LB_QUIESCE_TIMEOUT: return wdata[TIMEOUT_WIDTH-1:0] == '0;
+      LB_WATCHDOG: return wdata[WATCHDOG_WIDTH-1:0] == '0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic is_table_data(word_t word);
+    return word == LB_TABLE_DATA_LO || word == LB_TABLE_DATA_HI;
+  endfunction
+
+  // Control and configuration
+  logic                                    irq_en_r;
+  logic                                    diag_en_r;
+  logic                                    ctrl_parity_r;
+  lbist_timing_t                           timing_r;
+  logic                                    timing_parity_r;
+  logic               [ TIMEOUT_WIDTH-1:0] quiesce_timeout_r;
+  logic                                    quiesce_parity_r;
+  logic               [WATCHDOG_WIDTH-1:0] watchdog_r;
+  logic                                    watchdog_parity_r;
+  logic                                    tag_valid_r;
+  session_index_t                          tag_session_r;
+  logic                                    tag_parity_r;
+  logic                                    irq_en_nxt;
+  logic                                    diag_en_nxt;
+  logic                                    ctrl_parity_nxt;
+  lbist_timing_t                           timing_nxt;
+  logic                                    timing_parity_nxt;
+  logic               [ TIMEOUT_WIDTH-1:0] quiesce_timeout_nxt;
+  logic                                    quiesce_parity_nxt;
+  logic               [WATCHDOG_WIDTH-1:0] watchdog_nxt;
+  logic                                    watchdog_parity_nxt;
+  logic                                    tag_valid_nxt;
+  session_index_t                          tag_session_nxt;
+  logic                                    tag_parity_nxt;
+
+  // Session descriptors
+  logic               [    SEED_WIDTH-1:0] seed_r               [NUM_SESSIONS];
+  logic               [ PATTERN_WIDTH-1:0] patterns_r           [NUM_SESSIONS];
+  len_t                                    length_r             [NUM_SESSIONS];
+  logic                                    double_r             [NUM_SESSIONS];
+  logic                                    enable_r             [NUM_SESSIONS];
+  mask_t                                   mask_r               [NUM_SESSIONS];
+  logic               [    MISR_WIDTH-1:0] expect_r             [NUM_SESSIONS];
+  descriptor_parity_t                      descriptor_parity_r  [NUM_SESSIONS];
+  logic               [    SEED_WIDTH-1:0] seed_nxt             [NUM_SESSIONS];
+  logic               [ PATTERN_WIDTH-1:0] patterns_nxt         [NUM_SESSIONS];
+  len_t                                    length_nxt           [NUM_SESSIONS];
+  logic                                    double_nxt           [NUM_SESSIONS];
+  logic                                    enable_nxt           [NUM_SESSIONS];
+  mask_t                                   mask_nxt             [NUM_SESSIONS];
+  logic               [    MISR_WIDTH-1:0] expect_nxt           [NUM_SESSIONS];
+  descriptor_parity_t                      descriptor_parity_nxt[NUM_SESSIONS];
+
+  // Results, run status and pulses
+  lbist_report_t                           result_r             [NUM_SESSIONS];
+  lbist_report_t                           result_nxt           [NUM_SESSIONS];
+  logic                                    done_r;
+  logic                                    done_nxt;
+  logic                                    irq_done_r;
+  logic                                    irq_done_nxt;
+  logic                                    irq_r;
+  logic                                    fail_r;
+  logic                                    fail_nxt;
+  logic                                    start_r;
+  logic                                    start_nxt;
+  logic                                    stop_r;
+  logic                                    stop_nxt;
+  logic                                    stored_fail;
+  logic                                    stored_aborted;
+
+  // APB setup phase, captured in every cycle
+  logic                                    setup_r;
+  word_t                                   apb_word_r;
+  logic                                    apb_write_r;
+  data_t                                   apb_wdata_r;
+  logic                                    apb_refuse_r;
+  logic                                    apb_guarded_r;
+  word_t                                   setup_word;
+  logic                                    setup_aligned;
+
+  // TAP requests and responses
+  logic                                    tap_pending_r;
+  reg_req_t                                tap_req_r;
+  logic                                    tap_rsp_valid_r;
+  reg_rsp_t                                tap_rsp_r;
+  logic                                    tap_late_r;
+  logic                                    tap_late_high_r;
+  logic                                    tap_active;
+  reg_req_t                                tap_req;
+  logic                                    tap_exec;
+  logic                                    tap_refuse;
+  logic                                    tap_held;
+  logic                                    tap_late;
+
+  // Access executed in this cycle
+  logic                                    apb_access;
+  logic                                    access_valid;
+  logic                                    access_write;
+  word_t                                   access_word;
+  data_t                                   access_wdata;
+  logic                                    access_refused;
+  logic                                    access_commit;
+  session_index_t                          access_session;
+  offset_t                                 access_offset;
+  logic                                    ctrl_commit;
+  logic                                    clear_commit;
+  logic                                    irq_commit;
+
+  // Read side
+  word_t                                   read_word;
+  data_t                                   read_data;
+  session_index_t                          read_session;
+  offset_t                                 read_offset;
+  lbist_report_t                           read_report;
+
+  // Checkpoint table: the entry TABLE_INDEX names (current), the one after it
+  // (next), and one write that waits for the port
+  window_t                                 index_r;
+  window_t                                 index_nxt;
+  data_t                                   staged_r;
+  data_t                                   staged_nxt;
+  entry_t                                  current_r;
+  entry_t                                  current_nxt;
+  logic                                    current_valid_r;
+  logic                                    current_valid_nxt;
+  entry_t                                  next_r;
+  entry_t                                  next_nxt;
+  logic                                    next_valid_r;
+  logic                                    next_valid_nxt;
+  logic                                    read_current_r;
+  logic                                    read_current_nxt;
+  logic                                    read_next_r;
+  logic                                    read_next_nxt;
+  logic                                    post_valid_r;
+  logic                                    post_valid_nxt;
+  window_t                                 post_addr_r;
+  window_t                                 post_addr_nxt;
+  entry_t                                  post_data_r;
+  entry_t                                  post_data_nxt;
+  table_op_e                               table_op;
+  window_t                                 table_op_addr;
+  entry_t                                  table_op_data;
+  logic                                    current_ready;
+  entry_t                                  current_value;
+  logic                                    next_ready;
+  entry_t                                  next_value;
+  window_t                                 index_plus;
+  logic                                    table_hi_commit;
+  logic                                    table_index_commit;
+  logic                                    read_due_next;
+  logic                                    port_free;
+  entry_t                                  entry_written;
+
+  logic               [ LB_PROT_WIDTH-1:0] unused_pprot;
+  reg_target_e                             unused_target;
+
+  // Capture the APB setup phase. These flops have no reset because an access
+  // in the first cycle after reset uses the setup phase seen during reset.
+  assign setup_word = i_paddr[WORD_LSB+:REG_ADDR_WIDTH];
+  assign setup_aligned = i_paddr[WORD_LSB-1:0] == '0 &&
+                         i_paddr[LB_APB_ADDR_WIDTH-1:WORD_LSB+REG_ADDR_WIDTH] == '0;
+
+  always_ff @(posedge i_clk) begin
+    setup_r <= i_psel & ~i_penable;
+    apb_word_r <= setup_word;
+    apb_write_r <= i_pwrite;
+    apb_wdata_r <= i_pwdata;
+    apb_refuse_r <= ~setup_aligned | ~is_listed(
+        setup_word
+    ) | (i_pwrite & (is_read_only(
+        setup_word
+    ) | (i_pstrb != FULL_STROBE) | is_out_of_range(
+        setup_word, i_pwdata
+    )));
+    apb_guarded_r <= i_pwrite & is_run_guarded(setup_word, i_pwdata);
+  end
+
+  assign unused_pprot = i_pprot;
+  assign unused_target = tap_req.target;
+
+  // Pick the access of this cycle; the APB access phase goes first
+  assign apb_access = i_rst_n & i_psel & i_penable;
+  assign tap_active = tap_pending_r | i_tap_req_valid;
+  assign tap_req = tap_pending_r ? tap_req_r : i_tap_req;
+  assign tap_exec = i_rst_n & tap_active & ~apb_access & ~setup_r;
+  assign tap_held = i_rst_n & tap_active & ~tap_exec;
+  assign tap_refuse = ~is_listed(
+      tap_req.addr
+  ) | (tap_req.write & (is_read_only(
+      tap_req.addr
+  ) | is_out_of_range(
+      tap_req.addr, tap_req.wdata
+  ) | (i_busy & is_run_guarded(
+      tap_req.addr, tap_req.wdata
+  ))));
+
+  assign access_valid = apb_access | tap_exec;
+  assign access_write = apb_access ? apb_write_r : tap_req.write;
+  assign access_word = apb_access ? apb_word_r : tap_req.addr;
+  assign access_wdata = apb_access ? apb_wdata_r : tap_req.wdata;
+  assign access_refused = apb_access ? (apb_refuse_r | (apb_guarded_r & i_busy)) : tap_refuse;
+  assign access_commit = access_valid & access_write & ~access_refused;
+  assign access_session = word_session(access_word);
+  assign access_offset = word_offset(access_word);
+  assign ctrl_commit = access_commit & (access_word == LB_CTRL);
+  assign clear_commit = ctrl_commit & access_wdata[LB_CTRL_CLEAR];
+  assign irq_commit = access_commit & (access_word == LB_IRQ);
+
+  // Write the control and configuration registers
+  always_comb begin
+    irq_en_nxt          = irq_en_r;
+    diag_en_nxt         = diag_en_r;
+    ctrl_parity_nxt     = ctrl_parity_r;
+    timing_nxt          = timing_r;
+    timing_parity_nxt   = timing_parity_r;
+    quiesce_timeout_nxt = quiesce_timeout_r;
+    quiesce_parity_nxt  = quiesce_parity_r;
+    watchdog_nxt        = watchdog_r;
+    watchdog_parity_nxt = watchdog_parity_r;
+    tag_valid_nxt       = tag_valid_r;
+    tag_session_nxt     = tag_session_r;
+    tag_parity_nxt      = tag_parity_r;
+    start_nxt           = 1'b0;
+    stop_nxt            = 1'b0;
+    if (access_commit) begin
+      unique case (access_word)
+        LB_CTRL: begin
+          irq_en_nxt      = access_wdata[LB_CTRL_IRQ_EN];
+          diag_en_nxt     = access_wdata[LB_CTRL_DIAG_EN];
+          ctrl_parity_nxt = access_wdata[LB_CTRL_IRQ_EN] ^ access_wdata[LB_CTRL_DIAG_EN];
+          start_nxt       = access_wdata[LB_CTRL_START];
+          stop_nxt        = access_wdata[LB_CTRL_STOP];
+        end
+        LB_TIMING: begin
+          timing_nxt = '{
+              fall_settle: access_wdata[LB_TIMING_FALL+:LB_SETTLE_WIDTH],
+              rise_settle: access_wdata[LB_TIMING_RISE+:LB_SETTLE_WIDTH],
+              reset_cycles: access_wdata[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH]
+          };
+          timing_parity_nxt = ^timing_nxt;
+        end
+        LB_QUIESCE_TIMEOUT: begin
+          quiesce_timeout_nxt = access_wdata[TIMEOUT_WIDTH-1:0];
+          quiesce_parity_nxt  = ^access_wdata[TIMEOUT_WIDTH-1:0];
+        end
+        LB_WATCHDOG: begin
+          watchdog_nxt        = access_wdata[WATCHDOG_WIDTH-1:0];
+          watchdog_parity_nxt = ^access_wdata[WATCHDOG_WIDTH-1:0];
+        end
+        LB_TABLE_TAG: begin
+          tag_valid_nxt   = access_wdata[LB_TAG_VALID];
+          tag_session_nxt = access_wdata[LB_TAG_SESSION+:SESSION_INDEX_WIDTH];
+          tag_parity_nxt  = ^{tag_valid_nxt, tag_session_nxt};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Write the session descriptors
+  always_comb begin
+    seed_nxt              = seed_r;
+    patterns_nxt          = patterns_r;
+    length_nxt            = length_r;
+    double_nxt            = double_r;
+    enable_nxt            = enable_r;
+    mask_nxt              = mask_r;
+    expect_nxt            = expect_r;
+    descriptor_parity_nxt = descriptor_parity_r;
+    if (access_commit && is_descriptor(access_word)) begin
+      unique case (access_offset)
+        LB_SEED_LO: seed_nxt[access_session][HALF_WIDTH-1:0] = access_wdata;
+        LB_SEED_HI: seed_nxt[access_session][SEED_WIDTH-1:HALF_WIDTH] = access_wdata;
+        LB_PATTERNS: patterns_nxt[access_session] = access_wdata[PATTERN_WIDTH-1:0];
+        LB_MODE: begin
+          length_nxt[access_session] = access_wdata[LB_MODE_LEN+:LEN_WIDTH];
+          double_nxt[access_session] = access_wdata[LB_MODE_DOUBLE];
+          enable_nxt[access_session] = access_wdata[LB_MODE_ENABLE];
+        end
+        LB_MASK: mask_nxt[access_session] = access_wdata[MASK_WIDTH-1:0];
+        LB_EXPECT_LO: expect_nxt[access_session][HALF_WIDTH-1:0] = access_wdata;
+        LB_EXPECT_HI: expect_nxt[access_session][MISR_WIDTH-1:HALF_WIDTH] = access_wdata;
+        default: ;
+      endcase
+      unique case (access_offset)
+        LB_PATTERNS: begin
+          descriptor_parity_nxt[access_session][access_offset] = ^access_wdata[PATTERN_WIDTH-1:0];
+        end
+        LB_MODE: begin
+          descriptor_parity_nxt[access_session][access_offset] = ^{
+            access_wdata[LB_MODE_ENABLE],
+            access_wdata[LB_MODE_DOUBLE],
+            access_wdata[LB_MODE_LEN+:LEN_WIDTH]
+          };
+        end
+        LB_MASK: begin
+          descriptor_parity_nxt[access_session][access_offset] = ^access_wdata[MASK_WIDTH-1:0];
+        end
+        LB_RESULT: ;
+        default:   descriptor_parity_nxt[access_session][access_offset] = ^access_wdata;
+      endcase
+    end
+  end
+
+  // Take the reports of the sequencer; a start and CLEAR act before a report
+  // of the same cycle, and a run end wins over a clear of the flags
+  always_comb begin
+    result_nxt   = result_r;
+    done_nxt     = done_r;
+    irq_done_nxt = irq_done_r;
+    if (i_started || clear_commit) begin
+      for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
+        result_nxt[s] = REPORT_RESET;
+      end
+      done_nxt = 1'b0;
+    end
+    if (i_report_write) begin
+      result_nxt[i_report_session] = i_report;
+    end
+    if (irq_commit && access_wdata[LB_IRQ_DONE]) begin
+      irq_done_nxt = 1'b0;
+    end
+    if (i_done) begin
+      done_nxt     = 1'b1;
+      irq_done_nxt = 1'b1;
+    end
+  end
+
+  always_comb begin
+    fail_nxt       = 1'b0;
+    stored_fail    = 1'b0;
+    stored_aborted = 1'b0;
+    for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
+      fail_nxt |= result_nxt[s].result == RES_FAIL;
+      stored_fail |= result_r[s].result == RES_FAIL;
+      stored_aborted |= result_r[s].result == RES_ABORTED;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_en_r          <= 1'b0;
+      diag_en_r         <= 1'b0;
+      ctrl_parity_r     <= 1'b0;
+      timing_r          <= TIMING_RESET;
+      timing_parity_r   <= ^TIMING_RESET;
+      quiesce_timeout_r <= QUIESCE_TIMEOUT_RESET;
+      quiesce_parity_r  <= ^QUIESCE_TIMEOUT_RESET;
+      watchdog_r        <= WATCHDOG_RESET;
+      watchdog_parity_r <= ^WATCHDOG_RESET;
+      tag_valid_r       <= 1'b0;
+      tag_session_r     <= '0;
+      tag_parity_r      <= 1'b0;
+      start_r           <= 1'b0;
+      stop_r            <= 1'b0;
+      done_r            <= 1'b0;
+      irq_done_r        <= 1'b0;
+      irq_r             <= 1'b0;
+      fail_r            <= 1'b0;
+      for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
+        seed_r[s]              <= SEED_RESET;
+        patterns_r[s]          <= '0;
+        length_r[s]            <= CHAIN_LEN_RESET;
+        double_r[s]            <= 1'b0;
+        enable_r[s]            <= 1'b0;
+        mask_r[s]              <= '0;
+        expect_r[s]            <= '0;
+        descriptor_parity_r[s] <= DESCRIPTOR_PARITY_RESET;
+        result_r[s]            <= REPORT_RESET;
+      end
+    end else begin
+      irq_en_r            <= irq_en_nxt;
+      diag_en_r           <= diag_en_nxt;
+      ctrl_parity_r       <= ctrl_parity_nxt;
+      timing_r            <= timing_nxt;
+      timing_parity_r     <= timing_parity_nxt;
+      quiesce_timeout_r   <= quiesce_timeout_nxt;
+      quiesce_parity_r    <= quiesce_parity_nxt;
+      watchdog_r          <= watchdog_nxt;
+      watchdog_parity_r   <= watchdog_parity_nxt;
+      tag_valid_r         <= tag_valid_nxt;
+      tag_session_r       <= tag_session_nxt;
+      tag_parity_r        <= tag_parity_nxt;
+      start_r             <= start_nxt;
+      stop_r              <= stop_nxt;
+      done_r              <= done_nxt;
+      irq_done_r          <= irq_done_nxt;
+      irq_r               <= irq_done_nxt & irq_en_nxt;
+      fail_r              <= fail_nxt;
+      seed_r              <= seed_nxt;
+      patterns_r          <= patterns_nxt;
+      length_r            <= length_nxt;
+      double_r            <= double_nxt;
+      enable_r            <= enable_nxt;
+      mask_r              <= mask_nxt;
+      expect_r            <= expect_nxt;
+      descriptor_parity_r <= descriptor_parity_nxt;
+      result_r            <= result_nxt;
+    end
+  end
+
+  // Checkpoint table. Every change of TABLE_INDEX reads the new entry at once,
+  // so a read of TABLE_DATA never waits, and the entry after it is read ahead
+  // in a free cycle, so a TABLE_DATA_HI write needs only its own write. A
+  // write whose read-ahead is missing waits in the post register when the
+  // next cycle reads TABLE_DATA, because the read must take the port first.
+  assign table_hi_commit = access_commit & (access_word == LB_TABLE_DATA_HI);
+  assign table_index_commit = access_commit & (access_word == LB_TABLE_INDEX);
+  assign index_plus = index_r + 1'b1;
+  assign current_ready = current_valid_r | read_current_r;
+  assign current_value = read_current_r ? i_ram_rdata : current_r;
+  assign next_ready = next_valid_r | read_next_r;
+  assign next_value = read_next_r ? i_ram_rdata : next_r;
+  assign entry_written = {access_wdata, staged_r};
+  assign port_free = ~i_busy;
+
+  // A TABLE_DATA read comes in the next cycle from the APB setup phase seen
+  // now or from a TAP access held behind the APB access of this cycle
+  assign read_due_next = (i_psel & ~i_penable & ~i_pwrite & is_table_data(
+      setup_word
+  )) | (tap_held & ~tap_req.write & is_table_data(
+      tap_req.addr
+  ));
+
+  // The table engine resets through its next-state logic, because the read
+  // of entry 0 and the last posted write run while the reset is held
+  always_comb begin
+    index_nxt         = index_r;
+    staged_nxt        = staged_r;
+    current_nxt       = current_value;
+    current_valid_nxt = current_ready;
+    next_nxt          = next_value;
+    next_valid_nxt    = next_ready;
+    read_current_nxt  = 1'b0;
+    read_next_nxt     = 1'b0;
+    post_valid_nxt    = post_valid_r;
+    post_addr_nxt     = post_addr_r;
+    post_data_nxt     = post_data_r;
+    table_op          = OP_NONE;
+    table_op_addr     = index_r;
+    table_op_data     = entry_written;
+
+    if (!i_rst_n) begin
+      index_nxt         = '0;
+      staged_nxt        = '0;
+      current_valid_nxt = 1'b0;
+      next_valid_nxt    = 1'b0;
+      post_valid_nxt    = 1'b0;
+      if (port_free) begin
+        if (post_valid_r) begin
+          table_op      = OP_DRAIN;
+          table_op_addr = post_addr_r;
+          table_op_data = post_data_r;
+        end else begin
+          table_op         = OP_READ_CUR;
+          table_op_addr    = '0;
+          read_current_nxt = 1'b1;
+        end
+      end
+    end else if (table_hi_commit) begin
+      // Store the entry and step to the next one
+      index_nxt      = index_plus;
+      next_valid_nxt = 1'b0;
+      if (next_ready) begin
+        current_nxt       = next_value;
+        current_valid_nxt = 1'b1;
+        table_op          = OP_WRITE;
+      end else if (post_valid_r && post_addr_r == index_plus) begin
+        current_nxt       = post_data_r;
+        current_valid_nxt = 1'b1;
+        table_op          = OP_WRITE;
+      end else if (read_due_next && !post_valid_r) begin
+        current_valid_nxt = 1'b0;
+        read_current_nxt  = 1'b1;
+        table_op          = OP_READ_POST;
+        table_op_addr     = index_plus;
+        post_valid_nxt    = 1'b1;
+        post_addr_nxt     = index_r;
+        post_data_nxt     = entry_written;
+      end else begin
+        current_valid_nxt = 1'b0;
+        table_op          = OP_WRITE;
+      end
+      if (table_op == OP_WRITE && post_valid_r && post_addr_r == index_r) begin
+        post_valid_nxt = 1'b0;
+      end
+    end else if (table_index_commit) begin
+      // Read the entry that TABLE_INDEX now names
+      index_nxt      = access_wdata[TABLE_ADDR_WIDTH-1:0];
+      next_valid_nxt = 1'b0;
+      if (post_valid_r && post_addr_r == index_nxt) begin
+        current_nxt       = post_data_r;
+        current_valid_nxt = 1'b1;
+        table_op          = OP_DRAIN;
+        table_op_addr     = post_addr_r;
+        table_op_data     = post_data_r;
+        post_valid_nxt    = 1'b0;
+      end else begin
+        current_valid_nxt = 1'b0;
+        read_current_nxt  = 1'b1;
+        table_op          = OP_READ_CUR;
+        table_op_addr     = index_nxt;
+      end
+    end else if (port_free) begin
+      // Use a free cycle: refill the current entry, drain the posted write,
+      // then read ahead
+      if (!current_ready && post_valid_r && post_addr_r == index_r) begin
+        current_nxt       = post_data_r;
+        current_valid_nxt = 1'b1;
+        table_op          = OP_DRAIN;
+      end else if (!current_ready) begin
+        read_current_nxt = 1'b1;
+        table_op         = OP_READ_CUR;
+      end else if (!next_ready && post_valid_r && post_addr_r == index_plus) begin
+        next_nxt       = post_data_r;
+        next_valid_nxt = 1'b1;
+        table_op       = OP_DRAIN;
+      end else if (post_valid_r) begin
+        table_op = OP_DRAIN;
+      end else if (!next_ready) begin
+        read_next_nxt = 1'b1;
+        table_op      = OP_READ_NEXT;
+        table_op_addr = index_plus;
+      end
+      if (table_op == OP_DRAIN) begin
+        table_op_addr  = post_addr_r;
+        table_op_data  = post_data_r;
+        post_valid_nxt = 1'b0;
+      end
+    end
+
+    if (i_rst_n && access_commit && access_word == LB_TABLE_DATA_LO) begin
+      staged_nxt = access_wdata;
+    end
+    if (table_op == OP_READ_CUR || table_op == OP_READ_POST) begin
+      current_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    index_r         <= index_nxt;
+    staged_r        <= staged_nxt;
+    current_r       <= current_nxt;
+    current_valid_r <= current_valid_nxt;
+    next_r          <= next_nxt;
+    next_valid_r    <= next_valid_nxt;
+    read_current_r  <= read_current_nxt;
+    read_next_r     <= read_next_nxt;
+    post_valid_r    <= post_valid_nxt;
+    post_addr_r     <= post_addr_nxt;
+    post_data_r     <= post_data_nxt;
+  end
+
+  assign o_ram_en    = table_op != OP_NONE;
+  assign o_ram_we    = table_op == OP_WRITE || table_op == OP_DRAIN;
+  assign o_ram_addr  = table_op_addr;
+  assign o_ram_wdata = table_op_data;
+
+  // Read the register that the APB setup phase or the TAP access names
+  assign read_word = setup_r ? apb_word_r : tap_req.addr;
+  assign read_session = word_session(read_word);
+  assign read_offset = word_offset(read_word);
+
+  // The alarm makes every RESULT read FAIL with cause ALARM
+  always_comb begin
+    read_report = result_r[read_session];
+    if (i_alarm) begin
+      read_report.result = RES_FAIL;
+      read_report.cause  = CAUSE_ALARM;
+    end
+  end
+
+  always_comb begin
+    read_data = '0;
+    if (is_descriptor(read_word)) begin
+      unique case (read_offset)
+        LB_SEED_LO:   read_data = seed_r[read_session][HALF_WIDTH-1:0];
+        LB_SEED_HI:   read_data = seed_r[read_session][SEED_WIDTH-1:HALF_WIDTH];
+        LB_PATTERNS:  read_data[PATTERN_WIDTH-1:0] = patterns_r[read_session];
+        LB_MODE: begin
+          read_data[LB_MODE_LEN+:LEN_WIDTH] = length_r[read_session];
+          read_data[LB_MODE_DOUBLE]         = double_r[read_session];
+          read_data[LB_MODE_ENABLE]         = enable_r[read_session];
+        end
+        LB_MASK:      read_data[MASK_WIDTH-1:0] = mask_r[read_session];
+        LB_EXPECT_LO: read_data = expect_r[read_session][HALF_WIDTH-1:0];
+        LB_EXPECT_HI: read_data = expect_r[read_session][MISR_WIDTH-1:HALF_WIDTH];
+        LB_RESULT: begin
+          read_data[LB_RESULT_RESULT+:RESULT_WIDTH]     = read_report.result;
+          read_data[LB_RESULT_CAUSE+:CAUSE_WIDTH]       = read_report.cause;
+          read_data[LB_RESULT_DIAG+:DIAG_WIDTH]         = read_report.diag;
+          read_data[LB_RESULT_WINDOW+:TABLE_ADDR_WIDTH] = read_report.window;
+        end
+      endcase
+    end else begin
+      unique case (read_word)
+        LB_CTRL: begin
+          read_data[LB_CTRL_IRQ_EN]  = irq_en_r;
+          read_data[LB_CTRL_DIAG_EN] = diag_en_r;
+        end
+        LB_STATUS: begin
+          read_data[LB_STATUS_BUSY]                         = i_busy;
+          read_data[LB_STATUS_DONE]                         = done_r;
+          read_data[LB_STATUS_FAIL]                         = stored_fail | i_alarm;
+          read_data[LB_STATUS_ABORTED]                      = stored_aborted;
+          read_data[LB_STATUS_ALARM]                        = i_alarm;
+          read_data[LB_STATUS_RERUN]                        = i_rerun;
+          read_data[LB_STATUS_SESSION+:SESSION_INDEX_WIDTH] = i_session;
+          read_data[LB_STATUS_STATE+:STATE_WIDTH]           = i_state;
+        end
+        LB_IRQ:             read_data[LB_IRQ_DONE] = irq_done_r;
+        LB_TIMING: begin
+          read_data[LB_TIMING_FALL+:LB_SETTLE_WIDTH]            = timing_r.fall_settle;
+          read_data[LB_TIMING_RISE+:LB_SETTLE_WIDTH]            = timing_r.rise_settle;
+          read_data[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] = timing_r.reset_cycles;
+        end
+        LB_QUIESCE_TIMEOUT: read_data[TIMEOUT_WIDTH-1:0] = quiesce_timeout_r;
+        LB_WATCHDOG:        read_data[WATCHDOG_WIDTH-1:0] = watchdog_r;
+        LB_TABLE_TAG: begin
+          read_data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = tag_session_r;
+          read_data[LB_TAG_VALID]                        = tag_valid_r;
+        end
+        LB_TABLE_INDEX:     read_data[TABLE_ADDR_WIDTH-1:0] = index_r;
+        LB_TABLE_DATA_LO:   read_data = current_value[HALF_WIDTH-1:0];
+        LB_TABLE_DATA_HI:   read_data = current_value[MISR_WIDTH-1:HALF_WIDTH];
+        LB_CHECKPOINT_LO:   read_data = i_checkpoint[HALF_WIDTH-1:0];
+        LB_CHECKPOINT_HI:   read_data = i_checkpoint[MISR_WIDTH-1:HALF_WIDTH];
+        LB_SIGNATURE_LO:    read_data = i_misr_signature[HALF_WIDTH-1:0];
+        LB_SIGNATURE_HI:    read_data = i_misr_signature[MISR_WIDTH-1:HALF_WIDTH];
+        LB_PROGRESS: begin
+          read_data[LB_PROGRESS_PATTERNS+:PATTERN_WIDTH]  = i_progress_patterns;
+          read_data[LB_PROGRESS_WINDOW+:TABLE_ADDR_WIDTH] = i_progress_window;
+        end
+        LB_VERSION:         read_data = LB_VERSION_VALUE;
+        default:            ;
+      endcase
+    end
+  end
+
+  // Answer the APB access in its access phase
+  assign o_pready = 1'b1;
+  assign o_prdata = (i_rst_n && setup_r && !apb_write_r) ? read_data : '0;
+  assign o_pslverr = ~i_rst_n | (setup_r & (apb_refuse_r | (apb_guarded_r & i_busy)));
+
+  // Answer the TAP access in the next cycle, or one cycle later when the
+  // entry it reads is still coming from the RAM
+  assign tap_late = tap_exec & ~tap_req.write & is_table_data(
+      tap_req.addr
+  ) & ~current_ready & port_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_pending_r   <= 1'b0;
+      tap_req_r       <= '0;
+      tap_rsp_valid_r <= 1'b0;
+      tap_rsp_r       <= '0;
+      tap_late_r      <= 1'b0;
+      tap_late_high_r <= 1'b0;
+    end else begin
+      tap_rsp_valid_r <= 1'b0;
+      tap_late_r      <= 1'b0;
+      if (i_tap_req_valid && !tap_exec) begin
+        tap_pending_r <= 1'b1;
+        tap_req_r     <= i_tap_req;
+      end else if (tap_exec) begin
+        tap_pending_r <= 1'b0;
+      end
+      if (tap_late) begin
+        tap_late_r      <= 1'b1;
+        tap_late_high_r <= tap_req.addr == LB_TABLE_DATA_HI;
+      end else if (tap_exec) begin
+        tap_rsp_valid_r <= 1'b1;
+        tap_rsp_r       <= '{error: tap_refuse, rdata: (tap_req.write ? '0 : read_data)};
+      end
+      if (tap_late_r) begin
+        tap_rsp_valid_r <= 1'b1;
+        tap_rsp_r <= '{
+            error: 1'b0,
+            rdata:
+            (
+            tap_late_high_r ? current_value[MISR_WIDTH-1:HALF_WIDTH] : current_value[HALF_WIDTH-1:0]
+            )
+        };
+      end
+    end
+  end
+
+  assign o_tap_rsp_valid = tap_rsp_valid_r;
+  assign o_tap_rsp = tap_rsp_r;
+
+  // Outputs to the sequencer
+  assign o_start = start_r;
+  assign o_stop = stop_r;
+  assign o_timing = timing_r;
+  assign o_quiesce_timeout = quiesce_timeout_r;
+  assign o_watchdog = watchdog_r;
+  assign o_diag_en = diag_en_r;
+  assign o_table_valid = tag_valid_r;
+  assign o_table_session = tag_session_r;
+  assign o_irq = irq_r;
+  assign o_fail = fail_r;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
+      o_sessions[s] = '{
+          enable: enable_r[s],
+          double_pulse: double_r[s],
+          chain_len: length_r[s],
+          patterns_m1: patterns_r[s],
+          mask: mask_r[s],
+          seed: seed_r[s],
+          expected: expect_r[s]
+      };
+    end
+  end
+
+  // Check the parity of every stored register
+  assign o_parity_error[PARITY_CTRL] = ^{irq_en_r, diag_en_r, ctrl_parity_r};
+  assign o_parity_error[PARITY_TIMING] = ^{timing_r, timing_parity_r};
+  assign o_parity_error[PARITY_QUIESCE] = ^{quiesce_timeout_r, quiesce_parity_r};
+  assign o_parity_error[PARITY_WATCHDOG] = ^{watchdog_r, watchdog_parity_r};
+  assign o_parity_error[PARITY_TAG] = ^{tag_valid_r, tag_session_r, tag_parity_r};
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_descriptor_parity
+    localparam int unsigned BASE = LB_PARITY_GLOBAL + s * LB_DESCRIPTOR_STORED;
+    assign o_parity_error[BASE+32'(LB_SEED_LO)] = ^{
+      seed_r[s][HALF_WIDTH-1:0], descriptor_parity_r[s][LB_SEED_LO]
+    };
+    assign o_parity_error[BASE+32'(LB_SEED_HI)] = ^{
+      seed_r[s][SEED_WIDTH-1:HALF_WIDTH], descriptor_parity_r[s][LB_SEED_HI]
+    };
+    assign o_parity_error[BASE+32'(LB_PATTERNS)] = ^{patterns_r[s], descriptor_parity_r[s][LB_PATTERNS]};
+    assign o_parity_error[BASE+32'(LB_MODE)] = ^{
+      enable_r[s], double_r[s], length_r[s], descriptor_parity_r[s][LB_MODE]
+    };
+    assign o_parity_error[BASE+32'(LB_MASK)] = ^{mask_r[s], descriptor_parity_r[s][LB_MASK]};
+    assign o_parity_error[BASE+32'(LB_EXPECT_LO)] = ^{
+      expect_r[s][HALF_WIDTH-1:0], descriptor_parity_r[s][LB_EXPECT_LO]
+    };
+    assign o_parity_error[BASE+32'(LB_EXPECT_HI)] = ^{
+      expect_r[s][MISR_WIDTH-1:HALF_WIDTH], descriptor_parity_r[s][LB_EXPECT_HI]
+    };
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Check the APB protocol: an access phase follows its setup phase, lasts
+  // one cycle and keeps the address and controls of the setup phase
+  a_apb_enable_with_select :
+  assert property (i_penable |-> i_psel);
+
+  a_apb_setup_first :
+  assert property (i_psel && i_penable |-> setup_r);
+
+  a_apb_single_access :
+  assert property (i_psel && i_penable |=> !i_penable);
+
+  a_apb_stable :
+  assert property (i_psel && i_penable |-> $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pstrb
+  ) && $stable(
+      i_pprot
+  ) && (!i_pwrite || $stable(
+      i_pwdata
+  )));
+
+  // Check the RAM port: idle while a run owns it, at most one posted write
+  a_ram_idle_while_busy :
+  assert property (i_busy |-> !o_ram_en);
+
+  a_post_single :
+  assert property (table_op == OP_READ_POST |-> !post_valid_r);
+
+  // An APB read of TABLE_DATA finds the entry ready, so it never waits
+  a_table_read_ready :
+  assert property (disable iff (!i_rst_n) setup_r && !apb_write_r && is_table_data(
+      apb_word_r
+  ) |-> current_ready);
+
+  // Check the TAP handshake: one request at a time, answered exactly once
+  // within two cycles
+  logic tap_outstanding_r;
+  logic [1:0] tap_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_outstanding_r <= 1'b0;
+      tap_age_r         <= '0;
+    end else begin
+      if (i_tap_req_valid) begin
+        tap_outstanding_r <= 1'b1;
+        tap_age_r         <= '0;
+      end else if (tap_outstanding_r) begin
+        tap_age_r <= tap_age_r + 1'b1;
+      end
+      if (o_tap_rsp_valid) begin
+        tap_outstanding_r <= 1'b0;
+      end
+    end
+  end
+
+  a_tap_one_request :
+  assert property (disable iff (!i_rst_n) i_tap_req_valid |-> !tap_outstanding_r && !tap_pending_r);
+
+  a_tap_response_requested :
+  assert property (disable iff (!i_rst_n) o_tap_rsp_valid |-> tap_outstanding_r);
+
+  a_tap_response_in_time :
+  assert property (disable iff (!i_rst_n) tap_outstanding_r && tap_age_r == 2'd1 |-> o_tap_rsp_valid);
+
+  // A refused access changes no register, starts and stops nothing and
+  // writes no entry
+  a_refused_no_effect :
+  assert property (disable iff (!i_rst_n) access_valid && access_refused |=> $stable(
+      {irq_en_r, diag_en_r, timing_r, quiesce_timeout_r, watchdog_r}
+  ) && $stable(
+      {tag_valid_r, tag_session_r, index_r, staged_r}
+  ) && !start_r && !stop_r);
+
+  logic [NUM_SESSIONS-1:0][$bits(lbist_session_t)-1:0] descriptors;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
+      descriptors[s] = o_sessions[s];
+    end
+  end
+
+  a_refused_descriptor :
+  assert property (disable iff (!i_rst_n) access_valid && access_refused |=> $stable(descriptors));
+
+  a_refused_no_write :
+  assert property (disable iff (!i_rst_n) access_valid && access_refused |-> table_op != OP_WRITE);
+
+  // The alarm never lets a RESULT or STATUS read show a pass
+  a_alarm_result :
+  assert property (disable iff (!i_rst_n) i_alarm && is_descriptor(
+      read_word
+  ) && read_offset == LB_RESULT |-> read_data[LB_RESULT_RESULT+:RESULT_WIDTH] == RES_FAIL);
+
+  a_alarm_status :
+  assert property (disable iff (!i_rst_n) i_alarm && read_word == LB_STATUS |->
+      read_data[LB_STATUS_FAIL] && read_data[LB_STATUS_ALARM]);
+
+  // Pulses last one cycle
+  a_start_pulse :
+  assert property (disable iff (!i_rst_n) start_r |=> !start_r);
+`endif
+
+endmodule
