@@ -111,4 +111,153 @@
 #define SC_CTL_DICT_WRITE     0x5u
 #define SC_CTL_CRC            0x6u
 
+/* LBIST register file: word addresses for the LBIST instruction of the TAP,
+   byte offsets for APB */
+#define SC_LB_CTRL                    0x00u
+#define SC_LB_STATUS                  0x01u
+#define SC_LB_IRQ                     0x02u
+#define SC_LB_TIMING                  0x03u
+#define SC_LB_QUIESCE_TIMEOUT         0x04u
+#define SC_LB_WATCHDOG                0x05u
+#define SC_LB_TABLE_TAG               0x06u
+#define SC_LB_TABLE_INDEX             0x07u
+#define SC_LB_TABLE_DATA_LO           0x08u
+#define SC_LB_TABLE_DATA_HI           0x09u
+#define SC_LB_CHECKPOINT_LO           0x0Au
+#define SC_LB_CHECKPOINT_HI           0x0Bu
+#define SC_LB_SIGNATURE_LO            0x0Cu
+#define SC_LB_SIGNATURE_HI            0x0Du
+#define SC_LB_PROGRESS                0x0Eu
+#define SC_LB_VERSION                 0x0Fu
+
+#define SC_LB_CTRL_OFFSET             0x000u
+#define SC_LB_STATUS_OFFSET           0x004u
+#define SC_LB_IRQ_OFFSET              0x008u
+#define SC_LB_TIMING_OFFSET           0x00Cu
+#define SC_LB_QUIESCE_TIMEOUT_OFFSET  0x010u
+#define SC_LB_WATCHDOG_OFFSET         0x014u
+#define SC_LB_TABLE_TAG_OFFSET        0x018u
+#define SC_LB_TABLE_INDEX_OFFSET      0x01Cu
+#define SC_LB_TABLE_DATA_LO_OFFSET    0x020u
+#define SC_LB_TABLE_DATA_HI_OFFSET    0x024u
+#define SC_LB_CHECKPOINT_LO_OFFSET    0x028u
+#define SC_LB_CHECKPOINT_HI_OFFSET    0x02Cu
+#define SC_LB_SIGNATURE_LO_OFFSET     0x030u
+#define SC_LB_SIGNATURE_HI_OFFSET     0x034u
+#define SC_LB_PROGRESS_OFFSET         0x038u
+#define SC_LB_VERSION_OFFSET          0x03Cu
+
+/* Session descriptors: word SC_LB_SESSION_BASE + SC_LB_SESSION_STRIDE * s + w */
+#define SC_LB_NUM_SESSIONS            4u
+#define SC_LB_SESSION_BASE            0x10u
+#define SC_LB_SESSION_STRIDE          8u
+#define SC_LB_SEED_LO                 0u
+#define SC_LB_SEED_HI                 1u
+#define SC_LB_PATTERNS                2u
+#define SC_LB_MODE                    3u
+#define SC_LB_MASK                    4u
+#define SC_LB_EXPECT_LO               5u
+#define SC_LB_EXPECT_HI               6u
+#define SC_LB_RESULT                  7u
+#define SC_LB_SESSION_WORD(s, w)      (SC_LB_SESSION_BASE + SC_LB_SESSION_STRIDE * (s) + (w))
+#define SC_LB_SESSION_OFFSET(s, w)    (4u * SC_LB_SESSION_WORD(s, w))
+
+/* LBIST register fields */
+#define SC_LB_CTRL_START              (1u << 0)
+#define SC_LB_CTRL_STOP               (1u << 1)
+#define SC_LB_CTRL_IRQ_EN             (1u << 2)
+#define SC_LB_CTRL_DIAG_EN            (1u << 3)
+#define SC_LB_CTRL_CLEAR              (1u << 4)
+
+#define SC_LB_STATUS_BUSY             (1u << 0)
+#define SC_LB_STATUS_DONE             (1u << 1)
+#define SC_LB_STATUS_FAIL             (1u << 2)
+#define SC_LB_STATUS_ABORTED          (1u << 3)
+#define SC_LB_STATUS_ALARM            (1u << 4)
+#define SC_LB_STATUS_RERUN            (1u << 5)
+#define SC_LB_STATUS_SESSION_SHIFT    6u
+#define SC_LB_STATUS_SESSION_MASK     0x3u
+#define SC_LB_STATUS_STATE_SHIFT      8u
+#define SC_LB_STATUS_STATE_MASK       0x1Fu
+
+#define SC_LB_IRQ_DONE                (1u << 0)
+
+#define SC_LB_TIMING_FALL_SHIFT       0u
+#define SC_LB_TIMING_FALL_MASK        0xFu
+#define SC_LB_TIMING_RISE_SHIFT       4u
+#define SC_LB_TIMING_RISE_MASK        0xFu
+#define SC_LB_TIMING_RESET_SHIFT      8u
+#define SC_LB_TIMING_RESET_MASK       0xFFu
+
+#define SC_LB_QUIESCE_TIMEOUT_MASK    0xFFFFu
+
+#define SC_LB_TAG_SESSION_SHIFT       0u
+#define SC_LB_TAG_SESSION_MASK        0x3u
+#define SC_LB_TAG_VALID               (1u << 8)
+
+#define SC_LB_TABLE_INDEX_MASK        0xFFu
+#define SC_LB_TABLE_ENTRIES           256u
+
+#define SC_LB_PROGRESS_PATTERNS_SHIFT 0u
+#define SC_LB_PROGRESS_PATTERNS_MASK  0xFFFFu
+#define SC_LB_PROGRESS_WINDOW_SHIFT   16u
+#define SC_LB_PROGRESS_WINDOW_MASK    0xFFu
+
+#define SC_LB_PATTERNS_MASK           0xFFFFu
+#define SC_LB_MODE_LEN_SHIFT          0u
+#define SC_LB_MODE_LEN_MASK           0x7FFu
+#define SC_LB_MODE_LEN_MAX            1200u
+#define SC_LB_MODE_DOUBLE             (1u << 16)
+#define SC_LB_MODE_ENABLE             (1u << 31)
+#define SC_LB_MASK_MASK               0xFFFFu
+
+#define SC_LB_RESULT_RESULT_SHIFT     0u
+#define SC_LB_RESULT_RESULT_MASK      0xFu
+#define SC_LB_RESULT_CAUSE_SHIFT      4u
+#define SC_LB_RESULT_CAUSE_MASK       0x7u
+#define SC_LB_RESULT_DIAG_SHIFT       8u
+#define SC_LB_RESULT_DIAG_MASK        0x3u
+#define SC_LB_RESULT_WINDOW_SHIFT     16u
+#define SC_LB_RESULT_WINDOW_MASK      0xFFu
+
+/* Reset values */
+#define SC_LB_TIMING_RESET_VALUE      0x00001044u
+#define SC_LB_QUIESCE_TIMEOUT_RESET   1024u
+#define SC_LB_WATCHDOG_RESET          0xFFFFFFFFu
+#define SC_LB_SEED_RESET              0x1u
+#define SC_LB_VERSION_VALUE           0x00010000u
+
+/* RESULT, CAUSE and DIAG codes */
+#define SC_LB_RES_NONE                0x0u
+#define SC_LB_RES_RUNNING             0x3u
+#define SC_LB_RES_PASS                0x5u
+#define SC_LB_RES_ABORTED             0x6u
+#define SC_LB_RES_FAIL                0x9u
+
+#define SC_LB_CAUSE_NONE              0u
+#define SC_LB_CAUSE_MISMATCH          1u
+#define SC_LB_CAUSE_WAKE              2u
+#define SC_LB_CAUSE_WATCHDOG          3u
+#define SC_LB_CAUSE_QUIESCE           4u
+#define SC_LB_CAUSE_ALARM             5u
+#define SC_LB_CAUSE_STOP              6u
+#define SC_LB_CAUSE_REFUSED           7u
+
+#define SC_LB_DIAG_NONE               0u
+#define SC_LB_DIAG_FOUND              1u
+#define SC_LB_DIAG_NOT_REPRODUCED     2u
+#define SC_LB_DIAG_UNKNOWN            3u
+
+/* Sequencer states in STATUS.STATE */
+#define SC_LB_ST_IDLE                 0x00u
+#define SC_LB_ST_QUIESCE              0x03u
+#define SC_LB_ST_SEED                 0x05u
+#define SC_LB_ST_SHIFT                0x06u
+#define SC_LB_ST_CAPTURE              0x09u
+#define SC_LB_ST_FLUSH                0x0Au
+#define SC_LB_ST_COMPARE              0x0Cu
+#define SC_LB_ST_NEXT                 0x0Fu
+#define SC_LB_ST_RELEASE              0x11u
+#define SC_LB_ST_REPORT               0x12u
+
 #endif
