@@ -1004,17 +1004,19 @@ tester. It holds four session descriptors, a table of expected checkpoint
 signatures and the results, in a register file that software reaches through
 APB4 and a tester through the LBIST instruction of the TAP. A run is started by
 CTRL.START or by a rising edge of ``i_lbist_start`` and executes every enabled
-session in the order 0 to 3 under one ownership of the scan path.
+session in the order 0 to 3 under one ownership of the scan path. The edge
+detector of ``i_lbist_start`` leaves reset as if the input had been high, so an
+input held high through a core reset starts no run.
 
 Session
 ~~~~~~~
 
 A run takes the scan path as the ownership section describes, with the LBIST
 manager as the owner: it raises ``o_quiesce_req``, waits for
-``i_quiesce_ack`` for at most QUIESCE_TIMEOUT cycles, raises ``o_scan_en`` and
-waits RISE_SETTLE cycles. Each enabled session ``s`` with seed ``S``, ``N``
-patterns (PATTERNS + 1), chain length ``L`` and group mask ``G`` then runs as
-follows.
+``i_quiesce_ack`` within the quiesce timeout (see "Aborts"), raises
+``o_scan_en`` and waits RISE_SETTLE cycles. Each enabled session ``s`` with
+seed ``S``, ``N`` patterns (PATTERNS + 1), chain length ``L`` and group mask
+``G`` then runs as follows.
 
 1. The ring is loaded with ``S`` and the MISR is cleared, and ``G`` is written
    to the mask register. Nothing else of the tester's state changes, but the
@@ -1096,7 +1098,10 @@ Aborts
    * - session cycle count reaches WATCHDOG
      - WATCHDOG
      - ABORTED
-   * - no ``i_quiesce_ack`` within QUIESCE_TIMEOUT cycles of the request
+   * - no ``i_quiesce_ack`` within the quiesce timeout
+     - QUIESCE
+     - ABORTED
+   * - ``i_quiesce_ack`` falls while the run holds the path
      - QUIESCE
      - ABORTED
    * - CTRL.STOP written
@@ -1108,6 +1113,23 @@ Aborts
    * - the tester owns the path, so the request is refused
      - REFUSED
      - ABORTED
+
+The quiesce timeout counts rising edges of ``i_clk`` from the first edge at
+which ``o_quiesce_req`` is high, as edge 1. If ``i_quiesce_ack`` has not been
+sampled high at any of edges 1 to QUIESCE_TIMEOUT, the run is aborted with
+cause QUIESCE, so an acknowledge at edge QUIESCE_TIMEOUT is in time. The manager
+withdraws its request at that edge and ``o_quiesce_req`` falls at edge
+QUIESCE_TIMEOUT + 1, before the clock controller can take a later acknowledge.
+``o_scan_en`` therefore never rises after a timeout. Should it rise all the
+same, the controlled reset sequence follows, because that sequence depends only
+on whether ``o_scan_en`` rose. After a core reset, ``o_quiesce_req`` rises only
+when the CUT reset has ended, and the count starts with it.
+
+The acknowledge must stay high while the run holds the path. If it falls during
+the RISE_SETTLE wait or in mid-run, the clock controller releases the path (in
+mid-run it stops reporting the path ready) and the run is aborted with cause
+QUIESCE. ``o_scan_en`` has risen in both cases, so the controlled reset
+sequence follows.
 
 The watchdog counts ``i_clk`` cycles from the start of each session and
 restarts at the re-run. An abort stops the run after any launch-capture pair in
@@ -1220,8 +1242,8 @@ of a start (by CTRL.START or ``i_lbist_start``) is accepted and used by the run.
      - 0
    * - ``6'h0e``
      - PROGRESS
-     - read only. 15:0 patterns captured in the current run of the session
-       (modulo 65,536), 23:16 the current window
+     - read only. 15:0 PATTERNS: captures completed in the current run of the
+       session (modulo 65,536). 23:16 WINDOW: checkpoints taken in it
      - 0
    * - ``6'h0f``
      - VERSION
@@ -1280,9 +1302,15 @@ turns one legal value into another:
      - NONE 0, FOUND 1, NOT_REPRODUCED 2, UNKNOWN 3
 
 A start sets the RESULT of every session to NONE, then each enabled session to
-RUNNING when it begins and to its result when it ends. While the fault
-detection alarm is set, every RESULT reads as FAIL with cause ALARM and
-STATUS.FAIL and STATUS.ALARM are set, so no register shows a pass.
+RUNNING when it begins and to its result when it ends. RESULT.WINDOW is 0
+unless DIAG is FOUND. While the fault detection alarm is set, every RESULT
+reads as FAIL with cause ALARM and STATUS.FAIL and STATUS.ALARM are set, so no
+register shows a pass.
+
+PROGRESS follows the session running. PROGRESS.PATTERNS counts its completed
+captures and restarts from 0 at the start of each session and at the start of
+the re-run. PROGRESS.WINDOW counts the checkpoints taken in the current run of
+the session, so it stops at ``W - 1``. Both keep their values after the run.
 
 ``o_fault`` is high while the alarm is set or while a session of the last run
 has RESULT FAIL; CLEAR and the next start clear the second part. ``o_irq`` is

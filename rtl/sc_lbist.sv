@@ -28,6 +28,7 @@ module sc_lbist
     // Functional side and fault line
     input  logic i_lbist_start,
     input  logic i_wake_req,
+    input  logic i_quiesce_ack,
     input  logic i_alarm,
     output logic o_irq,
     output logic o_fail,
@@ -186,6 +187,7 @@ module sc_lbist
       .o_progress_window     (progress_window),
       .i_lbist_start         (i_lbist_start),
       .i_wake_req            (i_wake_req),
+      .i_quiesce_ack         (i_quiesce_ack),
       .i_alarm               (i_alarm),
       .o_lbist_req           (o_lbist_req),
       .o_capture_cfg         (o_capture_cfg),

@@ -32,6 +32,7 @@ module sc_lbist_seq
     // Functional side
     input logic i_lbist_start,
     input logic i_wake_req,
+    input logic i_quiesce_ack,
     input logic i_alarm,
 
     // Clock controller
@@ -79,15 +80,13 @@ module sc_lbist_seq
     input  logic [      MISR_WIDTH-1:0] i_ram_rdata
 );
 
-  // The clock controller reports the path ready max(RISE_SETTLE, 2) cycles
-  // after it sees the acknowledge. The acknowledge itself is not visible here,
-  // so the timeout is counted on path ready with that delay added.
-  localparam logic [3:0] READY_DELAY_MIN = 4'd2;
-  localparam int unsigned QUIESCE_COUNT_WIDTH = TIMEOUT_WIDTH + 1;
-
   // An abort before this many request cycles waits for them, so that a refusal
-  // of the request is always seen before the release
+  // of the request is always seen before the release. A quiesce timeout does
+  // not wait, because the acknowledge must not be taken after it.
   localparam int unsigned REQUEST_SETTLE = 3;
+  localparam int unsigned REQUEST_AGE_WIDTH = $clog2(REQUEST_SETTLE + 1);
+  localparam logic [REQUEST_AGE_WIDTH-1:0] REQUEST_AGE_MAX = REQUEST_AGE_WIDTH'(REQUEST_SETTLE);
+  localparam logic [TIMEOUT_WIDTH-1:0] QUIESCE_EDGE_FIRST = TIMEOUT_WIDTH'(1);
 
   // A new session waits this many cycles after the last shift, so that no
   // unload of the previous one reaches the MISR after the signature clear
@@ -128,141 +127,145 @@ module sc_lbist_seq
   endfunction
 
   // Run control
-  lbist_state_e                             state_r;
-  lbist_state_e                             state_nxt;
-  logic                                     busy_r;
-  logic                                     busy_nxt;
-  logic                                     started_r;
-  logic                                     started_nxt;
-  logic                                     done_r;
-  logic                                     done_nxt;
-  logic                                     lbist_start_prev_r;
-  logic                                     request_r;
-  logic                                     request_nxt;
-  logic                                     requested_r;
-  logic                                     requested_nxt;
-  logic                                     refused_seen_r;
-  logic                                     refused_seen_nxt;
-  logic                                     owned_r;
-  logic                                     owned_nxt;
-  logic           [QUIESCE_COUNT_WIDTH-1:0] quiesce_count_r;
-  logic           [QUIESCE_COUNT_WIDTH-1:0] quiesce_count_nxt;
-  logic           [     WATCHDOG_WIDTH-1:0] watchdog_count_r;
-  logic           [     WATCHDOG_WIDTH-1:0] watchdog_count_nxt;
-  logic                                     abort_pending_r;
-  logic                                     abort_pending_nxt;
-  lbist_cause_e                             cause_r;
-  lbist_cause_e                             cause_nxt;
+  lbist_state_e                           state_r;
+  lbist_state_e                           state_nxt;
+  logic                                   busy_r;
+  logic                                   busy_nxt;
+  logic                                   started_r;
+  logic                                   started_nxt;
+  logic                                   done_r;
+  logic                                   done_nxt;
+  logic                                   lbist_start_prev_r;
+  logic                                   request_r;
+  logic                                   request_nxt;
+  logic                                   requested_r;
+  logic                                   requested_nxt;
+  logic                                   refused_seen_r;
+  logic                                   refused_seen_nxt;
+  logic                                   owned_r;
+  logic                                   owned_nxt;
+  logic           [REQUEST_AGE_WIDTH-1:0] request_age_r;
+  logic           [REQUEST_AGE_WIDTH-1:0] request_age_nxt;
+  logic           [    TIMEOUT_WIDTH-1:0] quiesce_edge_r;
+  logic           [    TIMEOUT_WIDTH-1:0] quiesce_edge_nxt;
+  logic                                   ack_seen_r;
+  logic                                   ack_seen_nxt;
+  logic           [   WATCHDOG_WIDTH-1:0] watchdog_count_r;
+  logic           [   WATCHDOG_WIDTH-1:0] watchdog_count_nxt;
+  logic                                   abort_pending_r;
+  logic                                   abort_pending_nxt;
+  lbist_cause_e                           cause_r;
+  lbist_cause_e                           cause_nxt;
 
   // Session control
-  session_index_t                           session_r;
-  session_index_t                           session_nxt;
-  logic                                     session_started_r;
-  logic                                     session_started_nxt;
-  logic                                     rerun_r;
-  logic                                     rerun_nxt;
-  logic                                     session_failed_r;
-  logic                                     session_failed_nxt;
-  logic                                     session_ended_r;
-  logic                                     session_ended_nxt;
-  session_index_t                           report_index_r;
-  session_index_t                           report_index_nxt;
-  logic                                     report_write_r;
-  logic                                     report_write_nxt;
-  session_index_t                           report_session_r;
-  session_index_t                           report_session_nxt;
-  lbist_report_t                            report_r;
-  lbist_report_t                            report_nxt;
-  logic                                     seed_load_r;
-  logic                                     seed_load_nxt;
-  logic                                     mask_write_r;
-  logic                                     mask_write_nxt;
-  logic                                     clear_signature_r;
-  logic                                     clear_signature_nxt;
-  logic                                     capture_start_r;
-  logic                                     capture_start_nxt;
-  logic                                     capture_pending_r;
-  logic                                     capture_pending_nxt;
-  logic           [      PATTERN_WIDTH-1:0] capture_count_r;
-  logic           [      PATTERN_WIDTH-1:0] capture_count_nxt;
-  logic           [      PENDING_WIDTH-1:0] unload_pending_r;
-  logic           [      PENDING_WIDTH-1:0] unload_pending_nxt;
-  logic           [        DRAIN_WIDTH-1:0] drain_r;
-  logic           [        DRAIN_WIDTH-1:0] drain_nxt;
+  session_index_t                         session_r;
+  session_index_t                         session_nxt;
+  logic                                   session_started_r;
+  logic                                   session_started_nxt;
+  logic                                   rerun_r;
+  logic                                   rerun_nxt;
+  logic                                   session_failed_r;
+  logic                                   session_failed_nxt;
+  logic                                   session_ended_r;
+  logic                                   session_ended_nxt;
+  session_index_t                         report_index_r;
+  session_index_t                         report_index_nxt;
+  logic                                   report_write_r;
+  logic                                   report_write_nxt;
+  session_index_t                         report_session_r;
+  session_index_t                         report_session_nxt;
+  lbist_report_t                          report_r;
+  lbist_report_t                          report_nxt;
+  logic                                   seed_load_r;
+  logic                                   seed_load_nxt;
+  logic                                   mask_write_r;
+  logic                                   mask_write_nxt;
+  logic                                   clear_signature_r;
+  logic                                   clear_signature_nxt;
+  logic                                   capture_start_r;
+  logic                                   capture_start_nxt;
+  logic                                   capture_pending_r;
+  logic                                   capture_pending_nxt;
+  logic           [    PATTERN_WIDTH-1:0] capture_count_r;
+  logic           [    PATTERN_WIDTH-1:0] capture_count_nxt;
+  logic           [    PENDING_WIDTH-1:0] unload_pending_r;
+  logic           [    PENDING_WIDTH-1:0] unload_pending_nxt;
+  logic           [      DRAIN_WIDTH-1:0] drain_r;
+  logic           [      DRAIN_WIDTH-1:0] drain_nxt;
 
   // Load side
-  logic                                     load_active_r;
-  logic                                     load_active_nxt;
-  len_t                                     load_index_r;
-  len_t                                     load_index_nxt;
-  logic           [      PATTERN_WIDTH-1:0] load_pattern_r;
-  logic           [      PATTERN_WIDTH-1:0] load_pattern_nxt;
-  logic                                     load_flush_r;
-  logic                                     load_flush_nxt;
-  logic                                     load_response_r;
-  logic                                     load_response_nxt;
-  logic                                     chain_valid_r;
-  logic                                     chain_valid_nxt;
-  slice_t                                   chain_r;
-  len_t                                     chain_index_r;
-  logic                                     chain_last_r;
-  logic                                     chain_last_nxt;
-  logic                                     chain_response_r;
-  logic                                     chain_response_nxt;
+  logic                                   load_active_r;
+  logic                                   load_active_nxt;
+  len_t                                   load_index_r;
+  len_t                                   load_index_nxt;
+  logic           [    PATTERN_WIDTH-1:0] load_pattern_r;
+  logic           [    PATTERN_WIDTH-1:0] load_pattern_nxt;
+  logic                                   load_flush_r;
+  logic                                   load_flush_nxt;
+  logic                                   load_response_r;
+  logic                                   load_response_nxt;
+  logic                                   chain_valid_r;
+  logic                                   chain_valid_nxt;
+  slice_t                                 chain_r;
+  len_t                                   chain_index_r;
+  logic                                   chain_last_r;
+  logic                                   chain_last_nxt;
+  logic                                   chain_response_r;
+  logic                                   chain_response_nxt;
 
   // Checkpoints and signature compare
-  window_t                                  window_r;
-  window_t                                  window_nxt;
-  logic                                     ram_en_r;
-  logic                                     ram_en_nxt;
-  window_t                                  ram_addr_r;
-  window_t                                  ram_addr_nxt;
-  logic                                     table_read_r;
-  logic                                     table_equal_valid_r;
-  compare_t                                 table_equal_r;
-  logic                                     final_sample_r;
-  logic                                     final_sample_nxt;
-  logic                                     final_equal_valid_r;
-  logic                                     final_equal_valid_nxt;
-  compare_t                                 final_equal_r;
+  window_t                                window_r;
+  window_t                                window_nxt;
+  logic                                   ram_en_r;
+  logic                                   ram_en_nxt;
+  window_t                                ram_addr_r;
+  window_t                                ram_addr_nxt;
+  logic                                   table_read_r;
+  logic                                   table_equal_valid_r;
+  compare_t                               table_equal_r;
+  logic                                   final_sample_r;
+  logic                                   final_sample_nxt;
+  logic                                   final_equal_valid_r;
+  logic                                   final_equal_valid_nxt;
+  compare_t                               final_equal_r;
 
   // Decoded conditions
-  lbist_session_t                           session;
-  len_t                                     last_index;
-  window_t                                  last_window;
-  logic           [       NUM_SESSIONS-1:0] enabled;
-  logic           [       NUM_SESSIONS-1:0] candidates;
-  logic                                     candidate_found;
-  session_index_t                           candidate;
-  logic                                     start_event;
-  logic                                     path_ours;
-  logic                                     in_session;
-  logic                                     abortable;
-  logic                                     request_settled;
-  logic           [                    3:0] ready_delay;
-  logic           [QUIESCE_COUNT_WIDTH-1:0] quiesce_limit;
-  logic                                     quiesce_timeout;
-  logic                                     watchdog_hit;
-  logic                                     path_lost;
-  logic                                     abort_event;
-  lbist_cause_e                             abort_cause;
-  logic                                     abort_any;
-  lbist_result_e                            abort_result;
-  logic                                     quiet;
-  logic                                     shifted;
-  logic                                     shifted_last;
-  logic                                     prime_now;
-  logic                                     load_start_ok;
-  logic                                     load_go;
-  logic                                     table_busy;
-  logic                                     table_mismatch;
-  logic                                     final_ready;
-  logic                                     final_match;
-  logic                                     flush_unload_done;
-  logic                                     checkpoint_compare;
-  logic                                     diag_go;
-  logic                                     seed_enter;
-  logic                                     report_here;
+  lbist_session_t                         session;
+  len_t                                   last_index;
+  window_t                                last_window;
+  logic           [     NUM_SESSIONS-1:0] enabled;
+  logic           [     NUM_SESSIONS-1:0] candidates;
+  logic                                   candidate_found;
+  session_index_t                         candidate;
+  logic                                   start_event;
+  logic                                   path_ours;
+  logic                                   in_session;
+  logic                                   abortable;
+  logic                                   request_settled;
+  logic                                   quiesce_sample;
+  logic                                   quiesce_timeout;
+  logic                                   ack_lost;
+  logic                                   watchdog_hit;
+  logic                                   path_lost;
+  logic                                   abort_event;
+  lbist_cause_e                           abort_cause;
+  logic                                   abort_any;
+  lbist_result_e                          abort_result;
+  logic                                   quiet;
+  logic                                   shifted;
+  logic                                   shifted_last;
+  logic                                   prime_now;
+  logic                                   load_start_ok;
+  logic                                   load_go;
+  logic                                   table_busy;
+  logic                                   table_mismatch;
+  logic                                   final_ready;
+  logic                                   final_match;
+  logic                                   flush_unload_done;
+  logic                                   checkpoint_compare;
+  logic                                   diag_go;
+  logic                                   seed_enter;
+  logic                                   report_here;
 
   // Decode the running session
   assign session = i_sessions[session_r];
@@ -291,14 +294,18 @@ module sc_lbist_seq
   assign in_session = (state_r == LB_ST_SEED) | (state_r == LB_ST_SHIFT) |
       (state_r == LB_ST_CAPTURE) | (state_r == LB_ST_FLUSH) | (state_r == LB_ST_COMPARE);
   assign abortable = (state_r == LB_ST_QUIESCE) | (state_r == LB_ST_NEXT) | in_session;
-  assign request_settled = quiesce_count_r >= QUIESCE_COUNT_WIDTH'(REQUEST_SETTLE);
+  assign request_settled = request_age_r == REQUEST_AGE_MAX;
+
+  // Mark the edges at which the clock controller holds o_quiesce_req. It is
+  // high exactly when the controller is not idle. The first edge after the
+  // request is skipped, because a controller held by the tester is not idle
+  // either and its refusal is only visible one cycle later.
+  assign quiesce_sample = requested_r & (request_age_r != '0) & ~i_occ_idle;
 
   // Detect the abort causes
-  assign ready_delay = (i_timing.rise_settle > READY_DELAY_MIN) ? i_timing.rise_settle :
-      READY_DELAY_MIN;
-  assign quiesce_limit = QUIESCE_COUNT_WIDTH'(i_quiesce_timeout) + QUIESCE_COUNT_WIDTH'(ready_delay);
-  assign quiesce_timeout = (state_r == LB_ST_QUIESCE) & requested_r & ~path_ours &
-      (quiesce_count_r >= quiesce_limit);
+  assign quiesce_timeout = (state_r == LB_ST_QUIESCE) & quiesce_sample & ~ack_seen_r &
+      ~i_quiesce_ack & (quiesce_edge_r >= i_quiesce_timeout);
+  assign ack_lost = (state_r == LB_ST_QUIESCE) & ack_seen_r & ~path_ours & ~i_quiesce_ack;
   assign watchdog_hit = in_session & (watchdog_count_r == i_watchdog);
   assign path_lost = owned_r & ~path_ours & ((state_r == LB_ST_NEXT) | in_session);
 
@@ -315,7 +322,7 @@ module sc_lbist_seq
       abort_cause = CAUSE_STOP;
     end else if (watchdog_hit) begin
       abort_cause = CAUSE_WATCHDOG;
-    end else if (quiesce_timeout || path_lost) begin
+    end else if (quiesce_timeout || ack_lost || path_lost) begin
       abort_cause = CAUSE_QUIESCE;
     end else begin
       abort_event = 1'b0;
@@ -358,7 +365,9 @@ module sc_lbist_seq
     requested_nxt       = requested_r;
     refused_seen_nxt    = refused_seen_r;
     owned_nxt           = owned_r;
-    quiesce_count_nxt   = quiesce_count_r;
+    request_age_nxt     = request_age_r;
+    quiesce_edge_nxt    = quiesce_edge_r;
+    ack_seen_nxt        = ack_seen_r;
     watchdog_count_nxt  = watchdog_count_r;
     abort_pending_nxt   = abort_pending_r | abort_event;
     cause_nxt           = cause_r;
@@ -384,7 +393,9 @@ module sc_lbist_seq
     if (!abort_pending_r && abort_event) begin
       cause_nxt = abort_cause;
     end
-    if ((state_r == LB_ST_QUIESCE) && requested_r && i_lbist_refused) begin
+    // Note a refusal also after a quiesce timeout, which can withdraw the
+    // request before the refusal of a tie lost to the tester arrives
+    if (requested_r && i_lbist_refused) begin
       refused_seen_nxt = 1'b1;
     end
     if (in_session) begin
@@ -400,7 +411,9 @@ module sc_lbist_seq
           requested_nxt       = 1'b0;
           refused_seen_nxt    = 1'b0;
           owned_nxt           = 1'b0;
-          quiesce_count_nxt   = '0;
+          request_age_nxt     = '0;
+          quiesce_edge_nxt    = QUIESCE_EDGE_FIRST;
+          ack_seen_nxt        = 1'b0;
           abort_pending_nxt   = 1'b0;
           cause_nxt           = CAUSE_NONE;
           session_nxt         = '0;
@@ -421,15 +434,22 @@ module sc_lbist_seq
           end else if (enabled == '0) begin
             state_nxt = LB_ST_RELEASE;
           end else begin
-            request_nxt       = 1'b1;
-            requested_nxt     = 1'b1;
-            quiesce_count_nxt = '0;
+            request_nxt   = 1'b1;
+            requested_nxt = 1'b1;
           end
         end else begin
-          if (quiesce_count_r != '1) begin
-            quiesce_count_nxt = quiesce_count_r + 1'b1;
+          // Count the request cycles and the quiesce edges
+          if (!request_settled) begin
+            request_age_nxt = request_age_r + 1'b1;
           end
-          if (abort_any && request_settled) begin
+          if (quiesce_sample && quiesce_edge_r != '1) begin
+            quiesce_edge_nxt = quiesce_edge_r + 1'b1;
+          end
+          if (quiesce_sample && i_quiesce_ack) begin
+            ack_seen_nxt = 1'b1;
+          end
+
+          if (abort_any && (request_settled || quiesce_timeout)) begin
             state_nxt        = LB_ST_REPORT;
             request_nxt      = 1'b0;
             report_index_nxt = '0;
@@ -685,7 +705,9 @@ module sc_lbist_seq
       requested_r         <= 1'b0;
       refused_seen_r      <= 1'b0;
       owned_r             <= 1'b0;
-      quiesce_count_r     <= '0;
+      request_age_r       <= '0;
+      quiesce_edge_r      <= QUIESCE_EDGE_FIRST;
+      ack_seen_r          <= 1'b0;
       watchdog_count_r    <= '0;
       abort_pending_r     <= 1'b0;
       cause_r             <= CAUSE_NONE;
@@ -718,7 +740,9 @@ module sc_lbist_seq
       requested_r         <= requested_nxt;
       refused_seen_r      <= refused_seen_nxt;
       owned_r             <= owned_nxt;
-      quiesce_count_r     <= quiesce_count_nxt;
+      request_age_r       <= request_age_nxt;
+      quiesce_edge_r      <= quiesce_edge_nxt;
+      ack_seen_r          <= ack_seen_nxt;
       watchdog_count_r    <= watchdog_count_nxt;
       abort_pending_r     <= (state_nxt == LB_ST_IDLE) ? 1'b0 : abort_pending_nxt;
       cause_r             <= cause_nxt;
@@ -878,6 +902,10 @@ module sc_lbist_seq
   a_request_held :
   assert property ($fell(request_r) |-> state_r inside {LB_ST_REPORT, LB_ST_RELEASE})
   else $error("path request dropped during a run");
+
+  a_timeout_withdraws :
+  assert property (quiesce_timeout |=> !request_r && state_r == LB_ST_REPORT)
+  else $error("path request held after a quiesce timeout");
 
   a_request_in_run :
   assert property (request_r |-> busy_r)

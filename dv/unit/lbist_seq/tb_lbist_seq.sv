@@ -61,8 +61,9 @@ module tb_lbist_seq;
   logic                                quiesce_ack;
   logic                                ate_req = 1'b0;
   logic                                ack_drop = 1'b0;
-  int                                  ack_delay = 3;
-  int                                  request_cycles;
+  int                                  ack_first = 4;
+  int                                  ack_last = NEVER;
+  int                                  quiesce_edges;
 
   // Clock controller
   logic                                lbist_req;
@@ -137,6 +138,7 @@ module tb_lbist_seq;
       .o_progress_window     (progress_window),
       .i_lbist_start         (lbist_start),
       .i_wake_req            (wake_req),
+      .i_quiesce_ack         (quiesce_ack),
       .i_alarm               (alarm),
       .o_lbist_req           (lbist_req),
       .o_capture_cfg         (capture_cfg),
@@ -276,16 +278,16 @@ module tb_lbist_seq;
     if (ram_en) ram_rdata <= table_ram[ram_addr];
   end
 
-  // Functional side: acknowledge ack_delay cycles after the request
+  // Functional side. The edges at which o_quiesce_req is high are numbered
+  // from 1, and the acknowledge is high at edges ack_first to ack_last.
   always_ff @(posedge clk) begin
-    if (!rst_n || !quiesce_req) begin
-      quiesce_ack    <= 1'b0;
-      request_cycles <= 0;
-    end else begin
-      request_cycles <= request_cycles + 1;
-      if (ack_drop) quiesce_ack <= 1'b0;
-      else if (ack_delay != NEVER && request_cycles + 1 >= ack_delay) quiesce_ack <= 1'b1;
-    end
+    if (!rst_n || !quiesce_req) quiesce_edges <= 0;
+    else quiesce_edges <= quiesce_edges + 1;
+  end
+
+  always_comb begin
+    quiesce_ack = quiesce_req && !ack_drop && ack_first != NEVER &&
+        quiesce_edges + 1 >= ack_first && (ack_last == NEVER || quiesce_edges + 1 <= ack_last);
   end
 
   // Circuit under test, clocked by the CUT clock. The scan inputs are taken
@@ -352,6 +354,9 @@ module tb_lbist_seq;
   int            runs_started = 0;
   int            runs_done = 0;
   int            request_cycles_seen = 0;
+  int            request_wait_seen = 0;
+  int            quiesce_edges_seen = 0;
+  int            first_ack_edge = NEVER;
   logic          scan_en_rose = 1'b0;
   logic          cut_reset_seen = 1'b0;
 
@@ -370,6 +375,11 @@ module tb_lbist_seq;
       end
       if (done) runs_done++;
       if (lbist_req) request_cycles_seen++;
+      if (lbist_req && !quiesce_req && quiesce_edges_seen == 0) request_wait_seen++;
+      if (quiesce_req) begin
+        quiesce_edges_seen++;
+        if (quiesce_ack && first_ack_edge == NEVER) first_ack_edge = quiesce_edges_seen;
+      end
       if (scan_en) scan_en_rose = 1'b1;
       if (!cut_rst_n) cut_reset_seen = 1'b1;
     end
@@ -553,7 +563,8 @@ module tb_lbist_seq;
     alarm               = 1'b0;
     ate_req             = 1'b0;
     ack_drop            = 1'b0;
-    ack_delay           = 3;
+    ack_first           = 4;
+    ack_last            = NEVER;
     defect              = NO_DEFECT;
     defect_session      = 0;
     watch_abort         = 1'b0;
@@ -563,7 +574,42 @@ module tb_lbist_seq;
     scan_en_rose        = 1'b0;
     cut_reset_seen      = 1'b0;
     request_cycles_seen = 0;
+    request_wait_seen   = 0;
+    quiesce_edges_seen  = 0;
+    first_ack_edge      = NEVER;
     @(posedge clk);
+  endtask
+
+  // Check a run that the quiesce timeout ended: the request stays up through
+  // edge QUIESCE_TIMEOUT, falls at the next edge and the CUT is never touched
+  task automatic check_timeout(int timeout);
+    checks++;
+    if (quiesce_edges_seen != timeout + 1) begin
+      fail($sformatf(
+           "%s: o_quiesce_req high at %0d edges for a timeout of %0d",
+           test_name,
+           quiesce_edges_seen,
+           timeout
+           ));
+    end
+    if (scan_en_rose) fail($sformatf("%s: scan enable rose after a quiesce timeout", test_name));
+    if (cut_reset_seen) fail($sformatf("%s: CUT reset after a quiesce timeout", test_name));
+  endtask
+
+  // Check a run whose acknowledge came in time at the given edge
+  task automatic check_ack_in_time(int edge_number);
+    checks++;
+    if (first_ack_edge != edge_number) begin
+      fail($sformatf(
+           "%s: first acknowledge at edge %0d, meant for edge %0d",
+           test_name,
+           first_ack_edge,
+           edge_number
+           ));
+    end
+    if (!scan_en_rose || !cut_reset_seen) begin
+      fail($sformatf("%s: no scan enable or no CUT reset after an acknowledge", test_name));
+    end
   endtask
 
   // Start a run by CTRL.START or by a rising edge of i_lbist_start
@@ -868,7 +914,7 @@ module tb_lbist_seq;
     begin_test("dr5_wake_before_ack");
     set_session(0, 64'h1, 3, 8, 16'h0000, 1'b0);
     set_session(2, 64'h2, 3, 8, 16'h0000, 1'b0);
-    ack_delay   = NEVER;
+    ack_first   = NEVER;
     expected[0] = aborted(CAUSE_WAKE);
     expected[2] = aborted(CAUSE_WAKE);
     start_run();
@@ -878,40 +924,53 @@ module tb_lbist_seq;
     check_results();
     if (scan_en_rose || cut_reset_seen) fail("CUT touched without an acknowledge");
 
-    // Quiesce timeout: the request is held exactly QUIESCE_TIMEOUT plus the ready delay
+    // Quiesce timeout: no acknowledge at edges 1 to QUIESCE_TIMEOUT
     begin_test("dr5_quiesce_timeout");
     set_session(1, 64'h1, 3, 8, 16'h0000, 1'b0);
     set_session(3, 64'h2, 3, 8, 16'h0000, 1'b0);
-    ack_delay = NEVER;
+    ack_first = NEVER;
     quiesce_timeout = 16'd20;
     expected[1] = aborted(CAUSE_QUIESCE);
     expected[3] = aborted(CAUSE_QUIESCE);
     start_run();
     wait_done();
     check_results();
-    if (scan_en_rose || cut_reset_seen) fail("CUT touched after a quiesce timeout");
-    if (request_cycles_seen != 20 + 4 + 1) begin
-      fail($sformatf("request held %0d cycles for a timeout of 20", request_cycles_seen));
+    check_timeout(20);
+
+    // An acknowledge at edge QUIESCE_TIMEOUT is in time, one edge later is not
+    for (int timeout = 1; timeout <= 20; timeout += 19) begin
+      begin_test($sformatf("quiesce_ack_at_edge_%0d_of_%0d", timeout, timeout));
+      set_session(1, 64'h77, 3, 8, 16'h0000, 1'b0);
+      quiesce_timeout = 16'(timeout);
+      ack_first = timeout;
+      expected[1] = PASS;
+      start_run();
+      wait_done();
+      check_results();
+      check_ack_in_time(timeout);
+
+      begin_test($sformatf("quiesce_ack_at_edge_%0d_of_%0d", timeout + 1, timeout));
+      set_session(1, 64'h77, 3, 8, 16'h0000, 1'b0);
+      quiesce_timeout = 16'(timeout);
+      ack_first = timeout + 1;
+      expected[1] = aborted(CAUSE_QUIESCE);
+      start_run();
+      wait_done();
+      check_results();
+      check_timeout(timeout);
     end
 
-    // An acknowledge in the last cycle of the timeout is in time
-    begin_test("quiesce_ack_last_cycle");
-    set_session(1, 64'h77, 3, 8, 16'h0000, 1'b0);
+    // An acknowledge that falls before the path is ready, so scan enable rose
+    begin_test("ack_lost_before_ready");
+    set_session(2, 64'h78, 3, 8, 16'h0000, 1'b0);
     quiesce_timeout = 16'd20;
-    ack_delay = 19;
-    expected[1] = PASS;
+    ack_first = 5;
+    ack_last = 6;
+    expected[2] = aborted(CAUSE_QUIESCE);
     start_run();
     wait_done();
     check_results();
-
-    begin_test("quiesce_ack_late");
-    set_session(1, 64'h77, 3, 8, 16'h0000, 1'b0);
-    quiesce_timeout = 16'd20;
-    ack_delay = 20;
-    expected[1] = aborted(CAUSE_QUIESCE);
-    start_run();
-    wait_done();
-    check_results();
+    if (!scan_en_rose || !cut_reset_seen) fail("no CUT reset after scan enable rose");
 
     // Wake in each phase of a session
     begin_test("wake_in_load");
@@ -1127,6 +1186,52 @@ module tb_lbist_seq;
     end
     wait_done();
     check_results();
+
+    // A start pin held high through a core reset starts no run
+    begin_test("start_pin_through_reset");
+    set_session(0, 64'h1f, 2, 8, 16'h0000, 1'b0);
+    rst_n <= 1'b0;
+    lbist_start <= 1'b1;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (30) @(posedge clk);
+    checks++;
+    if (busy || runs_started != runs_done || request_cycles_seen != 0) begin
+      fail("a start pin held through a reset started a run");
+    end
+    lbist_start <= 1'b0;
+    runs_started = 0;
+    runs_done = 0;
+
+    // The CUT reset after a core reset delays o_quiesce_req, and the timeout
+    // counts from the request of the clock controller, not from the start
+    for (int late = 0; late <= 1; late++) begin
+      begin_test($sformatf("quiesce_after_core_reset_ack_%0d", 20 + late));
+      set_session(3, 64'h79, 3, 8, 16'h0000, 1'b0);
+      quiesce_timeout = 16'd20;
+      ack_first = 20 + late;
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      runs_started = 0;
+      runs_done = 0;
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      expected[3] = late ? aborted(CAUSE_QUIESCE) : PASS;
+      while (!cut_rst_n) @(posedge clk);
+      cut_reset_seen = 1'b0;
+      wait_done();
+      check_results();
+      if (request_wait_seen < 5) begin
+        fail($sformatf(
+             "o_quiesce_req followed the path request after %0d edges, not delayed",
+             request_wait_seen
+             ));
+      end
+      if (late) check_timeout(20);
+      else check_ack_in_time(20);
+    end
 
     // Core reset in a load, then a start in the first cycle after it
     begin_test("reset_in_session");
