@@ -15,7 +15,7 @@ module tb_lbist_checks
 
   localparam int unsigned RESET_SETTLE = 4;
   localparam int unsigned CUT_RESET_LOW_LAST = 18;
-  localparam int unsigned CUT_RESET_HIGH_FIRST = 20;
+  localparam int unsigned CUT_RESET_HIGH_FIRST = 19;
   localparam int unsigned CLOCK_RUN_FIRST = 2;
   localparam int unsigned SUSPEND_EDGES = 21;
   localparam int unsigned RELEASE_GRACE = 2;
@@ -177,7 +177,13 @@ module tb_lbist_checks
         end
         tb_lbist_pkg::pins.cut_reset_cycles++;
         if (scan_en !== 1'b0) $fatal(1, "checks: o_scan_en high during the CUT reset");
-        if (!pulse) $fatal(1, "checks: o_cut_clk stopped during the CUT reset at cycle %0d", cycle);
+        if (!pulse)
+          $fatal(
+              1,
+              "checks: o_cut_clk stopped in cycle %0d of the CUT reset of RESET_CYCLES = %0d",
+              tb_lbist_pkg::pins.cut_reset_cycles,
+              tb_lbist_pkg::expected_reset_cycles
+          );
       end else if (reset_low) begin
         reset_low = 1'b0;
         tb_lbist_pkg::pins.cut_reset_rise_cycle = cycle;

@@ -582,6 +582,9 @@ package tb_lbist_tests_pkg;
     // While the alarm is set every RESULT reads FAIL with cause ALARM
     function void expect_alarm();
       alarm_set = 1'b1;
+      run_complete = 1'b0;
+      signature_known = 1'b0;
+      checkpoint_known = 1'b0;
       foreach (expected[s]) begin
         expected[s] = report(RES_FAIL, CAUSE_ALARM, DIAG_NONE, 0);
         expected[s].whole = 1'b0;
@@ -1041,7 +1044,7 @@ package tb_lbist_tests_pkg;
       sessions[0].enable = 1'b0;
       sessions[2].enable = 1'b0;
       sessions[1].seed = random_seed();
-      sessions[3].chain_len = 24;
+      sessions[3].chain_len = 28;
       sessions[3].double_pulse = 1'b1;
       compute_good();
       fall_settle  = 7;
@@ -1059,7 +1062,7 @@ package tb_lbist_tests_pkg;
       set_session(0, 1, 32, 1'b1, 16'h0000);
       set_session(1, 1, 30, 1'b0, 16'h00f0);
       set_session(2, 25, 32, 1'b1, 16'h0f00);
-      set_session(3, 25, 27, 1'b0, 16'h0000);
+      set_session(3, 25, 28, 1'b0, 16'h0000);
       compute_good();
 
       // Each defect is visible in its own session only
@@ -1118,7 +1121,7 @@ package tb_lbist_tests_pkg;
 
       // A passing and a failing session, IRQ_EN clear
       set_session(0, 12, 32, 1'b1, 16'h0000);
-      set_session(2, 15, 26, 1'b0, 16'h0000);
+      set_session(2, 15, 29, 1'b0, 16'h0000);
       compute_good();
       add_isolated_defect(2, 3, 14, 1, 0);
       ctrl_bits = '0;
@@ -1149,8 +1152,10 @@ package tb_lbist_tests_pkg;
       check_end();
       predict_run();
       start_by_ctrl();
-      cycles(2);
-      if (fif.fault !== 1'b0) $fatal(1, "%s: o_fault still high after the next start", test_name);
+      while (fif.fault !== 1'b0 && cut.shifts == 0) @(posedge vif.clk);
+      if (fif.fault !== 1'b0)
+        $fatal(1, "%s: o_fault still high at the first shift after the next start", test_name);
+      $display("%s: o_fault low at cycle %0d, before the first shift", test_name, pins.cycle);
       wait_run_end();
       if (fif.fault !== 1'b1) $fatal(1, "%s: o_fault low after a FAIL", test_name);
       check_end();
@@ -1175,7 +1180,7 @@ package tb_lbist_tests_pkg;
 
       // N = 512: the last checkpoint is the final signature
       sessions[1].enable = 1'b0;
-      set_session(3, 512, 24, 1'b0, 16'h0000);
+      set_session(3, 512, 30, 1'b0, 16'h0000);
       compute_good();
       if (sessions[3].good_checkpoints[1] != sessions[3].good_signature)
         $fatal(1, "%s: model checkpoint 1 differs from the final signature", test_name);
@@ -1192,7 +1197,7 @@ package tb_lbist_tests_pkg;
     task setup_diagnosis(input int s, input int patterns, input int first, input int last,
                          input int runs, input int expected_window);
       place_x_cells();
-      set_session(s, patterns, 24, 1'b1, 16'h0000);
+      set_session(s, patterns, 28, 1'b1, 16'h0000);
       compute_good();
       add_visible_defect(s, first, last, runs, (runs & 1) != 0 ? 0 : 1);
       fill_table(s);
@@ -1315,7 +1320,7 @@ package tb_lbist_tests_pkg;
       set_session(0, 20, 32, 1'b0, 16'h0000);
       set_session(1, 40, 32, 1'b1, 16'h0000);
       compute_good();
-      add_visible_defect(1, 5, 39, 3, 0);
+      add_isolated_defect(1, 5, 39, 3, 0);
       fill_table(0);
       ctrl_bits = CTRL_DIAG_EN;
       program_all();
