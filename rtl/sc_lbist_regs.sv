@@ -82,6 +82,12 @@ module sc_lbist_regs
   localparam int unsigned PARITY_WATCHDOG = 3;
   localparam int unsigned PARITY_TAG = 4;
 
+  // Table work left at a start finishes in the first cycles of the run. It is
+  // at most one posted write, the entry TABLE_INDEX names and the entry after
+  // it, one RAM cycle each, and a run writes no entry.
+  localparam int unsigned TABLE_FINISH_CYCLES = 3;
+  localparam int unsigned RUN_CYCLES_WIDTH = $clog2(TABLE_FINISH_CYCLES + 1);
+
   typedef logic [REG_ADDR_WIDTH-1:0] word_t;
   typedef logic [LB_DATA_WIDTH-1:0] data_t;
   typedef logic [MISR_WIDTH-1:0] entry_t;
@@ -582,7 +588,19 @@ module sc_lbist_regs
   assign next_ready = next_valid_r | read_next_r;
   assign next_value = read_next_r ? i_ram_rdata : next_r;
   assign entry_written = {access_wdata, staged_r};
-  assign port_free = ~i_busy;
+
+  // Count the first cycles of a run, in which the table port stays ours
+  logic [RUN_CYCLES_WIDTH-1:0] run_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_busy) begin
+      run_cycles_r <= '0;
+    end else if (run_cycles_r != RUN_CYCLES_WIDTH'(TABLE_FINISH_CYCLES)) begin
+      run_cycles_r <= run_cycles_r + 1'b1;
+    end
+  end
+
+  assign port_free = ~i_busy | (run_cycles_r != RUN_CYCLES_WIDTH'(TABLE_FINISH_CYCLES));
 
   // A TABLE_DATA read comes in the next cycle from the APB setup phase seen
   // now or from a TAP access held behind the APB access of this cycle
@@ -940,10 +958,17 @@ module sc_lbist_regs
       i_pwdata
   )));
 
-  // Check the RAM port: idle while a run owns it, at most one posted write
-  a_ram_idle_while_busy :
-  assert property (i_busy |-> !o_ram_en);
+  // Check the RAM port: used in a run only within its first
+  // TABLE_FINISH_CYCLES cycles, and all table work done when they end, so
+  // the sequencer can have the port for the rest of the run
+  a_ram_idle_or_run_start :
+  assert property (o_ram_en |-> !i_busy || run_cycles_r < RUN_CYCLES_WIDTH'(TABLE_FINISH_CYCLES));
 
+  a_table_settled_in_run :
+  assert property (disable iff (!i_rst_n) i_busy && !port_free |->
+      current_ready && next_ready && !post_valid_r);
+
+  // At most one posted write
   a_post_single :
   assert property (table_op == OP_READ_POST |-> !post_valid_r);
 
