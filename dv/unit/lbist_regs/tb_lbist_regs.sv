@@ -11,6 +11,12 @@ module tb_lbist_regs;
   localparam int unsigned WORDS = 64;
   localparam int unsigned ENTRIES = TABLE_DEPTH;
 
+  // The register file may use the table in the first three cycles of a run.
+  // The sequencer model reads it from the eighth cycle on, as a re-run
+  // checkpoint comes far later than that.
+  localparam int unsigned REGS_TABLE_CYCLES = 3;
+  localparam int unsigned SEQ_FIRST_READ = 8;
+
   typedef logic [31:0] data_t;
   typedef logic [REG_ADDR_WIDTH-1:0] word_t;
   typedef logic [MISR_WIDTH-1:0] entry_t;
@@ -92,7 +98,7 @@ module tb_lbist_regs;
   entry_t                              ram_rdata;
   logic           [LB_PARITY_BITS-1:0] parity_error;
 
-  // Sequencer side of the RAM, muxed by busy as in the LBIST manager
+  // Sequencer side of the RAM, muxed as in the LBIST manager
   logic                                seq_ram_en;
   window_t                             seq_ram_addr;
   logic                                ram_en;
@@ -150,9 +156,9 @@ module tb_lbist_regs;
       .o_parity_error     (parity_error)
   );
 
-  assign ram_en    = busy ? seq_ram_en : dut_ram_en;
-  assign ram_we    = busy ? 1'b0 : dut_ram_we;
-  assign ram_addr  = busy ? seq_ram_addr : dut_ram_addr;
+  assign ram_en    = dut_ram_en | seq_ram_en;
+  assign ram_we    = dut_ram_en & dut_ram_we;
+  assign ram_addr  = dut_ram_en ? dut_ram_addr : seq_ram_addr;
   assign ram_wdata = dut_ram_wdata;
 
   sc_ram_1p #(
@@ -211,7 +217,6 @@ module tb_lbist_regs;
   logic          [ 1:0] m_tag_session;
   logic          [ 7:0] m_index;
   data_t                m_staged;
-  bit                   m_staged_known;
   entry_t               m_seed         [NUM_SESSIONS];
   logic          [15:0] m_patterns     [NUM_SESSIONS];
   logic          [10:0] m_length       [NUM_SESSIONS];
@@ -238,7 +243,7 @@ module tb_lbist_regs;
     m_tag_valid    = 1'b0;
     m_tag_session  = '0;
     m_index        = '0;
-    m_staged_known = 1'b0;
+    m_staged       = '0;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       m_seed[s]     = 64'h1;
       m_patterns[s] = '0;
@@ -424,12 +429,11 @@ module tb_lbist_regs;
       end
       W_INDEX:    m_index = data[7:0];
       W_DATA_LO: begin
-        m_staged       = data;
-        m_staged_known = 1'b1;
+        m_staged = data;
       end
       W_DATA_HI: begin
         m_table[m_index]       = {data, m_staged};
-        m_table_known[m_index] = m_staged_known;
+        m_table_known[m_index] = 1'b1;
         m_index                = m_index + 1'b1;
       end
       default:    ;
@@ -457,6 +461,13 @@ module tb_lbist_regs;
   int unsigned busy_refusals = 0;
   int unsigned posted_writes = 0;
   int unsigned late_responses = 0;
+  int unsigned early_runs = 0;
+  int unsigned run_start_table_reads = 0;
+  int unsigned run_table_cycles = 0;
+  int unsigned run_table_cycles_max = 0;
+  int unsigned runs_with_table_work = 0;
+  int unsigned seq_reads = 0;
+  int unsigned first_cycle_table_reads = 0;
 
   task automatic fail_test(string message);
     $display("tb_lbist_regs: FAIL at %0t: %s", $time, message);
@@ -514,7 +525,7 @@ module tb_lbist_regs;
   int unsigned   cycle;
   int unsigned   reset_left;
   int unsigned   reset_done_cycle;
-  bit            busy_last;
+  int unsigned   busy_age;
   bit            seq_manual;
   data_t         last_read;
 
@@ -546,7 +557,6 @@ module tb_lbist_regs;
     if (fail !== model_any_result(R_FAIL)) fail_test($sformatf("o_fail %b", fail));
     if (!parity_injected && parity_error !== '0)
       fail_test($sformatf("parity error %h", parity_error));
-    if (busy && dut_ram_en) fail_test("register file drives the RAM while busy");
     checks++;
   endtask
 
@@ -563,6 +573,20 @@ module tb_lbist_regs;
     apb_access    = psel && penable;
 
     if (pready !== 1'b1) fail_test("PREADY low");
+
+    // Table port: the register file only while idle or early in a run, and
+    // never together with the sequencer
+    if (dut_ram_en && seq_ram_en) fail_test("register file and sequencer meet at the RAM");
+    if (seq_ram_en) seq_reads++;
+    if (busy && busy_age == 0) run_table_cycles = 0;
+    if (busy && dut_ram_en) begin
+      if (busy_age >= REGS_TABLE_CYCLES) begin
+        fail_test($sformatf("register file drives the RAM in cycle %0d of a run", busy_age));
+      end
+      run_table_cycles++;
+      if (run_table_cycles == 1) runs_with_table_work++;
+      if (run_table_cycles > run_table_cycles_max) run_table_cycles_max = run_table_cycles;
+    end
 
     if (!rst_n) begin
       if (apb_access && pslverr !== 1'b1) fail_test("access in reset not refused");
@@ -600,6 +624,8 @@ module tb_lbist_regs;
           table_reads++;
           if (!known) table_reads_unknown++;
           if (cycle - last_change_cycle <= 2) table_read_after_change++;
+          if (busy && busy_age < REGS_TABLE_CYCLES) run_start_table_reads++;
+          if (cycle == reset_done_cycle) first_cycle_table_reads++;
         end
         if (is_session_word(word) && offset_of(word) == 7 && alarm) alarm_reads++;
         if (known && prdata !== expected) begin
@@ -645,6 +671,8 @@ module tb_lbist_regs;
         table_reads++;
         if (!known) table_reads_unknown++;
         if (cycle - last_change_cycle <= 2) table_read_after_change++;
+        if (busy && busy_age < REGS_TABLE_CYCLES) run_start_table_reads++;
+        if (cycle == reset_done_cycle) first_cycle_table_reads++;
       end
       if (tap_exec_req.write && !tap_expect_error) begin
         if (tap_exec_req.addr == W_DATA_HI) table_writes++;
@@ -668,12 +696,18 @@ module tb_lbist_regs;
       m_irq_done = 1'b1;
     end
 
-    // Writes accepted before a run are in the RAM when the run starts
-    if (busy && !busy_last) begin
+    // Writes accepted before a run are in the RAM once the register file
+    // has handed the port over
+    if (busy && busy_age == REGS_TABLE_CYCLES) begin
       for (int e = 0; e < ENTRIES; e++) begin
         if (m_table_known[e] && u_ram.mem_r[e] !== m_table[e]) begin
           fail_test($sformatf(
-                    "entry %0d at run start %h, expected %h", e, u_ram.mem_r[e], m_table[e]));
+                    "entry %0d in run cycle %0d is %h, expected %h",
+                    e,
+                    busy_age,
+                    u_ram.mem_r[e],
+                    m_table[e]
+                    ));
         end
       end
       run_start_checks++;
@@ -866,7 +900,7 @@ module tb_lbist_regs;
         report.diag = lbist_diag_e'(rand32());
         report.window = window_t'(rand32());
       end
-      seq_ram_en = chance(300);
+      seq_ram_en = busy_age >= SEQ_FIRST_READ && chance(300);
       if (seq_run_left == 0) begin
         done          = 1'b1;
         seq_done_next = 1'b1;
@@ -898,7 +932,7 @@ module tb_lbist_regs;
     forever begin
       #(SAMPLE_DELAY);
       evaluate_cycle();
-      busy_last = busy;
+      busy_age = busy ? busy_age + 1 : 0;
       @(posedge clk);
       #1;
       cycle++;
@@ -1038,7 +1072,7 @@ module tb_lbist_regs;
     last_read = '0;
     cycle = 0;
     reset_left = 0;
-    busy_last = 1'b0;
+    busy_age = 0;
     last_change_cycle = 0;
     reset_done_cycle = 0;
     for (int e = 0; e < ENTRIES; e++) m_table_known[e] = 1'b0;
@@ -1096,6 +1130,12 @@ module tb_lbist_regs;
              first_cycle_accesses);
     $display("tb_lbist_regs: %0d refusals while busy, %0d posted entry writes, %0d late TAP reads",
              busy_refusals, posted_writes, late_responses);
+    $display(
+        "tb_lbist_regs: %0d runs right after a table write, %0d with table work (at most %0d cycles), %0d table reads early in a run",
+        early_runs, runs_with_table_work, run_table_cycles_max, run_start_table_reads);
+    $display(
+        "tb_lbist_regs: %0d sequencer table reads, %0d table reads in the first cycle after a reset",
+        seq_reads, first_cycle_table_reads);
     if (apb_reads < 10000 || apb_writes < 5000 || apb_refusals < 2000)
       fail_test("too few APB accesses");
     if (tap_accesses < 3000 || tap_meetings < 500 || tap_refusals < 300)
@@ -1109,6 +1149,13 @@ module tb_lbist_regs;
     if (resets < 50 || first_cycle_accesses < 10) fail_test("too few resets");
     if (busy_refusals < 200 || posted_writes < 1 || late_responses < 1) begin
       fail_test("too few busy refusals, posted writes or late TAP reads");
+    end
+    if (early_runs < 500 || runs_with_table_work < 100 || run_start_table_reads < 200 ||
+        run_table_cycles_max < 2) begin
+      fail_test("too few runs with table work left at the start");
+    end
+    if (seq_reads < 1000 || first_cycle_table_reads < 20) begin
+      fail_test("too few sequencer reads or table reads after a reset");
     end
   endtask
 
@@ -1268,6 +1315,15 @@ module tb_lbist_regs;
     drain();
     if (irq || fail) fail_test("IRQ write or CLEAR did not clear");
 
+    $display("tb_lbist_regs: run end, IRQ clear, CLEAR, start and report in one cycle");
+    same_cycle_rules();
+
+    $display("tb_lbist_regs: runs that start right after table writes from both ports");
+    table_writes_then_run();
+
+    $display("tb_lbist_regs: staged low word and table reads right after a reset");
+    table_after_reset();
+
     $display("tb_lbist_regs: parity error injection");
     inject_parity();
 
@@ -1280,6 +1336,174 @@ module tb_lbist_regs;
       pulse_reset(pick(2, 3));
       drain();
     end
+  endtask
+
+  // Wait until the next cycle is the access phase of the queued APB transfer
+  task automatic wait_access_phase();
+    int unsigned limit;
+    limit = 0;
+    while (apb_phase != APB_ACCESS) begin
+      step();
+      limit++;
+      if (limit > 100) fail_test("APB transfer did not reach its access phase");
+    end
+  endtask
+
+  task automatic expect_word(word_t word, data_t expected, string what);
+    data_t value;
+    read_now(word, value);
+    if (value !== expected) fail_test($sformatf("%s: %h, expected %h", what, value, expected));
+  endtask
+
+  // Check BUSY, DONE, FAIL, ABORTED and ALARM of STATUS
+  task automatic expect_status(logic [4:0] expected, string what);
+    data_t value;
+    read_now(W_STATUS, value);
+    if (value[4:0] !== expected) begin
+      fail_test($sformatf("%s: STATUS %h, expected flags %b", what, value, expected));
+    end
+  endtask
+
+  // Meet the sequencer pulses with register writes in exact cycles
+  task automatic same_cycle_rules();
+    seq_manual = 1'b1;
+
+    // Run end against an IRQ write-1-to-clear
+    done = 1'b1;
+    step();
+    apb_write(W_IRQ, 32'h1);
+    wait_access_phase();
+    done = 1'b1;
+    step();
+    drain();
+    expect_word(W_IRQ, 32'h1, "IRQ after a clear in the cycle of a run end");
+    apb_write(W_IRQ, 32'h1);
+    drain();
+    expect_word(W_IRQ, 32'h0, "IRQ after a clear alone");
+
+    // Run end against CLEAR: the results clear, the done flags set
+    report_write   = 1'b1;
+    report_session = 2'd1;
+    report         = '{result: RES_FAIL, cause: CAUSE_MISMATCH, diag: DIAG_NONE, window: '0};
+    step();
+    apb_write(W_CTRL, 32'h0000_0010);
+    wait_access_phase();
+    done = 1'b1;
+    step();
+    drain();
+    expect_word(W_SESSION0 + 8 + 7, 32'h0, "RESULT after CLEAR in the cycle of a run end");
+    expect_status(5'b00010, "CLEAR in the cycle of a run end");
+    expect_word(W_IRQ, 32'h1, "IRQ after CLEAR in the cycle of a run end");
+
+    // Run end against a start
+    report_write   = 1'b1;
+    report_session = 2'd3;
+    report         = '{result: RES_ABORTED, cause: CAUSE_STOP, diag: DIAG_NONE, window: '0};
+    step();
+    started = 1'b1;
+    done    = 1'b1;
+    step();
+    drain();
+    expect_word(W_SESSION0 + 24 + 7, 32'h0, "RESULT after a start in the cycle of a run end");
+    expect_status(5'b00010, "start in the cycle of a run end");
+
+    // CLEAR and a start act before a report of the same cycle
+    apb_write(W_CTRL, 32'h0000_0010);
+    wait_access_phase();
+    report_write   = 1'b1;
+    report_session = 2'd2;
+    report         = '{result: RES_PASS, cause: CAUSE_NONE, diag: DIAG_NONE, window: '0};
+    step();
+    drain();
+    expect_word(W_SESSION0 + 16 + 7, 32'h0000_0005, "RESULT of a report in the cycle of CLEAR");
+    expect_status(5'b00000, "CLEAR");
+    started        = 1'b1;
+    report_write   = 1'b1;
+    report_session = 2'd0;
+    report         = '{result: RES_RUNNING, cause: CAUSE_NONE, diag: DIAG_NONE, window: '0};
+    step();
+    drain();
+    expect_word(W_SESSION0 + 7, 32'h0000_0003, "RESULT of a report in the cycle of a start");
+    expect_word(W_SESSION0 + 16 + 7, 32'h0, "RESULT of another session after a start");
+
+    // The alarm forces RESULT and CAUSE only
+    report_write   = 1'b1;
+    report_session = 2'd3;
+    report         = '{result: RES_FAIL, cause: CAUSE_MISMATCH, diag: DIAG_FOUND, window: 8'h2a};
+    step();
+    alarm = 1'b1;
+    expect_word(W_SESSION0 + 24 + 7, 32'h002a_0159, "RESULT under the alarm");
+    alarm = 1'b0;
+    expect_word(W_SESSION0 + 24 + 7, 32'h002a_0119, "RESULT after the alarm");
+
+    apb_write(W_CTRL, 32'h0000_0010);
+    apb_write(W_IRQ, 32'h1);
+    drain();
+    seq_manual = 1'b0;
+  endtask
+
+  // Start runs in the cycle after a table write, with TABLE_DATA reads from
+  // both ports in the first cycles of the run
+  task automatic table_writes_then_run();
+    int unsigned run_left;
+    seq_manual = 1'b1;
+    run_left   = 0;
+    for (int unsigned n = 0; n < 20000; n++) begin
+      if (apb_queue.size() == 0) begin
+        if (chance(200)) apb_write(W_INDEX, 32'(pick(0, 255)));
+        if (chance(700)) apb_write(W_DATA_LO, rand32());
+        apb_write(W_DATA_HI, rand32());
+        if (chance(600)) apb_read(chance(500) ? W_DATA_LO : W_DATA_HI);
+      end
+      if (tap_queue.size() == 0 && !tap_outstanding) begin
+        tap_access(chance(500) ? W_DATA_HI : W_DATA_LO, chance(500), rand32(), chance(700));
+      end
+      if (busy) begin
+        run_left--;
+        if (run_left == 0) busy = 1'b0;
+      end else if (last_change_cycle + 1 == cycle && chance(500)) begin
+        busy     = 1'b1;
+        started  = 1'b1;
+        run_left = pick(2, 12);
+        early_runs++;
+        runs++;
+      end
+      step();
+    end
+    busy = 1'b0;
+    drain();
+    seq_manual = 1'b0;
+  endtask
+
+  // Reset with table work in flight, then read TABLE_DATA in the first cycle
+  // after the reset, from APB, from the TAP or from both
+  task automatic table_after_reset();
+    data_t value;
+
+    pulse_reset(3);
+    run_cycles(5);
+    apb_write(W_INDEX, 32'h40);
+    apb_write(W_DATA_HI, 32'h1234_5678);
+    apb_write(W_INDEX, 32'h40);
+    drain();
+    expect_word(W_DATA_LO, 32'h0, "low word of an entry written with no staged word");
+    expect_word(W_DATA_HI, 32'h1234_5678, "high word of an entry written with no staged word");
+
+    for (int n = 0; n < 60; n++) begin
+      if (chance(300)) apb_write(W_INDEX, 32'(pick(0, 255)));
+      apb_write(W_DATA_LO, rand32());
+      apb_write(W_DATA_HI, rand32());
+      if (chance(500)) tap_access(W_DATA_HI, 1'b1, rand32(), 1'b1);
+      while (apb_queue.size() > 0 || apb_phase != APB_IDLE) step();
+      pulse_reset(pick(2, 3));
+      while (reset_left > 2) step();
+      tap_gap = 0;
+      if (n % 3 != 1) apb_read(chance(500) ? W_DATA_LO : W_DATA_HI);
+      if (n % 3 != 0) tap_access(chance(500) ? W_DATA_LO : W_DATA_HI, 1'b0, '0, 1'b0);
+      drain();
+    end
+    read_now(W_INDEX, value);
+    if (value !== 32'h0) fail_test($sformatf("TABLE_INDEX after a reset %h", value));
   endtask
 
   // Corrupt one stored bit at a time and watch its parity error
