@@ -1279,10 +1279,12 @@ of a start (by CTRL.START or ``i_lbist_start``) is accepted and used by the run.
      - 0
 
 Bits not listed read as 0 and ignore writes; a range check applies after the
-unlisted bits are dropped. The table entries have no reset value. A read of
-TABLE_DATA returns the entry that TABLE_INDEX names, read from the RAM when
-TABLE_INDEX last changed or the entry was last written. A run does not change
-the table or TABLE_INDEX.
+unlisted bits are dropped. The table entries have no reset value. The staged
+low word of TABLE_DATA resets to 0, so a TABLE_DATA_HI write with no
+TABLE_DATA_LO write since the reset stores 0 in bits 31:0. A read of TABLE_DATA
+returns the entry that TABLE_INDEX names at any time, also during a run and in
+the first cycle after a core reset. A run does not change the table or
+TABLE_INDEX.
 
 The result codes keep a Hamming distance of two, so one flipped bit never
 turns one legal value into another:
@@ -1304,8 +1306,15 @@ turns one legal value into another:
 A start sets the RESULT of every session to NONE, then each enabled session to
 RUNNING when it begins and to its result when it ends. RESULT.WINDOW is 0
 unless DIAG is FOUND. While the fault detection alarm is set, every RESULT
-reads as FAIL with cause ALARM and STATUS.FAIL and STATUS.ALARM are set, so no
-register shows a pass.
+reads as FAIL with cause ALARM and with DIAG and WINDOW as stored, and
+STATUS.FAIL and STATUS.ALARM are set, so no register shows a pass.
+
+Events that meet in one cycle act in a fixed order. A start or CLEAR sets every
+RESULT to NONE before a report of the same cycle is written, so the report is
+kept. The end of a run acts last. It sets IRQ.DONE even when an IRQ write
+clears DONE in the same cycle, and it sets STATUS.DONE even when a start or
+CLEAR in the same cycle clears it. Every RESULT is still set to NONE in that
+case.
 
 PROGRESS follows the session running. PROGRESS.PATTERNS counts its completed
 captures and restarts from 0 at the start of each session and at the start of
