@@ -43,6 +43,7 @@ module tb_lbist_checks
   bit          interval_tester;
   bit          ack_seen;
   bit          reset_low;
+  bit          reset_edge_due;
   int          reset_count;
   longint      release_cycle;
 
@@ -60,6 +61,7 @@ module tb_lbist_checks
     interval_tester    = 1'b0;
     ack_seen           = 1'b0;
     reset_low          = 1'b0;
+    reset_edge_due     = 1'b0;
     reset_count        = 0;
     release_cycle      = -100;
   end
@@ -150,7 +152,16 @@ module tb_lbist_checks
       end
       if (!scan_en && scan_en_before) tb_lbist_pkg::pins.scan_en_fall_cycle = cycle;
 
-      // Controlled CUT reset
+      // Controlled CUT reset. A CUT flop takes the registered reset at the next
+      // CUT edge, so every cycle with the reset low must be followed by a pulse.
+      if (reset_edge_due && !pulse)
+        $fatal(
+            1,
+            "checks: no CUT edge after cycle %0d of the CUT reset of RESET_CYCLES = %0d",
+            tb_lbist_pkg::pins.cut_reset_cycles,
+            tb_lbist_pkg::expected_reset_cycles
+        );
+      reset_edge_due = 1'b0;
       if (cut_rst_n !== 1'b1) begin
         if (!in_interval || interval_tester || !tb_lbist_pkg::pins.interval_scan_en_rose)
           $fatal(
@@ -167,23 +178,19 @@ module tb_lbist_checks
           tb_lbist_pkg::pins.cut_reset_fall_cycle = cycle;
           tb_lbist_pkg::pins.cut_reset_cycles = 0;
           if (reset_count > 1) $fatal(1, "checks: second CUT reset in one run at cycle %0d", cycle);
-          if (cycle - tb_lbist_pkg::pins.scan_en_fall_cycle < tb_lbist_pkg::expected_fall_settle)
+
+          // The first CUT edge that samples the reset low is this edge
+          if (cycle - tb_lbist_pkg::pins.scan_en_fall_cycle + 1 < tb_lbist_pkg::expected_fall_settle)
             $fatal(
                 1,
-                "checks: o_cut_rst_n fell %0d cycles after o_scan_en, expected at least %0d",
-                cycle - tb_lbist_pkg::pins.scan_en_fall_cycle,
+                "checks: first CUT edge under o_cut_rst_n %0d cycles after o_scan_en fell, expected at least %0d",
+                cycle - tb_lbist_pkg::pins.scan_en_fall_cycle + 1,
                 tb_lbist_pkg::expected_fall_settle
             );
         end
         tb_lbist_pkg::pins.cut_reset_cycles++;
+        reset_edge_due = 1'b1;
         if (scan_en !== 1'b0) $fatal(1, "checks: o_scan_en high during the CUT reset");
-        if (!pulse)
-          $fatal(
-              1,
-              "checks: o_cut_clk stopped in cycle %0d of the CUT reset of RESET_CYCLES = %0d",
-              tb_lbist_pkg::pins.cut_reset_cycles,
-              tb_lbist_pkg::expected_reset_cycles
-          );
       end else if (reset_low) begin
         reset_low = 1'b0;
         tb_lbist_pkg::pins.cut_reset_rise_cycle = cycle;

@@ -13,9 +13,10 @@ module tb_lbist_func (
     o_quiesce_ack  = 1'b0;
   end
 
-  // Acknowledge after the delay, or never for a negative delay, and drop it with the request
+  // Acknowledge after the delay, or never for a negative delay, and drop it with the
+  // request or when a test withdraws it
   always @(posedge i_clk) begin
-    if (!i_quiesce_req) begin
+    if (!i_quiesce_req || tb_lbist_pkg::quiesce_force_low) begin
       request_cycles = 0;
       o_quiesce_ack <= #1ns 1'b0;
     end else begin

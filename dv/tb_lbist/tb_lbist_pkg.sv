@@ -499,6 +499,9 @@ package tb_lbist_pkg;
   // Functional side: cycles from o_quiesce_req to i_quiesce_ack, negative for never
   int quiesce_ack_delay = 6;
 
+  // Withdraws the acknowledge while set
+  bit quiesce_force_low;
+
   // Pin checks: the tester owns the path, expected settle and reset lengths
   bit tester_path;
   int expected_reset_cycles = 16;

@@ -44,7 +44,6 @@ package tb_lbist_tests_pkg;
     int cause;
     int diag;
     int window;
-    bit whole;
   } expected_report_t;
 
   // One session descriptor and its model results without defects
@@ -87,26 +86,27 @@ package tb_lbist_tests_pkg;
     string                     test_name;
     int unsigned               seed_base;
     int unsigned               random_state;
-    int                        lengths             [  NUM_CHAINS];
+    int                        lengths                  [  NUM_CHAINS];
     bit                        apb_locked;
 
     // Register file contents the test programmed
-    session_desc               sessions            [NUM_SESSIONS];
+    session_desc               sessions                 [NUM_SESSIONS];
     int                        fall_settle;
     int                        rise_settle;
     int                        reset_cycles;
     int                        quiesce_timeout;
     longint                    watchdog;
     logic               [31:0] ctrl_bits;
-    longint                    table_entries       [ TABLE_DEPTH];
+    longint                    table_entries            [ TABLE_DEPTH];
     bit                        table_valid;
     int                        table_session;
 
     // Expectations of the run in progress
-    expected_report_t          expected            [NUM_SESSIONS];
+    expected_report_t          expected                 [NUM_SESSIONS];
     longint                    expected_signature;
     bit                        signature_known;
     longint                    expected_checkpoint;
+    int                        expected_progress_window;
     bit                        checkpoint_known;
     int                        expected_session;
     bit                        alarm_set;
@@ -293,6 +293,7 @@ package tb_lbist_tests_pkg;
       table_session         = 0;
       alarm_set             = 1'b0;
       quiesce_ack_delay     = 6;
+      quiesce_force_low     = 1'b0;
       tester_path           = 1'b0;
       expected_reset_cycles = 16;
       expected_fall_settle  = 4;
@@ -455,12 +456,15 @@ package tb_lbist_tests_pkg;
       r.cause  = cause;
       r.diag   = diag;
       r.window = window;
-      r.whole  = 1'b1;
       return r;
     endfunction
 
-    function longint checkpoint_of_run(session_desc d, int captured);
-      return sc_lbist_model_checkpoint(captured / WINDOW_PATTERNS - 1);
+    // Checkpoints exist for windows below W - 1, the last window ends at the final signature
+    function void expect_last_checkpoint(int windows);
+      expected_progress_window = windows - 1;
+      if (windows < 2) return;
+      expected_checkpoint = sc_lbist_model_checkpoint(windows - 2);
+      checkpoint_known = 1'b1;
     endfunction
 
     // The plan of runs the CUT will see and every expected register value
@@ -478,7 +482,6 @@ package tb_lbist_tests_pkg;
         d = sessions[s];
         if (!d.enable) begin
           expected[s] = report(RES_NONE, CAUSE_NONE, DIAG_NONE, 0);
-          expected[s].whole = 1'b0;
           continue;
         end
         expected_session = s;
@@ -488,10 +491,7 @@ package tb_lbist_tests_pkg;
         cut.plan.push_back(first);
         expected_signature = signature;
         signature_known = 1'b1;
-        if (d.patterns >= WINDOW_PATTERNS) begin
-          expected_checkpoint = checkpoint_of_run(d, d.patterns);
-          checkpoint_known = 1'b1;
-        end
+        expect_last_checkpoint(d.windows);
         if (signature == d.expected) begin
           expected[s] = report(RES_PASS, CAUSE_NONE, DIAG_NONE, 0);
         end else if (diag_en && table_valid && table_session == s) begin
@@ -506,10 +506,8 @@ package tb_lbist_tests_pkg;
           cut.plan.push_back(again);
           if (failing < 0) begin
             expected[s] = report(RES_FAIL, CAUSE_MISMATCH, DIAG_NOT_REPRODUCED, 0);
-            expected[s].whole = 1'b0;
             expected_signature = sc_lbist_model_signature();
-            if (d.patterns >= WINDOW_PATTERNS)
-              expected_checkpoint = checkpoint_of_run(d, d.patterns);
+            expect_last_checkpoint(d.windows);
           end else begin
             expected[s] = report(RES_FAIL, CAUSE_MISMATCH, DIAG_FOUND, failing);
             if (failing < d.windows - 1) begin
@@ -517,15 +515,14 @@ package tb_lbist_tests_pkg;
               expected_signature = sc_lbist_model_checkpoint(failing);
               expected_checkpoint = sc_lbist_model_checkpoint(failing);
               checkpoint_known = 1'b1;
+              expected_progress_window = failing + 1;
             end else begin
               expected_signature = sc_lbist_model_signature();
-              if (d.patterns >= WINDOW_PATTERNS)
-                expected_checkpoint = checkpoint_of_run(d, d.patterns);
+              expect_last_checkpoint(d.windows);
             end
           end
         end else begin
           expected[s] = report(RES_FAIL, CAUSE_MISMATCH, DIAG_NONE, 0);
-          expected[s].whole = 1'b0;
         end
         $display("%s: expect session %0d %s, cause %0d, diag %0d, window %0d", test_name, s,
                  result_name(expected[s].result), expected[s].cause, expected[s].diag,
@@ -563,13 +560,10 @@ package tb_lbist_tests_pkg;
                 i
             )) begin
           expected[i] = report(RES_FAIL, CAUSE_MISMATCH, DIAG_UNKNOWN, 0);
-          expected[i].whole = 1'b0;
         end else if (cause == CAUSE_ALARM) begin
           expected[i] = report(RES_FAIL, CAUSE_ALARM, DIAG_NONE, 0);
-          expected[i].whole = 1'b0;
         end else begin
           expected[i] = report(RES_ABORTED, cause, DIAG_NONE, 0);
-          expected[i].whole = 1'b0;
         end
       end
     endfunction
@@ -585,10 +579,8 @@ package tb_lbist_tests_pkg;
       run_complete = 1'b0;
       signature_known = 1'b0;
       checkpoint_known = 1'b0;
-      foreach (expected[s]) begin
-        expected[s] = report(RES_FAIL, CAUSE_ALARM, DIAG_NONE, 0);
-        expected[s].whole = 1'b0;
-      end
+      foreach (expected[s])
+      expected[s] = report(RES_FAIL, CAUSE_ALARM, expected[s].diag, expected[s].window);
     endfunction
 
     // ------------------------------------------------------------------
@@ -679,7 +671,7 @@ package tb_lbist_tests_pkg;
       apb_read(LB_PROGRESS, progress);
       apb_read(LB_STATUS, status);
       apb_read(session_word(r.session, LB_RESULT), result);
-      if (progress[15:0] != 16'(p) || progress[23:16] != 8'(p / WINDOW_PATTERNS))
+      if (progress[15:0] != 16'(p) || progress[23:16] != 8'((p - 1) / WINDOW_PATTERNS))
         $fatal(
             1,
             "%s: PROGRESS %h while loading pattern %0d of %s",
@@ -760,10 +752,7 @@ package tb_lbist_tests_pkg;
     task check_result(input int s, input logic [31:0] value, input string source);
       expected_report_t r;
       r = expected[s];
-      if (value[3:0] != 4'(r.result) || value[6:4] != 3'(r.cause) ||
-          (r.result != RES_NONE && r.cause != CAUSE_ALARM && value[9:8] != 2'(r.diag)) ||
-          (r.diag == DIAG_FOUND && value[23:16] != 8'(r.window)) ||
-          (r.whole && value != {8'h0, 8'(r.window), 6'h0, 2'(r.diag), 1'b0, 3'(r.cause), 4'(r.result)}))
+      if (value != {8'h0, 8'(r.window), 6'h0, 2'(r.diag), 1'b0, 3'(r.cause), 4'(r.result)})
         $fatal(
             1,
             "%s: %s RESULT of session %0d is %h (result %s, cause %0d, diag %0d, window %0d), expected %s, cause %0d, diag %0d, window %0d",
@@ -858,13 +847,15 @@ package tb_lbist_tests_pkg;
         int last;
         last = cut.plan.size() - 1;
         apb_read(LB_PROGRESS, progress);
-        if (progress[15:0] != 16'(cut.entry_captures[last]))
+        if (progress[15:0] != 16'(cut.entry_captures[last]) ||
+            progress[23:16] != 8'(expected_progress_window) || progress[31:24] != 0)
           $fatal(
               1,
-              "%s: PROGRESS %h after the run, %0d patterns captured in the last run",
+              "%s: PROGRESS %h after the run, %0d captures and %0d checkpoints in the last run",
               test_name,
               progress,
-              cut.entry_captures[last]
+              cut.entry_captures[last],
+              expected_progress_window
           );
         check_cut_complete();
       end
@@ -1132,10 +1123,7 @@ package tb_lbist_tests_pkg;
 
       // CLEAR: results to NONE, DONE and the fail part of o_fault cleared, IRQ kept
       apb_write(LB_CTRL, CTRL_CLEAR);
-      foreach (expected[s]) begin
-        expected[s] = report(RES_NONE, CAUSE_NONE, DIAG_NONE, 0);
-        expected[s].whole = 1'b1;
-      end
+      foreach (expected[s]) expected[s] = report(RES_NONE, CAUSE_NONE, DIAG_NONE, 0);
       check_results("APB");
       apb_read(LB_STATUS, value);
       if (value[STATUS_DONE] || value[STATUS_FAIL] || value[STATUS_ABORTED] || value[STATUS_BUSY])
@@ -1668,7 +1656,7 @@ package tb_lbist_tests_pkg;
       requested = pins.req_fall_cycle - pins.req_rise_cycle;
       $display("%s: o_quiesce_req high for %0d cycles, QUIESCE_TIMEOUT %0d", test_name, requested,
                quiesce_timeout);
-      if (requested < quiesce_timeout || requested > quiesce_timeout + 8)
+      if (requested != quiesce_timeout + 1)
         $fatal(
             1,
             "%s: request held %0d cycles for a timeout of %0d",
@@ -1689,14 +1677,16 @@ package tb_lbist_tests_pkg;
       expected_session = -1;
       check_end();
 
-      // An acknowledge inside the timeout is accepted
-      quiesce_ack_delay = quiesce_timeout - 30;
+      // An acknowledge first sampled at edge QUIESCE_TIMEOUT is in time. The
+      // functional side drives it after edge delay + 1, counted from the first
+      // edge with the request high as edge 1.
+      quiesce_ack_delay = quiesce_timeout - 2;
       predict_run();
       run_and_watch(1'b0);
       check_end();
 
-      // One after it is too late
-      quiesce_ack_delay = quiesce_timeout + 20;
+      // One edge later it is too late
+      quiesce_ack_delay = quiesce_timeout - 1;
       predict_run();
       start_by_ctrl();
       expect_abort(0, CAUSE_QUIESCE);
@@ -1705,6 +1695,41 @@ package tb_lbist_tests_pkg;
       check_end();
       if (pins.interval_scan_en_rose || pins.cut_resets != 0)
         $fatal(1, "%s: the CUT was touched after a late acknowledge", test_name);
+    endtask
+
+    // Acknowledge withdrawn in mid-run and in the rise settle
+    task test_ack_drop();
+      longint drop_cycle;
+      setup_three(20, 20, 10, 1'b1);
+      run_over = 1'b0;
+      start_by_ctrl();
+      wait_load(1, 8, 10);
+      expect_abort(1, CAUSE_QUIESCE);
+      #1ns;
+      quiesce_force_low = 1'b1;
+      drop_cycle = pins.cycle + 1;
+      $display("%s: i_quiesce_ack withdrawn in mid-run at cycle %0d", test_name, pins.cycle);
+      wait_run_end();
+      check_stopped(drop_cycle, "the acknowledge fell");
+      quiesce_force_low = 1'b0;
+      expected_session  = 1;
+      check_end();
+
+      predict_run();
+      run_over = 1'b0;
+      start_by_ctrl();
+      while (fif.scan_en !== 1'b1) @(posedge vif.clk);
+      #1ns;
+      quiesce_force_low = 1'b1;
+      $display("%s: i_quiesce_ack withdrawn in the rise settle at cycle %0d", test_name,
+               pins.cycle);
+      expect_abort(0, CAUSE_QUIESCE);
+      wait_run_end();
+      quiesce_force_low = 1'b0;
+      if (cut.shifts != 0)
+        $fatal(1, "%s: %0d shifts after the acknowledge fell", test_name, cut.shifts);
+      expected_session = -1;
+      check_end();
     endtask
 
     task inject_alarm();
@@ -2109,9 +2134,15 @@ package tb_lbist_tests_pkg;
         if (word % SESSION_STRIDE != LB_RESULT) guarded.push_back(word);
 
       setup_three(400, 10, 10, 1'b0);
+      apb_write(LB_TABLE_INDEX, 32'h0000_0021);
+      apb_write(LB_TABLE_DATA_LO, 32'h0bad_cafe);
+      apb_write(LB_TABLE_DATA_HI, 32'h5eed_f00d);
+      apb_write(LB_TABLE_INDEX, 32'h0000_0021);
       run_over = 1'b0;
       start_by_ctrl();
       wait_load(0, 2, 2);
+      apb_expect_value("TABLE_DATA_LO during a run", LB_TABLE_DATA_LO, 32'h0bad_cafe);
+      apb_expect_value("TABLE_DATA_HI during a run", LB_TABLE_DATA_HI, 32'h5eed_f00d);
       foreach (guarded[i]) begin
         logic [31:0] data;
         bit table_data;
@@ -2140,17 +2171,52 @@ package tb_lbist_tests_pkg;
       wait_run_end();
       expected_session = 0;
       check_end();
+      apb_expect_value("TABLE_INDEX after the run", LB_TABLE_INDEX, 32'h0000_0021);
       apb_write(LB_TABLE_INDEX, 32'h0000_0033);
-      apb_expect_value("TABLE_INDEX after the run", LB_TABLE_INDEX, 32'h0000_0033);
+      apb_expect_value("TABLE_INDEX written after the run", LB_TABLE_INDEX, 32'h0000_0033);
       apb_write(session_word(3, LB_MASK), 32'h0000_0101);
       apb_expect_value("MASK after the run", session_word(3, LB_MASK), 32'h0000_0101);
+    endtask
+
+    // Core reset, then an APB transfer whose access phase ends at edge 2
+    task reset_then_access(input bit write, input logic [REG_ADDR_WIDTH-1:0] word,
+                           input logic [31:0] wdata, output logic [31:0] rdata, output bit error);
+      apb_locked = 1'b1;
+      @(posedge vif.clk);
+      #1ns;
+      vif.rst_n = 1'b0;
+      cycles(4);
+      #1ns;
+      vif.rst_n = 1'b1;
+      cycles(1);
+      #1ns;
+      apb.transfer(write, {4'h0, word, 2'b00}, wdata, 4'hf, rdata, error);
+      apb_locked = 1'b0;
+      cycles(30);
     endtask
 
     task test_regs_table();
       logic [31:0] low;
       logic [31:0] high;
       longint stale;
+      bit error;
       foreach (table_entries[i]) table_entries[i] = random_seed();
+
+      // The staged low word is 0 after the reset
+      apb_write(LB_TABLE_INDEX, 32'd7);
+      apb_write(LB_TABLE_DATA_HI, 32'h1234_5678);
+      apb_write(LB_TABLE_INDEX, 32'd7);
+      apb_read(LB_TABLE_DATA_LO, low);
+      apb_read(LB_TABLE_DATA_HI, high);
+      if ({high, low} != 64'h1234_5678_0000_0000)
+        $fatal(
+            1,
+            "%s: entry 7 reads %h after a high word write with nothing staged",
+            test_name,
+            {
+              high, low
+            }
+        );
 
       // 256 entries written with the index incrementing, then read back
       apb_write(LB_TABLE_INDEX, 32'h0);
@@ -2223,6 +2289,21 @@ package tb_lbist_tests_pkg;
       apb_read(LB_TABLE_DATA_HI, high);
       if ({high, low} != stale)
         $fatal(1, "%s: a staged low word changed entry 9 to %h", test_name, {high, low});
+
+      // The table keeps its entries through a core reset and reads in the first cycle after it
+      reset_then_access(1'b0, LB_TABLE_DATA_LO, '0, low, error);
+      if (error || low != table_entries[0][31:0])
+        $fatal(
+            1,
+            "%s: TABLE_DATA_LO in the first cycle after a reset: PSLVERR %b data %h, entry 0 %h",
+            test_name,
+            error,
+            low,
+            table_entries[0][31:0]
+        );
+      apb_read(LB_TABLE_DATA_HI, high);
+      if (high != table_entries[0][63:32])
+        $fatal(1, "%s: entry 0 reads %h after a core reset", test_name, {high, low});
     endtask
 
     // APB and TAP on one register with the APB access swept across the cycle
@@ -2462,6 +2543,26 @@ package tb_lbist_tests_pkg;
       setup_three(12, 10, 10, 1'b1);
       run_and_watch(1'b0);
       check_end();
+
+      // i_lbist_start held high through a core reset starts no run
+      predict_run();
+      @(posedge vif.clk);
+      #1ns;
+      fif.lbist_start = 1'b1;
+      cycles(40);
+      core_reset(6);
+      for (int i = 0; i < 300; i++) begin
+        @(posedge vif.clk);
+        if (fif.quiesce_req !== 1'b0)
+          $fatal(1, "%s: a run started after the core reset with i_lbist_start high", test_name);
+      end
+      apb_expect_value("STATUS after a reset with i_lbist_start high", LB_STATUS, 32'h0);
+      apb_expect_value("IRQ after a reset with i_lbist_start high", LB_IRQ, 32'h0);
+      #1ns;
+      fif.lbist_start = 1'b0;
+      setup_three(12, 10, 10, 1'b0);
+      run_and_watch(1'b1);
+      check_end();
     endtask
 
     task test_trst_mid();
@@ -2529,6 +2630,7 @@ package tb_lbist_tests_pkg;
         "watchdog": test_watchdog();
         "stop": test_stop();
         "dr5_quiesce_timeout": test_dr5_quiesce_timeout();
+        "ack_drop": test_ack_drop();
         "alarm_mid_session": test_alarm_mid_session();
         "alarm_at_start": test_alarm_at_start();
         "refused": test_refused();
