@@ -2473,6 +2473,102 @@ package tb_lbist_tests_pkg;
       apb_expect_value("SEED_LO", session_word(0, LB_SEED_LO), second_seed[31:0]);
     endtask
 
+    // Raise i_lbist_start and return the cycle whose closing edge samples it
+    task start_at(output longint start_cycle);
+      run_over = 1'b0;
+      @(posedge vif.clk);
+      #1ns;
+      fif.lbist_start = 1'b1;
+      start_cycle = pins.cycle;
+      cycles(3);
+      #1ns;
+      fif.lbist_start = 1'b0;
+    endtask
+
+    // One APB transfer whose access phase ends at edge T, counted as the pin monitor counts
+    task apb_at(input longint edge_index, input bit write, input logic [REG_ADDR_WIDTH-1:0] word,
+                input logic [31:0] wdata, output logic [31:0] rdata);
+      bit error;
+      apb_locked = 1'b1;
+      wait_cycle(edge_index - 2);
+      apb.transfer(write, {4'h0, word, 2'b00}, wdata, 4'hf, rdata, error);
+      apb_locked = 1'b0;
+      if (error) $fatal(1, "%s: APB access at edge %0d refused", test_name, edge_index);
+    endtask
+
+    // First edge, counted from the start cycle, at which a read of word shows
+    // bit set to value; reads on odd and even edges in two runs
+    task find_edge(input logic [REG_ADDR_WIDTH-1:0] word, input int bit_index, input bit value,
+                   output longint offset);
+      longint start_cycle;
+      logic [31:0] data;
+      offset = -1;
+      for (int parity = 0; parity < 2; parity++) begin
+        longint edge_index;
+        apb_write(LB_IRQ, 32'h1);
+        predict_run();
+        start_at(start_cycle);
+        edge_index = start_cycle + 40 + parity;
+        forever begin
+          apb_at(edge_index, 1'b0, word, '0, data);
+          if (data[bit_index] == value) break;
+          edge_index += 2;
+        end
+        if (offset < 0 || edge_index - start_cycle < offset) offset = edge_index - start_cycle;
+        wait_run_end();
+        check_end();
+      end
+    endtask
+
+    // The end of a run acts after an IRQ write of the same cycle
+    task test_regs_same_cycle();
+      longint start_cycle;
+      longint busy_clear;
+      longint done_set;
+      longint irq_set;
+      logic [31:0] value;
+      place_x_cells();
+      set_session(0, 3, 28, 1'b1, 16'h0000);
+      compute_good();
+      ctrl_bits = CTRL_IRQ_EN;
+      program_all();
+
+      // The run is reported done at one edge: BUSY clear, STATUS.DONE and IRQ.DONE set
+      find_edge(LB_STATUS, STATUS_BUSY, 1'b0, busy_clear);
+      find_edge(LB_STATUS, STATUS_DONE, 1'b1, done_set);
+      find_edge(LB_IRQ, 0, 1'b1, irq_set);
+      $display(
+          "%s: first reads after the end: BUSY clear %0d, DONE set %0d, IRQ.DONE set %0d cycles from the start",
+          test_name, busy_clear, done_set, irq_set);
+
+      // IRQ write of 1 in the cycle before, in the cycle of and after the end
+      for (int shift = -1; shift <= 1; shift++) begin
+        logic [31:0] irq;
+        apb_write(LB_IRQ, 32'h1);
+        predict_run();
+        start_at(start_cycle);
+        apb_at(start_cycle + irq_set - 1 + shift, 1'b1, LB_IRQ, 32'h1, value);
+        wait_run_end();
+        apb_read(LB_IRQ, irq);
+        $display("%s: IRQ write %0d cycles from the end leaves IRQ %h", test_name, shift, irq);
+        if (irq != (shift <= 0 ? 32'h1 : 32'h0))
+          $fatal(
+              1,
+              "%s: IRQ %h after a clear %0d cycles from the end of the run",
+              test_name,
+              irq,
+              shift
+          );
+        cycles(1);
+        if (fif.irq !== irq[0]) $fatal(1, "%s: o_irq %b with IRQ %h", test_name, fif.irq, irq);
+      end
+      predict_run();
+      run_and_watch(1'b1);
+      check_end();
+      if (busy_clear != done_set || busy_clear != irq_set)
+        $fatal(1, "%s: the end of the run is reported over several cycles", test_name);
+    endtask
+
     // ------------------------------------------------------------------
     // Resets
     // ------------------------------------------------------------------
@@ -2642,6 +2738,7 @@ package tb_lbist_tests_pkg;
         "regs_table": test_regs_table();
         "regs_apb_tap_meet": test_regs_apb_tap_meet();
         "regs_start_write": test_regs_start_write();
+        "regs_same_cycle": test_regs_same_cycle();
         "core_reset_mid": test_core_reset_mid();
         "trst_mid": test_trst_mid();
         default: $fatal(1, "unknown test %s", test_name);
