@@ -120,6 +120,10 @@ module tb_lbist
     tap_bfm tap;
     string name;
     int lengths[NUM_CHAINS];
+
+    // Give i_rst_n a falling edge before the first clock edge, whatever its initial value
+    tb_if.rst_n = 1'b1;
+    #1ns;
     for (int c = 0; c < NUM_CHAINS; c++) lengths[c] = int'(CHAIN_LENGTHS[c]);
     pins = new();
     cut  = new();
