@@ -213,6 +213,190 @@ The frame, CRC and RESUME exchange between tester and receiver is checked with
 two Murphi models under ``make model`` (Rumur, outside CI). Their sizes,
 findings and the decisions they forced are in the protocol models document.
 
+LBIST testbench
+---------------
+
+The LBIST manager is verified at the pins of ``sc_top`` by its own testbench
+in dv/tb_lbist, built once with Verilator (``make lbist-build``) and run once
+per test with ``+test=<name>``. Every test is a make target ``lbist-<name>``,
+and ``make lbist`` runs them all and prints the number passed and failed. The
+build uses 128 unequal chains of 16 to 28 cells, and sessions load them with
+L from 24 to 32, so the per-chain cut-off of the unload is exercised in every
+session.
+
+The testbench contains:
+
+- an APB4 requester with setup and access phases, which fails a test on a
+  wait state and returns ``PSLVERR`` to the test;
+- the TAP bus-functional model of dv/tb for LBIST, CONFIG and STATUS scans;
+- a functional side that acknowledges the quiesce request after a
+  programmable delay or never, and drivers for ``i_wake_req`` and
+  ``i_lbist_start``;
+- a CUT model whose capture applies the model's capture function and the
+  defects scheduled by pattern and run, with X cells in groups that every
+  session masks;
+- pin checks and the fault detection check of dv/common, bound into
+  ``sc_top`` as in the other testbenches.
+
+Expected values
+~~~~~~~~~~~~~~~
+
+Before a run, the test asks the LBIST session model for the signature and
+checkpoints of every enabled session without defects and programs them as
+EXPECT and the checkpoint table. It then schedules its defects in the model
+and in the CUT and predicts each session from the model and the rules of the
+interface specification: PASS or FAIL from the first run, and for a FAIL with
+diagnosis enabled and the table tagged with the session, the re-run and its
+first failing window. The prediction gives the order of runs that the CUT
+must see, the RESULT of every session, STATUS, IRQ, ``o_irq``, ``o_fault``,
+SIGNATURE, CHECKPOINT and PROGRESS. A session whose model signature lets an
+unknown bit into the MISR stops the test, because its outcome would not be
+defined. Nothing is compared with a value read from the design.
+
+At the first pulse of every capture window the CUT compares each loaded cell
+with the model's load bit for that pattern, so chain data equals the model bit
+for bit in every session, re-run and abort. The CUT also fails a test on a
+capture window with the wrong number of pulses, a capture before the load is
+complete or after the flush, a pattern loaded but not captured, and a re-run
+that goes on after the checkpoint that stops it.
+
+Pin checks
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - scan enable
+     - ``o_scan_en`` rises only after ``i_quiesce_ack`` was high in the
+       cycle before, and is high only under ``o_quiesce_req``
+   * - CUT clock before the acknowledge
+     - ``o_cut_clk`` pulses in every cycle of a request until the
+       acknowledge
+   * - controlled reset
+     - after a run in which ``o_scan_en`` rose, ``o_cut_rst_n`` is low once,
+       for exactly TIMING.RESET_CYCLES cycles with scan enable low, and ends
+       before ``o_quiesce_req`` falls. A CUT edge follows every cycle of it,
+       and the first of these edges comes at least FALL_SETTLE cycles after
+       ``o_scan_en`` fell, as a capture pulse does. In every other run, while
+       the tester owns the path and in functional mode it stays high
+   * - core reset
+     - ``o_cut_rst_n`` sampled low through edge 18 and high from edge 19, with the
+       CUT clock running
+   * - functional mode
+     - ``o_scan_en`` and ``o_chain_si`` zero and the CUT clock running
+   * - pacing
+     - at most 2L + F + R + 8 cycles between the first shifts of consecutive
+       patterns of a session
+   * - abort
+     - no shift or capture pulse later than four cycles after a wake request,
+       STOP write, watchdog or alarm is seen, except the capture of a
+       launch-capture pair in progress
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What it checks
+   * - ``lbist-session_pass``
+     - one session with double pulse and X cells, all registers and pins at
+       the end, RUNNING, SESSION, PROGRESS and STATUS read in the middle
+   * - ``lbist-four_sessions``
+     - four sessions with different seeds, L, masks and pulse modes started
+       by ``i_lbist_start``, then two of them started by CTRL.START with the
+       others reading NONE
+   * - ``lbist-first_unload_flush``
+     - one-pattern sessions that pass and fail, a defect seen only in the last
+       pattern that must fail through the flush, random CUT contents before
+       the first load
+   * - ``lbist-status_irq``
+     - a run with no enabled session, IRQ write-1-to-clear, ``o_irq`` and
+       IRQ_EN, CLEAR, ``o_fault`` after a FAIL and its clearing by the next
+       start
+   * - ``lbist-signature_checkpoint``
+     - SIGNATURE and CHECKPOINT after 600 and 512 patterns, CHECKPOINT read
+       in the middle of the session
+   * - ``lbist-dr6_first_fail_latched``
+     - RESULT reads FAIL and ``o_fault`` is high during the re-run, the run
+       goes on with the next session, the table and TABLE_INDEX are kept
+   * - ``lbist-dr6_window``, ``lbist-dr6_tail_window``,
+       ``lbist-dr6_short_session``
+     - the first failing window for a defect from pattern 600 of 1,000
+       (window 2), only in pattern 990 of 1,000 (window 3) and in a session
+       of 100 patterns (window 0)
+   * - ``lbist-dr6_not_reproduced``, ``lbist-dr6_rerun_abort``,
+       ``lbist-dr6_other_tag``, ``lbist-dr6_diag_off``
+     - a first-run defect only, a wake request in the re-run (DIAG UNKNOWN,
+       RESULT FAIL), a table tagged with another session or not valid and
+       DIAG_EN clear (no re-run, DIAG NONE)
+   * - ``lbist-wake_quiesce``, ``lbist-wake_load``, ``lbist-wake_flush``,
+       ``lbist-wake_release``
+     - a wake request before the acknowledge (no CUT reset), in a load, in
+       the flush, in the fall settle and in the CUT reset of the release
+   * - ``lbist-wake_pair``
+     - a wake request seen one edge before, at and after the launch edge of a
+       double pulse: the pair is never split and completes once launched
+   * - ``lbist-wake_compare``
+     - a wake request from the last flush shift on, in steps: the session
+       reads PASS or ABORTED, and never ABORTED after a PASS at an earlier
+       step
+   * - ``lbist-watchdog``
+     - the watchdog restarts for each session and for the re-run, and stops
+       a session at its count
+   * - ``lbist-stop``, ``lbist-dr5_quiesce_timeout``
+     - STOP in a load and before the acknowledge, a quiesce timeout of 200
+       cycles with the request held for exactly 201 cycles, ``o_cut_rst_n``
+       never low and no CUT pulse in test mode, and an acknowledge first
+       sampled at edge 200 (in time) and at edge 201 (too late)
+   * - ``lbist-ack_drop``
+     - the acknowledge withdrawn in mid-run and in the rise settle: cause
+       QUIESCE and the controlled reset
+   * - ``lbist-alarm_mid_session``, ``lbist-alarm_at_start``
+     - an unlisted decoder partition value in mid-session and before a start:
+       every RESULT reads FAIL with cause ALARM, ``o_fault`` high, no path
+       request with the alarm set, the alarm kept by CLEAR and released by
+       the core reset
+   * - ``lbist-refused``, ``lbist-ate_en_during_run``
+     - a start while the tester owns the path, and CTRL.ATE_EN written during
+       a run (refused flag, no ownership until the request is withdrawn)
+   * - ``lbist-regs_reset``, ``lbist-regs_pslverr``, ``lbist-regs_range``,
+       ``lbist-regs_busy``
+     - reset values through APB and the TAP, every refusal rule, range checks
+       after unlisted bits are dropped, writes refused while busy
+   * - ``lbist-regs_table``
+     - 256 entries written through TABLE_INDEX and TABLE_DATA and read back,
+       the index wrap, a staged low word that stores nothing, the staged
+       word at 0 after a reset and a table read in the first cycle after a
+       core reset
+   * - ``lbist-regs_apb_tap_meet``
+     - an APB access swept cycle by cycle across a TAP access to the same
+       register, for a TAP read or write against an APB read or write
+   * - ``lbist-regs_start_write``
+     - a SEED_LO write in the cycle of ``i_lbist_start`` is used by the run
+   * - ``lbist-regs_same_cycle``
+     - BUSY clear, STATUS.DONE and IRQ.DONE found edge by edge and required
+       at the same edge, and an IRQ write of 1 in the cycle before, of and
+       after the end of the run
+   * - ``lbist-core_reset_mid``, ``lbist-trst_mid``
+     - a core reset in mid-session (CUT reset, path released, registers at
+       reset, the APB access ending at edge 1 refused and the one ending at
+       edge 2 ordinary), ``i_lbist_start`` held high through a core reset
+       (no run), and TRST in mid-session (the run passes, the TAP access
+       right after TRST is ordinary)
+
+From the pins the testbench cannot tell in which cycle a TAP access reaches
+the register file, so ``lbist-regs_apb_tap_meet`` checks that every outcome is
+a serial order of the two accesses, that the order changes once in the sweep
+and that it changes at the same APB cycle for every pairing. CHECKPOINT is
+checked only after a run of at least two windows, as checkpoint W - 2 of the
+last session or the stopping checkpoint of a re-run, and the end-of-run values
+of SIGNATURE, CHECKPOINT and PROGRESS are not checked after an abort. RESULT
+words are compared whole, WINDOW included.
+
 Not run yet
 -----------
 
