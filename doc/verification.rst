@@ -221,7 +221,7 @@ in dv/tb_lbist, built once with Verilator (``make lbist-build``) and run once
 per test with ``+test=<name>``. Every test is a make target ``lbist-<name>``,
 and ``make lbist`` runs them all and prints the number passed and failed. The
 build uses 128 unequal chains of 16 to 28 cells, and sessions load them with
-L from 24 to 32, so the per-chain cut-off of the unload is exercised in every
+L from 28 to 32, so the per-chain cut-off of the unload is exercised in every
 session.
 
 The testbench contains:
