@@ -47,19 +47,6 @@ Failing tests and missed targets
        clean clone, ``.ci/run`` with ``make -j2 lint elab test mutants`` took
        19 minutes 16 seconds, of which lint, elab and test took about 15 and
        the mutant runs the rest.
-   * - ``lbist-dr6_window``
-     - A re-run that stops at checkpoint 2 of a 1,000-pattern session gives
-       the CUT the capture pulses of pattern 768, the load that completes the
-       checkpoint, but PROGRESS.PATTERNS reads 768 instead of 769. Either the
-       re-run must stop before that capture or PROGRESS must count it.
-   * - ``lbist-signature_checkpoint``
-     - After a session of 512 patterns (W = 2) CHECKPOINT holds the final
-       signature, while PROGRESS.WINDOW reads 1. Checkpoints exist only for
-       windows below W - 1, so CHECKPOINT must hold checkpoint 0.
-   * - ``lbist-regs_same_cycle``
-     - STATUS.BUSY clears one cycle before STATUS.DONE and IRQ.DONE are set,
-       so a STATUS read in that cycle shows a run that is neither busy nor
-       done. The end of a run must set all three at the same edge.
 
 Limits and weaknesses
 ---------------------
