@@ -3,7 +3,7 @@
 LINT_DIR := $(BUILD)/lint
 ELAB_DIR := $(BUILD)/elab
 SYN_F := syn/sc_top.f
-SYN_LINT_FILES := syn/sg13g2_cells_bb.sv
+SYN_LINT_FILES := syn/sg13g2_cells_bb.sv syn/sg13g2_sram_bb.sv
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang_waivers.txt
 SLANG_FLAGS := --top sc_top -Weverything --diag-json
@@ -15,10 +15,11 @@ CLKGATE_COUNT := 1
 lint: lint-filelist lint-verilator lint-verilator-syn lint-slang lint-slang-syn
 	@echo "lint: passed"
 
-# Check that the synthesis list differs from the RTL list only by the clock gate
+# Check that the synthesis list differs from the RTL list only by the clock gate and the RAM
 lint-filelist:
 	@echo "== lint: synthesis file list"
-	@diff <(sed 's#^rtl/sc_clkgate.sv$$#syn/sc_clkgate_sg13g2.sv#' $(RTL_F)) $(SYN_F) || \
+	@diff <(sed -e 's#^rtl/sc_clkgate.sv$$#syn/sc_clkgate_sg13g2.sv#' \
+		-e 's#^rtl/sc_ram_1p.sv$$#syn/sc_ram_1p_sg13g2.sv#' $(RTL_F)) $(SYN_F) || \
 		{ echo "$(SYN_F) is out of step with $(RTL_F)"; exit 1; }
 
 lint-verilator:

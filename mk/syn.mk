@@ -2,6 +2,7 @@
 
 PDK_ROOT ?= /opt/pdk
 LIBERTY ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SRAM_LIBERTY ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_256x64_c2_bm_bist_slow_1p08V_125C.lib
 STA ?= sta
 SYN_DIR := $(BUILD)/syn
 # ABC delay target in ps, the 80 MHz period
@@ -12,13 +13,14 @@ CLOCK_PS := 12500
 synth:
 	@echo "== synth: yosys, $(notdir $(LIBERTY))"
 	@test -f $(LIBERTY) || { echo "synth: liberty file $(LIBERTY) not found"; exit 1; }
+	@test -f $(SRAM_LIBERTY) || { echo "synth: liberty file $(SRAM_LIBERTY) not found"; exit 1; }
 	@mkdir -p $(SYN_DIR)
 	@rm -f $(SYN_DIR)/*.rpt $(SYN_DIR)/sc_top.v $(SYN_DIR)/summary.txt
-	TERM=xterm LIBERTY=$(LIBERTY) SYN_DIR=$(SYN_DIR) SYN_F=$(SYN_F) CLOCK_PS=$(CLOCK_PS) \
+	TERM=xterm LIBERTY=$(LIBERTY) SRAM_LIBERTY=$(SRAM_LIBERTY) SYN_DIR=$(SYN_DIR) SYN_F=$(SYN_F) CLOCK_PS=$(CLOCK_PS) \
 		$(YOSYS) -q -l $(SYN_DIR)/yosys.log -c syn/synth.tcl > /dev/null 2>&1 || \
 		{ tail -30 $(SYN_DIR)/yosys.log; exit 1; }
 	@echo "== synth: opensta"
-	LIBERTY=$(LIBERTY) SYN_DIR=$(SYN_DIR) $(STA) -no_init -no_splash -exit syn/sta.tcl \
+	LIBERTY=$(LIBERTY) SRAM_LIBERTY=$(SRAM_LIBERTY) SYN_DIR=$(SYN_DIR) $(STA) -no_init -no_splash -exit syn/sta.tcl \
 		> $(SYN_DIR)/sta.log 2>&1 || { tail -30 $(SYN_DIR)/sta.log; exit 1; }
 	@grep -n -i "^error\|^warning" $(SYN_DIR)/sta.log && { echo "synth: OpenSTA reported problems"; exit 1; } || test $$? -eq 1
 	$(PYTHON) syn/summary.py $(SYN_DIR) | tee $(SYN_DIR)/summary.txt

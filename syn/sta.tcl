@@ -1,9 +1,11 @@
 # Static timing of the synthesized sc_top at the slow corner
 
 set liberty $::env(LIBERTY)
+set sram_liberty $::env(SRAM_LIBERTY)
 set out_dir $::env(SYN_DIR)
 
 read_liberty $liberty
+read_liberty $sram_liberty
 read_verilog $out_dir/sc_top.v
 link_design sc_top
 read_sdc syn/sc_top.sdc

@@ -1,11 +1,13 @@
 # Synthesis of sc_top for IHP SG13G2
 
 set liberty $::env(LIBERTY)
+set sram_liberty $::env(SRAM_LIBERTY)
 set out_dir $::env(SYN_DIR)
 set clock_ps $::env(CLOCK_PS)
 
-# Read the library cells and the design
+# Read the library cells, the RAM macro as a black box, and the design
 yosys read_liberty -lib $liberty
+yosys read_liberty -lib $sram_liberty
 yosys read_slang -f $::env(SYN_F) --top sc_top --ignore-assertions
 yosys hierarchy -check -top sc_top
 
@@ -28,5 +30,5 @@ yosys opt_clean -purge
 yosys check -mapped -assert
 
 # Report and write the netlist
-yosys tee -o $out_dir/stat.rpt stat -liberty $liberty
+yosys tee -o $out_dir/stat.rpt stat -liberty $liberty -liberty $sram_liberty
 yosys write_verilog -noattr -noexpr -nohex -nodec $out_dir/sc_top.v
