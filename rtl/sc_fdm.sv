@@ -2,6 +2,7 @@
 
 module sc_fdm
   import sc_pkg::*;
+  import sc_lbist_pkg::LB_PARITY_BITS;
   import sc_fdm_pkg::*;
   import sc_fdm_table_pkg::*;
 (
@@ -12,11 +13,13 @@ module sc_fdm
     input fdm_lpct_t  i_lpct_state,
     input fdm_occ_t   i_occ_state,
     input fdm_cwdec_t i_cwdec_state,
+    input fdm_lbist_t i_lbist_state,
 
     // Parity checks
-    input logic [             5:0] i_cfg_parity_error,
-    input logic [DICT_ENTRIES-1:0] i_dict_parity_error,
-    input logic                    i_mask_parity_error,
+    input logic [               5:0] i_cfg_parity_error,
+    input logic [  DICT_ENTRIES-1:0] i_dict_parity_error,
+    input logic                      i_mask_parity_error,
+    input logic [LB_PARITY_BITS-1:0] i_lbist_parity_error,
 
     output logic o_alarm
 );
@@ -91,6 +94,15 @@ module sc_fdm
   );
 
   sc_fdm_part #(
+      .WIDTH(SLICE_WIDTH),
+      .COUNT(SLICE_COUNT),
+      .LEGAL(SLICE_LEGAL)
+  ) u_slice (
+      .i_value(i_lpct_state.slice),
+      .o_legal(legal[PART_SLICE])
+  );
+
+  sc_fdm_part #(
       .WIDTH(OCC_OWNER_WIDTH),
       .COUNT(OCC_OWNER_COUNT),
       .LEGAL(OCC_OWNER_LEGAL)
@@ -117,6 +129,87 @@ module sc_fdm
       .o_legal(legal[PART_CWDEC])
   );
 
+  sc_fdm_part #(
+      .WIDTH(LB_RUN_WIDTH),
+      .COUNT(LB_RUN_COUNT),
+      .LEGAL(LB_RUN_LEGAL)
+  ) u_lb_run (
+      .i_value(i_lbist_state.seq.run),
+      .o_legal(legal[PART_LB_RUN])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(LB_SESSION_WIDTH),
+      .COUNT(LB_SESSION_COUNT),
+      .LEGAL(LB_SESSION_LEGAL)
+  ) u_lb_session (
+      .i_value(i_lbist_state.seq.session),
+      .o_legal(legal[PART_LB_SESSION])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(LB_LOAD_WIDTH),
+      .COUNT(LB_LOAD_COUNT),
+      .LEGAL(LB_LOAD_LEGAL)
+  ) u_lb_load (
+      .i_value(i_lbist_state.seq.load),
+      .o_legal(legal[PART_LB_LOAD])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(LB_COMPARE_WIDTH),
+      .COUNT(LB_COMPARE_COUNT),
+      .LEGAL(LB_COMPARE_LEGAL)
+  ) u_lb_compare (
+      .i_value(i_lbist_state.seq.compare),
+      .o_legal(legal[PART_LB_COMPARE])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(LB_CONTROL_WIDTH),
+      .COUNT(LB_CONTROL_COUNT),
+      .LEGAL(LB_CONTROL_LEGAL)
+  ) u_lb_control (
+      .i_value(i_lbist_state.regs.control),
+      .o_legal(legal[PART_LB_CONTROL])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(LB_TAP_WIDTH),
+      .COUNT(LB_TAP_COUNT),
+      .LEGAL(LB_TAP_LEGAL)
+  ) u_lb_tap (
+      .i_value(i_lbist_state.regs.tap),
+      .o_legal(legal[PART_LB_TAP])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(LB_PREFETCH_WIDTH),
+      .COUNT(LB_PREFETCH_COUNT),
+      .LEGAL(LB_PREFETCH_LEGAL)
+  ) u_lb_prefetch (
+      .i_value(i_lbist_state.regs.prefetch),
+      .o_legal(legal[PART_LB_PREFETCH])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(LB_RESULT_HI_WIDTH),
+      .COUNT(LB_RESULT_HI_COUNT),
+      .LEGAL(LB_RESULT_HI_LEGAL)
+  ) u_lb_result_hi (
+      .i_value(i_lbist_state.regs.results_hi),
+      .o_legal(legal[PART_LB_RESULT_HI])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(LB_RESULT_LO_WIDTH),
+      .COUNT(LB_RESULT_LO_COUNT),
+      .LEGAL(LB_RESULT_LO_LEGAL)
+  ) u_lb_result_lo (
+      .i_value(i_lbist_state.regs.results_lo),
+      .o_legal(legal[PART_LB_RESULT_LO])
+  );
+
   // Register the check results, then latch the alarm until the core reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,9 +217,10 @@ module sc_fdm
       parity_error_r <= 1'b0;
       alarm_r        <= 1'b0;
     end else begin
-      illegal_r      <= ~legal;
-      parity_error_r <= (|i_cfg_parity_error) | (|i_dict_parity_error) | i_mask_parity_error;
-      alarm_r        <= alarm_r | (|illegal_r) | parity_error_r;
+      illegal_r <= ~legal;
+      parity_error_r <= (|i_cfg_parity_error) | (|i_dict_parity_error) | i_mask_parity_error |
+          (|i_lbist_parity_error);
+      alarm_r <= alarm_r | (|illegal_r) | parity_error_r;
     end
   end
 
@@ -141,9 +235,19 @@ module sc_fdm
       $bits(fdm_ctl_t),
       $bits(fdm_regs_t),
       $bits(fdm_src_t),
+      $bits(fdm_slice_t),
       $bits(fdm_occ_owner_t),
       $bits(fdm_occ_pulse_t),
-      $bits(fdm_cwdec_t)
+      $bits(fdm_cwdec_t),
+      $bits(fdm_lb_run_t),
+      $bits(fdm_lb_session_t),
+      $bits(fdm_lb_load_t),
+      $bits(fdm_lb_compare_t),
+      $bits(fdm_lb_control_t),
+      $bits(fdm_lb_tap_t),
+      $bits(fdm_lb_prefetch_t),
+      $bits(fdm_lb_results_t),
+      $bits(fdm_lb_results_t)
   };
   localparam int unsigned TABLE_WIDTHS[NUM_PARTITIONS] = '{
       RX_FRAME_WIDTH,
@@ -153,9 +257,19 @@ module sc_fdm
       CTL_WIDTH,
       REGS_WIDTH,
       SRC_WIDTH,
+      SLICE_WIDTH,
       OCC_OWNER_WIDTH,
       OCC_PULSE_WIDTH,
-      CWDEC_WIDTH
+      CWDEC_WIDTH,
+      LB_RUN_WIDTH,
+      LB_SESSION_WIDTH,
+      LB_LOAD_WIDTH,
+      LB_COMPARE_WIDTH,
+      LB_CONTROL_WIDTH,
+      LB_TAP_WIDTH,
+      LB_PREFETCH_WIDTH,
+      LB_RESULT_HI_WIDTH,
+      LB_RESULT_LO_WIDTH
   };
 
   for (genvar part = 0; part < NUM_PARTITIONS; part++) begin : g_width

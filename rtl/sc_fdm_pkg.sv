@@ -2,6 +2,8 @@
 
 package sc_fdm_pkg;
 
+  localparam int unsigned RESULT_BITS = 4;
+
   // Frame receiver, frame state
   typedef struct packed {
     logic [3:0] state;
@@ -90,12 +92,23 @@ package sc_fdm_pkg;
     logic overflow;
   } fdm_src_t;
 
+  // CODEWORD slice assembler
   typedef struct packed {
-    fdm_rx_t   rx;
-    fdm_seq_t  seq;
-    fdm_ctl_t  ctl;
-    fdm_regs_t regs;
-    fdm_src_t  src;
+    logic frame;
+    logic ring;
+    logic started;
+    logic crc_pend;
+    logic pend_mask_valid;
+    logic stage_mask_valid;
+  } fdm_slice_t;
+
+  typedef struct packed {
+    fdm_rx_t    rx;
+    fdm_seq_t   seq;
+    fdm_ctl_t   ctl;
+    fdm_regs_t  regs;
+    fdm_src_t   src;
+    fdm_slice_t slice;
   } fdm_lpct_t;
 
   // Clock controller, ownership sequence
@@ -129,6 +142,106 @@ package sc_fdm_pkg;
     fdm_occ_owner_t owner;
     fdm_occ_pulse_t pulse;
   } fdm_occ_t;
+
+  // LBIST sequencer, run control
+  typedef struct packed {
+    logic [4:0] state;
+    logic       busy;
+    logic       started;
+    logic       done;
+    logic       request;
+    logic       requested;
+    logic       refused_seen;
+    logic       owned;
+    logic       abort_pending;
+    logic       ack_seen;
+    logic [1:0] request_age;
+  } fdm_lb_run_t;
+
+  // LBIST sequencer, session control and report
+  typedef struct packed {
+    logic       session_started;
+    logic       rerun;
+    logic       session_failed;
+    logic       session_ended;
+    logic       report_write;
+    logic [3:0] report_result;
+    logic       seed_load;
+    logic       mask_write;
+    logic       clear_signature;
+    logic       capture_start;
+    logic       capture_pending;
+    logic [1:0] unload_pending;
+  } fdm_lb_session_t;
+
+  // LBIST sequencer, load
+  typedef struct packed {
+    logic       load_active;
+    logic       load_flush;
+    logic       load_response;
+    logic       chain_valid;
+    logic [2:0] drain;
+  } fdm_lb_load_t;
+
+  // LBIST sequencer, checkpoint and final compares
+  typedef struct packed {
+    logic ram_en;
+    logic table_read;
+    logic table_equal_valid;
+    logic final_sample;
+    logic final_equal_valid;
+  } fdm_lb_compare_t;
+
+  typedef struct packed {
+    fdm_lb_run_t     run;
+    fdm_lb_session_t session;
+    fdm_lb_load_t    load;
+    fdm_lb_compare_t compare;
+  } fdm_lb_seq_t;
+
+  // LBIST register file, run pulses and flags
+  typedef struct packed {
+    logic start;
+    logic stop;
+    logic done;
+    logic irq_done;
+    logic irq;
+    logic fail;
+  } fdm_lb_control_t;
+
+  // LBIST register file, TAP access
+  typedef struct packed {
+    logic tap_pending;
+    logic tap_rsp_valid;
+    logic tap_late;
+    logic tap_late_high;
+  } fdm_lb_tap_t;
+
+  // LBIST register file, checkpoint table prefetch
+  typedef struct packed {
+    logic current_valid;
+    logic next_valid;
+    logic read_current;
+    logic read_next;
+    logic post_valid;
+  } fdm_lb_prefetch_t;
+
+  // LBIST register file, RESULT codes of two sessions, the lower session last
+  localparam int unsigned RESULT_PAIR = 2;
+  typedef struct packed {logic [RESULT_PAIR-1:0][RESULT_BITS-1:0] result;} fdm_lb_results_t;
+
+  typedef struct packed {
+    fdm_lb_control_t  control;
+    fdm_lb_tap_t      tap;
+    fdm_lb_prefetch_t prefetch;
+    fdm_lb_results_t  results_hi;
+    fdm_lb_results_t  results_lo;
+  } fdm_lb_regs_t;
+
+  typedef struct packed {
+    fdm_lb_seq_t  seq;
+    fdm_lb_regs_t regs;
+  } fdm_lbist_t;
 
   // Codeword decoder
   typedef struct packed {

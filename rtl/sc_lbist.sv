@@ -73,7 +73,8 @@ module sc_lbist
     input  logic [MISR_WIDTH-1:0] i_checkpoint,
 
     // Fault detection
-    output logic [LB_PARITY_BITS-1:0] o_parity_error
+    output logic                   [LB_PARITY_BITS-1:0] o_parity_error,
+    output sc_fdm_pkg::fdm_lbist_t                      o_fdm_state
 );
 
   // Register file to sequencer
@@ -159,7 +160,8 @@ module sc_lbist
       .o_ram_addr         (regs_ram_addr),
       .o_ram_wdata        (regs_ram_wdata),
       .i_ram_rdata        (ram_rdata),
-      .o_parity_error     (o_parity_error)
+      .o_parity_error     (o_parity_error),
+      .o_fdm_state        (o_fdm_state.regs)
   );
 
   sc_lbist_seq u_seq (
@@ -220,7 +222,8 @@ module sc_lbist
       .i_checkpoint          (i_checkpoint),
       .o_ram_en              (seq_ram_en),
       .o_ram_addr            (seq_ram_addr),
-      .i_ram_rdata           (ram_rdata)
+      .i_ram_rdata           (ram_rdata),
+      .o_fdm_state           (o_fdm_state.seq)
   );
 
   // Give the table to the sequencer while a run is busy

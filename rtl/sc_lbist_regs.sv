@@ -64,7 +64,8 @@ module sc_lbist_regs
     input  logic    [MISR_WIDTH-1:0] i_ram_rdata,
 
     // Fault detection
-    output logic [LB_PARITY_BITS-1:0] o_parity_error
+    output logic                     [LB_PARITY_BITS-1:0] o_parity_error,
+    output sc_fdm_pkg::fdm_lb_regs_t                      o_fdm_state
 );
 
   localparam int unsigned OFFSET_WIDTH = $clog2(SESSION_STRIDE);
@@ -490,8 +491,13 @@ module sc_lbist_regs
       end
       done_nxt = 1'b0;
     end
+    // A report code outside the code set is stored as FAIL, so the stored
+    // results keep their distance-2 codes whatever the sequencer sends
     if (i_report_write) begin
       result_nxt[i_report_session] = i_report;
+      if (!(i_report.result inside {RES_NONE, RES_RUNNING, RES_PASS, RES_ABORTED, RES_FAIL})) begin
+        result_nxt[i_report_session].result = RES_FAIL;
+      end
     end
     if (irq_commit && access_wdata[LB_IRQ_DONE]) begin
       irq_done_nxt = 1'b0;
@@ -900,6 +906,33 @@ module sc_lbist_regs
           expected: expect_r[s]
       };
     end
+  end
+
+  // Expose the control flops
+  assign o_fdm_state.control = '{
+          start: start_r,
+          stop: stop_r,
+          done: done_r,
+          irq_done: irq_done_r,
+          irq: irq_r,
+          fail: fail_r
+      };
+  assign o_fdm_state.tap = '{
+          tap_pending: tap_pending_r,
+          tap_rsp_valid: tap_rsp_valid_r,
+          tap_late: tap_late_r,
+          tap_late_high: tap_late_high_r
+      };
+  assign o_fdm_state.prefetch = '{
+          current_valid: current_valid_r,
+          next_valid: next_valid_r,
+          read_current: read_current_r,
+          read_next: read_next_r,
+          post_valid: post_valid_r
+      };
+  for (genvar s = 0; s < sc_fdm_pkg::RESULT_PAIR; s++) begin : g_result_state
+    assign o_fdm_state.results_lo.result[s] = result_r[s].result;
+    assign o_fdm_state.results_hi.result[s] = result_r[sc_fdm_pkg::RESULT_PAIR+s].result;
   end
 
   // Check the parity of every stored register

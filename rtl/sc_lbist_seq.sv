@@ -77,7 +77,10 @@ module sc_lbist_seq
     // Checkpoint table
     output logic                        o_ram_en,
     output logic [TABLE_ADDR_WIDTH-1:0] o_ram_addr,
-    input  logic [      MISR_WIDTH-1:0] i_ram_rdata
+    input  logic [      MISR_WIDTH-1:0] i_ram_rdata,
+
+    // Fault detection partitions
+    output sc_fdm_pkg::fdm_lb_seq_t o_fdm_state
 );
 
   // An abort before this many request cycles waits for them, so that a refusal
@@ -863,6 +866,49 @@ module sc_lbist_seq
 
   assign o_ram_en = ram_en_r;
   assign o_ram_addr = ram_addr_r;
+
+  // Expose the control flops
+  assign o_fdm_state.run = '{
+          state: state_r,
+          busy: busy_r,
+          started: started_r,
+          done: done_r,
+          request: request_r,
+          requested: requested_r,
+          refused_seen: refused_seen_r,
+          owned: owned_r,
+          abort_pending: abort_pending_r,
+          ack_seen: ack_seen_r,
+          request_age: request_age_r
+      };
+  assign o_fdm_state.session = '{
+          session_started: session_started_r,
+          rerun: rerun_r,
+          session_failed: session_failed_r,
+          session_ended: session_ended_r,
+          report_write: report_write_r,
+          report_result: report_r.result,
+          seed_load: seed_load_r,
+          mask_write: mask_write_r,
+          clear_signature: clear_signature_r,
+          capture_start: capture_start_r,
+          capture_pending: capture_pending_r,
+          unload_pending: unload_pending_r
+      };
+  assign o_fdm_state.load = '{
+          load_active: load_active_r,
+          load_flush: load_flush_r,
+          load_response: load_response_r,
+          chain_valid: chain_valid_r,
+          drain: drain_r
+      };
+  assign o_fdm_state.compare = '{
+          ram_en: ram_en_r,
+          table_read: table_read_r,
+          table_equal_valid: table_equal_valid_r,
+          final_sample: final_sample_r,
+          final_equal_valid: final_equal_valid_r
+      };
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

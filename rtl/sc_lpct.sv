@@ -367,7 +367,8 @@ module sc_lpct
       .o_dec_mask_valid(cw_dec_mask_valid),
       .o_dec_mask      (cw_dec_mask),
       .o_fail          (cw_fail),
-      .o_abort_needed  (cw_abort_needed)
+      .o_abort_needed  (cw_abort_needed),
+      .o_fdm_state     (o_fdm_state.slice)
   );
 
   // Merge the two issuers; the receiver and the payload path never step together

@@ -49,7 +49,10 @@ module sc_lpct_slice
     output logic  o_dec_mask_valid,
     output mask_t o_dec_mask,
     output logic  o_fail,
-    output logic  o_abort_needed
+    output logic  o_abort_needed,
+
+    // Fault detection partition
+    output sc_fdm_pkg::fdm_slice_t o_fdm_state
 );
 
   localparam int unsigned DEPTH = SLICE_BUFFER_DEPTH;
@@ -299,6 +302,16 @@ module sc_lpct_slice
   assign o_dec_mask = pend_mask_r;
   assign o_fail = (decide & ~take) | rate_error;
   assign o_abort_needed = (issued_r != '0) & ~decide;
+
+  // Expose the control flops
+  assign o_fdm_state = '{
+          frame: frame_r,
+          ring: ring_r,
+          started: started_r,
+          crc_pend: crc_pend_r,
+          pend_mask_valid: pend_mask_valid_r,
+          stage_mask_valid: stage_mask_valid_r
+      };
 
 `ifndef SYNTHESIS
   // Assertions

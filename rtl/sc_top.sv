@@ -2,6 +2,7 @@
 
 module sc_top
   import sc_pkg::*;
+  import sc_lbist_pkg::*;
   import sc_fdm_pkg::*;
 #(
     parameter logic [31:0] IDCODE_VALUE = IDCODE_DEFAULT,
@@ -256,45 +257,46 @@ module sc_top
       .o_dst_data      (tap_snap)
   );
 
-  // LBIST register file is not built; accesses complete with an error
-  logic     lbist_req_valid;
-  reg_req_t lbist_req;
-  reg_rsp_t lbist_rsp;
-
-  assign lbist_rsp = '{error: 1'b1, rdata: '0};
+  // LBIST register access from the TAP
+  logic                            lbist_req_valid;
+  reg_req_t                        lbist_req;
+  logic                            lbist_rsp_valid;
+  reg_rsp_t                        lbist_rsp;
 
   // Fault detection partitions, parity checks and alarm
-  fdm_lpct_t                     lpct_fdm_state;
-  fdm_occ_t                      occ_fdm_state;
-  fdm_cwdec_t                    cw_fdm_state;
-  logic                          mask_parity_error;
-  logic                          alarm;
+  fdm_lpct_t                       lpct_fdm_state;
+  fdm_occ_t                        occ_fdm_state;
+  fdm_cwdec_t                      cw_fdm_state;
+  fdm_lbist_t                      lbist_fdm_state;
+  logic                            mask_parity_error;
+  logic       [LB_PARITY_BITS-1:0] lbist_parity_error;
+  logic                            alarm;
 
   // Codeword decoder
-  logic                          cw_flush;
-  logic                          cw_dict_direct;
-  load_bits_t                    cw_load_bits;
-  logic                          cw_seg_last;
-  logic                          cw_nib_valid;
-  nibble_t                       cw_nib_data;
-  logic                          cw_nib_last;
-  logic                          cw_nib_ready;
-  logic                          cw_seg_valid;
-  logic       [             6:0] cw_seg_len;
-  logic       [   SEG_WIDTH-1:0] cw_seg_data;
-  logic                          cw_seg_ready;
-  logic                          cw_ctl_valid;
-  ctl_op_e                       cw_ctl_op;
-  logic       [            31:0] cw_ctl_data;
-  logic       [             3:0] cw_ctl_entry;
-  logic       [             4:0] cw_ctl_len;
-  logic                          cw_done;
-  logic                          cw_error;
-  logic                          cw_dict_write;
-  logic       [             3:0] cw_dict_entry;
-  logic       [             4:0] cw_dict_len;
-  logic       [            31:0] cw_dict_data;
-  logic       [DICT_ENTRIES-1:0] cw_dict_parity_error;
+  logic                            cw_flush;
+  logic                            cw_dict_direct;
+  load_bits_t                      cw_load_bits;
+  logic                            cw_seg_last;
+  logic                            cw_nib_valid;
+  nibble_t                         cw_nib_data;
+  logic                            cw_nib_last;
+  logic                            cw_nib_ready;
+  logic                            cw_seg_valid;
+  logic       [               6:0] cw_seg_len;
+  logic       [     SEG_WIDTH-1:0] cw_seg_data;
+  logic                            cw_seg_ready;
+  logic                            cw_ctl_valid;
+  ctl_op_e                         cw_ctl_op;
+  logic       [              31:0] cw_ctl_data;
+  logic       [               3:0] cw_ctl_entry;
+  logic       [               4:0] cw_ctl_len;
+  logic                            cw_done;
+  logic                            cw_error;
+  logic                            cw_dict_write;
+  logic       [               3:0] cw_dict_entry;
+  logic       [               4:0] cw_dict_len;
+  logic       [              31:0] cw_dict_data;
+  logic       [  DICT_ENTRIES-1:0] cw_dict_parity_error;
 
   sc_cwdec u_cwdec (
       .i_clk              (i_clk),
@@ -326,23 +328,62 @@ module sc_top
       .o_fdm_state        (cw_fdm_state)
   );
 
+  // Scan path of each owner, joined below by the holder of the path
+  owner_e                                holder;
+  logic                                  lbist_path;
+  logic                                  lpct_ring_clear;
+  logic                                  lpct_ring_step;
+  nibble_t                               lpct_ring_inject;
+  slice_t                                lpct_chain_si;
+  capture_cfg_t                          lpct_capture_cfg;
+  logic                                  lpct_slice_valid;
+  logic                                  lpct_capture_start;
+  logic                                  lpct_capture_decide;
+  logic                                  lpct_capture_take;
+  len_t                                  lpct_unload_index;
+  logic                                  lpct_unload_has_response;
+  logic                                  lpct_unload_last;
+  logic                                  lpct_mask_write;
+  mask_t                                 lpct_mask_value;
+  logic                                  lpct_misr_clear_signature;
+  logic                                  lbist_path_req;
+  capture_cfg_t                          lbist_capture_cfg;
+  logic         [RESET_CYCLES_WIDTH-1:0] lbist_reset_cycles;
+  logic                                  lbist_slice_valid;
+  logic                                  lbist_capture_start;
+  logic                                  lbist_capture_decide;
+  logic                                  lbist_capture_take;
+  logic                                  lbist_seed_load;
+  logic         [        SEED_WIDTH-1:0] lbist_seed;
+  logic                                  lbist_ring_step;
+  slice_t                                lbist_chain_si;
+  len_t                                  lbist_unload_index;
+  logic                                  lbist_unload_has_response;
+  logic                                  lbist_unload_last;
+  logic                                  lbist_mask_write;
+  mask_t                                 lbist_mask_value;
+  logic                                  lbist_misr_clear_signature;
+  logic                                  lbist_checkpoint_en;
+  logic                                  lbist_fail;
+
   // Ring generator and phase shifter
-  logic                     ring_clear;
-  logic                     ring_step;
-  nibble_t                  ring_inject;
-  logic    [RING_WIDTH-1:0] ring_state;
-  slice_t                   ring_slice;
-  mask_t                    ring_mask_bits;
+  logic                                  ring_clear;
+  logic                                  ring_seed_load;
+  logic                                  ring_step;
+  nibble_t                               ring_inject;
+  logic         [        RING_WIDTH-1:0] unused_ring_state;
+  slice_t                                ring_slice;
+  mask_t                                 ring_mask_bits;
 
   sc_ring u_ring (
       .i_clk      (i_clk),
       .i_rst_n    (rst_n),
       .i_clear    (ring_clear),
-      .i_seed_load(1'b0),
-      .i_seed     ('0),
+      .i_seed_load(ring_seed_load),
+      .i_seed     (lbist_seed),
       .i_step     (ring_step),
       .i_inject   (ring_inject),
-      .o_state    (ring_state),
+      .o_state    (unused_ring_state),
       .o_slice    (ring_slice),
       .o_mask_bits(ring_mask_bits)
   );
@@ -351,6 +392,8 @@ module sc_top
   logic         ate_req;
   logic         path_ready;
   logic         refused;
+  logic         lbist_refused;
+  logic         occ_idle;
   capture_cfg_t capture_cfg;
   logic         slice_valid;
   logic         shift_pulse;
@@ -363,13 +406,17 @@ module sc_top
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
       .i_ate_req       (ate_req),
-      .i_lbist_req     (1'b0),
+      .i_lbist_req     (lbist_path_req),
       .o_owner         (owner),
+      .o_holder        (holder),
       .o_path_ready    (path_ready),
       .o_refused       (refused),
+      .o_lbist_refused (lbist_refused),
+      .o_idle          (occ_idle),
       .o_quiesce_req   (o_quiesce_req),
       .i_quiesce_ack   (i_quiesce_ack),
       .i_capture_cfg   (capture_cfg),
+      .i_reset_cycles  (lbist_reset_cycles),
       .i_slice_valid   (slice_valid),
       .o_shift_pulse   (shift_pulse),
       .i_capture_start (capture_start),
@@ -383,6 +430,10 @@ module sc_top
   );
 
   // Receiver and hybrid controller
+  logic                    lpct_shift_pulse;
+  logic                    lpct_capture_done;
+  logic                    lbist_shift_pulse;
+  logic                    lbist_capture_done;
   len_t                    unload_index;
   logic                    unload_has_response;
   logic                    unload_last;
@@ -401,8 +452,17 @@ module sc_top
   logic                    misr_fail;
   count_t                  misr_first_fail_index;
   count_t                  misr_mismatch_count;
-  count_t                  misr_response_count;
+  count_t                  unused_misr_response_count;
+  logic                    misr_unload_done;
+  logic                    misr_checkpoint_valid;
+  logic   [MISR_WIDTH-1:0] misr_checkpoint;
   logic   [           5:0] cfg_parity_error;
+
+  // Pulses of the clock controller go to the holder only
+  assign lpct_shift_pulse   = ~lbist_path & shift_pulse;
+  assign lpct_capture_done  = ~lbist_path & capture_done;
+  assign lbist_shift_pulse  = lbist_path & shift_pulse;
+  assign lbist_capture_done = lbist_path & capture_done;
 
   sc_lpct u_lpct (
       .i_clk                  (i_clk),
@@ -423,7 +483,7 @@ module sc_top
       .o_resp                 (o_resp),
       .o_lbist_req_valid      (lbist_req_valid),
       .o_lbist_req            (lbist_req),
-      .i_lbist_rsp_valid      (lbist_req_valid),
+      .i_lbist_rsp_valid      (lbist_rsp_valid),
       .i_lbist_rsp            (lbist_rsp),
       .o_cw_flush             (cw_flush),
       .o_cw_dict_direct       (cw_dict_direct),
@@ -448,34 +508,34 @@ module sc_top
       .o_cw_dict_entry        (cw_dict_entry),
       .o_cw_dict_len          (cw_dict_len),
       .o_cw_dict_data         (cw_dict_data),
-      .o_ring_clear           (ring_clear),
-      .o_ring_step            (ring_step),
-      .o_ring_inject          (ring_inject),
+      .o_ring_clear           (lpct_ring_clear),
+      .o_ring_step            (lpct_ring_step),
+      .o_ring_inject          (lpct_ring_inject),
       .i_ring_slice           (ring_slice),
       .i_ring_mask_bits       (ring_mask_bits),
-      .o_chain_si             (o_chain_si),
+      .o_chain_si             (lpct_chain_si),
       .o_ate_req              (ate_req),
       .i_owner                (owner),
       .i_path_ready           (path_ready),
       .i_refused              (refused),
-      .o_capture_cfg          (capture_cfg),
-      .o_slice_valid          (slice_valid),
-      .i_shift_pulse          (shift_pulse),
-      .o_capture_start        (capture_start),
-      .o_capture_decide       (capture_decide),
-      .o_capture_take         (capture_take),
-      .i_capture_done         (capture_done),
-      .o_unload_index         (unload_index),
-      .o_unload_has_response  (unload_has_response),
-      .o_unload_last          (unload_last),
-      .o_mask_write           (mask_write),
-      .o_mask_value           (mask_value),
+      .o_capture_cfg          (lpct_capture_cfg),
+      .o_slice_valid          (lpct_slice_valid),
+      .i_shift_pulse          (lpct_shift_pulse),
+      .o_capture_start        (lpct_capture_start),
+      .o_capture_decide       (lpct_capture_decide),
+      .o_capture_take         (lpct_capture_take),
+      .i_capture_done         (lpct_capture_done),
+      .o_unload_index         (lpct_unload_index),
+      .o_unload_has_response  (lpct_unload_has_response),
+      .o_unload_last          (lpct_unload_last),
+      .o_mask_write           (lpct_mask_write),
+      .o_mask_value           (lpct_mask_value),
       .i_mask                 (mask),
       .o_diag_sel0            (diag_sel0),
       .o_diag_sel1            (diag_sel1),
       .i_diag                 (diag),
       .o_misr_clear           (misr_clear),
-      .o_misr_clear_signature (misr_clear_signature),
+      .o_misr_clear_signature (lpct_misr_clear_signature),
       .o_misr_compare         (misr_compare),
       .o_misr_expected        (misr_expected),
       .i_misr_signature       (misr_signature),
@@ -487,6 +547,28 @@ module sc_top
       .o_cfg_parity_error     (cfg_parity_error),
       .o_fdm_state            (lpct_fdm_state)
   );
+
+  // Join the two owners' controls by the holder. The holder is set from the
+  // request to the end of the release, so a pair in progress keeps its source.
+  assign lbist_path = (holder == OWNER_LBIST);
+  assign ring_clear = ~lbist_path & lpct_ring_clear;
+  assign ring_seed_load = lbist_path & lbist_seed_load;
+  assign ring_step = lbist_path ? lbist_ring_step : lpct_ring_step;
+  assign ring_inject = lbist_path ? '0 : lpct_ring_inject;
+  assign capture_cfg = lbist_path ? lbist_capture_cfg : lpct_capture_cfg;
+  assign slice_valid = lbist_path ? lbist_slice_valid : lpct_slice_valid;
+  assign capture_start = lbist_path ? lbist_capture_start : lpct_capture_start;
+  assign capture_decide = lbist_path ? lbist_capture_decide : lpct_capture_decide;
+  assign capture_take = lbist_path ? lbist_capture_take : lpct_capture_take;
+  assign unload_index = lbist_path ? lbist_unload_index : lpct_unload_index;
+  assign unload_has_response = lbist_path ? lbist_unload_has_response : lpct_unload_has_response;
+  assign unload_last = lbist_path ? lbist_unload_last : lpct_unload_last;
+  assign mask_write = lbist_path ? lbist_mask_write : lpct_mask_write;
+  assign mask_value = lbist_path ? lbist_mask_value : lpct_mask_value;
+  assign misr_clear_signature = lbist_path ? lbist_misr_clear_signature : lpct_misr_clear_signature;
+
+  // Drive the chains only for the owner, so they are zero without one
+  assign o_chain_si = (owner == OWNER_LBIST) ? lbist_chain_si : lpct_chain_si;
 
   // Unload path: capture and mask, compactor, MISR
   logic                   xm_valid;
@@ -550,28 +632,86 @@ module sc_top
       .o_fail            (misr_fail),
       .o_first_fail_index(misr_first_fail_index),
       .o_mismatch_count  (misr_mismatch_count),
-      .o_response_count  (misr_response_count)
+      .o_response_count  (unused_misr_response_count),
+      .i_checkpoint_en   (lbist_checkpoint_en),
+      .o_unload_done     (misr_unload_done),
+      .o_checkpoint_valid(misr_checkpoint_valid),
+      .o_checkpoint      (misr_checkpoint)
+  );
+
+  // LBIST manager
+  sc_lbist u_lbist (
+      .i_clk                 (i_clk),
+      .i_rst_n               (rst_n),
+      .i_psel                (i_psel),
+      .i_penable             (i_penable),
+      .i_pwrite              (i_pwrite),
+      .i_paddr               (i_paddr),
+      .i_pwdata              (i_pwdata),
+      .i_pstrb               (i_pstrb),
+      .i_pprot               (i_pprot),
+      .o_pready              (o_pready),
+      .o_prdata              (o_prdata),
+      .o_pslverr             (o_pslverr),
+      .i_tap_req_valid       (lbist_req_valid),
+      .i_tap_req             (lbist_req),
+      .o_tap_rsp_valid       (lbist_rsp_valid),
+      .o_tap_rsp             (lbist_rsp),
+      .i_lbist_start         (i_lbist_start),
+      .i_wake_req            (i_wake_req),
+      .i_quiesce_ack         (i_quiesce_ack),
+      .i_alarm               (alarm),
+      .o_irq                 (o_irq),
+      .o_fail                (lbist_fail),
+      .o_lbist_req           (lbist_path_req),
+      .o_capture_cfg         (lbist_capture_cfg),
+      .o_reset_cycles        (lbist_reset_cycles),
+      .i_path_ready          (path_ready),
+      .i_owner               (owner),
+      .i_lbist_refused       (lbist_refused),
+      .i_occ_idle            (occ_idle),
+      .o_slice_valid         (lbist_slice_valid),
+      .i_shift_pulse         (lbist_shift_pulse),
+      .o_capture_start       (lbist_capture_start),
+      .o_capture_decide      (lbist_capture_decide),
+      .o_capture_take        (lbist_capture_take),
+      .i_capture_done        (lbist_capture_done),
+      .o_ring_seed_load      (lbist_seed_load),
+      .o_ring_seed           (lbist_seed),
+      .o_ring_step           (lbist_ring_step),
+      .i_ring_slice          (ring_slice),
+      .o_chain_si            (lbist_chain_si),
+      .o_unload_index        (lbist_unload_index),
+      .o_unload_has_response (lbist_unload_has_response),
+      .o_unload_last         (lbist_unload_last),
+      .o_mask_write          (lbist_mask_write),
+      .o_mask_value          (lbist_mask_value),
+      .o_misr_clear_signature(lbist_misr_clear_signature),
+      .o_checkpoint_en       (lbist_checkpoint_en),
+      .i_misr_signature      (misr_signature),
+      .i_misr_unload_done    (misr_unload_done),
+      .i_checkpoint_valid    (misr_checkpoint_valid),
+      .i_checkpoint          (misr_checkpoint),
+      .o_parity_error        (lbist_parity_error),
+      .o_fdm_state           (lbist_fdm_state)
   );
 
   // Fault detection on the core's control flops
   sc_fdm u_fdm (
-      .i_clk              (i_clk),
-      .i_rst_n            (rst_n),
-      .i_lpct_state       (lpct_fdm_state),
-      .i_occ_state        (occ_fdm_state),
-      .i_cwdec_state      (cw_fdm_state),
-      .i_cfg_parity_error (cfg_parity_error),
-      .i_dict_parity_error(cw_dict_parity_error),
-      .i_mask_parity_error(mask_parity_error),
-      .o_alarm            (alarm)
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_lpct_state        (lpct_fdm_state),
+      .i_occ_state         (occ_fdm_state),
+      .i_cwdec_state       (cw_fdm_state),
+      .i_lbist_state       (lbist_fdm_state),
+      .i_cfg_parity_error  (cfg_parity_error),
+      .i_dict_parity_error (cw_dict_parity_error),
+      .i_mask_parity_error (mask_parity_error),
+      .i_lbist_parity_error(lbist_parity_error),
+      .o_alarm             (alarm)
   );
 
-  assign o_fault   = alarm;
-
-  // Ports of units not built yet, at their documented idle values
-  assign o_pready  = 1'b1;
-  assign o_prdata  = '0;
-  assign o_pslverr = 1'b1;
-  assign o_irq     = 1'b0;
+  // Fault line: the alarm, or a failed session of the last run
+  assign o_fault = alarm | lbist_fail;
 
 endmodule

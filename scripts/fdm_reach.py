@@ -26,8 +26,11 @@ UNIT_FILES = {
     "sc_lpct_ctl": ["sc_lpct_ctl.sv"],
     "sc_lpct_regs": ["sc_lpct_regs.sv"],
     "sc_lpct_src": ["sc_lpct_src.sv"],
+    "sc_lpct_slice": ["sc_lpct_slice.sv"],
     "sc_occ": ["sc_occ.sv"],
     "sc_cwdec": ["sc_cwdec_dict.sv", "sc_cwdec.sv"],
+    "sc_lbist_seq": ["sc_lbist_seq.sv"],
+    "sc_lbist_regs": ["sc_lbist_regs.sv"],
 }
 
 # The clock gate is a latch on the clock; the partitions never read its output
@@ -81,6 +84,8 @@ PARTITIONS = [
               "ate_en_r chan_en_r diag_en_r ctrl_parity_r clear_r mask_write_r rsp_valid_r "
               "lbist_wait_r lbist_req_valid_r snap_valid_r"),
     Partition("SRC", "sc_lpct_src", "", 4, "phase_r src_tap_r overrun_r overflow_r"),
+    Partition("SLICE", "sc_lpct_slice", "", 6,
+              "frame_r ring_r started_r crc_pend_r pend_mask_valid_r stage_mask_valid_r"),
     Partition("OCC_OWNER", "sc_occ", ".owner", 15,
               "state_r[3:0] phase_r[1:0] holder_r[1:0] owner_r[1:0] quiesce_req_r scan_en_r "
               "path_ready_r release_r cut_rst_n_r"),
@@ -90,6 +95,27 @@ PARTITIONS = [
     Partition("CWDEC", "sc_cwdec", "", 14,
               "active_r state_r last_seen_r seg_valid_r ctl_valid_r ctl_op_r[3:0] done_r error_r "
               "seg_last_r crc_wait_r crc_early_r"),
+    Partition("LB_RUN", "sc_lbist_seq", ".run", 16,
+              "state_r[4:0] busy_r started_r done_r request_r requested_r refused_seen_r owned_r "
+              "abort_pending_r ack_seen_r request_age_r[1:0]"),
+    Partition("LB_SESSION", "sc_lbist_seq", ".session", 16,
+              "session_started_r rerun_r session_failed_r session_ended_r report_write_r "
+              "report_r.result[3:0] seed_load_r mask_write_r clear_signature_r capture_start_r "
+              "capture_pending_r unload_pending_r[1:0]"),
+    Partition("LB_LOAD", "sc_lbist_seq", ".load", 7,
+              "load_active_r load_flush_r load_response_r chain_valid_r drain_r[2:0]"),
+    Partition("LB_COMPARE", "sc_lbist_seq", ".compare", 5,
+              "ram_en_r table_read_r table_equal_valid_r final_sample_r final_equal_valid_r"),
+    Partition("LB_CONTROL", "sc_lbist_regs", ".control", 6,
+              "start_r stop_r done_r irq_done_r irq_r fail_r"),
+    Partition("LB_TAP", "sc_lbist_regs", ".tap", 4,
+              "tap_pending_r tap_rsp_valid_r tap_late_r tap_late_high_r"),
+    Partition("LB_PREFETCH", "sc_lbist_regs", ".prefetch", 5,
+              "current_valid_r next_valid_r read_current_r read_next_r post_valid_r"),
+    Partition("LB_RESULT_HI", "sc_lbist_regs", ".results_hi", 8,
+              "result_r[3].result[3:0] result_r[2].result[3:0]"),
+    Partition("LB_RESULT_LO", "sc_lbist_regs", ".results_lo", 8,
+              "result_r[1].result[3:0] result_r[0].result[3:0]"),
 ]
 
 
@@ -145,17 +171,35 @@ def unit_ports(unit, work):
     return ports
 
 
+def split_type(type_name):
+    """Element type and unpacked dimension of a port type: 't$[0:3]' is ('t', '[0:3]')."""
+    base, _, dims = type_name.partition("$")
+    return base, dims
+
+
 def port_decl(type_name, name):
-    if type_name.startswith("logic"):
-        return f"{type_name.replace('logic', 'logic ', 1)} {name}"
-    return f"{type_name} {name}"
+    base, dims = split_type(type_name)
+    if base.startswith("logic"):
+        base = base.replace("logic", "logic ", 1)
+    return f"{base} {name}{(' ' + dims) if dims else ''}"
+
+
+def unpacked_count(type_name):
+    _, dims = split_type(type_name)
+    if not dims:
+        return 0
+    match = re.fullmatch(r"\[(\d+):(\d+)\]", dims)
+    if not match:
+        raise RuntimeError(f"unsupported unpacked dimension {dims}")
+    return abs(int(match.group(1)) - int(match.group(2))) + 1
 
 
 def cast(type_name, signal):
     """Cast target for a random value: the named type, or the width of a plain vector."""
-    if type_name.startswith("logic"):
+    base, _ = split_type(type_name)
+    if base.startswith("logic"):
         return f"$bits({signal})"
-    return type_name
+    return base
 
 
 def write_sim_harness(work, ports_by_unit):
@@ -211,8 +255,15 @@ def write_sim_harness(work, ports_by_unit):
                 lines.append(f"    {signal} = !(cycle < 2 || $urandom_range(0, 4095) == 0);")
                 continue
             lines.append(f"    if ({unit}_mode[{index}] != 5 || cycle == 0) begin")
-            lines.append(f"      random_bits = draw({unit}_mode[{index}], $bits({signal}));")
-            lines.append(f"      {signal} = {cast(type_name, signal)}'(random_bits[$bits({signal})-1:0]);")
+            if unpacked_count(type_name):
+                element = f"{signal}[k]"
+                lines.append(f"      foreach ({signal}[k]) begin")
+                lines.append(f"        random_bits = draw({unit}_mode[{index}], $bits({element}));")
+                lines.append(f"        {element} = {cast(type_name, element)}'(random_bits[$bits({element})-1:0]);")
+                lines.append("      end")
+            else:
+                lines.append(f"      random_bits = draw({unit}_mode[{index}], $bits({signal}));")
+                lines.append(f"      {signal} = {cast(type_name, signal)}'(random_bits[$bits({signal})-1:0]);")
             lines.append("    end")
     lines += ["    cycle++;", "    if (cycle == CYCLES) begin", "      cycle = 0;", "      episode++;",
               "    end", "    if (episode == EPISODES) begin"]
@@ -263,8 +314,21 @@ def write_proof(work, part, ports):
     inputs = [(n, d, t) for n, d, t in ports if d == "In"]
     state_type = next(t for n, d, t in ports if n == "o_fdm_state")
     lines = ["module fdm_reach_top ("]
-    lines.append(",\n".join(f"    input {port_decl(t, n)}" for n, d, t in inputs))
-    lines += [");", "", "  logic init_r = 1'b1;", f"  {state_type} state;",
+    declarations = []
+    unpack = []
+    for n, d, t in inputs:
+        count = unpacked_count(t)
+        if count:
+            # Unpacked array inputs arrive as one flat vector of free bits
+            base, dims = split_type(t)
+            declarations.append(f"    input logic [{count}*$bits({base})-1:0] {n}_flat")
+            unpack.append(f"  {port_decl(t, n)};")
+            unpack += [f"  assign {n}[{k}] = {base}'({n}_flat[{k}*$bits({base})+:$bits({base})]);"
+                       for k in range(count)]
+        else:
+            declarations.append(f"    input {port_decl(t, n)}")
+    lines.append(",\n".join(declarations))
+    lines += [");", ""] + unpack + ["", "  logic init_r = 1'b1;", f"  {state_type} state;",
               f"  logic [{width - 1}:0] value;", "  logic legal;", "",
               "  always_ff @(posedge i_clk) init_r <= 1'b0;", "",
               f"  {part.unit} u_dut ("]
@@ -431,6 +495,8 @@ def main():
                         help="only check that the committed table was made from the current RTL")
     parser.add_argument("--build", default=str(ROOT / "build" / "fdm_reach"))
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", default="",
+                        help="comma-separated partitions to prove; reports them, writes no table")
     args = parser.parse_args()
 
     started = time.time()
@@ -443,6 +509,15 @@ def main():
             return 1
         log(f"{TABLE.relative_to(ROOT)} matches the RTL hash {digest}")
         return 0
+    if args.only:
+        names = args.only.split(",")
+        unknown = [n for n in names if n not in {p.name for p in PARTITIONS}]
+        if unknown:
+            log(f"unknown partitions {', '.join(unknown)}")
+            return 1
+        PARTITIONS[:] = [p for p in PARTITIONS if p.name in names]
+        for unit in [u for u in UNIT_FILES if u not in {p.unit for p in PARTITIONS}]:
+            del UNIT_FILES[unit]
     work = Path(args.build).resolve()
     work.mkdir(parents=True, exist_ok=True)
     (work / "sc_clkgate_stub.sv").write_text(CLKGATE_STUB)
@@ -478,6 +553,10 @@ def main():
     for part in PARTITIONS:
         log(f"{part.name:15s} {part.unit:13s} {part.width:5d} {len(part.values):7d} "
             f"{part.sim_values:11d} {part.trace_values:7d} {part.rounds:7d} {part.seconds:8.1f}")
+
+    if args.only:
+        log(f"proved {args.only} only, no table written ({time.time() - started:.0f} s)")
+        return 0
 
     # Format the table as every other RTL file
     formatted = subprocess.run(["verible-verilog-format", "-"], input=render_table(hash_names, digest),

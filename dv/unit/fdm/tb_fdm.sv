@@ -3,6 +3,7 @@
 module tb_fdm;
 
   import sc_pkg::*;
+  import sc_lbist_pkg::LB_PARITY_BITS;
   import sc_fdm_pkg::*;
   import sc_fdm_table_pkg::*;
 
@@ -10,30 +11,35 @@ module tb_fdm;
   localparam int unsigned HOLD_CYCLES = 50;
   localparam int unsigned WALK_CYCLES = 4000;
   localparam int unsigned DATA_SEED = 32'h5eed_fd01;
-  localparam int unsigned PARITY_INPUTS = 6 + DICT_ENTRIES + 1;
+  localparam int unsigned LBIST_PARITY_FIRST = 6 + DICT_ENTRIES + 1;
+  localparam int unsigned PARITY_INPUTS = LBIST_PARITY_FIRST + LB_PARITY_BITS;
 
-  logic                           clk = 1'b0;
-  logic                           rst_n;
-  fdm_lpct_t                      lpct_state;
-  fdm_occ_t                       occ_state;
-  fdm_cwdec_t                     cwdec_state;
-  logic        [             5:0] cfg_parity_error;
-  logic        [DICT_ENTRIES-1:0] dict_parity_error;
-  logic                           mask_parity_error;
-  logic                           alarm;
-  int                             errors = 0;
-  int unsigned                    random_state = DATA_SEED;
+  logic                             clk = 1'b0;
+  logic                             rst_n;
+  fdm_lpct_t                        lpct_state;
+  fdm_occ_t                         occ_state;
+  fdm_cwdec_t                       cwdec_state;
+  fdm_lbist_t                       lbist_state;
+  logic        [LB_PARITY_BITS-1:0] lbist_parity_error;
+  logic        [               5:0] cfg_parity_error;
+  logic        [  DICT_ENTRIES-1:0] dict_parity_error;
+  logic                             mask_parity_error;
+  logic                             alarm;
+  int                               errors = 0;
+  int unsigned                      random_state = DATA_SEED;
 
   sc_fdm u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_lpct_state       (lpct_state),
-      .i_occ_state        (occ_state),
-      .i_cwdec_state      (cwdec_state),
-      .i_cfg_parity_error (cfg_parity_error),
-      .i_dict_parity_error(dict_parity_error),
-      .i_mask_parity_error(mask_parity_error),
-      .o_alarm            (alarm)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_lpct_state        (lpct_state),
+      .i_occ_state         (occ_state),
+      .i_cwdec_state       (cwdec_state),
+      .i_lbist_state       (lbist_state),
+      .i_cfg_parity_error  (cfg_parity_error),
+      .i_dict_parity_error (dict_parity_error),
+      .i_mask_parity_error (mask_parity_error),
+      .i_lbist_parity_error(lbist_parity_error),
+      .o_alarm             (alarm)
   );
 
   always #6.25 clk = ~clk;
@@ -58,6 +64,16 @@ module tb_fdm;
       PART_SRC: return SRC_WIDTH;
       PART_OCC_OWNER: return OCC_OWNER_WIDTH;
       PART_OCC_PULSE: return OCC_PULSE_WIDTH;
+      PART_SLICE: return SLICE_WIDTH;
+      PART_LB_RUN: return LB_RUN_WIDTH;
+      PART_LB_SESSION: return LB_SESSION_WIDTH;
+      PART_LB_LOAD: return LB_LOAD_WIDTH;
+      PART_LB_COMPARE: return LB_COMPARE_WIDTH;
+      PART_LB_CONTROL: return LB_CONTROL_WIDTH;
+      PART_LB_TAP: return LB_TAP_WIDTH;
+      PART_LB_PREFETCH: return LB_PREFETCH_WIDTH;
+      PART_LB_RESULT_HI: return LB_RESULT_HI_WIDTH;
+      PART_LB_RESULT_LO: return LB_RESULT_LO_WIDTH;
       default: return CWDEC_WIDTH;
     endcase
   endfunction
@@ -73,6 +89,16 @@ module tb_fdm;
       PART_SRC: return SRC_COUNT;
       PART_OCC_OWNER: return OCC_OWNER_COUNT;
       PART_OCC_PULSE: return OCC_PULSE_COUNT;
+      PART_SLICE: return SLICE_COUNT;
+      PART_LB_RUN: return LB_RUN_COUNT;
+      PART_LB_SESSION: return LB_SESSION_COUNT;
+      PART_LB_LOAD: return LB_LOAD_COUNT;
+      PART_LB_COMPARE: return LB_COMPARE_COUNT;
+      PART_LB_CONTROL: return LB_CONTROL_COUNT;
+      PART_LB_TAP: return LB_TAP_COUNT;
+      PART_LB_PREFETCH: return LB_PREFETCH_COUNT;
+      PART_LB_RESULT_HI: return LB_RESULT_HI_COUNT;
+      PART_LB_RESULT_LO: return LB_RESULT_LO_COUNT;
       default: return CWDEC_COUNT;
     endcase
   endfunction
@@ -88,6 +114,16 @@ module tb_fdm;
       PART_SRC: return 16'(SRC_LEGAL[index]);
       PART_OCC_OWNER: return 16'(OCC_OWNER_LEGAL[index]);
       PART_OCC_PULSE: return 16'(OCC_PULSE_LEGAL[index]);
+      PART_SLICE: return 16'(SLICE_LEGAL[index]);
+      PART_LB_RUN: return 16'(LB_RUN_LEGAL[index]);
+      PART_LB_SESSION: return 16'(LB_SESSION_LEGAL[index]);
+      PART_LB_LOAD: return 16'(LB_LOAD_LEGAL[index]);
+      PART_LB_COMPARE: return 16'(LB_COMPARE_LEGAL[index]);
+      PART_LB_CONTROL: return 16'(LB_CONTROL_LEGAL[index]);
+      PART_LB_TAP: return 16'(LB_TAP_LEGAL[index]);
+      PART_LB_PREFETCH: return 16'(LB_PREFETCH_LEGAL[index]);
+      PART_LB_RESULT_HI: return 16'(LB_RESULT_HI_LEGAL[index]);
+      PART_LB_RESULT_LO: return 16'(LB_RESULT_LO_LEGAL[index]);
       default: return 16'(CWDEC_LEGAL[index]);
     endcase
   endfunction
@@ -127,21 +163,36 @@ module tb_fdm;
       PART_SRC: lpct_state.src = fdm_src_t'(value[SRC_WIDTH-1:0]);
       PART_OCC_OWNER: occ_state.owner = fdm_occ_owner_t'(value[OCC_OWNER_WIDTH-1:0]);
       PART_OCC_PULSE: occ_state.pulse = fdm_occ_pulse_t'(value[OCC_PULSE_WIDTH-1:0]);
+      PART_SLICE: lpct_state.slice = fdm_slice_t'(value[SLICE_WIDTH-1:0]);
+      PART_LB_RUN: lbist_state.seq.run = fdm_lb_run_t'(value[LB_RUN_WIDTH-1:0]);
+      PART_LB_SESSION: lbist_state.seq.session = fdm_lb_session_t'(value[LB_SESSION_WIDTH-1:0]);
+      PART_LB_LOAD: lbist_state.seq.load = fdm_lb_load_t'(value[LB_LOAD_WIDTH-1:0]);
+      PART_LB_COMPARE: lbist_state.seq.compare = fdm_lb_compare_t'(value[LB_COMPARE_WIDTH-1:0]);
+      PART_LB_CONTROL: lbist_state.regs.control = fdm_lb_control_t'(value[LB_CONTROL_WIDTH-1:0]);
+      PART_LB_TAP: lbist_state.regs.tap = fdm_lb_tap_t'(value[LB_TAP_WIDTH-1:0]);
+      PART_LB_PREFETCH:
+      lbist_state.regs.prefetch = fdm_lb_prefetch_t'(value[LB_PREFETCH_WIDTH-1:0]);
+      PART_LB_RESULT_HI:
+      lbist_state.regs.results_hi = fdm_lb_results_t'(value[LB_RESULT_HI_WIDTH-1:0]);
+      PART_LB_RESULT_LO:
+      lbist_state.regs.results_lo = fdm_lb_results_t'(value[LB_RESULT_LO_WIDTH-1:0]);
       default: cwdec_state = fdm_cwdec_t'(value[CWDEC_WIDTH-1:0]);
     endcase
   endtask
 
   task automatic all_legal();
     for (int unsigned part = 0; part < NUM_PARTITIONS; part++) set_part(part, random_legal(part));
-    cfg_parity_error  = '0;
-    dict_parity_error = '0;
-    mask_parity_error = 1'b0;
+    cfg_parity_error   = '0;
+    dict_parity_error  = '0;
+    mask_parity_error  = 1'b0;
+    lbist_parity_error = '0;
   endtask
 
   task automatic set_parity(int unsigned input_index, logic value);
     if (input_index < 6) cfg_parity_error[input_index] = value;
     else if (input_index < 6 + DICT_ENTRIES) dict_parity_error[input_index-6] = value;
-    else mask_parity_error = value;
+    else if (input_index < LBIST_PARITY_FIRST) mask_parity_error = value;
+    else lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
   endtask
 
   task automatic fail(string message);
