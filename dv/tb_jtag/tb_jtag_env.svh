@@ -487,12 +487,18 @@ class tb_jtag_env;
     if (captured[ACC_DROPPED]) $fatal(1, "dropped flag not cleared by the capture");
     cfg_read(CFG_MASK, 32'h0000_1111);
 
-    $display("config: LBIST accesses complete with an error");
-    reg_access(IR_LBIST, 1'b0, 6'h00, '0, result);
-    if (!result[ACC_ERROR] || !result[ACC_READY])
-      $fatal(1, "LBIST read: error %b ready %b", result[ACC_ERROR], result[ACC_READY]);
-    reg_access(IR_LBIST, 1'b1, 6'h01, 32'h0000_0001, result);
-    if (!result[ACC_ERROR]) $fatal(1, "LBIST write not refused");
+    $display("config: LBIST accesses reach the LBIST register file");
+    reg_access(IR_LBIST, 1'b0, sc_lbist_pkg::LB_VERSION, '0, result);
+    if (result[ACC_ERROR] || !result[ACC_READY] || result[31:0] !== sc_lbist_pkg::LB_VERSION_VALUE)
+      $fatal(
+          1,
+          "LBIST VERSION read: error %b ready %b data %08h",
+          result[ACC_ERROR],
+          result[ACC_READY],
+          result[31:0]
+      );
+    reg_access(IR_LBIST, 1'b1, sc_lbist_pkg::LB_STATUS, 32'h0000_0001, result);
+    if (!result[ACC_ERROR]) $fatal(1, "LBIST write of the read-only STATUS not refused");
   endtask
 
   task test_status();
@@ -905,9 +911,42 @@ class tb_jtag_env;
     set_ownership(1'b0);
   endtask
 
+  // Read the LBIST STATUS and every RESULT; the alarm must show FAIL with cause ALARM
+  task lbist_alarm_check(input bit alarm);
+    bit [REG_DR_WIDTH-1:0] result;
+    bit [31:0] expected;
+    reg_access(IR_LBIST, 1'b0, sc_lbist_pkg::LB_STATUS, '0, result);
+    if (result[ACC_ERROR] || result[sc_lbist_pkg::LB_STATUS_ALARM] !== alarm ||
+        result[sc_lbist_pkg::LB_STATUS_FAIL] !== alarm ||
+        result[sc_lbist_pkg::LB_STATUS_BUSY] !== 1'b0)
+      $fatal(
+          1,
+          "LBIST STATUS %08h with error %b, expected alarm and fail %b",
+          result[31:0],
+          result[ACC_ERROR],
+          alarm
+      );
+    expected = alarm ? {25'h0, sc_lbist_pkg::CAUSE_ALARM, sc_lbist_pkg::RES_FAIL} : 32'h0;
+    for (int s = 0; s < sc_lbist_pkg::NUM_SESSIONS; s++) begin
+      reg_access(IR_LBIST, 1'b0,
+                 sc_lbist_pkg::LB_SESSION_BASE + REG_ADDR_WIDTH'(s * sc_lbist_pkg::SESSION_STRIDE) +
+                     REG_ADDR_WIDTH'(sc_lbist_pkg::LB_RESULT),
+                 '0, result);
+      if (result[ACC_ERROR] || result[6:0] !== expected[6:0])
+        $fatal(
+            1,
+            "LBIST RESULT of session %0d is %08h, expected result and cause %02h",
+            s,
+            result[31:0],
+            expected[6:0]
+        );
+    end
+  endtask
+
   // Corrupt one partition and check the alarm, o_fault and STATUS until a core reset
   task test_fdm(input int part);
     status_t status;
+    lbist_alarm_check(1'b0);
     read_status(status);
     if (status.alarm || status.fail || vif.fault !== 1'b0)
       $fatal(
@@ -915,6 +954,9 @@ class tb_jtag_env;
       );
 
     $display("fdm: force an unlisted value into partition %0d", part);
+    // Withdraw the previous request first, so that its done flag has dropped
+    @(negedge vif.clk);
+    vif.fdm_request = -1;
     @(negedge vif.clk);
     vif.fdm_request = part;
     wait (vif.fdm_done);
@@ -934,6 +976,7 @@ class tb_jtag_env;
     read_status(status);
     if (!status.alarm || !status.fail || !status.core_ready)
       $fatal(1, "STATUS alarm %b fail %b ready %b", status.alarm, status.fail, status.core_ready);
+    lbist_alarm_check(1'b1);
     cfg_write(CFG_CTRL, 32'h0000_0008, 1'b0);
     bfm.idle(20);
     read_status(status);
@@ -956,6 +999,7 @@ class tb_jtag_env;
           status.fail,
           status.core_ready
       );
+    lbist_alarm_check(1'b0);
   endtask
 
   // Power up with both resets asserted, then run one test
@@ -1000,6 +1044,20 @@ class tb_jtag_env;
       "fdm_occ_owner": test_fdm(sc_fdm_table_pkg::PART_OCC_OWNER);
       "fdm_occ_pulse": test_fdm(sc_fdm_table_pkg::PART_OCC_PULSE);
       "fdm_cwdec": test_fdm(sc_fdm_table_pkg::PART_CWDEC);
+      "fdm_slice": test_fdm(sc_fdm_table_pkg::PART_SLICE);
+      "fdm_lb_run": test_fdm(sc_fdm_table_pkg::PART_LB_RUN);
+      "fdm_lb_session": test_fdm(sc_fdm_table_pkg::PART_LB_SESSION);
+      "fdm_lb_load": test_fdm(sc_fdm_table_pkg::PART_LB_LOAD);
+      "fdm_lb_compare": test_fdm(sc_fdm_table_pkg::PART_LB_COMPARE);
+      "fdm_lb_control": test_fdm(sc_fdm_table_pkg::PART_LB_CONTROL);
+      "fdm_lb_tap": test_fdm(sc_fdm_table_pkg::PART_LB_TAP);
+      "fdm_lb_prefetch": test_fdm(sc_fdm_table_pkg::PART_LB_PREFETCH);
+      "fdm_lb_result_hi": test_fdm(sc_fdm_table_pkg::PART_LB_RESULT_HI);
+      "fdm_lb_result_lo": test_fdm(sc_fdm_table_pkg::PART_LB_RESULT_LO);
+      "fdm_lbist_parity": begin
+        for (int bit_index = 0; bit_index < sc_lbist_pkg::LB_PARITY_BITS; bit_index++)
+        test_fdm(sc_fdm_table_pkg::NUM_PARTITIONS + bit_index);
+      end
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("%0d TCK cycles", vif.cycle_count);

@@ -342,8 +342,8 @@ module tb_misr;
 
     $display("misr: checkpoints of 600 one-shift patterns after a signature clear");
     begin
-      signature_t trajectory[$];
-      signature_t running;
+      signature_t  trajectory  [$];
+      signature_t  running;
       int unsigned first_valid;
       int unsigned valid_count;
       checkpoint_en = 1'b1;
@@ -365,8 +365,9 @@ module tb_misr;
           if (p != 255 && p != 511)
             $fatal(1, "checkpoint after pattern %0d, expected after 255 and 511", p);
           if (checkpoint !== trajectory[p])
-            $fatal(1, "checkpoint after pattern %0d is %h, expected %h", p, checkpoint,
-                   trajectory[p]);
+            $fatal(
+                1, "checkpoint after pattern %0d is %h, expected %h", p, checkpoint, trajectory[p]
+            );
         end
       end
       if (valid_count != 2) $fatal(1, "%0d checkpoints in 600 patterns, expected 2", valid_count);
@@ -375,8 +376,8 @@ module tb_misr;
       $display("misr: no checkpoint while disabled, window restarts at the signature clear");
       checkpoint_en = 1'b0;
       for (int p = 0; p < 300; p++)
-        cycle(1'b0, 1'b1, column_t'(rand64()), 1'b1, chance(50), 1'b0, '0, "disabled");
-      checkpoint_en = 1'b1;
+      cycle(1'b0, 1'b1, column_t'(rand64()), 1'b1, chance(50), 1'b0, '0, "disabled");
+      checkpoint_en   = 1'b1;
       clear_signature = 1'b1;
       cycle(1'b0, 1'b1, 8'h3c, 1'b1, 1'b1, 1'b0, '0, "clear with a response");
     end
@@ -385,8 +386,8 @@ module tb_misr;
     for (int n = 0; n < CHECKPOINT_CYCLES; n++) begin
       if (chance(1) && chance(20)) checkpoint_en = !checkpoint_en;
       if (chance(1) && chance(5)) clear_signature = 1'b1;
-      cycle(chance(1) && chance(2), chance(70), column_t'(rand64()), chance(90), chance(60),
-            chance(1), pick_expected(), $sformatf("checkpoint cycle %0d", n));
+      cycle(chance(1) && chance(2), chance(70), column_t'(rand64()), chance(90), chance(60), chance(
+            1), pick_expected(), $sformatf("checkpoint cycle %0d", n));
     end
     $display("misr: %0d checkpoints seen", checkpoints_seen);
     if (checkpoints_seen < 40) $fatal(1, "too few checkpoints");
