@@ -1354,7 +1354,10 @@ Every partition is clocked by ``i_clk`` and reset by the core reset. In every
 cycle the value of each partition is compared with the list of values that
 its unit can reach. The lists form the constant table package
 ``sc_fdm_table_pkg``. The unit also watches the parity of the configuration
-registers, of the 12 dictionary entries and of the mask register.
+registers, of the 12 dictionary entries, of the mask register and of the 33
+parity-protected registers of the LBIST register file (CTRL, TIMING,
+QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the seven stored words of each
+session descriptor).
 
 An unlisted value or a parity error sets the alarm. The alarm is set at the
 second rising edge of ``i_clk`` after the edge that loads the unlisted value
@@ -1366,11 +1369,15 @@ set:
 - ``o_fault`` is high;
 - STATUS bit 9 (alarm) and bit 3 (fail) are set, so a STATUS read never
   shows a pass;
-- ``o_resp[1]`` is high while CTRL.DIAG_EN is clear.
+- ``o_resp[1]`` is high while CTRL.DIAG_EN is clear;
+- every LBIST RESULT reads FAIL with cause ALARM, LBIST STATUS.FAIL and
+  STATUS.ALARM are set, and a run in progress is aborted as the section
+  "Aborts" gives.
 
-The alarm does not stop the stream, the scan path or the MISR. The first
-failing index and the mismatch count keep their own meaning, so you can tell
-an alarm from a signature mismatch by the alarm bit.
+The alarm does not stop the tester's stream, the scan path while the tester
+holds it, or the MISR. The first failing index and the mismatch count keep
+their own meaning, so you can tell an alarm from a signature mismatch by the
+alarm bit.
 
 Partitions
 ~~~~~~~~~~
@@ -1418,11 +1425,16 @@ Partitions
      - ``phase_r``, ``src_tap_r``, ``overrun_r``, ``overflow_r``
      - 4
      - 11
+   * - SLICE
+     - ``sc_lpct_slice``
+     - ``frame_r``, ``ring_r``, ``started_r``, ``crc_pend_r``, ``pend_mask_valid_r``, ``stage_mask_valid_r``
+     - 6
+     - 34
    * - OCC_OWNER
      - ``sc_occ``
-     - ``state_r`` (3), ``phase_r`` (2), ``holder_r`` (2), ``owner_r`` (2), ``quiesce_req_r``, ``scan_en_r``, ``path_ready_r``, ``release_r``, ``cut_rst_n_r``
-     - 14
-     - 41
+     - ``state_r`` (4), ``phase_r`` (2), ``holder_r`` (2), ``owner_r`` (2), ``quiesce_req_r``, ``scan_en_r``, ``path_ready_r``, ``release_r``, ``cut_rst_n_r``
+     - 15
+     - 49
    * - OCC_PULSE
      - ``sc_occ``
      - ``gate_en_r``, ``shift_pulse_r``, ``capture_pulse_r``, ``second_pulse_r``, ``decided_r``, ``take_r``, ``capture_done_r``, ``refused_r``, ``ate_blocked_r``, ``lbist_blocked_r``
@@ -1433,19 +1445,71 @@ Partitions
      - ``active_r``, ``state_r``, ``last_seen_r``, ``seg_valid_r``, ``ctl_valid_r``, ``ctl_op_r`` (4), ``done_r``, ``error_r``, ``seg_last_r``, ``crc_wait_r``, ``crc_early_r``
      - 14
      - 181
+   * - LB_RUN
+     - ``sc_lbist_seq``
+     - ``state_r`` (5), ``busy_r``, ``started_r``, ``done_r``, ``request_r``, ``requested_r``, ``refused_seen_r``, ``owned_r``, ``abort_pending_r``, ``ack_seen_r``, ``request_age_r`` (2)
+     - 16
+     - 142
+   * - LB_SESSION
+     - ``sc_lbist_seq``
+     - ``session_started_r``, ``rerun_r``, ``session_failed_r``, ``session_ended_r``, ``report_write_r``, ``report_r.result`` (4), ``seed_load_r``, ``mask_write_r``, ``clear_signature_r``, ``capture_start_r``, ``capture_pending_r``, ``unload_pending_r`` (2)
+     - 16
+     - 103
+   * - LB_LOAD
+     - ``sc_lbist_seq``
+     - ``load_active_r``, ``load_flush_r``, ``load_response_r``, ``chain_valid_r``, ``drain_r`` (3)
+     - 7
+     - 50
+   * - LB_COMPARE
+     - ``sc_lbist_seq``
+     - ``ram_en_r``, ``table_read_r``, ``table_equal_valid_r``, ``final_sample_r``, ``final_equal_valid_r``
+     - 5
+     - 24
+   * - LB_CONTROL
+     - ``sc_lbist_regs``
+     - ``start_r``, ``stop_r``, ``done_r``, ``irq_done_r``, ``irq_r``, ``fail_r``
+     - 6
+     - 48
+   * - LB_TAP
+     - ``sc_lbist_regs``
+     - ``tap_pending_r``, ``tap_rsp_valid_r``, ``tap_late_r``, ``tap_late_high_r``
+     - 4
+     - 10
+   * - LB_PREFETCH
+     - ``sc_lbist_regs``
+     - ``current_valid_r``, ``next_valid_r``, ``read_current_r``, ``read_next_r``, ``post_valid_r``
+     - 5
+     - 8
+   * - LB_RESULT_HI
+     - ``sc_lbist_regs``
+     - ``result_r[3].result`` (4), ``result_r[2].result`` (4)
+     - 8
+     - 25
+   * - LB_RESULT_LO
+     - ``sc_lbist_regs``
+     - ``result_r[1].result`` (4), ``result_r[0].result`` (4)
+     - 8
+     - 25
 
 The flops are listed from the most significant bit of the partition value,
 which is the order of the fields of the partition types in ``sc_fdm_pkg``,
 with multi-bit registers in their own bit order. Each unit shows its
-partitions on an output port ``o_fdm_state``. The 10 partitions hold 99
-flops. The control flops of the slice assembler ``sc_lpct_slice`` are not in
-a partition yet.
+partitions on an output port ``o_fdm_state``. The 20 partitions hold 181
+flops. A RESULT partition holds the codes of two sessions, the higher session
+first. The register file stores a report whose RESULT code is not one of the
+five codes as FAIL, so the stored codes keep their distance whatever the
+sequencer sends. Flops that carry no invariant, or whose partition could not
+be proved in the time limit of the flow, are left out: the sticky status flags
+of the register bank, because every combination of them is reachable, the
+edge detector of ``i_lbist_start``, and ``chain_last_r`` and
+``chain_response_r`` of the LBIST sequencer.
 
 Datapath registers are not part of any partition: the ring, slices, CRC
 registers, MISR, compactor, shift and field data, FIFO contents and pointers,
-and the values of the wide counters. Configuration fields are covered by their parity
-bits. The sticky status flags of the register bank are left out because every
-combination of them is reachable, so a check on them could never fire.
+the values of the wide counters (among them the pattern, slice, window,
+watchdog and quiesce counts of the LBIST sequencer), and the CAUSE, DIAG and
+WINDOW fields of a stored LBIST result. Configuration and descriptor fields
+are covered by their parity bits.
 
 Reachable values
 ~~~~~~~~~~~~~~~~
@@ -1453,11 +1517,12 @@ Reachable values
 The lists are found for each unit on its own, with every input free, so they
 contain every value that the unit can reach inside ``sc_top`` and the alarm
 never fires on a fault-free design. A value that the unit reaches only with
-inputs that ``sc_top`` never drives (for example the LBIST request of
-``sc_occ``, tied to 0) is listed too, and a fault that produces such a value
-goes undetected.
+inputs that ``sc_top`` never drives (for example a shift pulse to
+``sc_lpct_seq`` while the LBIST manager holds the path, which ``sc_top`` does
+not pass on) is listed too, and a fault that produces such a value goes
+undetected.
 
-``scripts/fdm_reach.py`` builds the lists. A random simulation of the seven
+``scripts/fdm_reach.py`` builds the lists. A random simulation of the ten
 units in Verilator proposes candidate values. For each partition, SymbiYosys
 with ``abc pdr`` then proves that the partition never leaves the candidate
 set, starting from the core reset with the inputs free. A counterexample
@@ -1465,8 +1530,8 @@ adds the values along its trace and the proof is repeated until it holds.
 Every listed value was seen in the simulation or in a counterexample trace,
 so it is reachable, and the final proof shows that no other value is. A
 proof that fails to converge, times out or returns an undecided result fails
-the flow. The flow takes about eleven minutes with two jobs, most of it on
-the CWDEC partition.
+the flow. The flow takes about ten minutes with two jobs (``make
+fdm-table``), most of it on the CWDEC partition.
 
 ``make fdm-table`` regenerates ``rtl/sc_fdm_table_pkg.sv``, which records the
 SHA-256 of the RTL files it was made from. ``make fdm-table-check`` reruns the

@@ -21,15 +21,9 @@ Features not built
        TAP register answers with the error bit, ``i_lbist_start`` and
        ``i_wake_req`` are ignored and ``o_irq`` is 0. Review findings DR-5 and
        DR-6 have no covering test yet.
-   * - MISR checkpoints every 256 patterns and ring seeding as the LBIST PRPG
-     - Not built (the ring has the seed port, which is tied off).
    * - LBIST stuck-at coverage of 90% in 16,384 patterns with kyupy, and the
        fault-injection campaign of 10,000 flips during LBIST sessions
      - Not run, because the LBIST manager is not built.
-   * - Fault detection over the slice assembler of CODEWORD frames
-     - The control flops of ``sc_lpct_slice`` (buffer pointers, pending CRC
-       and mask flags, frame and start flags) are in no partition yet, so a
-       flip there is not detected.
    * - coverage, formal and place-and-route targets, gate-level simulation of
        the synthesized netlist
      - Not run yet.
@@ -47,6 +41,14 @@ Failing tests and missed targets
        clean clone, ``.ci/run`` with ``make -j2 lint elab test mutants`` took
        19 minutes 16 seconds, of which lint, elab and test took about 15 and
        the mutant runs the rest.
+   * - ``top-short-core_reset_mid``, ``top-short-core_reset_tap``,
+       ``top-short-random_mix``
+     - The APB4 transfers of these tests still expect the completer that
+       answered every access with ``PSLVERR`` and zero read data before the
+       LBIST register file was built. The register file now answers as the
+       section "Register file" of the specification gives, so the tests stop
+       at their first APB access. Their expectation must follow the register
+       map.
 
 Limits and weaknesses
 ---------------------
@@ -75,8 +77,10 @@ Limits and weaknesses
        protects pattern order. A test program clears the counters before that.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
-       reaches only with inputs that ``sc_top`` never drives (for example the
-       LBIST request) is listed, so a fault that produces it goes undetected.
+       reaches only with inputs that ``sc_top`` never drives (for example a
+       shift pulse to the tester's load sequencer while the LBIST manager
+       holds the path) is listed, so a fault that produces it goes
+       undetected.
    * - Diagnostic mode
      - ``o_resp`` in diagnostic mode is checked in unit tests only, not at the
        top level.
