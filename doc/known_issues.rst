@@ -49,6 +49,12 @@ Failing tests and missed targets
        section "Register file" of the specification gives, so the tests stop
        at their first APB access. Their expectation must follow the register
        map.
+   * - ``make synth-check``
+     - The checkpoint RAM macro needs 1.04 ns of hold time at its inputs at the
+       slow corner. Before placement no hold buffers drive them, so the hold
+       slack of the core clock is -0.56 ns, all of it at the macro's data,
+       address and enable pins (``make synth``). The hold repair of the layout
+       flow is where these paths get their delay.
 
 Limits and weaknesses
 ---------------------
