@@ -499,7 +499,6 @@ module sc_lbist_seq
           capture_start_nxt = ~abort_any & ~table_mismatch;
         end
         if (state_r == LB_ST_CAPTURE && i_capture_done) begin
-          capture_count_nxt = capture_count_r + 1'b1;
           state_nxt = (capture_count_r == session.patterns_m1) ? LB_ST_FLUSH : LB_ST_SHIFT;
         end
         if (state_r == LB_ST_FLUSH && shifted_last) begin
@@ -596,6 +595,12 @@ module sc_lbist_seq
         owned_nxt   = 1'b0;
       end
     endcase
+
+    // Count every capture that completes, also one that a stop or an abort
+    // lets finish after the run has left the capture state
+    if (capture_pending_r && i_capture_done) begin
+      capture_count_nxt = capture_count_r + 1'b1;
+    end
 
     // Load the seed, clear the signature and write the mask of a session
     if (seed_enter) begin
@@ -826,7 +831,8 @@ module sc_lbist_seq
   end
 
   // Drive the outputs
-  assign o_busy = busy_r;
+  // Busy falls at the edge where the register file takes the done pulse
+  assign o_busy = busy_r | done_r;
   assign o_started = started_r;
   assign o_done = done_r;
   assign o_report_write = report_write_r;
@@ -862,7 +868,8 @@ module sc_lbist_seq
   assign o_mask_value = session.mask;
 
   assign o_misr_clear_signature = clear_signature_r;
-  assign o_checkpoint_en = owned_r;
+  // The last window ends at the final signature, so no checkpoint is taken there
+  assign o_checkpoint_en = owned_r & (window_r != last_window);
 
   assign o_ram_en = ram_en_r;
   assign o_ram_addr = ram_addr_r;
