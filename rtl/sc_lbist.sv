@@ -226,10 +226,12 @@ module sc_lbist
       .o_fdm_state           (o_fdm_state.seq)
   );
 
-  // Give the table to the sequencer while a run is busy
-  assign ram_en   = busy ? seq_ram_en : regs_ram_en;
-  assign ram_we   = ~busy & regs_ram_we;
-  assign ram_addr = busy ? seq_ram_addr : regs_ram_addr;
+  // Give the table to the register file when it asks, else to the sequencer.
+  // The register file finishes its table work in the first cycles of a run,
+  // and the sequencer reads only at checkpoints of a re-run, far later.
+  assign ram_en   = regs_ram_en | seq_ram_en;
+  assign ram_we   = regs_ram_en & regs_ram_we;
+  assign ram_addr = regs_ram_en ? regs_ram_addr : seq_ram_addr;
 
   sc_ram_1p #(
       .DEPTH(TABLE_DEPTH),
@@ -248,10 +250,11 @@ module sc_lbist
   endclocking
   default disable iff (!i_rst_n);
 
-  // Check the table port ownership
-  a_regs_table_idle :
-  assert property (busy |-> !regs_ram_en)
-  else $error("register file accessed the table during a run");
+  // Check the table port ownership. The register file bounds its own use in
+  // a run (a_ram_idle_or_run_start), and the two ports never meet.
+  a_table_ports_apart :
+  assert property (!(regs_ram_en && seq_ram_en))
+  else $error("register file and sequencer accessed the table in one cycle");
 
   a_seq_table_busy :
   assert property (seq_ram_en |-> busy)
