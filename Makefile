@@ -36,6 +36,7 @@ include mk/protocol.mk
 include mk/fdm.mk
 include mk/coverage.mk
 include mk/codecov.mk
+include mk/lbist.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"

@@ -32,6 +32,11 @@ Features not built
        flip there is not detected.
    * - formal and place-and-route targets, gate-level simulation of the
        synthesized netlist
+   * - LBIST stuck-at coverage of 90% in 16,384 patterns with kyupy, and the
+       fault-injection campaign of 10,000 flips during LBIST sessions
+     - Not run, because the LBIST manager is not built.
+   * - coverage, formal and place-and-route targets, gate-level simulation of
+       the synthesized netlist
      - Not run yet.
 
 Failing tests and missed targets
@@ -53,6 +58,20 @@ Failing tests and missed targets
        clean clone, ``.ci/run`` with ``make -j2 lint elab test mutants`` took
        19 minutes 16 seconds, of which lint, elab and test took about 15 and
        the mutant runs the rest.
+   * - ``top-short-core_reset_mid``, ``top-short-core_reset_tap``,
+       ``top-short-random_mix``
+     - The APB4 transfers of these tests still expect the completer that
+       answered every access with ``PSLVERR`` and zero read data before the
+       LBIST register file was built. The register file now answers as the
+       section "Register file" of the specification gives, so the tests stop
+       at their first APB access. Their expectation must follow the register
+       map.
+   * - ``make synth-check``
+     - The checkpoint RAM macro needs 1.04 ns of hold time at its inputs at the
+       slow corner. Before placement no hold buffers drive them, so the hold
+       slack of the core clock is -0.56 ns, all of it at the macro's data,
+       address and enable pins (``make synth``). The hold repair of the layout
+       flow is where these paths get their delay.
 
 Limits and weaknesses
 ---------------------
@@ -72,6 +91,13 @@ Limits and weaknesses
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example the
        LBIST request) is listed, so a fault that produces it goes undetected.
+       reaches only with inputs that ``sc_top`` never drives (for example a
+       shift pulse to the tester's load sequencer while the LBIST manager
+       holds the path) is listed, so a fault that produces it goes
+       undetected.
+   * - Diagnostic mode
+     - ``o_resp`` in diagnostic mode is checked in unit tests only, not at the
+       top level.
    * - X in simulation
      - Verilator is two-state, so X cells are modelled as random values with
        an unknown flag in the model. A leak shows as a signature mismatch.
