@@ -19,16 +19,18 @@ LBIST_TESTS := session_pass four_sessions first_unload_flush status_irq signatur
 
 LBIST_TARGETS := $(addprefix lbist-,$(LBIST_TESTS))
 TEST_TARGETS += $(LBIST_TARGETS)
+CODECOV_BUILDS += lbist/sim
+CODECOV_TESTS += $(LBIST_TARGETS)
 
 .PHONY: lbist lbist-build $(LBIST_TARGETS)
 
 lbist-build: $(LBIST_DIR)/sim
 
-$(LBIST_DIR)/sim: $(RTL_FILES) $(LBIST_TB_SRC) $(LBIST_MODEL_C) $(wildcard dv/model/*.h)
+$(LBIST_DIR)/sim: $(RTL_FILES) $(LBIST_TB_SRC) $(TOP_BINDS) $(LBIST_MODEL_C) $(wildcard dv/model/*.h)
 	@echo "== lbist: build testbench"
 	@mkdir -p $(LBIST_DIR)
 	$(VERILATOR) $(SIM_FLAGS) -Irtl -Idv/tb -Idv/model -f $(RTL_F) -f $(LBIST_TB_F) \
-		$(LBIST_MODEL_C) -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
+		$(TOP_BINDS) $(LBIST_MODEL_C) -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
 		--top-module tb_lbist -Mdir $(LBIST_DIR) -o sim > $(LBIST_DIR)/build.log 2>&1 || \
 		{ tail -40 $(LBIST_DIR)/build.log; exit 1; }
 
