@@ -68,7 +68,10 @@ listed in their own document with their tests.
        resets a chirp sequencer that never quiesced.
      - high
      - The reset sequence runs only if scan enable rose in the session.
-     - Not built yet (LBIST manager); planned in the verification plan.
+       The quiesce timeout counts exactly from ``o_quiesce_req`` and drops
+       the request before an acknowledge can raise scan enable.
+     - ``make lbist-dr5_quiesce_timeout``, ``make lbist-ack_drop``,
+       ``make unit-lbist_seq``, ``make unit-occ``
    * - DR-6
      - A wake request during the diagnosis re-run turns FAIL into ABORTED, a
        defect after the last checkpoint is reported as not reproduced, and one
@@ -76,7 +79,10 @@ listed in their own document with their tests.
      - high
      - FAIL latches at the first mismatch and nothing clears it. The final
        signature is the last window. The table carries its session index.
-     - Not built yet (LBIST manager); planned in the verification plan.
+     - ``make lbist-dr6_first_fail_latched``, ``make lbist-dr6_window``,
+       ``make lbist-dr6_tail_window``, ``make lbist-dr6_short_session``,
+       ``make lbist-dr6_not_reproduced``, ``make lbist-dr6_rerun_abort``,
+       ``make lbist-dr6_other_tag``, ``make lbist-dr6_diag_off``
    * - DR-7
      - A sparse pattern coded at 51:1 brings stream bits faster than the
        chains can take the decoded data, and the backlog grows with every
