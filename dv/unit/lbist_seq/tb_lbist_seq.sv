@@ -1123,7 +1123,7 @@ module tb_lbist_seq;
     begin_test("refused");
     set_session(1, 64'h1a, 3, 8, 16'h0000, 1'b0);
     set_session(2, 64'h1b, 3, 8, 16'h0000, 1'b0);
-    ate_req = 1'b1;
+    ate_req <= 1'b1;
     while (owner != OWNER_ATE) @(posedge clk);
     scan_en_rose = 1'b0;
     expected[1]  = aborted(CAUSE_REFUSED);
@@ -1132,7 +1132,7 @@ module tb_lbist_seq;
     wait_done();
     check_results();
     if (owner != OWNER_ATE) fail("the tester lost the path to a refused request");
-    ate_req = 1'b0;
+    ate_req <= 1'b0;
     while (!occ_idle) @(posedge clk);
 
     // Start conditions

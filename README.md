@@ -8,26 +8,29 @@ X by chain group, compacts 128 chains into 8 outputs and compares a 64-bit
 MISR signature on chip. A codeword decoder with a reloadable dictionary can
 sit in front of the ring or feed the chains directly. An on-chip clock
 controller produces the shift and capture pulses and keeps scan enable low
-unless the functional side has acknowledged the quiesce request. A fault
-detection unit checks the subsystem's own control flops against their
-reachable values and raises the fault line.
+unless the functional side has acknowledged the quiesce request. An
+in-system LBIST manager with an APB4 register file runs up to four sessions
+from the same ring, seeded as a PRPG, compares the final signature and
+re-runs a failing session against a checkpoint table to find the first
+failing window. A fault detection unit checks the subsystem's own control
+flops against their reachable values and raises the fault line.
 
 ```
  TCK TMS TDI TRST                     i_chan[3:0]              o_quiesce_req / i_quiesce_ack
         │                                  │                               │
      sc_tap ──CWDATA nibbles (sc_afifo)──► sc_lpct ◄── CONFIG           sc_occ ──► o_cut_clk, o_scan_en,
         │  register access, status (sc_xhs)  │   ▲                         ▲          o_cut_rst_n
-        │                                    │   └── sc_cwdec ◄─ payload   │ shift, capture
-        │                      slices ◄──────┤       (CONTROL, CODEWORD)   │
-        │                                    ▼                             │
-        │           sc_ring (ring generator, phase shifter) ── load mux ──►│ o_chain_si[127:0]
-        │                                                                   ▼
-        │                                                           CUT scan chains
-        │                                                                   │ i_chain_so[127:0]
- o_tdo ◄┴─── STATUS ◄── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off)
+        │                                    │   └── sc_cwdec ◄─ payload   │ shift, capture,
+        │                      slices ◄──────┤       (CONTROL, CODEWORD)   │ reset sequence
+        │   LBIST registers                  ▼                             │
+        ├──────────────► sc_lbist ──seed──► sc_ring (ring generator, phase shifter) ── load mux ──► o_chain_si[127:0]
+ APB4 ──────────────────►  │  ▲ sc_ram_1p (checkpoint table)                                          │
+ i_lbist_start, i_wake_req ┘  │ signature, checkpoints                                        CUT scan chains
+        │                     │                                                                     │ i_chain_so[127:0]
+ o_tdo ◄┴─── STATUS ◄──── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off) ◄──────┘
                                         └──► o_resp[1:0] (diagnostic mode)
 
- sc_fdm: control-flop partitions and parity of sc_lpct, sc_occ, sc_cwdec, sc_xmask ──► o_fault, STATUS
+ sc_fdm: 20 control-flop partitions and parity of sc_lpct, sc_occ, sc_cwdec, sc_xmask, sc_lbist ──► o_fault, STATUS, RESULT
 ```
 
 ## Features
@@ -45,12 +48,8 @@ reachable values and raises the fault line.
 | Clock controller: quiesce handshake, settle windows, single and launch-on-capture double pulses, CUT reset after a core reset | built |
 | Codeword decoder (reloadable dictionary with parity, literal, run-length and control codewords, one codeword per cycle) | built |
 | CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
-| In-system LBIST manager with APB4 registers, sessions, checkpoints and diagnosis | not built |
-| Fault detection over ten partitions of control flops, with reachable values proved by SymbiYosys, and parity checks | built |
-
-Until the LBIST manager is built, the APB4 completer answers every access at
-once with `PSLVERR` high, `o_irq` is 0, and `i_lbist_start` and `i_wake_req`
-are ignored.
+| In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
+| Fault detection over 20 partitions of 181 control flops, with reachable values proved by SymbiYosys, and parity checks of the configuration, dictionary, mask and LBIST registers | built |
 
 ## Documents
 
