@@ -34,6 +34,7 @@ include mk/mutants.mk
 include mk/jtag.mk
 include mk/protocol.mk
 include mk/fdm.mk
+include mk/formal.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"
