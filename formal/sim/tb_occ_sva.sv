@@ -1,0 +1,148 @@
+// Clock controller assertions under random sessions
+
+module tb_occ_sva;
+  import sc_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned CYCLES = 40000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic ate_req = 1'b0;
+  logic lbist_req = 1'b0;
+  logic quiesce_ack = 1'b0;
+  capture_cfg_t capture_cfg = '{rise_settle: 4'd2, fall_settle: 4'd2, double_pulse: 1'b1};
+  logic slice_valid = 1'b0;
+  logic capture_start = 1'b0;
+  logic capture_decide = 1'b0;
+  logic capture_take = 1'b0;
+  owner_e owner;
+  logic path_ready;
+  logic refused;
+  logic quiesce_req;
+  logic shift_pulse;
+  logic capture_done;
+  logic cut_clk;
+  logic scan_en;
+  logic cut_rst_n;
+  sc_fdm_pkg::fdm_occ_t fdm_state;
+  int unsigned decide_in = 0;
+  bit capture_open = 1'b0;
+
+  initial forever #6.25 clk = ~clk;
+
+  sc_occ u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_ate_req       (ate_req),
+      .i_lbist_req     (lbist_req),
+      .o_owner         (owner),
+      .o_path_ready    (path_ready),
+      .o_refused       (refused),
+      .o_quiesce_req   (quiesce_req),
+      .i_quiesce_ack   (quiesce_ack),
+      .i_capture_cfg   (capture_cfg),
+      .i_slice_valid   (slice_valid),
+      .o_shift_pulse   (shift_pulse),
+      .i_capture_start (capture_start),
+      .i_capture_decide(capture_decide),
+      .i_capture_take  (capture_take),
+      .o_capture_done  (capture_done),
+      .o_cut_clk       (cut_clk),
+      .o_scan_en       (scan_en),
+      .o_cut_rst_n     (cut_rst_n),
+      .o_fdm_state     (fdm_state)
+  );
+
+  bind sc_occ sc_occ_sva u_sva (.*);
+
+  // Acknowledge the quiesce request after a few cycles, and drop it now and then
+  always @(posedge clk) begin
+    if (!quiesce_req) begin
+      quiesce_ack <= ($urandom_range(99) < 5) ? 1'b1 : 1'b0;
+    end else if (!quiesce_ack) begin
+      quiesce_ack <= ($urandom_range(99) < 30);
+    end else begin
+      quiesce_ack <= ($urandom_range(999) >= 2);
+    end
+  end
+
+  // Offer slices, start captures on an owned path and decide them later
+  always @(posedge clk) begin
+    slice_valid <= ($urandom_range(99) < 80);
+    capture_start <= 1'b0;
+    capture_decide <= 1'b0;
+    if (path_ready && !capture_open && ($urandom_range(99) < 4)) begin
+      capture_start <= 1'b1;
+      capture_open <= 1'b1;
+      decide_in <= $urandom_range(6);
+    end else if (capture_open) begin
+      if (decide_in == 0) begin
+        capture_decide <= 1'b1;
+        capture_take   <= ($urandom_range(99) < 80);
+        capture_open   <= 1'b0;
+      end else begin
+        decide_in <= decide_in - 1;
+      end
+    end
+    if (!path_ready && !capture_start) begin
+      capture_open <= 1'b0;
+    end
+  end
+
+  // Run sessions of both owners, with conflicts and core resets
+  initial begin
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    for (int session = 0; session < CYCLES / 400; session++) begin
+      if (session % 20 == 0) begin
+        $display("tb_occ_sva: session %0d at %0t", session, $time);
+      end
+      @(negedge clk);
+      if (!quiesce_req) begin
+        capture_cfg = '{
+            rise_settle: 4'($urandom_range(6, 1)),
+            fall_settle: 4'($urandom_range(6, 1)),
+            double_pulse: 1'($urandom_range(1))
+        };
+      end
+      case ($urandom_range(
+          4
+      ))
+        0, 1: ate_req = 1'b1;
+        2, 3: lbist_req = 1'b1;
+        default: begin
+          ate_req   = 1'b1;
+          lbist_req = 1'b1;
+        end
+      endcase
+      repeat ($urandom_range(500, 100)) @(posedge clk);
+      @(negedge clk);
+      if ($urandom_range(9) == 0) begin
+        rst_n = 1'b0;
+        repeat ($urandom_range(3, 1)) @(posedge clk);
+        @(negedge clk) rst_n = 1'b1;
+      end
+      ate_req   = 1'b0;
+      lbist_req = 1'b0;
+      repeat ($urandom_range(60, 1)) @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+
+    // Every property must have been exercised
+    $display(
+        "tb_occ_sva: %0d owner changes, %0d scan enable rises, %0d shift pulses, %0d capture pulses, %0d slice waits",
+        u_dut.u_sva.hits_owner_change, u_dut.u_sva.hits_scan_en_rise, u_dut.u_sva.hits_shift_pulse,
+        u_dut.u_sva.hits_pair, u_dut.u_sva.hits_shift_wait);
+    if ((u_dut.u_sva.hits_owner_change == 0) || (u_dut.u_sva.hits_scan_en_rise == 0) ||
+        (u_dut.u_sva.hits_shift_pulse == 0) || (u_dut.u_sva.hits_pair == 0) ||
+        (u_dut.u_sva.hits_shift_wait == 0)) begin
+      $error("tb_occ_sva: a property was never exercised");
+      $finish;
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
