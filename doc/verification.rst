@@ -213,10 +213,208 @@ The frame, CRC and RESUME exchange between tester and receiver is checked with
 two Murphi models under ``make model`` (Rumur, outside CI). Their sizes,
 findings and the decisions they forced are in the protocol models document.
 
+Formal
+------
+
+``make formal`` proves the clock-domain crossings and the clock controller
+with SymbiYosys at small sizes, and then runs the same properties as
+concurrent SVA in Verilator. It fails on any failed, undecided or timed-out
+proof (``FORMAL_TIMEOUT``, 900 s per task). The proofs run in parallel under
+``make -j``.
+
+Each unit has a proof harness, ``formal/<unit>_props.sv``, which instantiates
+the unit at reduced size, wires the reset indications as ``sc_top`` does,
+states what the neighbouring logic guarantees as assumptions and states each
+property as an immediate assertion over ghost registers. ``formal/<unit>.sby``
+holds one task per group of properties and a cover task. The concurrent form
+of every property is in ``formal/<unit>_sva.sv``, a module that you bind to
+the unit in any testbench (``bind sc_afifo sc_afifo_sva u_sva (.*);``).
+
+Clock model
+~~~~~~~~~~~
+
+The TCK and core domains are asynchronous, with no frequency ratio unless a
+table below gives one. The clock ports are used as tick enables of the formal
+step: ``formal/sc_tick_map.v``, applied after elaboration, turns every flop
+into one that loads only in the steps in which its clock port is high, and an
+asynchronous reset acts in the step in which it is asserted. Each domain
+therefore advances in any subset of the steps, the same step as the other
+domain included, which covers every order of edges. Metastability is not
+modelled. The clock controller has one clock, which its harness alternates
+from step to step so that the latch-based clock gate is part of the proof and
+every CUT pulse is seen on ``o_cut_clk``.
+
+Watched data
+~~~~~~~~~~~~
+
+The FIFO and handshake harnesses send a filler value and two watched values,
+FIRST before SECOND, each at most once and at points of the stream that the
+solver chooses, and never a fourth value. The units never look at the data,
+so this covers loss, duplication, corruption and reordering of any stream. An
+entry that is pending while either side sees its own reset or the peer
+indication may be dropped. An entry that is pending while the core side,
+which realigns, sees one must never be read afterwards, and on the TAP side
+of a handshake the same holds for a TRST.
+
+Assumptions
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - The TAP sends no CWDATA nibble and no register request from
+       Test-Logic-Reset or in the 8 TCK cycles after it
+     - Shift-DR is four TCK cycles after Test-Logic-Reset and a nibble takes
+       four more; a register request takes longer
+   * - A TAP-side reset (TRST or Test-Logic-Reset) lasts at least three core
+       cycles, and in the handshake harness so does TRST alone
+     - the TAP reset length in the known issues
+   * - In the response direction of the handshake, at least three core edges
+       lie between two TCK edges
+     - TCK runs at up to 20 MHz and the core clock at 80 MHz; this keeps the
+       failing case below inside the specification
+   * - The capture settings of ``sc_occ`` change only while the path is idle
+     - the configuration never changes under a running stream
+
+Proofs
+~~~~~~
+
+All proofs are unbounded (``abc pdr``). The cover tasks are bounded
+(``smtbmc``, 60 steps, 50 for ``sc_xhs``) and only show that the assumptions
+leave each case reachable: both watched entries delivered, FIRST dropped by a
+reset of each side with SECOND delivered, a full FIFO, each progress bound
+reached exactly, a change of owner and a launch-capture pair. The times were
+measured by ``make -j3 formal`` on a loaded 8-core machine, 3 min 38 s in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Properties
+     - Result
+     - Time
+   * - ``sc_afifo entries``
+     - 2-bit data, depth 4, three-stage synchronizers, reset styles of
+       ``sc_top``
+     - no phantom or repeated entry; nothing read after a reset seen by the
+       read side dropped it; order kept; nothing lost except across a reset
+     - pass
+     - 174 s
+   * - ``sc_afifo progress``
+     - as above
+     - a live entry is read within SYNC_STAGES + DEPTH - 1 = 6 read cycles
+       with the reader ready
+     - pass
+     - 218 s
+   * - ``sc_afifo level``
+     - as above
+     - no read from empty and no write into full, until the first reset after
+       start-up
+     - pass
+     - 17 s
+   * - ``sc_xhs req_transfers``
+     - 2-bit data, TAP to core (the register request crossing)
+     - delivered once with its data; nothing delivered after a reset seen by
+       the core dropped it; order kept; nothing lost except across a reset
+     - pass
+     - 4 s
+   * - ``sc_xhs req_progress``
+     - as above
+     - a live request is delivered within SYNC_STAGES + 1 = 4 core cycles
+     - pass
+     - 7 s
+   * - ``sc_xhs rsp_transfers``
+     - 2-bit data, core to TAP (the response and STATUS snapshot crossings)
+     - as for the requests, with TRST as the TAP-side drop
+     - fail
+     - 4 s
+   * - ``sc_xhs rsp_progress``
+     - as above
+     - a live transfer is delivered within SYNC_STAGES + 3 = 6 TCK cycles
+       (the hold after a core reset indication and the take)
+     - fail
+     - 4 s
+   * - ``sc_occ ownership``
+     - package sizes
+     - at most one owner, and only while it requests the path; the owner
+       changes only through idle; ``o_scan_en`` rises only after
+       ``i_quiesce_ack`` in the previous cycle and is high only with
+       ``o_quiesce_req``
+     - pass
+     - 1 s
+   * - ``sc_occ pulses``
+     - as above
+     - shift pulses at least two cycles apart; with scan enable high in a test
+       the CUT clock pulses exactly with ``o_shift_pulse``; at most one
+       launch-capture pair per capture window, never split except by a core
+       reset
+     - pass
+     - 1 s
+   * - ``sc_occ progress``
+     - as above
+     - a slice on an owned path, with scan enable high for RISE_SETTLE cycles
+       and no capture start, is shifted within SHIFT_BOUND = 2 cycles
+     - pass
+     - 2 s
+
+The clock controller is being extended with the LBIST reset sequence. Its
+harness connects the ports by name and keeps the ghost state apart from the
+port list, so a new port needs one line in the instance and one input.
+
+Failing proofs
+~~~~~~~~~~~~~~
+
+The core-to-TAP handshake breaks when the TAP enters Test-Logic-Reset without
+TRST while a transfer is in flight. The core sees the indication, realigns
+once it falls and loads its request toggle from the synchronized acknowledge.
+The TAP side is not reset, keeps the earlier toggle in its synchronizer and
+does not always see the settled flag low, so it takes the stale toggle and
+then the reverted one. In the counterexample of ``rsp_transfers`` (54 steps,
+three core edges between TCK edges) FIRST is sent as the TAP enters
+Test-Logic-Reset for one TCK cycle, is delivered, and is delivered again a few
+TCK cycles later. In ``rsp_progress`` the core realigns to an acknowledge that
+has not crossed yet, its next transfer returns the toggle to the TAP's value
+and is never delivered. ``formal-sva-xhs_rsp`` shows the loss in simulation at
+20 MHz TCK. At the top level ``sc_tap`` takes a response only while it awaits
+one, which Test-Logic-Reset clears, so the repeated or lost transfer is a
+response it ignores or a STATUS snapshot that is repeated or skipped.
+
+SVA in simulation
+~~~~~~~~~~~~~~~~~
+
+``make formal-sva`` binds the SVA modules into small testbenches under
+``formal/sim`` (``sc_top`` sizes: 4-bit data and depth 8 for the FIFO, 8-bit
+data for the handshake) with random traffic, random one-sided and two-sided
+resets and TCK between 20 MHz and about 8 MHz, for about 40,000 core cycles. The
+FIFO and handshake assertions compare every delivery with the accepted stream
+by sequence number, as the ghost state of the proofs does. Each testbench
+fails if any property was never exercised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``formal-sva-afifo``
+     - pass: 2,810 reads checked, 6 after a drop, 720 writes checked for
+       full, 6,264 waiting cycles
+   * - ``formal-sva-xhs_req``
+     - pass: 951 requests delivered, 2 after a drop, 3,861 waiting cycles
+   * - ``formal-sva-xhs_rsp``
+     - fail: a live transfer skipped at 95.14 us, as in ``rsp_progress``
+   * - ``formal-sva-occ``
+     - pass: 60 changes of owner, 934 rises of scan enable, 9,323 shift
+       pulses, 993 capture pulses, 9,056 waiting cycles
+
+``sc_cwdec`` and ``sc_lpct_src`` have no proof yet.
+
 Not run yet
 -----------
 
-Coverage, formal proofs of the ordering and ownership properties, the
-place-and-route flow and gate-level simulation are not run yet. The LBIST
+Coverage, the place-and-route flow and gate-level simulation are not run
+yet. The LBIST
 manager is not built, so its sessions, the review findings DR-5 and DR-6, the
 LBIST coverage target and the fault-injection campaign have no test yet.
