@@ -372,7 +372,7 @@ TRST while a transfer is in flight. The core sees the indication, realigns
 once it falls and loads its request toggle from the synchronized acknowledge.
 The TAP side is not reset, keeps the earlier toggle in its synchronizer and
 does not always see the settled flag low, so it takes the stale toggle and
-then the reverted one. In the counterexample of ``rsp_transfers`` (54 steps,
+then the reverted one. In the counterexample of ``rsp_transfers`` (with
 three core edges between TCK edges) FIRST is sent as the TAP enters
 Test-Logic-Reset for one TCK cycle, is delivered, and is delivered again a few
 TCK cycles later. In ``rsp_progress`` the core realigns to an acknowledge that

@@ -11,7 +11,7 @@ module sc_xhs_props #(
     input logic       i_step,
     input logic       i_tck,
     input logic       i_clk,
-    input logic       i_trst_next_n,
+    input logic       i_trst_n,
     input logic       i_tlr,
     input logic       i_core_rst_n,
     input logic       i_src_valid,
@@ -35,8 +35,8 @@ module sc_xhs_props #(
   localparam logic [WIDTH-1:0] SECOND = 2'd2;
   localparam logic [WIDTH-1:0] NEVER = 2'd3;
 
-  // TRST pin, TAP reset flop and core reset synchronizer output
-  logic i_trst_n = 1'b0;
+  // TRST, TAP reset flop and core reset synchronizer output
+  logic trst_n_r = 1'b0;
   logic tlr_r;
   logic rst_n_r = 1'b0;
   logic tap_reset_core;
@@ -81,7 +81,7 @@ module sc_xhs_props #(
 
   // Drive TRST from the formal step, so that its length can be constrained
   always_ff @(posedge i_step) begin
-    i_trst_n <= i_trst_next_n;
+    trst_n_r <= i_trst_n;
     if (i_tck) begin
       core_since_tck_r <= '0;
     end else if (i_clk && (core_since_tck_r != '1)) begin
@@ -90,8 +90,8 @@ module sc_xhs_props #(
   end
 
   // Model the TAP reset flop, set by TRST and by Test-Logic-Reset
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge trst_n_r) begin
+    if (!trst_n_r) begin
       tlr_r <= 1'b1;
     end else begin
       tlr_r <= i_tlr;
@@ -119,14 +119,14 @@ module sc_xhs_props #(
       .ASYNC_RESET(1'b1)
   ) u_core_reset_sync (
       .i_clk       (i_tck),
-      .i_rst_n     (i_trst_n),
+      .i_rst_n     (trst_n_r),
       .i_peer_rst_n(rst_n_r),
       .o_peer_reset(core_reset_tck)
   );
 
   // Remember a TRST until the next TCK edge
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge trst_n_r) begin
+    if (!trst_n_r) begin
       trst_seen_r <= 1'b1;
     end else begin
       trst_seen_r <= 1'b0;
@@ -141,12 +141,12 @@ module sc_xhs_props #(
   // realigned and sent again, so that indication drops nothing there.
   if (TAP_TO_CORE) begin : g_tap_to_core
     assign src_clk = i_tck;
-    assign src_rst_n = i_trst_n;
+    assign src_rst_n = trst_n_r;
     assign src_peer_reset = core_reset_tck;
     assign dst_clk = i_clk;
     assign dst_rst_n = rst_n_r;
     assign dst_peer_reset = tap_reset_core;
-    assign src_side_reset = !i_trst_n || core_reset_tck;
+    assign src_side_reset = !trst_n_r || core_reset_tck;
     assign dst_side_reset = !rst_n_r || tap_reset_core;
     assign dst_drop_event = dst_side_reset;
   end else begin : g_core_to_tap
@@ -154,10 +154,10 @@ module sc_xhs_props #(
     assign src_rst_n = rst_n_r;
     assign src_peer_reset = tap_reset_core;
     assign dst_clk = i_tck;
-    assign dst_rst_n = i_trst_n;
+    assign dst_rst_n = trst_n_r;
     assign dst_peer_reset = core_reset_tck;
     assign src_side_reset = !rst_n_r || tap_reset_core;
-    assign dst_side_reset = !i_trst_n || core_reset_tck;
+    assign dst_side_reset = !trst_n_r || core_reset_tck;
     assign dst_drop_event = trst_seen_r;
   end
 
@@ -244,7 +244,7 @@ module sc_xhs_props #(
     clk_started_r <= 1'b1;
 
     // Count core cycles of TRST and of a TAP-side reset
-    if (i_trst_n) begin
+    if (trst_n_r) begin
       trst_edges_r <= '0;
     end else if (trst_edges_r != TLR_WIDTH'(TAP_RESET_MIN)) begin
       trst_edges_r <= trst_edges_r + 1'b1;
@@ -263,7 +263,7 @@ module sc_xhs_props #(
 
     // Start with the TAP side in reset until its first clock edge
     if (!tck_started_r) begin
-      assume (!i_trst_next_n);
+      assume (!i_trst_n);
     end
 
     // TCK is slower than the core clock by CORE_PER_TCK where it is set
@@ -272,7 +272,7 @@ module sc_xhs_props #(
     end
 
     // TRST lasts TAP_RESET_MIN core cycles, as the crossing requires
-    if (!i_trst_n && i_trst_next_n) begin
+    if (!trst_n_r && i_trst_n) begin
       assume (trst_edges_r == TLR_WIDTH'(TAP_RESET_MIN));
     end
 
