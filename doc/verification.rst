@@ -286,7 +286,12 @@ All proofs are unbounded (``abc pdr``). The cover tasks are bounded
 leave each case reachable: both watched entries delivered, FIRST dropped by a
 reset of each side with SECOND delivered, a full FIFO, each progress bound
 reached exactly, a change of owner and a launch-capture pair. The times were
-measured by ``make -j3 formal`` on a loaded 8-core machine, 3 min 38 s in all.
+measured by ``make -j3 formal`` on a loaded 8-core machine. The whole target
+took 3 min 38 s, and 6 min 40 s in a second run under heavier load, most of it
+in the FIFO progress proof. As a hand-run check, a copy of the FIFO without
+the read pointer realignment fails ``entries`` and ``formal-sva-afifo``, and a
+copy of the clock controller that raises scan enable without the acknowledge
+fails ``ownership`` and the simulation.
 
 .. list-table::
    :header-rows: 1
