@@ -233,8 +233,8 @@ the unit in any testbench (``bind sc_afifo sc_afifo_sva u_sva (.*);``).
 Clock model
 ~~~~~~~~~~~
 
-The TCK and core domains are asynchronous, with no frequency ratio unless a
-table below gives one. The clock ports are used as tick enables of the formal
+The TCK and core domains are asynchronous, with no frequency ratio unless the
+assumptions below give one. The clock ports are used as tick enables of the formal
 step: ``formal/sc_tick_map.v``, applied after elaboration, turns every flop
 into one that loads only in the steps in which its clock port is high, and an
 asynchronous reset acts in the step in which it is asserted. Each domain
@@ -267,14 +267,14 @@ Assumptions
    * - The TAP sends no CWDATA nibble and no register request from
        Test-Logic-Reset or in the 8 TCK cycles after it
      - Shift-DR is four TCK cycles after Test-Logic-Reset and a nibble takes
-       four more; a register request takes longer
+       four more. A register request takes longer.
    * - A TAP-side reset (TRST or Test-Logic-Reset) lasts at least three core
        cycles, and in the handshake harness so does TRST alone
-     - the TAP reset length in the known issues
+     - the TAP reset length given in *Known issues*
    * - In the response direction of the handshake, at least three core edges
        lie between two TCK edges
-     - TCK runs at up to 20 MHz and the core clock at 80 MHz; this keeps the
-       failing case below inside the specification
+     - TCK runs at up to 20 MHz and the core clock at 80 MHz, so the failing
+       case below lies inside the specification
    * - The capture settings of ``sc_occ`` change only while the path is idle
      - the configuration never changes under a running stream
 
