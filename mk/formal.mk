@@ -7,12 +7,13 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS := \
 	sc_afifo-entries sc_afifo-progress sc_afifo-level sc_afifo-cover \
 	sc_xhs-req_transfers sc_xhs-req_progress sc_xhs-rsp_transfers sc_xhs-rsp_progress sc_xhs-cover \
-	sc_occ-ownership sc_occ-pulses sc_occ-progress sc_occ-cover
+	sc_occ-ownership sc_occ-pulses sc_occ-progress sc_occ-cover \
+	sc_lpct_src-nibbles sc_lpct_src-progress sc_lpct_src-cover
 FORMAL_PROOF_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Testbenches that bind formal/<unit>_sva.sv with random stimulus, one per
 # file list formal/sim/<name>.f
-FORMAL_SVA_NAMES := afifo xhs_req xhs_rsp occ
+FORMAL_SVA_NAMES := afifo xhs_req xhs_rsp occ lpct_src
 FORMAL_SVA_TARGETS := $(addprefix formal-sva-,$(FORMAL_SVA_NAMES))
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOF_TARGETS) $(FORMAL_SVA_TARGETS)
@@ -31,7 +32,7 @@ $(FORMAL_PROOF_TARGETS): formal-%:
 $(FORMAL_SVA_TARGETS): formal-sva-%:
 	@echo "== formal SVA $*"
 	@mkdir -p $(FORMAL_DIR)/sva_$*
-	$(VERILATOR) $(SIM_FLAGS) -Irtl -f formal/sim/$*.f --top-module tb_$(firstword $(subst _, ,$*))_sva \
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -f formal/sim/$*.f --top-module tb_$(subst _req,,$(subst _rsp,,$*))_sva \
 		-Mdir $(FORMAL_DIR)/sva_$* -o sim > $(FORMAL_DIR)/sva_$*/build.log 2>&1 || \
 		{ tail -40 $(FORMAL_DIR)/sva_$*/build.log; exit 1; }
 	$(FORMAL_DIR)/sva_$*/sim $(SIM_RUN_FLAGS) 2>&1 | tee $(FORMAL_DIR)/sva_$*/sim.log
