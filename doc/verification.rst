@@ -216,8 +216,8 @@ findings and the decisions they forced are in the protocol models document.
 Formal
 ------
 
-``make formal`` proves the clock-domain crossings and the clock controller
-with SymbiYosys at small sizes, and then runs the same properties as
+``make formal`` proves the clock-domain crossings, the clock controller and
+the stream nibble source with SymbiYosys at small sizes, and then runs the same properties as
 concurrent SVA in Verilator. It fails on any failed, undecided or timed-out
 proof (``FORMAL_TIMEOUT``, 900 s per task). The proofs run in parallel under
 ``make -j``.
@@ -247,10 +247,11 @@ every CUT pulse is seen on ``o_cut_clk``.
 Watched data
 ~~~~~~~~~~~~
 
-The FIFO and handshake harnesses send a filler value and two watched values,
-FIRST before SECOND, each at most once and at points of the stream that the
-solver chooses, and never a fourth value. The units never look at the data,
-so this covers loss, duplication, corruption and reordering of any stream. An
+The FIFO, handshake and nibble source harnesses send a filler value and two
+watched values, FIRST before SECOND, each at most once and at points of the
+stream that the solver chooses, and never a fourth value. The units never
+look at the data, so this covers loss, duplication, corruption and reordering
+of any stream. An
 entry that is pending while either side sees its own reset or the peer
 indication may be dropped. An entry that is pending while the core side,
 which realigns, sees one must never be read afterwards, and on the TAP side
@@ -364,6 +365,20 @@ fails ``ownership`` and the simulation.
        and no capture start, is shifted within SHIFT_BOUND = 2 cycles
      - pass
      - 2 s
+   * - ``sc_lpct_src nibbles``
+     - channel FIFO depth 4
+     - every channel nibble sampled every second cycle reaches the receiver
+       once and in order, or is lost only with ``o_overflow`` after its sample
+       or ``o_overrun`` while it waits, or is cleared by reset or loss of
+       ownership and never delivered after that
+     - pass
+     - 26 s
+   * - ``sc_lpct_src progress``
+     - as above
+     - a live nibble on the selected channel path reaches the receiver within
+       CHAN_FIFO_DEPTH - 1 = 3 ready cycles
+     - pass
+     - 42 s
 
 The clock controller is being extended with the LBIST reset sequence. Its
 harness connects the ports by name and keeps the ghost state apart from the
@@ -413,8 +428,14 @@ fails if any property was never exercised.
    * - ``formal-sva-occ``
      - pass: 60 changes of owner, 934 rises of scan enable, 9,323 shift
        pulses, 993 capture pulses, 9,056 waiting cycles
+   * - ``formal-sva-lpct_src``
+     - pass: 16,889 channel nibbles delivered, 23 overflows, 679 waiting
+       cycles
 
-``sc_cwdec`` and ``sc_lpct_src`` have no proof yet.
+``o_overrun`` also flags a dropped TAP nibble, so the nibble source proof
+would accept a channel nibble lost in the same cycle as a TAP drop.
+``sc_cwdec`` has no proof yet, and the ``sc_lpct_src`` proofs were run after
+the timed ``make formal`` runs above.
 
 Not run yet
 -----------
