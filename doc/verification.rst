@@ -288,8 +288,9 @@ leave each case reachable: both watched entries delivered, FIRST dropped by a
 reset of each side with SECOND delivered, a full FIFO, each progress bound
 reached exactly, a change of owner and a launch-capture pair. The times were
 measured by ``make -j3 formal`` on a loaded 8-core machine. The whole target
-took 3 min 38 s, and 6 min 40 s in a second run under heavier load, most of it
-in the FIFO progress proof. As a hand-run check, a copy of the FIFO without
+took 3 min 38 s, and 6 min 40 s in a second run under heavier load. A third
+run, with the nibble source proofs added, took 8 min 11 s. Most of the time
+goes to the FIFO progress proof, which took between 218 s and 491 s. As a hand-run check, a copy of the FIFO without
 the read pointer realignment fails ``entries`` and ``formal-sva-afifo``, and a
 copy of the clock controller that raises scan enable without the acknowledge
 fails ``ownership`` and the simulation.
@@ -434,8 +435,7 @@ fails if any property was never exercised.
 
 ``o_overrun`` also flags a dropped TAP nibble, so the nibble source proof
 would accept a channel nibble lost in the same cycle as a TAP drop.
-``sc_cwdec`` has no proof yet, and the ``sc_lpct_src`` proofs were run after
-the timed ``make formal`` runs above.
+``sc_cwdec`` has no proof yet. The nibble source times are from the third run.
 
 Not run yet
 -----------
