@@ -187,7 +187,8 @@ module sc_top
       .i_rready     (fifo_ready)
   );
 
-  // Register access crossings
+  // Register access crossings. Test-Logic-Reset clears their TAP sides as
+  // TRST does, so that the core can realign to them.
   logic     core_req_valid;
   reg_req_t core_req;
   logic     core_rsp_valid;
@@ -202,12 +203,14 @@ module sc_top
   ) u_req_xhs (
       .i_src_clk       (i_tck),
       .i_src_rst_n     (i_trst_n),
+      .i_src_sync_rst_n(~tap_reset),
       .i_src_peer_reset(core_reset_tck),
       .i_src_valid     (tap_req_valid),
       .i_src_data      (tap_req),
       .o_src_ready     (tap_req_ready),
       .i_dst_clk       (i_clk),
       .i_dst_rst_n     (rst_n),
+      .i_dst_sync_rst_n(1'b1),
       .i_dst_peer_reset(tap_reset_core),
       .o_dst_valid     (core_req_valid),
       .o_dst_data      (core_req)
@@ -221,12 +224,14 @@ module sc_top
   ) u_rsp_xhs (
       .i_src_clk       (i_clk),
       .i_src_rst_n     (rst_n),
+      .i_src_sync_rst_n(1'b1),
       .i_src_peer_reset(tap_reset_core),
       .i_src_valid     (core_rsp_valid),
       .i_src_data      (core_rsp),
       .o_src_ready     (core_rsp_ready),
       .i_dst_clk       (i_tck),
       .i_dst_rst_n     (i_trst_n),
+      .i_dst_sync_rst_n(~tap_reset),
       .i_dst_peer_reset(core_reset_tck),
       .o_dst_valid     (tap_rsp_valid),
       .o_dst_data      (tap_rsp)
@@ -245,12 +250,14 @@ module sc_top
   ) u_snap_xhs (
       .i_src_clk       (i_clk),
       .i_src_rst_n     (rst_n),
+      .i_src_sync_rst_n(1'b1),
       .i_src_peer_reset(tap_reset_core),
       .i_src_valid     (core_snap_valid),
       .i_src_data      (core_snap),
       .o_src_ready     (core_snap_ready),
       .i_dst_clk       (i_tck),
       .i_dst_rst_n     (i_trst_n),
+      .i_dst_sync_rst_n(~tap_reset),
       .i_dst_peer_reset(core_reset_tck),
       .o_dst_valid     (tap_snap_valid),
       .o_dst_data      (tap_snap)

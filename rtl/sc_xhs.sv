@@ -10,6 +10,7 @@ module sc_xhs #(
     // Source side
     input  logic             i_src_clk,
     input  logic             i_src_rst_n,
+    input  logic             i_src_sync_rst_n,
     input  logic             i_src_peer_reset,
     input  logic             i_src_valid,
     input  logic [WIDTH-1:0] i_src_data,
@@ -18,6 +19,7 @@ module sc_xhs #(
     // Destination side
     input  logic             i_dst_clk,
     input  logic             i_dst_rst_n,
+    input  logic             i_dst_sync_rst_n,
     input  logic             i_dst_peer_reset,
     output logic             o_dst_valid,
     output logic [WIDTH-1:0] o_dst_data
@@ -42,11 +44,18 @@ module sc_xhs #(
   hold_t             src_hold_nxt;
   logic              src_settled_r;
   logic              src_settled_nxt;
+  logic              src_blocked_seen_r;
+  logic              src_blocked_seen_nxt;
+  logic              blocked_src_sync;
   logic              src_realign;
   logic              src_enable;
   logic              ack_src_sync;
   logic              send;
+  // The synchronous reset of a side can also clear a flop of the other domain
+  // asynchronously (the TAP reset flop does so in the top level)
+  /* verilator lint_off SYNCASYNCNET */
   logic              src_live;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Destination side
   logic              ack_r;
@@ -64,17 +73,19 @@ module sc_xhs #(
   logic              take;
   logic              dst_live;
 
-  // Block a side in reset; an asynchronous reset already holds the flops
+  // Block a side in reset; an asynchronous reset already holds the flops.
+  // The synchronous reset lets the TAP side follow Test-Logic-Reset as it
+  // follows TRST.
   if (SRC_ASYNC_RESET) begin : g_src_live_async
-    assign src_live = 1'b1;
+    assign src_live = i_src_sync_rst_n;
   end else begin : g_src_live_sync
-    assign src_live = i_src_rst_n;
+    assign src_live = i_src_rst_n && i_src_sync_rst_n;
   end
 
   if (DST_ASYNC_RESET) begin : g_dst_live_async
-    assign dst_live = 1'b1;
+    assign dst_live = i_dst_sync_rst_n;
   end else begin : g_dst_live_sync
-    assign dst_live = i_dst_rst_n;
+    assign dst_live = i_dst_rst_n && i_dst_sync_rst_n;
   end
 
   // Cross the toggles
@@ -108,8 +119,50 @@ module sc_xhs #(
   // keeps its toggle and waits for the settled flag, which crosses one stage
   // later than the toggles. By default the side with the synchronous reset
   // is taken as the core side.
+  //
+  // A realigning source loads the acknowledge, which the destination can
+  // still move with a take of an older request until it sees the reset
+  // indication. After its own reset the source therefore waits until it has
+  // seen the destination blocked. The destination is blocked while its hold
+  // runs, which covers every cycle in which it sees the indication. A blocked
+  // destination takes nothing before its hold ends, and the indication
+  // restarts the hold, so an acknowledge that the source loads after seeing
+  // the flag is final. The flag crosses one stage later than the acknowledge
+  // and stays high for the hold after the indication falls, so the source
+  // samples it even when TCK runs faster than the core clock.
   if (SRC_REALIGN) begin : g_src_realigns
     logic src_settled_dst_sync;
+    logic dst_blocked_r;
+
+    if (DST_ASYNC_RESET) begin : g_blocked_async
+      always_ff @(posedge i_dst_clk or negedge i_dst_rst_n) begin
+        if (!i_dst_rst_n) begin
+          dst_blocked_r <= 1'b1;
+        end else begin
+          dst_blocked_r <= (dst_hold_nxt != '0);
+        end
+      end
+    end else begin : g_blocked_sync
+      always_ff @(posedge i_dst_clk) begin
+        if (!i_dst_rst_n) begin
+          dst_blocked_r <= 1'b1;
+        end else begin
+          dst_blocked_r <= (dst_hold_nxt != '0);
+        end
+      end
+    end
+
+    sc_sync #(
+        .WIDTH      (1),
+        .STAGES     (SETTLED_STAGES),
+        .RESET_VALUE(1'b0),
+        .ASYNC_RESET(SRC_ASYNC_RESET)
+    ) u_blocked_sync (
+        .i_clk  (i_src_clk),
+        .i_rst_n(i_src_rst_n),
+        .i_d    (dst_blocked_r),
+        .o_q    (blocked_src_sync)
+    );
 
     sc_sync #(
         .WIDTH      (1),
@@ -123,7 +176,7 @@ module sc_xhs #(
         .o_q    (src_settled_dst_sync)
     );
 
-    assign src_realign = !i_src_peer_reset && (src_hold_r == hold_t'(1));
+    assign src_realign = !i_src_peer_reset && (src_hold_r == '0) && !src_settled_r && src_blocked_seen_r;
     assign dst_realign = 1'b0;
     assign src_enable = src_live && !i_src_peer_reset && src_settled_r;
     assign dst_enable = dst_live && !i_dst_peer_reset && (dst_hold_r == '0) && src_settled_dst_sync;
@@ -142,6 +195,7 @@ module sc_xhs #(
         .o_q    (dst_settled_src_sync)
     );
 
+    assign blocked_src_sync = 1'b0;
     assign src_realign = 1'b0;
     assign dst_realign = !i_dst_peer_reset && (dst_hold_r == hold_t'(1));
     assign src_enable = src_live && !i_src_peer_reset && (src_hold_r == '0) && dst_settled_src_sync;
@@ -153,9 +207,10 @@ module sc_xhs #(
   assign send = i_src_valid && o_src_ready;
 
   always_comb begin
-    req_nxt         = req_r;
-    src_hold_nxt    = src_hold_r;
-    src_settled_nxt = src_settled_r;
+    req_nxt              = req_r;
+    src_hold_nxt         = src_hold_r;
+    src_settled_nxt      = src_settled_r;
+    src_blocked_seen_nxt = src_blocked_seen_r || blocked_src_sync;
     if (send) begin
       req_nxt = ~req_r;
     end
@@ -169,30 +224,44 @@ module sc_xhs #(
       req_nxt         = ack_src_sync;
       src_settled_nxt = 1'b1;
     end
+
+    // Clear the side on its synchronous reset. The synchronizers keep their
+    // stages, but the hold outlasts them, so nothing sampled before the
+    // reset ended is used.
+    if (!i_src_sync_rst_n) begin
+      req_nxt              = 1'b0;
+      src_hold_nxt         = HOLD_LOAD;
+      src_settled_nxt      = 1'b0;
+      src_blocked_seen_nxt = 1'b0;
+    end
   end
 
   if (SRC_ASYNC_RESET) begin : g_src_async
     always_ff @(posedge i_src_clk or negedge i_src_rst_n) begin
       if (!i_src_rst_n) begin
-        req_r         <= 1'b0;
-        src_hold_r    <= HOLD_LOAD;
-        src_settled_r <= 1'b0;
+        req_r              <= 1'b0;
+        src_hold_r         <= HOLD_LOAD;
+        src_settled_r      <= 1'b0;
+        src_blocked_seen_r <= 1'b0;
       end else begin
-        req_r         <= req_nxt;
-        src_hold_r    <= src_hold_nxt;
-        src_settled_r <= src_settled_nxt;
+        req_r              <= req_nxt;
+        src_hold_r         <= src_hold_nxt;
+        src_settled_r      <= src_settled_nxt;
+        src_blocked_seen_r <= src_blocked_seen_nxt;
       end
     end
   end else begin : g_src_sync
     always_ff @(posedge i_src_clk) begin
       if (!i_src_rst_n) begin
-        req_r         <= 1'b0;
-        src_hold_r    <= HOLD_LOAD;
-        src_settled_r <= 1'b0;
+        req_r              <= 1'b0;
+        src_hold_r         <= HOLD_LOAD;
+        src_settled_r      <= 1'b0;
+        src_blocked_seen_r <= 1'b0;
       end else begin
-        req_r         <= req_nxt;
-        src_hold_r    <= src_hold_nxt;
-        src_settled_r <= src_settled_nxt;
+        req_r              <= req_nxt;
+        src_hold_r         <= src_hold_nxt;
+        src_settled_r      <= src_settled_nxt;
+        src_blocked_seen_r <= src_blocked_seen_nxt;
       end
     end
   end
@@ -224,6 +293,14 @@ module sc_xhs #(
     if (dst_realign) begin
       ack_nxt         = req_dst_sync;
       dst_settled_nxt = 1'b1;
+    end
+
+    // Clear the side on its synchronous reset
+    if (!i_dst_sync_rst_n) begin
+      ack_nxt         = 1'b0;
+      dst_valid_nxt   = 1'b0;
+      dst_hold_nxt    = HOLD_LOAD;
+      dst_settled_nxt = 1'b0;
     end
   end
 
@@ -321,6 +398,33 @@ module sc_xhs #(
   endproperty
   a_dst_idle_in_peer_reset :
   assert property (p_dst_idle_in_peer_reset);
+
+  property p_src_idle_in_sync_reset;
+    @(posedge i_src_clk) !i_src_sync_rst_n |-> !o_src_ready;
+  endproperty
+  a_src_idle_in_sync_reset :
+  assert property (p_src_idle_in_sync_reset);
+
+  property p_dst_idle_in_sync_reset;
+    @(posedge i_dst_clk) !i_dst_sync_rst_n |-> !o_dst_valid;
+  endproperty
+  a_dst_idle_in_sync_reset :
+  assert property (p_dst_idle_in_sync_reset);
+
+  // Only the side that realigns does without a synchronous reset
+  if (SRC_REALIGN) begin : g_src_sync_reset_unused
+    property p_src_sync_reset_unused;
+      @(posedge i_src_clk) i_src_sync_rst_n;
+    endproperty
+    a_src_sync_reset_unused :
+    assert property (p_src_sync_reset_unused);
+  end else begin : g_dst_sync_reset_unused
+    property p_dst_sync_reset_unused;
+      @(posedge i_dst_clk) i_dst_sync_rst_n;
+    endproperty
+    a_dst_sync_reset_unused :
+    assert property (p_dst_sync_reset_unused);
+  end
 
   property p_dst_valid_pulse;
     @(posedge i_dst_clk) disable iff (!dst_checked) o_dst_valid |=> !o_dst_valid;
