@@ -3,16 +3,18 @@ req_transfers
 req_progress
 rsp_transfers
 rsp_progress
-cover
+cover covers
+rsp_cover covers
 
 [options]
-~cover: mode prove
-cover: mode cover
+~covers: mode prove
+covers: mode cover
 cover: depth 50
+rsp_cover: depth 60
 
 [engines]
-~cover: abc pdr
-cover: smtbmc yices
+~covers: abc pdr
+covers: smtbmc yices
 
 [script]
 req_transfers: read_slang -G TAP_TO_CORE=1 -G CHECKS=2'b01 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
@@ -20,6 +22,7 @@ req_progress: read_slang -G TAP_TO_CORE=1 -G CHECKS=2'b10 --top sc_xhs_props sc_
 rsp_transfers: read_slang -G CORE_PER_TCK=3 -G TAP_TO_CORE=0 -G CHECKS=2'b01 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
 rsp_progress: read_slang -G CORE_PER_TCK=3 -G TAP_TO_CORE=0 -G CHECKS=2'b10 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
 cover: read_slang -G TAP_TO_CORE=1 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
+rsp_cover: read_slang -G CORE_PER_TCK=3 -G TAP_TO_CORE=0 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
 prep -top sc_xhs_props
 memory_map
 opt_clean

@@ -4,7 +4,6 @@ module sc_xhs_props #(
     parameter bit TAP_TO_CORE = 1'b1,
     parameter int unsigned SYNC_STAGES = 3,
     parameter int unsigned TAP_RESET_MIN = 3,
-    parameter int unsigned TAP_REQUEST_GAP = 8,
     parameter int unsigned CORE_PER_TCK = 0,
     parameter logic [1:0] CHECKS = 2'b11
 ) (
@@ -23,8 +22,13 @@ module sc_xhs_props #(
   // wait for the hold after a core reset indication falls (SYNC_STAGES + 2).
   localparam int unsigned PROGRESS_BOUND = TAP_TO_CORE ? SYNC_STAGES + 1 : SYNC_STAGES + 3;
   localparam int unsigned WAIT_WIDTH = $clog2(PROGRESS_BOUND + 2);
+  // In the response direction the core source is ready again within
+  // READY_BOUND TCK cycles once neither side sees a reset. A transfer it sent
+  // meanwhile waits for the TAP's hold (SYNC_STAGES + 2), the take and the
+  // acknowledge crossing back.
+  localparam int unsigned READY_BOUND = SYNC_STAGES + 4;
+  localparam int unsigned READY_WIDTH = $clog2(READY_BOUND + 2);
   localparam int unsigned TLR_WIDTH = $clog2(TAP_RESET_MIN + 1);
-  localparam int unsigned GAP_WIDTH = $clog2(TAP_REQUEST_GAP + 1);
 
   // Property groups
   localparam int unsigned CHECK_TRANSFERS = 0;
@@ -51,20 +55,24 @@ module sc_xhs_props #(
   logic second_delivered_r = 1'b0;
   logic first_dropped_src_r = 1'b0;
   logic first_dropped_dst_r = 1'b0;
+  logic first_in_tlr_r = 1'b0;
   logic second_dropped_dst_r = 1'b0;
   logic [WAIT_WIDTH-1:0] first_wait_r = '0;
+  logic [READY_WIDTH-1:0] ready_wait_r = '0;
+  logic ready_in_tck_r = 1'b0;
   logic [TLR_WIDTH-1:0] tlr_edges_r = '0;
   logic [TLR_WIDTH-1:0] trst_edges_r = '0;
   logic [2:0] core_since_tck_r = '0;
-  logic [GAP_WIDTH-1:0] tap_run_edges_r = '0;
-  logic trst_seen_r;
+  logic tlr_alone_r;
 
   // Sides of the handshake
   logic src_clk;
   logic src_rst_n;
+  logic src_sync_rst_n;
   logic src_peer_reset;
   logic dst_clk;
   logic dst_rst_n;
+  logic dst_sync_rst_n;
   logic dst_peer_reset;
   logic src_ready;
   logic dst_valid;
@@ -82,6 +90,21 @@ module sc_xhs_props #(
   // Drive TRST from the formal step, so that its length can be constrained
   always_ff @(posedge i_step) begin
     trst_n_r <= i_trst_n;
+
+    // Count TCK cycles in which the core source is never ready outside every
+    // reset, looking at every step since the source runs faster
+    if (i_tck) begin
+      ready_in_tck_r <= 1'b0;
+      if (!TAP_TO_CORE && !ready_in_tck_r && !src_ready && !src_side_reset && !dst_side_reset) begin
+        if (ready_wait_r != '1) begin
+          ready_wait_r <= ready_wait_r + 1'b1;
+        end
+      end else begin
+        ready_wait_r <= '0;
+      end
+    end else if (src_ready) begin
+      ready_in_tck_r <= 1'b1;
+    end
     if (i_tck) begin
       core_since_tck_r <= '0;
     end else if (i_clk && (core_since_tck_r != '1)) begin
@@ -124,41 +147,48 @@ module sc_xhs_props #(
       .o_peer_reset(core_reset_tck)
   );
 
-  // Remember a TRST until the next TCK edge
+  // Mark a TAP reset that began in Test-Logic-Reset without TRST
   always_ff @(posedge i_tck or negedge trst_n_r) begin
     if (!trst_n_r) begin
-      trst_seen_r <= 1'b1;
-    end else begin
-      trst_seen_r <= 1'b0;
+      tlr_alone_r <= 1'b0;
+    end else if (!tlr_r) begin
+      tlr_alone_r <= i_tlr;
     end
   end
 
   // Connect the request direction (TAP to core) or the response direction.
   // A side sees a reset through its own reset and its peer indication. The
-  // core side realigns, so it drops whatever is in flight while it sees a
-  // reset. The TAP side keeps its toggle and drops a transfer only for a TRST
-  // while it is in flight. It may see a core reset late, after the core has
-  // realigned and sent again, so that indication drops nothing there.
+  // TAP side takes the TAP reset flop as its synchronous reset. The core side
+  // realigns, so it drops whatever is in flight while it sees a reset. The
+  // TAP side keeps its toggle through a core reset and drops a transfer only
+  // for a TAP reset while it is in flight. It may see a core reset late,
+  // after the core has realigned and sent again, so that indication drops
+  // nothing there. The TAP reset flop is set by TRST and cleared only at a
+  // TCK edge, so at each TCK edge it also shows a TRST since the last one.
   if (TAP_TO_CORE) begin : g_tap_to_core
     assign src_clk = i_tck;
     assign src_rst_n = trst_n_r;
+    assign src_sync_rst_n = !tlr_r;
     assign src_peer_reset = core_reset_tck;
     assign dst_clk = i_clk;
     assign dst_rst_n = rst_n_r;
+    assign dst_sync_rst_n = 1'b1;
     assign dst_peer_reset = tap_reset_core;
-    assign src_side_reset = !trst_n_r || core_reset_tck;
+    assign src_side_reset = !trst_n_r || tlr_r || core_reset_tck;
     assign dst_side_reset = !rst_n_r || tap_reset_core;
     assign dst_drop_event = dst_side_reset;
   end else begin : g_core_to_tap
     assign src_clk = i_clk;
     assign src_rst_n = rst_n_r;
+    assign src_sync_rst_n = 1'b1;
     assign src_peer_reset = tap_reset_core;
     assign dst_clk = i_tck;
     assign dst_rst_n = trst_n_r;
+    assign dst_sync_rst_n = !tlr_r;
     assign dst_peer_reset = core_reset_tck;
     assign src_side_reset = !rst_n_r || tap_reset_core;
-    assign dst_side_reset = !trst_n_r || core_reset_tck;
-    assign dst_drop_event = trst_seen_r;
+    assign dst_side_reset = !trst_n_r || tlr_r || core_reset_tck;
+    assign dst_drop_event = tlr_r;
   end
 
   sc_xhs #(
@@ -169,12 +199,14 @@ module sc_xhs_props #(
   ) u_dut (
       .i_src_clk       (src_clk),
       .i_src_rst_n     (src_rst_n),
+      .i_src_sync_rst_n(src_sync_rst_n),
       .i_src_peer_reset(src_peer_reset),
       .i_src_valid     (i_src_valid),
       .i_src_data      (i_src_data),
       .o_src_ready     (src_ready),
       .i_dst_clk       (dst_clk),
       .i_dst_rst_n     (dst_rst_n),
+      .i_dst_sync_rst_n(dst_sync_rst_n),
       .i_dst_peer_reset(dst_peer_reset),
       .o_dst_valid     (dst_valid),
       .o_dst_data      (dst_data)
@@ -216,6 +248,9 @@ module sc_xhs_props #(
     if (dst_drop_event && second_pending) begin
       second_dropped_dst_r <= 1'b1;
     end
+    if (tlr_alone_r && first_pending) begin
+      first_in_tlr_r <= 1'b1;
+    end
 
     // Count destination cycles that the first transfer waits
     if (CHECKS[CHECK_PROGRESS] && first_live && !(dst_valid && (dst_data == FIRST))) begin
@@ -230,13 +265,6 @@ module sc_xhs_props #(
   // Track the TAP side
   always_ff @(posedge i_tck) begin
     tck_started_r <= 1'b1;
-
-    // Count TCK cycles since Test-Logic-Reset
-    if (tlr_r) begin
-      tap_run_edges_r <= '0;
-    end else if (tap_run_edges_r != GAP_WIDTH'(TAP_REQUEST_GAP)) begin
-      tap_run_edges_r <= tap_run_edges_r + 1'b1;
-    end
   end
 
   // Track the core side
@@ -285,12 +313,6 @@ module sc_xhs_props #(
     end
     assume (!(i_src_valid && (i_src_data == NEVER)));
 
-    // The TAP sends no request from Test-Logic-Reset or in the TAP_REQUEST_GAP
-    // TCK cycles after it
-    if (TAP_TO_CORE) begin
-      assume (!(i_src_valid && (tlr_r || (tap_run_edges_r < GAP_WIDTH'(TAP_REQUEST_GAP)))));
-    end
-
     // A TAP-side reset lasts TAP_RESET_MIN core cycles
     if (tlr_r && !i_tlr) begin
       assume (tlr_edges_r == TLR_WIDTH'(TAP_RESET_MIN));
@@ -301,7 +323,9 @@ module sc_xhs_props #(
   always_comb begin
     cover (dst_valid && (dst_data == SECOND) && first_delivered_r);
     cover (dst_valid && (dst_data == SECOND) && first_dropped && !first_delivered_r);
+    cover (dst_valid && (dst_data == SECOND) && first_in_tlr_r && !first_delivered_r);
     cover (first_wait_r == WAIT_WIDTH'(PROGRESS_BOUND));
+    cover (TAP_TO_CORE || (ready_wait_r == READY_WIDTH'(READY_BOUND)));
   end
 
   // Properties
@@ -328,6 +352,7 @@ module sc_xhs_props #(
     // A transfer is delivered within PROGRESS_BOUND destination cycles
     if (CHECKS[CHECK_PROGRESS]) begin
       assert (first_wait_r <= WAIT_WIDTH'(PROGRESS_BOUND));
+      assert (ready_wait_r <= READY_WIDTH'(READY_BOUND));
     end
   end
 

@@ -9,18 +9,21 @@ module sc_xhs_sva #(
 ) (
     input logic             i_src_clk,
     input logic             i_src_rst_n,
+    input logic             i_src_sync_rst_n,
     input logic             i_src_peer_reset,
     input logic             i_src_valid,
     input logic [WIDTH-1:0] i_src_data,
     input logic             o_src_ready,
     input logic             i_dst_clk,
     input logic             i_dst_rst_n,
+    input logic             i_dst_sync_rst_n,
     input logic             i_dst_peer_reset,
     input logic             o_dst_valid,
     input logic [WIDTH-1:0] o_dst_data
 );
 
   localparam int unsigned PROGRESS_BOUND = SYNC_STAGES + 3;
+  localparam int unsigned READY_BOUND = SYNC_STAGES + 4;
   localparam int unsigned HISTORY = 16;
 
   // Accepted transfers by sequence number, as in sc_afifo_sva. The side that
@@ -35,6 +38,9 @@ module sc_xhs_sva #(
   int unsigned head_seq;
   int unsigned match_seq;
   int unsigned head_wait = 0;
+  int unsigned ready_count = 0;
+  int unsigned ready_count_seen = 0;
+  int unsigned ready_wait = 0;
   bit dst_reset_r = 1'b0;
   bit take_matched;
   bit take_skipped_live;
@@ -43,18 +49,23 @@ module sc_xhs_sva #(
   int unsigned hits_no_phantom = 0;
   int unsigned hits_drop_allowed = 0;
   int unsigned hits_progress = 0;
+  int unsigned hits_ready = 0;
 
   logic send;
+  logic src_own_reset;
+  logic dst_own_reset;
   logic src_side_reset;
   logic dst_side_reset;
   logic dst_drop_event;
   logic both_reset;
 
   assign send = i_src_valid && o_src_ready;
-  assign src_side_reset = !i_src_rst_n || i_src_peer_reset;
-  assign dst_side_reset = !i_dst_rst_n || i_dst_peer_reset;
-  assign both_reset = !i_src_rst_n && !i_dst_rst_n;
-  assign dst_drop_event = SRC_REALIGN ? (!i_dst_rst_n && !dst_reset_r) : dst_side_reset;
+  assign src_own_reset = !i_src_rst_n || !i_src_sync_rst_n;
+  assign dst_own_reset = !i_dst_rst_n || !i_dst_sync_rst_n;
+  assign src_side_reset = src_own_reset || i_src_peer_reset;
+  assign dst_side_reset = dst_own_reset || i_dst_peer_reset;
+  assign both_reset = src_own_reset && dst_own_reset;
+  assign dst_drop_event = SRC_REALIGN ? (dst_own_reset && !dst_reset_r) : dst_side_reset;
 
   // Find the delivered transfer: skip what a reset dropped, never a live one
   always_comb begin
@@ -78,10 +89,13 @@ module sc_xhs_sva #(
 
   // Record accepted transfers and the resets the source sees
   always @(posedge i_src_clk) begin
+    if (o_src_ready) begin
+      ready_count <= ready_count + 1;
+    end
     if (src_side_reset && !both_reset) begin
       src_drop_seq <= send_seq;
     end
-    if (send && i_src_rst_n) begin
+    if (send && !src_own_reset) begin
       history[send_seq%HISTORY] <= i_src_data;
       send_seq <= send_seq + 1;
     end
@@ -89,7 +103,7 @@ module sc_xhs_sva #(
 
   // Follow the deliveries and the resets the destination sees
   always @(posedge i_dst_clk) begin
-    dst_reset_r <= !i_dst_rst_n;
+    dst_reset_r <= dst_own_reset;
     if (both_reset) begin
       take_seq <= send_seq;
       gone_seq <= send_seq;
@@ -103,6 +117,16 @@ module sc_xhs_sva #(
       if (match_seq != head_seq) begin
         hits_drop_allowed <= hits_drop_allowed + 1;
       end
+    end
+
+    // Count destination cycles in which a realigning source is never ready
+    // outside every reset
+    ready_count_seen <= ready_count;
+    if (SRC_REALIGN && (ready_count == ready_count_seen) && !src_side_reset && !dst_side_reset) begin
+      ready_wait <= ready_wait + 1;
+      hits_ready <= hits_ready + 1;
+    end else begin
+      ready_wait <= 0;
     end
 
     // Count destination cycles that a live transfer waits
@@ -137,5 +161,13 @@ module sc_xhs_sva #(
   a_progress :
   assert property (p_progress)
   else $error("sc_xhs_sva: transfer waited %0d cycles", head_wait);
+
+  // A realigning source is ready again within READY_BOUND destination cycles
+  property p_ready;
+    @(posedge i_dst_clk) ready_wait <= READY_BOUND;
+  endproperty
+  a_ready :
+  assert property (p_ready)
+  else $error("sc_xhs_sva: source not ready for %0d cycles", ready_wait);
 
 endmodule

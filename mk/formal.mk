@@ -6,7 +6,7 @@ FORMAL_TIMEOUT ?= 900
 # Proofs as unit-task pairs of formal/<unit>.sby
 FORMAL_PROOFS := \
 	sc_afifo-entries sc_afifo-progress sc_afifo-level sc_afifo-cover \
-	sc_xhs-req_transfers sc_xhs-req_progress sc_xhs-rsp_transfers sc_xhs-rsp_progress sc_xhs-cover \
+	sc_xhs-req_transfers sc_xhs-req_progress sc_xhs-rsp_transfers sc_xhs-rsp_progress sc_xhs-cover sc_xhs-rsp_cover \
 	sc_occ-ownership sc_occ-pulses sc_occ-progress sc_occ-cover \
 	sc_lpct_src-nibbles sc_lpct_src-progress sc_lpct_src-cover
 FORMAL_PROOF_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))

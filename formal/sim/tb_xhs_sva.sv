@@ -7,21 +7,20 @@ module tb_xhs_sva #(
   timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned WIDTH = 8;
-  localparam int unsigned CORE_CYCLES = 40000;
-  localparam int unsigned TAP_REQUEST_GAP = 8;
+  localparam int unsigned CORE_CYCLES = 200000;
 
   logic tck = 1'b0;
   logic clk = 1'b0;
-  logic trst_n = 1'b0;
+  logic trst_n = 1'b1;
   logic tlr_r;
   logic tlr_next = 1'b1;
   logic rst_n = 1'b0;
   logic tap_reset_core;
   logic core_reset_tck;
-  int unsigned tap_run = 0;
   int unsigned hits_delivered;
   int unsigned hits_dropped;
   int unsigned hits_waits;
+  int unsigned hits_ready;
   real tck_half = 25.0;
   bit done = 1'b0;
 
@@ -84,12 +83,14 @@ module tb_xhs_sva #(
     ) u_dut (
         .i_src_clk       (tck),
         .i_src_rst_n     (trst_n),
+        .i_src_sync_rst_n(!tlr_r),
         .i_src_peer_reset(core_reset_tck),
         .i_src_valid     (src_valid),
         .i_src_data      (src_data),
         .o_src_ready     (src_ready),
         .i_dst_clk       (clk),
         .i_dst_rst_n     (rst_n),
+        .i_dst_sync_rst_n(1'b1),
         .i_dst_peer_reset(tap_reset_core),
         .o_dst_valid     (dst_valid),
         .o_dst_data      (dst_data)
@@ -106,12 +107,14 @@ module tb_xhs_sva #(
     ) u_dut (
         .i_src_clk       (clk),
         .i_src_rst_n     (rst_n),
+        .i_src_sync_rst_n(1'b1),
         .i_src_peer_reset(tap_reset_core),
         .i_src_valid     (src_valid),
         .i_src_data      (src_data),
         .o_src_ready     (src_ready),
         .i_dst_clk       (tck),
         .i_dst_rst_n     (trst_n),
+        .i_dst_sync_rst_n(!tlr_r),
         .i_dst_peer_reset(core_reset_tck),
         .o_dst_valid     (dst_valid),
         .o_dst_data      (dst_data)
@@ -123,10 +126,12 @@ module tb_xhs_sva #(
     assign hits_delivered = g_request.u_dut.u_sva.hits_no_phantom;
     assign hits_dropped = g_request.u_dut.u_sva.hits_drop_allowed;
     assign hits_waits = g_request.u_dut.u_sva.hits_progress;
+    assign hits_ready = g_request.u_dut.u_sva.hits_ready;
   end else begin : g_response_hits
     assign hits_delivered = g_response.u_dut.u_sva.hits_no_phantom;
     assign hits_dropped = g_response.u_dut.u_sva.hits_drop_allowed;
     assign hits_waits = g_response.u_dut.u_sva.hits_progress;
+    assign hits_ready = g_response.u_dut.u_sva.hits_ready;
   end
 
   bind sc_xhs sc_xhs_sva #(
@@ -137,23 +142,19 @@ module tb_xhs_sva #(
       .SRC_REALIGN    (SRC_REALIGN)
   ) u_sva (.*);
 
-  // Send a running count. The TAP sends nothing from Test-Logic-Reset or the
-  // TCK cycles after it; the core sends at any time.
-  always @(posedge tck) begin
-    tap_run <= tlr_r ? 0 : tap_run + 1;
-  end
-
+  // Send a running count, also while a side is in reset
   always @(posedge src_clk) begin
     if (src_valid && src_ready) begin
       src_data <= src_data + 1'b1;
     end
-    src_valid <= (!TAP_TO_CORE || (!tlr_r && (tap_run >= TAP_REQUEST_GAP))) && ($urandom_range(
-        99
-    ) < 60);
+    src_valid <= ($urandom_range(99) < 60);
   end
 
   // Reset one side alone, or both, at random times
   initial begin
+    // Give TRST a falling edge before the first clock, so that the
+    // asynchronous resets act on the random initial state
+    #1ns trst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     #100ns trst_n = 1'b1;
@@ -200,9 +201,10 @@ module tb_xhs_sva #(
     done = 1'b1;
 
     // Every property must have been exercised
-    $display("tb_xhs_sva: %0d delivered, %0d after a drop, %0d waits", hits_delivered,
-             hits_dropped, hits_waits);
-    if ((hits_delivered == 0) || (hits_dropped == 0) || (hits_waits == 0)) begin
+    $display("tb_xhs_sva: %0d delivered, %0d after a drop, %0d waits, %0d source waits",
+             hits_delivered, hits_dropped, hits_waits, hits_ready);
+    if ((hits_delivered == 0) || (hits_dropped == 0) || (hits_waits == 0) ||
+        (!TAP_TO_CORE && (hits_ready == 0))) begin
       $error("tb_xhs_sva: a property was never exercised");
       $finish;
     end
