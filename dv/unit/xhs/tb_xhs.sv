@@ -11,9 +11,9 @@ module tb_xhs;
   localparam int unsigned LIVENESS_CYCLES = 800;
 
   // Clock setups: TCK side and core side half periods in ns
-  localparam int unsigned SETUPS = 3;
-  localparam real TCK_HALF[SETUPS] = '{25.0, 6.25, 18.5};
-  localparam real CORE_HALF[SETUPS] = '{6.25, 25.0, 14.5};
+  localparam int unsigned SETUPS = 4;
+  localparam real TCK_HALF[SETUPS] = '{25.0, 6.25, 18.5, 103.0};
+  localparam real CORE_HALF[SETUPS] = '{6.25, 25.0, 14.5, 6.25};
 
   // Channel 0 sends from TCK to the core, channel 1 from the core to TCK
   localparam int unsigned CHANNELS = 2;
@@ -21,20 +21,27 @@ module tb_xhs;
   typedef enum int {
     EP_TRST,
     EP_CORE,
-    EP_BOTH
+    EP_BOTH,
+    EP_TLR,
+    EP_CORE_PULSE
   } episode_e;
+  localparam int unsigned EPISODE_KINDS = 5;
+  localparam int unsigned TAP_RESET_MIN = 3;
 
   // One accepted transfer still owed to the destination
   typedef struct {
     int unsigned seq;
     bit          must;
     realtime     mark_time;
+    realtime     deadline;
   } entry_t;
 
   logic tck = 1'b0;
   logic clk = 1'b0;
-  logic trst_n = 1'b0;
+  logic trst_n = 1'b1;
   logic rst_n = 1'b0;
+  logic tlr_request = 1'b1;
+  logic tap_reset_r;
   logic core_reset_tck;
   logic tap_reset_core;
 
@@ -55,6 +62,8 @@ module tb_xhs;
   logic [WIDTH-1:0] dst_data[CHANNELS];
 
   entry_t outstanding[CHANNELS][$];
+  realtime src_edge_time[CHANNELS];
+  realtime core_reset_fall = 0.0;
   int unsigned next_seq[CHANNELS];
   int unsigned accepted[CHANNELS];
   int unsigned delivered[CHANNELS];
@@ -78,6 +87,15 @@ module tb_xhs;
     dst_half[1] = tck_half;
   end
 
+  // TAP reset flop, set by TRST and in Test-Logic-Reset
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tap_reset_r <= 1'b1;
+    end else begin
+      tap_reset_r <= tlr_request;
+    end
+  end
+
   // Reset indications, wired as in the top level
   sc_sync_rst #(
       .STAGES     (2),
@@ -95,7 +113,7 @@ module tb_xhs;
   ) u_tap_reset_sync (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
-      .i_peer_rst_n(trst_n),
+      .i_peer_rst_n(~tap_reset_r),
       .o_peer_reset(tap_reset_core)
   );
 
@@ -108,12 +126,14 @@ module tb_xhs;
   ) u_to_core (
       .i_src_clk       (tck),
       .i_src_rst_n     (trst_n),
+      .i_src_sync_rst_n(~tap_reset_r),
       .i_src_peer_reset(core_reset_tck),
       .i_src_valid     (src_valid[0]),
       .i_src_data      (src_data[0]),
       .o_src_ready     (src_ready[0]),
       .i_dst_clk       (clk),
       .i_dst_rst_n     (rst_n),
+      .i_dst_sync_rst_n(1'b1),
       .i_dst_peer_reset(tap_reset_core),
       .o_dst_valid     (dst_valid[0]),
       .o_dst_data      (dst_data[0])
@@ -128,12 +148,14 @@ module tb_xhs;
   ) u_to_tap (
       .i_src_clk       (clk),
       .i_src_rst_n     (rst_n),
+      .i_src_sync_rst_n(1'b1),
       .i_src_peer_reset(tap_reset_core),
       .i_src_valid     (src_valid[1]),
       .i_src_data      (src_data[1]),
       .o_src_ready     (src_ready[1]),
       .i_dst_clk       (tck),
       .i_dst_rst_n     (trst_n),
+      .i_dst_sync_rst_n(~tap_reset_r),
       .i_dst_peer_reset(core_reset_tck),
       .o_dst_valid     (dst_valid[1]),
       .o_dst_data      (dst_data[1])
@@ -146,10 +168,16 @@ module tb_xhs;
         if (outstanding[c][i].must) begin
           outstanding[c][i].must = 1'b0;
           outstanding[c][i].mark_time = $realtime;
+          outstanding[c][i].deadline = $realtime + 3.0 * 2.0 * dst_half[c] * 1ns;
         end
       end
     end
   endfunction
+
+  // Note when the core reset begins
+  always @(negedge rst_n) begin
+    core_reset_fall = $realtime;
+  end
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     // Record accepted transfers and offer the next one
@@ -157,14 +185,24 @@ module tb_xhs;
       if (src_live[c] && src_valid[c] && src_ready[c]) begin
         entry_t entry;
         entry.seq = src_data[c];
-        entry.must = trst_n && rst_n;
+        entry.must = trst_n && rst_n && !tap_reset_r;
         entry.mark_time = $realtime;
+        entry.deadline = $realtime + 3.0 * 2.0 * dst_half[c] * 1ns;
+
+        // A request that the TAP accepts after a short core reset began, but
+        // before it saw the indication, meets a core that may already have
+        // realigned. It is dropped, or delivered once it has crossed.
+        if (c == 0 && core_reset_fall > src_edge_time[c]) begin
+          entry.must = 1'b0;
+          entry.deadline = $realtime + (SYNC_STAGES + 3) * 2.0 * dst_half[c] * 1ns;
+        end
         outstanding[c].push_back(entry);
         accepted[c]++;
         next_seq[c]++;
       end
       src_data[c]  <= WIDTH'(next_seq[c]);
       src_valid[c] <= traffic_on && ($urandom_range(99) < send_percent);
+      src_edge_time[c] = $realtime;
     end
 
     // Check delivered transfers against the owed list
@@ -186,8 +224,7 @@ module tb_xhs;
           end
           lost_to_reset[c]++;
         end
-        if (!outstanding[c][found].must &&
-            ($realtime - outstanding[c][found].mark_time) > 3.0 * 2.0 * dst_half[c] * 1ns) begin
+        if (!outstanding[c][found].must && ($realtime > outstanding[c][found].deadline)) begin
           $fatal(1, "xhs: channel %0d delivered %0d, marked at %0t, long after a reset at %0t", c,
                  dst_data[c], outstanding[c][found].mark_time, $realtime);
         end
@@ -221,6 +258,35 @@ module tb_xhs;
 
     if ($test$plusargs("verbose")) begin
       $display("xhs: episode %0d kind %0d at %0t", episode, kind, $realtime);
+    end
+
+    // Enter Test-Logic-Reset for at least TAP_RESET_MIN core cycles, without
+    // TRST
+    if (kind == EP_TLR) begin
+      int unsigned tlr_cycles = $rtoi(
+          $ceil(TAP_RESET_MIN * core_half / tck_half)
+      ) + $urandom_range(
+          3
+      );
+      @(negedge tck) tlr_request = 1'b1;
+      @(posedge tck) #1ps reset_begins();
+      repeat (tlr_cycles) @(posedge tck);
+      @(negedge tck) tlr_request = 1'b0;
+      expect_recovery(episode);
+      return;
+    end
+
+    // Pulse the core reset for one or two core cycles, shorter than a TCK
+    // cycle in the setups with a slow TCK
+    if (kind == EP_CORE_PULSE) begin
+      @(posedge clk);
+      rst_n <= 1'b0;
+      #1ps;
+      reset_begins();
+      repeat ($urandom_range(2, 1)) @(posedge clk);
+      rst_n <= 1'b1;
+      expect_recovery(episode);
+      return;
     end
 
     // Assert: TRST at any time, the core reset after a core edge
@@ -275,18 +341,23 @@ module tb_xhs;
 
   initial begin
     void'($urandom(SEED_XHS_TRAFFIC));
+
+    // Give TRST a falling edge before the first clock
+    #1ns;
     for (int unsigned setup = 0; setup < SETUPS; setup++) begin
       tck_half  = TCK_HALF[setup];
       core_half = CORE_HALF[setup];
       $display("xhs: setup %0d, TCK period %0.2f ns, core period %0.2f ns", setup, 2.0 * tck_half,
                2.0 * core_half);
 
-      // Power-on reset of both sides
+      // Power-on reset of both sides, then leave Test-Logic-Reset
       trst_n = 1'b0;
+      tlr_request = 1'b1;
       rst_n <= 1'b0;
       for (int unsigned c = 0; c < CHANNELS; c++) outstanding[c].delete();
       #(20 * 2.0 * (tck_half + core_half) * 1ns);
       trst_n = 1'b1;
+      @(negedge tck) tlr_request = 1'b0;
       @(posedge clk);
       rst_n <= 1'b1;
       traffic_on = 1'b1;
@@ -295,7 +366,7 @@ module tb_xhs;
       // Random traffic with resets of either side
       for (int unsigned episode = 0; episode < EPISODES_PER_SETUP; episode++) begin
         episode_e kind;
-        kind = episode_e'(episode % 3);
+        kind = episode_e'(episode % EPISODE_KINDS);
         send_percent = 10 + $urandom_range(90);
         repeat (20 + $urandom_range(200)) @(posedge clk);
         reset_episode(kind, episode);
