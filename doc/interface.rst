@@ -1195,15 +1195,20 @@ Reset of one domain alone
 
 A TAP reset (``i_trst_n`` low, or the controller in Test-Logic-Reset) resets
 the TAP side only: the instruction returns to IDCODE, a partial CWDATA nibble
-and an access in flight are dropped. The core learns of it through a
-synchronized indication, asserted and released through synchronizer flops in
-the core clock domain. While the indication is set, the core ignores the
-crossing. It aborts a TAP-sourced frame as the error table gives (a LINEAR
-or CODEWORD frame as a load error, a CONTROL frame as a control error, other frames as a
-frame error), clears the nibbles in the FIFO and goes straight to resume wait,
-without waiting for the rest of the frame. When the indication falls, the core realigns its FIFO read pointer and
-its handshake toggles to the synchronized TAP values, without a transfer.
-Configuration, counters and MISR are unchanged.
+and an access in flight are dropped, and the TAP sides of the register
+request, response and STATUS snapshot handshakes return to their reset state.
+TRST resets them at once and Test-Logic-Reset at the next rising edge of TCK,
+and they stay in reset for as long as the controller is in Test-Logic-Reset.
+The CWDATA FIFO keeps its write pointer. The core learns of the TAP reset
+through a synchronized indication, asserted and released through synchronizer
+flops in the core clock domain. While the indication is set, the core ignores
+the crossing. It aborts a TAP-sourced frame as the error table gives (a LINEAR
+or CODEWORD frame as a load error, a CONTROL frame as a control error, other
+frames as a frame error), clears the nibbles in the FIFO and goes straight to
+resume wait, without waiting for the rest of the frame. When the indication
+falls, the core realigns its FIFO read pointer and its handshake toggles to
+the synchronized TAP values, without a transfer. Configuration, counters and
+MISR are unchanged.
 
 A core reset resets every core register: configuration, counters, MISR,
 ownership (the CUT returns to functional mode through the CUT reset above)
@@ -1213,17 +1218,37 @@ STATUS. CWDATA nibbles and register accesses are dropped meanwhile. When the
 core leaves reset it loads its FIFO read pointer and toggles from the
 synchronized TAP values before it takes any transfer, so a request made
 before the reset is never repeated. The TAP keeps its own pointer and toggles.
+Until the TAP side sees the indication it can still take a response or
+snapshot that the core sent before the reset. The core therefore loads the
+toggle of these two handshakes only after it has seen their TAP side blocked.
 
 Pointer and toggle synchronizers have three stages and the reset indications
 two, so an indication always arrives no later than any pointer or toggle
-movement caused by the same reset. Only the core side realigns. The TAP side
-keeps its pointer and toggles and resumes when a settled flag from the core,
-synchronized through four stages, shows that the core has realigned. The TAP
-reports the core as ready eight TCK cycles after the core's reset indication
-falls, so in all up to about eleven TCK cycles after the core leaves reset. A
-core reset loses a register access in flight (its done bit stays 0), and a
-TAP reset clears the done, error, dropped and overrun flags and the read data.
-The first access after either reset ends is an ordinary access.
+movement caused by the same reset. Only the core side realigns. After its own
+reset, and after the core reset indication falls, the TAP side of each
+crossing waits five TCK cycles. It then resumes when a settled flag from the
+core, synchronized through four stages, shows that the core has realigned.
+The TAP sides of the response and snapshot handshakes report this wait to the
+core as a blocked flag, also synchronized through four stages. The TAP
+reports the core as ready eight TCK cycles after
+the core's reset indication falls, so in all up to about eleven TCK cycles
+after the core leaves reset. A core reset loses a register access in flight
+(its done bit stays 0), and a TAP reset clears the done, error, dropped and
+overrun flags and the read data. The first access after either reset ends is
+an ordinary access.
+
+The crossings rely on the following timing of the TAP side:
+
+- ``i_trst_n`` stays low for at least three cycles of ``i_clk`` (37.5 ns at
+  80 MHz). Test-Logic-Reset lasts at least one TCK cycle, which is four core
+  cycles at the specified clocks.
+- TCK runs at no more than a quarter of the core clock frequency, as in the
+  clock table. The core-to-TAP handshakes are proved at this ratio.
+- No CWDATA nibble is written in Test-Logic-Reset or in the 8 TCK cycles after
+  it, because the FIFO write side keeps its pointer through a TAP reset. The
+  controller meets this, since it leaves Test-Logic-Reset with IDCODE selected
+  and needs an instruction scan before CWDATA is shifted. The handshakes do
+  not need this quiet period.
 
 Concurrent requests
 -------------------

@@ -47,15 +47,6 @@ Failing tests and missed targets
        clean clone, ``.ci/run`` with ``make -j2 lint elab test mutants`` took
        19 minutes 16 seconds, of which lint, elab and test took about 15 and
        the mutant runs the rest.
-   * - ``formal-sc_xhs-rsp_transfers``, ``formal-sc_xhs-rsp_progress``,
-       ``formal-sva-xhs_rsp``
-     - The core-to-TAP handshake (responses and STATUS snapshots) delivers a
-       transfer twice, or loses one, when the TAP enters Test-Logic-Reset
-       without TRST while a transfer is in flight. The core realigns its
-       request toggle while the TAP side, which is not reset, still holds the
-       earlier toggle in its synchronizer. ``sc_tap`` ignores a response that
-       it does not await, so at the top level only a STATUS snapshot is
-       repeated or skipped.
 
 Limits and weaknesses
 ---------------------
