@@ -37,6 +37,7 @@ include mk/fdm.mk
 include mk/coverage.mk
 include mk/codecov.mk
 include mk/lbist.mk
+include mk/formal.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"

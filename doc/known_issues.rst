@@ -30,13 +30,8 @@ Features not built
      - The control flops of ``sc_lpct_slice`` (buffer pointers, pending CRC
        and mask flags, frame and start flags) are in no partition yet, so a
        flip there is not detected.
-   * - formal and place-and-route targets, gate-level simulation of the
+   * - coverage and place-and-route targets, gate-level simulation of the
        synthesized netlist
-   * - LBIST stuck-at coverage of 90% in 16,384 patterns with kyupy, and the
-       fault-injection campaign of 10,000 flips during LBIST sessions
-     - Not run, because the LBIST manager is not built.
-   * - coverage, formal and place-and-route targets, gate-level simulation of
-       the synthesized netlist
      - Not run yet.
 
 Failing tests and missed targets
