@@ -734,10 +734,16 @@ module sc_top
   assert property (@(posedge i_clk) disable iff (!rst_n) o_scan_en |-> o_quiesce_req)
   else $error("o_scan_en high while o_quiesce_req is low");
 
-  // Check that the fault line holds until the core reset
-  a_fault_sticky :
-  assert property (@(posedge i_clk) disable iff (!rst_n) o_fault |=> o_fault)
-  else $error("o_fault fell without a core reset");
+  // Check that the alarm holds until the core reset and always drives the
+  // fault line. A failed LBIST session also raises the line, and a start or
+  // CLEAR drops that part.
+  a_alarm_sticky :
+  assert property (@(posedge i_clk) disable iff (!rst_n) alarm |=> alarm)
+  else $error("fault detection alarm fell without a core reset");
+
+  a_fault_follows_alarm :
+  assert property (@(posedge i_clk) disable iff (!rst_n) alarm |-> o_fault)
+  else $error("fault detection alarm without the fault line");
 
   // Check the chain inputs in functional mode
   a_chain_si_unowned :
