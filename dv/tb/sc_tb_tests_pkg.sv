@@ -811,11 +811,13 @@ package sc_tb_tests_pkg;
       expect_access(1'b0, CFG_WARMUP, '0, 1'b0, 32'(WARMUP_RESET));
       expect_access(1'b0, CFG_CAPTURE, '0, 1'b0, CAPTURE_DEFAULT);
 
-      $display("%s: LBIST accesses refused until the manager is built", test_name);
-      tap.reg_access(IR_LBIST, 1'b0, 6'h00, '0, value, error);
-      if (!error) $fatal(1, "%s: LBIST read completed without the error bit", test_name);
+      // VERSION is word 6'h0f and reads 32'h0001_0000; STATUS (6'h01) is read only
+      $display("%s: LBIST register file through the TAP", test_name);
+      tap.reg_access(IR_LBIST, 1'b0, 6'h0f, '0, value, error);
+      if (error || value != 32'h0001_0000)
+        $fatal(1, "%s: LBIST VERSION read gave %h, error %b", test_name, value, error);
       tap.reg_access(IR_LBIST, 1'b1, 6'h01, 32'h1, value, error);
-      if (!error) $fatal(1, "%s: LBIST write completed without the error bit", test_name);
+      if (!error) $fatal(1, "%s: LBIST write to STATUS completed without the error bit", test_name);
 
       $display("%s: test parameters locked while ATE_EN is set", test_name);
       take_path(1'b1, load_length, WARMUP_LENGTH);
