@@ -13,26 +13,13 @@ Features not built
 
    * - Feature
      - State
-   * - In-system LBIST manager (APB4 register file, four session
-       descriptors, ``i_lbist_start``, quiesce timeout, wake and watchdog
-       abort, controlled reset sequence, checkpoint table in ``sc_ram_1p``,
-       diagnosis re-run, ``o_irq``)
-     - Not built. APB4 accesses complete at once with ``PSLVERR``, the LBIST
-       TAP register answers with the error bit, ``i_lbist_start`` and
-       ``i_wake_req`` are ignored and ``o_irq`` is 0. Review findings DR-5 and
-       DR-6 have no covering test yet.
-   * - MISR checkpoints every 256 patterns and ring seeding as the LBIST PRPG
-     - Not built (the ring has the seed port, which is tied off).
    * - Fault-injection campaign of 10,000 flips in the control flops during
        LBIST sessions
-     - Not run, because the LBIST manager is not built.
-   * - Fault detection over the slice assembler of CODEWORD frames
-     - The control flops of ``sc_lpct_slice`` (buffer pointers, pending CRC
-       and mask flags, frame and start flags) are in no partition yet, so a
-       flip there is not detected.
-   * - coverage and place-and-route targets, gate-level simulation of the
-       synthesized netlist
      - Not run yet.
+   * - Place-and-route target (``make pnr``), gate-level simulation of the
+       synthesized netlist
+     - Not run yet. The synthesis figures of ``make synth`` are taken before
+       placement.
 
 Failing tests and missed targets
 --------------------------------
@@ -42,17 +29,6 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - ``make coverage``, two exclusions of dv/coverage_waivers.txt
-     - The ``unreachable`` entries for the default arms of sc_occ and
-       sc_lpct_rx name lines 257 and 473, but the arms now start on lines 258
-       and 490. The entries match no point, so the target fails, and the two
-       arms count as missed (1,632 of 1,635 lines and 712 of 714 branches).
-       Every cover point but the pending one is hit.
-   * - CI run time
-     - The requirements aim at ten minutes for lint, elab and test. On a
-       clean clone, ``.ci/run`` with ``make -j2 lint elab test mutants`` took
-       19 minutes 16 seconds, of which lint, elab and test took about 15 and
-       the mutant runs the rest.
    * - ``top-short-core_reset_mid``, ``top-short-core_reset_tap``,
        ``top-short-random_mix``
      - The APB4 transfers of these tests still expect the completer that
@@ -84,22 +60,41 @@ Limits and weaknesses
        cannot be forced from the pins without a testbench hook.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
-       reaches only with inputs that ``sc_top`` never drives (for example the
-       LBIST request) is listed, so a fault that produces it goes undetected.
        reaches only with inputs that ``sc_top`` never drives (for example a
        shift pulse to the tester's load sequencer while the LBIST manager
        holds the path) is listed, so a fault that produces it goes
        undetected.
-   * - Diagnostic mode
-     - ``o_resp`` in diagnostic mode is checked in unit tests only, not at the
-       top level.
+   * - Flops left out of the LB_LOAD partition
+     - ``chain_last_r`` and ``chain_response_r`` of the LBIST sequencer are
+       in no partition, because the proof of LB_LOAD with them did not
+       finish within the flow's 900 s limit. A flip of either one changes
+       the unload of one pattern, which the signature compare sees.
+   * - Checkpoint table
+     - The 256 x 64 table carries no parity. A corrupted entry can only move
+       the reported failing window, because PASS and FAIL come from the
+       session's expected signature.
+   * - Wake request or stop in the first two cycles of a quiesce request
+     - If the acknowledge comes at the first or second edge of
+       ``o_quiesce_req`` and a wake request or stop arrived in the first
+       cycle of the request, scan enable can rise before the abort takes
+       effect, and the controlled reset sequence then runs. The
+       specification says that an abort before the acknowledge leaves the
+       CUT untouched.
+   * - Quiesce timeout of one cycle against a tester request
+     - With QUIESCE_TIMEOUT = 1, a run whose request meets the tester's in
+       the same cycle ends with cause QUIESCE instead of REFUSED.
    * - X in simulation
      - Verilator is two-state, so X cells are modelled as random values with
        an unknown flag in the model. A leak shows as a signature mismatch.
-   * - TAP reset length
-     - A reset of the TAP side of the crossings alone must last at least
-       three core cycles. TRST always meets this in the top, because the TAP
-       stays in Test-Logic-Reset afterwards and keeps the core side blocked.
+   * - Crossing environment
+     - The crossings are proved and tested with TRST low for at least three
+       core cycles and TCK at most a quarter of the core clock, as the
+       section "Reset of one domain alone" of the specification requires.
+       A shorter TRST is not covered.
+   * - LBIST coverage
+     - The 1,107 faults that the 16,384 patterns leave undetected are listed
+       by place in the circuit, but they have not been checked for
+       redundancy.
    * - Timing
      - The synthesis figures are taken before placement with ideal clocks.
        The Gray pointers of the FIFO carry no maximum-delay constraint yet.
