@@ -45,7 +45,7 @@ flops against their reachable values and raises the fault line.
 | X masking of 16 groups (hold, new mask from the ring, full mask, CONTROL MASK), forced full mask and MISR hold on unloads without a response, per-chain length cut-off | built |
 | XOR compactor 128 to 8 with distinct odd-weight columns, diagnostic routing to the response pins | built |
 | 64-bit MISR, on-chip compare, first failing index, mismatch count | built |
-| Clock controller: quiesce handshake, settle windows, single and launch-on-capture double pulses, CUT reset after a core reset | built |
+| Clock controller: quiesce handshake, settle windows, single and launch-on-capture double pulses, CUT reset after a core reset and after an LBIST run | built |
 | Codeword decoder (reloadable dictionary with parity, literal, run-length and control codewords, one codeword per cycle) | built |
 | CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
@@ -65,17 +65,19 @@ flops against their reachable values and raises the fault line.
 The test command, which CI runs on a clean clone through `.ci/run`, is:
 
 ```
-make -j8 lint elab test mutants
+make -j8 lint elab test coverage formal mutants
 ```
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, with the waivers in rtl/lint |
 | `make elab` | Yosys reads the whole design and fails on any unintended latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit tests, the reference model self-test, the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level and TAP-level tests, the OpenOCD scan and the fault-table hash |
+| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test and a short sample of its kyupy coverage flow |
+| `make coverage` | every testbench rebuilt with Verilator line and branch coverage, merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases; fails below 90% or on an unhit cover point |
+| `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller and the nibble source, and the same properties as SVA in Verilator |
 | `make mutants` | the committed mutant table, each mutant on a copy of rtl/ against its catching test |
 | `make encoder-full` | the encoder target on 500 patterns per density |
-| `make synth` | Yosys synthesis for IHP SG13G2 and OpenSTA timing at the slow corner |
+| `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
 | `make lbist-coverage` | kyupy stuck-at fault simulation of the range-FFT butterfly and decimation filter under 16,384 LBIST loads, writing dv/coverage/results.rst |
