@@ -1,0 +1,650 @@
+// Fault-injection campaign testbench
+
+module tb_campaign
+  import sc_pkg::*;
+  import sc_lbist_pkg::*;
+  import sc_model_pkg::*;
+  import sc_lbist_model_pkg::*;
+  import tb_campaign_pkg::*;
+;
+
+  localparam realtime CLK_HALF = 6.25ns;
+  localparam int unsigned LONGEST_CHAIN = 12;
+  localparam int unsigned POLL_CYCLES = 16;
+  localparam int unsigned GOLDEN_LIMIT = 200000;
+  localparam int unsigned PROGRESS_FLIPS = 250;
+  localparam logic [31:0] CTRL_START = 32'h01;
+  localparam logic [31:0] CTRL_IRQ_EN = 32'h04;
+  localparam logic [31:0] CTRL_DIAG_EN = 32'h08;
+  localparam int STATUS_BUSY = 0;
+  localparam int STATUS_ALARM = 4;
+
+  // Unequal short chains, the longest three at 12 cells
+  typedef len_t lengths_t[NUM_CHAINS];
+
+  function automatic lengths_t chain_lengths();
+    lengths_t lengths;
+    for (int c = 0; c < NUM_CHAINS; c++) lengths[c] = len_t'(5 + (c * 7) % 8);
+    lengths[0]   = len_t'(LONGEST_CHAIN);
+    lengths[1]   = len_t'(LONGEST_CHAIN);
+    lengths[127] = len_t'(LONGEST_CHAIN);
+    return lengths;
+  endfunction
+
+  localparam lengths_t CHAIN_LENGTHS = chain_lengths();
+
+  logic                  clk;
+  logic                  rst_n;
+  logic                  tck;
+  logic                  trst_n;
+  logic                  tms;
+  logic                  tdi;
+  logic                  tdo;
+  logic                  tdo_en;
+  logic                  bsr_capture;
+  logic                  bsr_shift;
+  logic                  bsr_update;
+  logic                  bsr_extest;
+  logic [           1:0] resp;
+  logic [NUM_CHAINS-1:0] chain_si;
+  logic [NUM_CHAINS-1:0] chain_so;
+  logic                  scan_en;
+  logic                  cut_clk;
+  logic                  cut_rst_n;
+  logic                  quiesce_req;
+  logic                  quiesce_ack;
+  logic                  wake_req;
+  logic                  lbist_start;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [          11:0] paddr;
+  logic [          31:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  logic                  pready;
+  logic [          31:0] prdata;
+  logic                  pslverr;
+  logic                  fault;
+  logic                  irq;
+
+  initial clk = 1'b0;
+  always #(CLK_HALF) clk = ~clk;
+
+  sc_top #(
+      .CHAIN_LENGTHS(CHAIN_LENGTHS)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_tck        (tck),
+      .i_trst_n     (trst_n),
+      .i_tms        (tms),
+      .i_tdi        (tdi),
+      .o_tdo        (tdo),
+      .o_tdo_en     (tdo_en),
+      .o_bsr_capture(bsr_capture),
+      .o_bsr_shift  (bsr_shift),
+      .o_bsr_update (bsr_update),
+      .o_bsr_extest (bsr_extest),
+      .i_bsr_tdo    (1'b0),
+      .i_chan       (4'h0),
+      .o_resp       (resp),
+      .o_chain_si   (chain_si),
+      .i_chain_so   (chain_so),
+      .o_scan_en    (scan_en),
+      .o_cut_clk    (cut_clk),
+      .o_cut_rst_n  (cut_rst_n),
+      .o_quiesce_req(quiesce_req),
+      .i_quiesce_ack(quiesce_ack),
+      .i_wake_req   (wake_req),
+      .i_lbist_start(lbist_start),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (pprot),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .o_fault      (fault),
+      .o_irq        (irq)
+  );
+
+  tb_campaign_cut u_cut (
+      .i_clk        (clk),
+      .i_cut_clk    (cut_clk),
+      .i_scan_en    (scan_en),
+      .i_cut_rst_n  (cut_rst_n),
+      .i_quiesce_req(quiesce_req),
+      .i_quiesce_ack(quiesce_ack),
+      .i_chain_si   (chain_si),
+      .o_chain_so   (chain_so)
+  );
+
+  tb_campaign_flip u_flip ();
+
+  // Cycle count, and the first o_irq edge of a traced run
+  longint cycle;
+  longint irq_cycle;
+
+  initial begin
+    cycle     = 0;
+    irq_cycle = -1;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (u_cut.counting && irq && irq_cycle < 0) irq_cycle = cycle;
+  end
+
+  // Functional side: acknowledge the quiesce request after a delay
+  int unsigned ack_delay;
+  int unsigned request_cycles;
+
+  initial begin
+    ack_delay      = 6;
+    request_cycles = 0;
+    quiesce_ack    = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!quiesce_req) begin
+      request_cycles = 0;
+      quiesce_ack <= #1ns 1'b0;
+    end else begin
+      if (request_cycles >= ack_delay) quiesce_ack <= #1ns 1'b1;
+      request_cycles++;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // APB4 requester
+  // ------------------------------------------------------------------
+
+  task automatic align();
+    @(posedge clk);
+    #1ns;
+  endtask
+
+  // One transfer from just after an edge to just after the edge that ends it
+  task automatic apb_transfer(input bit write, input logic [REG_ADDR_WIDTH-1:0] word,
+                              input logic [31:0] wdata, output logic [31:0] rdata,
+                              output bit error);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = {4'h0, word, 2'b00};
+    pwdata  = write ? wdata : 32'h0;
+    pstrb   = write ? 4'hf : 4'h0;
+    pprot   = 3'h0;
+    align();
+    penable = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b1) $fatal(1, "campaign: PREADY low at word %h", word);
+    rdata = prdata;
+    error = pslverr;
+    align();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [REG_ADDR_WIDTH-1:0] word, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit error;
+    apb_transfer(1'b1, word, data, rdata, error);
+    if (error) $fatal(1, "campaign: APB write %h <= %h refused", word, data);
+  endtask
+
+  task automatic apb_read(input logic [REG_ADDR_WIDTH-1:0] word, output logic [31:0] data,
+                          output bit error);
+    apb_transfer(1'b0, word, 32'h0, data, error);
+  endtask
+
+  function automatic logic [REG_ADDR_WIDTH-1:0] session_word(int slot, logic [2:0] offset);
+    return LB_SESSION_BASE + REG_ADDR_WIDTH'(SESSION_STRIDE * slot) + REG_ADDR_WIDTH'(offset);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Runs
+  // ------------------------------------------------------------------
+
+  string  seed_name;
+  bit     injected;
+  bit     verbose;
+  longint run_start;
+
+  // Core reset, out of the CUT reset, assertions back on
+  task automatic core_reset();
+    align();
+    rst_n = 1'b0;
+    repeat (4) align();
+    rst_n = 1'b1;
+    repeat (24) align();
+    u_dut.u_fault_check.fault_injected = 1'b0;
+    $asserton;
+  endtask
+
+  task automatic program_run(run_config config_run);
+    logic [31:0] ctrl;
+    apb_write(LB_TIMING,
+              32'(config_run.fall_settle) | (32'(config_run.rise_settle) << 4) |
+              (32'(config_run.reset_cycles) << 8));
+    apb_write(LB_QUIESCE_TIMEOUT, 32'(config_run.quiesce_timeout));
+    apb_write(LB_WATCHDOG, 32'(config_run.watchdog));
+    foreach (config_run.sessions[i]) begin
+      session_config s;
+      s = config_run.sessions[i];
+      apb_write(session_word(s.slot, LB_SEED_LO), s.seed[31:0]);
+      apb_write(session_word(s.slot, LB_SEED_HI), s.seed[63:32]);
+      apb_write(session_word(s.slot, LB_PATTERNS), 32'(s.patterns - 1));
+      apb_write(session_word(s.slot, LB_MODE), s.mode_word());
+      apb_write(session_word(s.slot, LB_MASK), 32'(s.mask));
+      apb_write(session_word(s.slot, LB_EXPECT_LO), s.expected[31:0]);
+      apb_write(session_word(s.slot, LB_EXPECT_HI), s.expected[63:32]);
+    end
+    apb_write(LB_TABLE_TAG, config_run.diag_en ? (32'h100 | 32'(config_run.tag_session)) : 32'h0);
+    ctrl = CTRL_IRQ_EN | (config_run.diag_en ? CTRL_DIAG_EN : 32'h0);
+    apb_write(LB_CTRL, ctrl);
+  endtask
+
+  // The table has no reset, so fill it once to make every process see the same entries
+  task automatic program_table();
+    random_stream random;
+    random = new({seed_name, "/table"}, 0);
+    apb_write(LB_TABLE_INDEX, 32'h0);
+    for (int i = 0; i < TABLE_DEPTH; i++) begin
+      apb_write(LB_TABLE_DATA_LO, 32'(random.next()));
+      apb_write(LB_TABLE_DATA_HI, 32'(random.next()));
+    end
+  endtask
+
+  // One run of a configuration, with or without a flip, to the end or the cycle limit
+  task automatic run(run_config config_run, bit inject, int target_index, int bit_index, int offset,
+                     int limit, observation seen);
+    logic [31:0] status;
+    logic [31:0] word;
+    logic [31:0] high;
+    bit error;
+
+    // Reset, program and start
+    config_run.apply();
+    cut.restart(seed_name, longint'(config_run.group));
+    ack_delay = config_run.ack_delay;
+    core_reset();
+    program_run(config_run);
+    trace = seen.trace;
+    trace.clear();
+    irq_cycle = -1;
+    u_cut.counting = 1'b1;
+    apb_write(LB_CTRL, CTRL_IRQ_EN | (config_run.diag_en ? CTRL_DIAG_EN : 32'h0) | CTRL_START);
+    run_start = cycle;
+
+    // Flip at the falling edge of the chosen cycle
+    injected  = !inject;
+    if (inject) begin
+      fork
+        begin
+          while (cycle < run_start + longint'(offset)) @(posedge clk);
+          @(negedge clk);
+          $assertoff;
+          u_dut.u_fault_check.fault_injected = 1'b1;
+          u_flip.flip(target_index, bit_index);
+          injected = 1'b1;
+        end
+      join_none
+    end
+
+    // Poll STATUS until the run ends
+    forever begin
+      apb_read(LB_STATUS, status, error);
+      seen.apb_error |= error;
+      if (!status[STATUS_BUSY] && injected) break;
+      if (cycle - run_start > longint'(limit)) begin
+        seen.hang = 1'b1;
+        break;
+      end
+      repeat (POLL_CYCLES) align();
+    end
+    wait (injected);
+    seen.cycles = int'(cycle - run_start);
+
+    // Read the report
+    repeat (4) align();
+    foreach (seen.result[s]) begin
+      apb_read(session_word(s, LB_RESULT), word, error);
+      seen.result[s] = word;
+      seen.apb_error |= error;
+    end
+    apb_read(LB_STATUS, word, error);
+    seen.status = word;
+    seen.apb_error |= error;
+    apb_read(LB_SIGNATURE_LO, word, error);
+    seen.apb_error |= error;
+    apb_read(LB_SIGNATURE_HI, high, error);
+    seen.apb_error |= error;
+    seen.signature = {high, word};
+    seen.fault = fault;
+    seen.pins = {quiesce_req, scan_en, cut_rst_n};
+    u_cut.counting = 1'b0;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Comparison and classification
+  // ------------------------------------------------------------------
+
+  function automatic string differences(observation expected, observation seen);
+    string list;
+    list = "";
+    if (seen.hang) list = {list, ",hang"};
+    foreach (seen.result[s])
+    if (seen.result[s] !== expected.result[s]) begin
+      list = {list, ",result"};
+      break;
+    end
+    if (seen.status !== expected.status) list = {list, ",status"};
+    if (seen.signature !== expected.signature) list = {list, ",signature"};
+    if (seen.fault !== expected.fault) list = {list, ",fault"};
+    if (seen.pins !== expected.pins) list = {list, ",pins"};
+    if (seen.trace.shift_pulses != expected.trace.shift_pulses) list = {list, ",shifts"};
+    if (seen.trace.capture_pulses != expected.trace.capture_pulses) list = {list, ",captures"};
+    if (seen.trace.reset_cycles != expected.trace.reset_cycles) list = {list, ",cut-reset"};
+    if (seen.trace.unacked_scan_cycles != expected.trace.unacked_scan_cycles)
+      list = {list, ",unacked-scan"};
+    if (seen.apb_error) list = {list, ",pslverr"};
+    return list.len() == 0 ? "" : list.substr(1, list.len() - 1);
+  endfunction
+
+  // Every enabled session reads PASS and the fault line is low
+  function automatic bit reported_pass(run_config config_run, observation seen);
+    if (seen.hang || seen.fault !== 1'b0) return 1'b0;
+    foreach (config_run.sessions[i])
+    if (seen.result[config_run.sessions[i].slot][3:0] !== RES_PASS) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit reported_fail(run_config config_run, observation seen);
+    if (seen.fault === 1'b1 || seen.status[STATUS_ALARM]) return 1'b1;
+    foreach (config_run.sessions[i])
+    if (seen.result[config_run.sessions[i].slot][3:0] inside {RES_FAIL, RES_ABORTED}) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic string report_text(run_config config_run, observation seen);
+    string text;
+    text = "";
+    foreach (config_run.sessions[i]) begin
+      int slot;
+      slot = config_run.sessions[i].slot;
+      text = {text, i == 0 ? "" : "+", result_name(seen.result[slot][3:0])};
+    end
+    if (seen.status[STATUS_ALARM]) text = {text, ", alarm"};
+    text = {text, seen.fault === 1'b1 ? ", o_fault high" : ", o_fault low"};
+    return text;
+  endfunction
+
+  function automatic void show(string label, run_config config_run, observation seen);
+    $display("  %s: results %h %h %h %h, STATUS %h, SIGNATURE %h, o_fault %b, pins %b", label,
+             seen.result[0], seen.result[1], seen.result[2], seen.result[3], seen.status,
+             seen.signature, seen.fault, seen.pins);
+    $display(
+        "  %s: %0d shift and %0d capture pulses, %0d CUT reset cycles, %0d unacknowledged scan cycles, %0d cycles%s",
+        label, seen.trace.shift_pulses, seen.trace.capture_pulses, seen.trace.reset_cycles,
+        seen.trace.unacked_scan_cycles, seen.cycles, seen.hang ? ", no end" : "");
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Checks of the flip itself
+  // ------------------------------------------------------------------
+
+  task automatic find_target(input string name, output int index);
+    string part;
+    string target_name;
+    int width;
+    for (int i = 0; i < u_flip.count(); i++) begin
+      u_flip.target(i, 1'b0, 0, part, target_name, width);
+      if (target_name == name) begin
+        index = i;
+        return;
+      end
+    end
+    $fatal(1, "campaign: no target %s", name);
+  endtask
+
+  // A flipped descriptor bit stays flipped and trips its parity, and a flipped
+  // state register leaves its listed values
+  task automatic check_flip_mechanism();
+    logic [31:0] word;
+    bit error;
+    int index;
+
+    core_reset();
+    find_target("u_lbist.u_regs.seed_r[3]", index);
+    @(negedge clk);
+    $assertoff;
+    u_dut.u_fault_check.fault_injected = 1'b1;
+    u_flip.flip(index, 5);
+    repeat (6) align();
+    apb_read(session_word(3, LB_SEED_LO), word, error);
+    if (error || word !== 32'h21)
+      $fatal(
+          1, "campaign: SEED_LO of session 3 reads %h after the flip of bit 5, expected 21", word
+      );
+    apb_read(LB_STATUS, word, error);
+    if (!word[STATUS_ALARM] || fault !== 1'b1)
+      $fatal(1, "campaign: no alarm after a flipped seed bit (STATUS %h, o_fault %b)", word, fault);
+
+    core_reset();
+    apb_read(LB_STATUS, word, error);
+    if (word[STATUS_ALARM] || fault !== 1'b0)
+      $fatal(1, "campaign: alarm still set after the core reset (STATUS %h)", word);
+    find_target("u_lbist.u_seq.state_r", index);
+    @(negedge clk);
+    $assertoff;
+    u_dut.u_fault_check.fault_injected = 1'b1;
+    u_flip.flip(index, 0);
+    repeat (4) align();
+    apb_read(LB_STATUS, word, error);
+    if (!word[STATUS_ALARM])
+      $fatal(1, "campaign: no alarm after a flipped sequencer state (STATUS %h)", word);
+    $display("campaign: flip check passed, a flipped seed bit and sequencer state raise the alarm");
+  endtask
+
+  // ------------------------------------------------------------------
+  // Campaign
+  // ------------------------------------------------------------------
+
+  initial begin
+    int lengths[NUM_CHAINS];
+    int flips;
+    int first;
+    int per_group;
+    int replay;
+    string out_path;
+    int out;
+    int count_none;
+    int count_detected;
+    int count_alarm;
+    int count_no_verdict;
+    int count_hang;
+    int count_miss;
+    int count_miss_defective;
+    run_config config_run;
+    observation golden;
+    int golden_cycles;
+    int first_group;
+    int last_group;
+    int done;
+
+    // Give i_rst_n a falling edge before the first clock edge, whatever its initial value
+    rst_n       = 1'b1;
+    trst_n      = 1'b0;
+    tck         = 1'b0;
+    tms         = 1'b1;
+    tdi         = 1'b0;
+    psel        = 1'b0;
+    penable     = 1'b0;
+    pwrite      = 1'b0;
+    paddr       = '0;
+    pwdata      = '0;
+    pstrb       = '0;
+    pprot       = '0;
+    wake_req    = 1'b0;
+    lbist_start = 1'b0;
+    #1ns;
+    rst_n = 1'b0;
+    #20ns;
+    trst_n = 1'b1;
+
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "flips";
+    if (!$value$plusargs("flips=%d", flips)) flips = 200;
+    if (!$value$plusargs("first=%d", first)) first = 0;
+    if (!$value$plusargs("per_group=%d", per_group)) per_group = 10;
+    if (!$value$plusargs("replay=%d", replay)) replay = -1;
+    if (!$value$plusargs("out=%s", out_path)) out_path = "campaign.tsv";
+    verbose = $test$plusargs("verbose") || replay >= 0;
+    if (replay >= 0) begin
+      first = replay;
+      flips = 1;
+    end
+
+    // Model and CUT with the chain lengths of the build
+    sc_model_reset();
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      lengths[c] = int'(CHAIN_LENGTHS[c]);
+      sc_model_set_chain_length(c, lengths[c]);
+    end
+    cut   = new(lengths);
+    trace = new();
+
+    $display("campaign: seed %s, flips %0d to %0d, %0d flips per configuration, %0d targets",
+             seed_name, first, first + flips - 1, per_group, u_flip.count());
+    check_flip_mechanism();
+    core_reset();
+    program_table();
+
+    out = $fopen(out_path, "w");
+    if (out == 0) $fatal(1, "campaign: cannot write %s", out_path);
+    $fdisplay(out, "# seed %s per_group %0d targets %0d", seed_name, per_group, u_flip.count());
+    $fdisplay(
+        out,
+        "# flip\tgroup\tgolden\tpartition\tregister\tbit\tcycle\tcycles\toutcome\tchanges\treport");
+
+    count_none           = 0;
+    count_detected       = 0;
+    count_alarm          = 0;
+    count_no_verdict     = 0;
+    count_hang           = 0;
+    count_miss           = 0;
+    count_miss_defective = 0;
+    done                 = 0;
+    first_group          = first / per_group;
+    last_group           = (first + flips - 1) / per_group;
+
+    for (int group = first_group; group <= last_group; group++) begin
+
+      // Golden run, checked against the model
+      config_run = new(seed_name, group, lengths);
+      golden = new();
+      run(config_run, 1'b0, 0, 0, 0, GOLDEN_LIMIT, golden);
+      if (verbose) begin
+        $display("campaign: %s", config_run.describe());
+        show("golden", config_run, golden);
+      end
+      if (differences(config_run.predicted, golden) != "" || irq_cycle < 0) begin
+        $display("campaign: %s", config_run.describe());
+        show("model", config_run, config_run.predicted);
+        show("golden", config_run, golden);
+        $fatal(1, "campaign: the golden run of group %0d differs from the model in %s", group,
+               differences(config_run.predicted, golden));
+      end
+      golden_cycles = int'(irq_cycle - run_start);
+
+      // Flips of this configuration
+      for (int flip = group * per_group; flip < (group + 1) * per_group; flip++) begin
+        random_stream random;
+        string part;
+        string name;
+        int width;
+        int target_index;
+        int bit_index;
+        int offset;
+        observation seen;
+        string changed;
+        string outcome;
+        if (flip < first || flip >= first + flips) continue;
+
+        random = new({seed_name, "/flip"}, longint'(flip));
+        target_index = random.below(u_flip.count());
+        u_flip.target(target_index, 1'b0, 0, part, name, width);
+        bit_index = random.below(width);
+        offset = random.below(golden_cycles);
+        seen = new();
+        run(config_run, 1'b1, target_index, bit_index, offset,
+            2 * golden_cycles + 3 * int'(config_run.watchdog) + 2000, seen);
+
+        changed = differences(golden, seen);
+        if (seen.hang) begin
+          outcome = "hang";
+          count_hang++;
+        end else if (changed == "") begin
+          outcome = "no_effect";
+          count_none++;
+        end else if (reported_pass(config_run, seen)) begin
+          outcome = "miss";
+          count_miss++;
+          if (config_run.golden_fails()) count_miss_defective++;
+        end else if (reported_fail(config_run, seen)) begin
+          outcome = "detected";
+          count_detected++;
+          if (seen.alarm()) count_alarm++;
+        end else begin
+          outcome = "no_verdict";
+          count_no_verdict++;
+        end
+        $fdisplay(out, "%0d\t%0d\t%s\t%s\t%s\t%0d\t%0d\t%0d\t%s\t%s\t%s", flip, group,
+                  config_run.golden_fails() ? "FAIL" : "PASS", part, name, bit_index, offset,
+                  golden_cycles, outcome, changed == "" ? "-" : changed, report_text(config_run,
+                                                                                     seen));
+        if (verbose || outcome == "miss") begin
+          $display("campaign: flip %0d: %s bit %0d at cycle %0d of %0d: %s%s", flip, name,
+                   bit_index, offset, golden_cycles, outcome,
+                   changed == "" ? "" : {" (", changed, ")"});
+          if (verbose) show("flipped", config_run, seen);
+        end
+
+        // Show whether the pins return to functional mode later
+        if (replay >= 0) begin
+          u_cut.counting = 1'b1;
+          repeat (2000) align();
+          u_cut.counting = 1'b0;
+          $display(
+              "  2,000 cycles later: o_quiesce_req %b, o_scan_en %b, o_cut_rst_n %b, %0d CUT reset cycles in all",
+              quiesce_req, scan_en, cut_rst_n, seen.trace.reset_cycles);
+        end
+        done++;
+        if (done % PROGRESS_FLIPS == 0)
+          $display(
+              "campaign: %0d of %0d flips, %0d detected, %0d no effect, %0d misses, %0d hangs",
+              done,
+              flips,
+              count_detected,
+              count_none,
+              count_miss,
+              count_hang
+          );
+      end
+    end
+    $fclose(out);
+
+    $display(
+        "campaign: %0d flips: %0d no effect, %0d detected (%0d by the alarm), %0d without a verdict, %0d hangs, %0d misses (%0d on a defective CUT)",
+        done, count_none, count_detected, count_alarm, count_no_verdict, count_hang, count_miss,
+        count_miss_defective);
+    $display("CAMPAIGN DONE");
+    $finish;
+  end
+
+endmodule
