@@ -35,6 +35,7 @@ include mk/jtag.mk
 include mk/protocol.mk
 include mk/fdm.mk
 include mk/lbist.mk
+include mk/campaign.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"
