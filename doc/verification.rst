@@ -404,3 +404,166 @@ Coverage, formal proofs of the ordering and ownership properties, the
 place-and-route flow and gate-level simulation are not run yet. The LBIST
 manager is not built, so its sessions, the review findings DR-5 and DR-6, the
 LBIST coverage target and the fault-injection campaign have no test yet.
+
+Fault-injection campaign
+------------------------
+
+The campaign measures what a single-event upset in a control flop does to an
+LBIST run. The requirement is that at most 1% of the flips that change the
+outcome end in a reported pass. The testbench is in dv/campaign and is built
+once (``make fault-campaign-build``).
+
+Every flip is one run of ``sc_top`` from its pins: a core reset, one or two
+sessions programmed through APB4, a start by CTRL.START, the flip, polling of
+STATUS until BUSY falls, and a readout of the four RESULT words, STATUS,
+SIGNATURE and ``o_fault``. The CUT has 128 unequal chains of 5 to 12 cells and
+captures through the reference model's capture function, with X cells in two
+groups that every session masks. Sessions have 8 to 32 patterns and L from 12
+to 16, so a run takes 550 to 2,900 cycles, the longest with a diagnosis
+re-run. The fault detection check of dv/common is bound into ``sc_top``, and
+the RTL assertions are on except from the flip to the next core reset.
+
+Configurations
+~~~~~~~~~~~~~~
+
+Ten consecutive flips share one configuration, drawn from the seed name and
+the configuration index: the session slots, seeds, N, L, single or double
+capture pulse and masks, TIMING, a quiesce acknowledge after 2 to 12 cycles,
+QUIESCE_TIMEOUT of 64 and WATCHDOG at twice the longest session. Half of the
+configurations enable the diagnosis re-run and tag the table with one of their
+sessions. Even configurations have a fault-free CUT, so every session passes.
+Odd configurations add one stuck-at cell in an unmasked group, chosen so that
+the LBIST session model fails at least one session. EXPECT is always the
+model's signature of the fault-free CUT.
+
+Each configuration first runs without a flip. This golden run must match the
+prediction from the model and the interface specification: the RESULT word of
+every session, STATUS, SIGNATURE, ``o_fault``, the pins after the run and the
+CUT shift pulses, capture pulses and CUT reset cycles. Any difference stops
+the campaign, so every golden outcome is checked against the model and none
+is taken from the design.
+
+Flips
+~~~~~
+
+A flip chooses a register with equal weight among the targets below, then one
+of its bits, then a cycle from the CTRL.START write to the rise of ``o_irq``
+in the golden run. At the falling edge of that cycle the testbench writes the
+register with that bit inverted, and the register keeps the value until its
+next update. The testbench reads the register back and stops if it does not
+hold the inverted value. Before the first configuration, a flipped seed bit of
+an idle session and a flipped sequencer state must each set the alarm, and a
+core reset must clear it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Targets
+     - Registers
+   * - every flop of the 20 fault detection partitions of ``sc_fdm_pkg``
+     - 138 registers of ``sc_lpct_rx``, ``sc_lpct_seq``, ``sc_lpct_ctl``,
+       ``sc_lpct_regs``, ``sc_lpct_src``, ``sc_lpct_slice``, ``sc_occ``,
+       ``sc_cwdec``, ``sc_lbist_seq`` and ``sc_lbist_regs``. Of the RESULT
+       registers only the 4-bit result codes, which form the partitions
+   * - the parity-protected registers of the LBIST register file
+     - the stored fields of CTRL, TIMING, QUIESCE_TIMEOUT, WATCHDOG and
+       TABLE_TAG and the seven stored words of the four session descriptors,
+       with their parity bits (44 registers)
+
+Outcomes
+~~~~~~~~
+
+A flip changes the outcome when any value observed at the end of its run
+differs from the golden run. The values are the four RESULT words, STATUS,
+SIGNATURE, ``o_fault``, ``o_quiesce_req``, ``o_scan_en`` and ``o_cut_rst_n``
+after the run, the numbers of CUT shift pulses and of capture pulses in test
+mode, the cycles with ``o_cut_rst_n`` low, the cycles with ``o_scan_en`` high
+and ``i_quiesce_ack`` low, and a ``PSLVERR`` during the readout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rule
+   * - no effect
+     - every observed value equals the golden run
+   * - detected
+     - the outcome changed, and an enabled session reads FAIL or ABORTED,
+       STATUS.ALARM is set or ``o_fault`` is high
+   * - miss
+     - the outcome changed, and every enabled session reads PASS with
+       ``o_fault`` low
+   * - no verdict
+     - the outcome changed, and the run ended with none of the above
+   * - never ended
+     - STATUS.BUSY is still set twice the golden run length plus three
+       WATCHDOG periods after the start
+
+The figure is the number of misses divided by the number of flips that change
+the outcome.
+
+Running the campaign
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make fault-campaign-sample``
+     - 200 flips on the seed ``flips-sample``, part of ``make test``. It
+       fails when a golden run differs from the model, a flip does not hold,
+       the simulation stops early or times out, or a flip turns a defective
+       CUT into a reported pass. It lists the other misses. It takes about 6
+       seconds after the build.
+   * - ``make fault-campaign``
+     - 10,000 flips on the seed ``flips``, outside CI, in
+       ``CAMPAIGN_JOBS`` processes (2 by default). It writes the page
+       *Fault-injection campaign results* (dv/campaign/results.rst) and
+       fails when the figure is above 1%. It takes about three minutes with
+       two processes.
+   * - ``make fault-campaign-replay CAMPAIGN_FLIP=<flip>``
+     - one flip of the full campaign with its golden run, both printed, and
+       the pins 2,000 cycles after the run
+
+Results
+~~~~~~~
+
+``make fault-campaign`` measured 14 misses in 6,516 outcome-changing flips of
+10,000, which is 0.21% against the target of at most 1%. None of the misses
+is on a defective CUT, so no flip turned a detected defect into a pass. The
+alarm decided 6,091 of the 6,502 detections. Counted over the 425
+outcome-changing flips that did not set the alarm, the 14 misses are 3.3%.
+The results page lists every miss and the counts by partition and register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Misses
+     - What changed
+   * - ``u_occ.lbist_blocked_r``, ``u_lbist.u_seq.refused_seen_r``
+     - 10
+     - STATUS.DONE and PASS are reported while ``o_cut_rst_n`` is still low
+       and ``o_quiesce_req`` still high, about 36 cycles before the golden
+       run ends. The controlled reset sequence then completes.
+   * - ``u_occ.cut_rst_n_r``
+     - 1
+     - a flip during the controlled reset sequence releases the CUT reset
+       after 1 of 14 cycles
+   * - ``u_occ.second_pulse_r``
+     - 1
+     - a capture window of a double-pulse session gets one pulse
+   * - ``u_lbist.u_seq.capture_start_r``
+     - 1
+     - a capture window of a single-pulse session gets two pulses
+   * - ``u_lpct.u_regs.clear_r``
+     - 1
+     - the configuration register clear, flipped after the compare, sets the
+       MISR and SIGNATURE to 0 while the LBIST manager owns the path
+
+The CUT captures once per capture window whatever the number of pulses, as the
+LBIST session model does, so the pulse count is the only trace of a split or
+an extra pulse. The campaign flips only the registers in the table. Counters,
+datapath registers, the checkpoint table and flops outside the partitions are
+not flipped, and each flip is a single inversion, never a stuck flop.
