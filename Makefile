@@ -38,6 +38,7 @@ include mk/coverage.mk
 include mk/codecov.mk
 include mk/lbist.mk
 include mk/formal.mk
+include mk/campaign.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"
