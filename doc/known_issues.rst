@@ -13,9 +13,6 @@ Features not built
 
    * - Feature
      - State
-   * - Fault-injection campaign of 10,000 flips in the control flops during
-       LBIST sessions
-     - Not run yet.
    * - Place-and-route target (``make pnr``), gate-level simulation of the
        synthesized netlist
      - Not run yet. The synthesis figures of ``make synth`` are taken before
@@ -83,6 +80,22 @@ Limits and weaknesses
    * - Quiesce timeout of one cycle against a tester request
      - With QUIESCE_TIMEOUT = 1, a run whose request meets the tester's in
        the same cycle ends with cause QUIESCE instead of REFUSED.
+   * - Flips that end in a reported pass
+     - The fault-injection campaign (``make fault-campaign``) meets its
+       target, but 14 flips that changed the outcome still ended in a
+       reported pass, all with a fault-free CUT. A flip of
+       ``lbist_blocked_r`` in the clock controller or ``refused_seen_r`` in
+       the sequencer reports the run done about 36 cycles before the CUT
+       reset sequence ends. A flip of ``cut_rst_n_r`` during the controlled
+       reset releases the CUT early, and that value is reachable, so the
+       alarm stays low. A flip of ``second_pulse_r`` or of the sequencer's
+       ``capture_start_r`` drops or adds a capture pulse, which the stuck-at
+       capture cannot see. The generated list in dv/campaign/results.rst has
+       every case.
+   * - CTRL.CLEAR of the configuration registers during an LBIST run
+     - The clear reaches the MISR also while the LBIST manager holds the
+       path, so a tester that writes it during a run corrupts the session's
+       signature. The session then fails its compare, so no pass is reported.
    * - X in simulation
      - Verilator is two-state, so X cells are modelled as random values with
        an unknown flag in the model. A leak shows as a signature mismatch.
