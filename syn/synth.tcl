@@ -11,8 +11,9 @@ yosys read_liberty -lib $sram_liberty
 yosys read_slang -f $::env(SYN_F) --top sc_top --ignore-assertions
 yosys hierarchy -check -top sc_top
 
-# Map to generic logic, flattened
-yosys synth -top sc_top -flatten -noabc
+# Map to generic logic, flattened. FSM recoding is off, so the state codes
+# that the fault detection tables list stay the codes in the gates.
+yosys synth -top sc_top -flatten -noabc -nofsm
 yosys opt_clean -purge
 
 # Map flops and logic to the library
