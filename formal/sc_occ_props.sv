@@ -2,25 +2,31 @@
 
 module sc_occ_props
   import sc_pkg::*;
+  import sc_lbist_pkg::RESET_CYCLES_WIDTH;
 #(
     parameter int unsigned SHIFT_BOUND = 2,
+    parameter int unsigned RELEASE_BOUND = 2,
     parameter logic [2:0] CHECKS = 3'b111
 ) (
-    input logic         i_step,
-    input logic         i_clk,
-    input logic         i_rst_n,
-    input logic         i_ate_req,
-    input logic         i_lbist_req,
-    input logic         i_quiesce_ack,
-    input capture_cfg_t i_capture_cfg,
-    input logic         i_slice_valid,
-    input logic         i_capture_start,
-    input logic         i_capture_decide,
-    input logic         i_capture_take
+    input logic                          i_step,
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic                          i_ate_req,
+    input logic                          i_lbist_req,
+    input logic                          i_quiesce_ack,
+    input capture_cfg_t                  i_capture_cfg,
+    input logic [RESET_CYCLES_WIDTH-1:0] i_reset_cycles,
+    input logic                          i_slice_valid,
+    input logic                          i_capture_start,
+    input logic                          i_capture_decide,
+    input logic                          i_capture_take
 );
 
   localparam int unsigned SETTLE_WIDTH = 4;
+  localparam logic [SETTLE_WIDTH-1:0] SETTLE_MAX = '1;
   localparam int unsigned WAIT_WIDTH = $clog2(SHIFT_BOUND + 2);
+  localparam int unsigned RELEASE_WAIT_WIDTH = $clog2(RELEASE_BOUND + 2);
+  localparam int unsigned SEQUENCE_WIDTH = RESET_CYCLES_WIDTH + 1;
 
   // Property groups
   localparam int unsigned CHECK_OWNERSHIP = 0;
@@ -33,23 +39,40 @@ module sc_occ_props
   // Ghost state, updated at every core edge
   logic started_r = 1'b0;
   logic rst_n_r = 1'b0;
+  logic rst_n_prev_r = 1'b0;
   capture_cfg_t cfg_r;
+  logic [RESET_CYCLES_WIDTH-1:0] reset_cycles_r;
   owner_e last_owner_r = OWNER_NONE;
+  owner_e owner_r = OWNER_NONE;
+  owner_e holder_r = OWNER_NONE;
   logic idle_since_owner_r = 1'b0;
   logic ate_req_r = 1'b0;
   logic lbist_req_r = 1'b0;
+  logic lbist_refused_r = 1'b0;
   logic ack_r = 1'b0;
+  logic quiesce_req_r = 1'b0;
+  logic path_drop_r = 1'b0;
   logic scan_en_r = 1'b0;
+  logic cut_rst_n_r = 1'b0;
+  logic rose_r = 1'b0;
   logic tested_r = 1'b0;
   logic capture_pulse_r = 1'b0;
   logic [1:0] window_pulses_r = '0;
   logic shift_pulse_r = 1'b0;
   logic [SETTLE_WIDTH-1:0] scan_en_age_r = '0;
   logic [WAIT_WIDTH-1:0] shift_wait_r = '0;
+  logic sequence_r = 1'b0;
+  logic [SEQUENCE_WIDTH-1:0] sequence_count_r = '0;
+  logic sequence_done_r = 1'b0;
+  logic [RELEASE_WAIT_WIDTH-1:0] release_wait_r = '0;
 
   owner_e owner;
+  owner_e holder;
   logic path_ready;
+  logic path_drop;
   logic refused;
+  logic lbist_refused;
+  logic idle;
   logic quiesce_req;
   logic shift_pulse;
   logic capture_done;
@@ -60,6 +83,13 @@ module sc_occ_props
   logic capture_pulse;
   logic shift_ready;
   logic checking;
+  logic [SETTLE_WIDTH-1:0] scan_en_age;
+  logic holder_req_r;
+  logic sequence_now;
+  logic sequence_start;
+  logic sequence_end;
+  logic [SEQUENCE_WIDTH-1:0] sequence_count;
+  logic quiesce_drop;
   sc_fdm_pkg::fdm_occ_t fdm_state;
 
   sc_occ u_dut (
@@ -68,11 +98,16 @@ module sc_occ_props
       .i_ate_req       (i_ate_req),
       .i_lbist_req     (i_lbist_req),
       .o_owner         (owner),
+      .o_holder        (holder),
       .o_path_ready    (path_ready),
+      .o_path_drop     (path_drop),
       .o_refused       (refused),
+      .o_lbist_refused (lbist_refused),
+      .o_idle          (idle),
       .o_quiesce_req   (quiesce_req),
       .i_quiesce_ack   (i_quiesce_ack),
       .i_capture_cfg   (i_capture_cfg),
+      .i_reset_cycles  (i_reset_cycles),
       .i_slice_valid   (i_slice_valid),
       .o_shift_pulse   (shift_pulse),
       .i_capture_start (i_capture_start),
@@ -91,24 +126,59 @@ module sc_occ_props
   end
 
   // In a step with a core edge the CUT clock shows whether it pulses there.
-  // A pulse with scan enable low inside a test, before the path returns to
-  // functional mode, is a capture pulse.
+  // A pulse with scan enable low and the CUT out of reset inside a test, before
+  // the path returns to functional mode, is a capture pulse. The pulses of
+  // the CUT reset sequence after an LBIST release are not, so a test ends
+  // where the CUT reset starts.
   assign cut_pulse = i_clk && cut_clk;
-  assign capture_pulse = cut_pulse && !scan_en && tested_r && quiesce_req;
+  assign capture_pulse = cut_pulse && !scan_en && tested_r && quiesce_req && cut_rst_n;
   assign shift_ready = path_ready && scan_en && (scan_en_age_r >= cfg_r.rise_settle) &&
       i_slice_valid && !i_capture_start;
   assign checking = i_clk && rst_n_r && started_r;
+
+  // Age of scan enable including the current cycle
+  always_comb begin
+    if (scan_en != scan_en_r) begin
+      scan_en_age = SETTLE_WIDTH'(1);
+    end else if (scan_en_age_r == SETTLE_MAX) begin
+      scan_en_age = SETTLE_MAX;
+    end else begin
+      scan_en_age = scan_en_age_r + 1'b1;
+    end
+  end
+
+  // Find the CUT reset sequence. A low period of o_cut_rst_n that starts at a
+  // core edge outside reset is the sequence, one that a core reset starts or
+  // joins is the reset of the CUT with the core.
+  assign sequence_now = !cut_rst_n && rst_n_prev_r && (cut_rst_n_r || sequence_r);
+  assign sequence_start = sequence_now && cut_rst_n_r;
+  assign sequence_end = cut_rst_n && sequence_r;
+  assign sequence_count = !sequence_now ? '0 : sequence_start ? SEQUENCE_WIDTH'(1) :
+      (sequence_count_r == '1) ? sequence_count_r : sequence_count_r + 1'b1;
+  assign holder_req_r = (holder_r == OWNER_LBIST) ? lbist_req_r : ate_req_r;
+  assign quiesce_drop = quiesce_req_r && !quiesce_req && rst_n_prev_r;
 
   // Track the previous cycle
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     rst_n_r <= i_rst_n && started_r;
+    rst_n_prev_r <= rst_n_r;
     cfg_r <= i_capture_cfg;
+    reset_cycles_r <= i_reset_cycles;
+    owner_r <= owner;
+    holder_r <= holder;
     ate_req_r <= i_ate_req;
     lbist_req_r <= i_lbist_req;
+    lbist_refused_r <= lbist_refused;
     ack_r <= i_quiesce_ack;
+    quiesce_req_r <= quiesce_req;
+    path_drop_r <= path_drop;
     scan_en_r <= scan_en;
+    cut_rst_n_r <= cut_rst_n;
     shift_pulse_r <= shift_pulse;
+    scan_en_age_r <= scan_en_age;
+    sequence_r <= sequence_now;
+    sequence_count_r <= sequence_count;
     // A core reset ends the test and holds the CUT in reset, so it may cut a pair
     capture_pulse_r <= capture_pulse && rst_n_r;
 
@@ -120,8 +190,16 @@ module sc_occ_props
       idle_since_owner_r <= 1'b1;
     end
 
-    // A test runs from the rise of scan enable until the path is idle again
+    // Note whether scan enable rose since the quiesce request
     if (!rst_n_r || !quiesce_req) begin
+      rose_r <= 1'b0;
+    end else if (scan_en) begin
+      rose_r <= 1'b1;
+    end
+
+    // A test runs from the rise of scan enable until the path is idle again
+    // or the CUT reset starts
+    if (!rst_n_r || !quiesce_req || !cut_rst_n) begin
       tested_r <= 1'b0;
     end else if (scan_en) begin
       tested_r <= 1'b1;
@@ -134,13 +212,6 @@ module sc_occ_props
       window_pulses_r <= window_pulses_r + 1'b1;
     end
 
-    // Count cycles of scan enable at its value
-    if (scan_en != scan_en_r) begin
-      scan_en_age_r <= SETTLE_WIDTH'(1);
-    end else if (scan_en_age_r != '1) begin
-      scan_en_age_r <= scan_en_age_r + 1'b1;
-    end
-
     // Count cycles that a slice waits on a settled, owned path
     if (rst_n_r && shift_ready && !shift_pulse) begin
       if (shift_wait_r != '1) begin
@@ -148,6 +219,22 @@ module sc_occ_props
       end
     end else begin
       shift_wait_r <= '0;
+    end
+
+    // Remember a finished CUT reset sequence until the request drops
+    if (!rst_n_r || !quiesce_req) begin
+      sequence_done_r <= 1'b0;
+    end else if (sequence_end) begin
+      sequence_done_r <= 1'b1;
+    end
+
+    // Count cycles that the request stays up after the CUT reset sequence
+    if (rst_n_r && quiesce_req && (sequence_done_r || sequence_end)) begin
+      if (release_wait_r != '1) begin
+        release_wait_r <= release_wait_r + 1'b1;
+      end
+    end else begin
+      release_wait_r <= '0;
     end
   end
 
@@ -161,9 +248,13 @@ module sc_occ_props
       assume (!i_rst_n);
     end
 
-    // The capture settings change only while the path is idle
+    // TIMING.RESET_CYCLES is 1 to 255
+    assume (i_reset_cycles != '0);
+
+    // The capture and reset settings change only while the path is idle
     if (started_r && quiesce_req) begin
       assume (i_capture_cfg == cfg_r);
+      assume (i_reset_cycles == reset_cycles_r);
     end
   end
 
@@ -171,9 +262,16 @@ module sc_occ_props
   always_comb begin
     if (checking) begin
       cover ((owner == OWNER_LBIST) && (last_owner_r == OWNER_ATE));
+      cover ((owner == OWNER_ATE) && (last_owner_r == OWNER_LBIST));
       cover (capture_pulse && capture_pulse_r && cfg_r.double_pulse);
       cover (capture_pulse && !cfg_r.double_pulse);
+      cover (capture_pulse && capture_pulse_r && (holder == OWNER_LBIST) && lbist_req_r &&
+             !i_lbist_req);
       cover (shift_pulse && (shift_wait_r == WAIT_WIDTH'(SHIFT_BOUND - 1)));
+      cover (sequence_end && (sequence_count_r == SEQUENCE_WIDTH'(3)));
+      cover (quiesce_drop && sequence_done_r);
+      cover (quiesce_drop && (holder_r == OWNER_LBIST) && !rose_r);
+      cover (release_wait_r == RELEASE_WAIT_WIDTH'(RELEASE_BOUND - 1));
     end
   end
 
@@ -182,14 +280,49 @@ module sc_occ_props
     if (checking && CHECKS[CHECK_OWNERSHIP]) begin
       // At most one owner, and only while it asks for the path
       assert (owner != owner_e'(2'b11));
+      assert (holder != owner_e'(2'b11));
       if (owner == OWNER_ATE) begin
         assert (ate_req_r);
       end
       if (owner == OWNER_LBIST) begin
         assert (lbist_req_r);
       end
+      if (owner != OWNER_NONE) begin
+        assert (owner == holder);
+      end
       if (path_ready) begin
         assert (owner != OWNER_NONE);
+      end
+
+      // The holder keeps the path from its request to the end of the release
+      assert ((holder != OWNER_NONE) == quiesce_req);
+      if ((holder != OWNER_NONE) && (holder_r != OWNER_NONE)) begin
+        assert (holder == holder_r);
+      end
+      if ((holder == OWNER_ATE) && (holder_r == OWNER_NONE)) begin
+        assert (ate_req_r);
+      end
+      if ((holder == OWNER_LBIST) && (holder_r == OWNER_NONE)) begin
+        assert (lbist_req_r && !lbist_refused_r);
+      end
+      if (idle) begin
+        assert ((holder == OWNER_NONE) && !quiesce_req && !scan_en);
+      end
+
+      // A refused LBIST request stays refused until it is withdrawn
+      if (lbist_refused) begin
+        assert (lbist_req_r);
+      end
+      if (rst_n_prev_r && lbist_refused_r && lbist_req_r) begin
+        assert (lbist_refused);
+      end
+
+      // The owner leaves exactly at the edge after a path drop
+      if (rst_n_prev_r && path_drop_r) begin
+        assert ((owner_r != OWNER_NONE) && (owner == OWNER_NONE));
+      end
+      if (rst_n_prev_r && (owner_r != OWNER_NONE) && (owner == OWNER_NONE)) begin
+        assert (path_drop_r);
       end
 
       // The owner changes only through idle
@@ -197,12 +330,33 @@ module sc_occ_props
         assert (idle_since_owner_r);
       end
 
-      // Scan enable rises only after the acknowledge and only under the request
+      // Scan enable rises only after the acknowledge under the holder's
+      // request, is high only with the quiesce request and never in CUT reset
       if (scan_en && !scan_en_r) begin
-        assert (ack_r);
+        assert (ack_r && holder_req_r);
       end
       if (scan_en) begin
         assert (quiesce_req);
+      end
+      if (!cut_rst_n) begin
+        assert (!scan_en);
+      end
+
+      // The CUT reset sequence follows only an LBIST ownership in which scan
+      // enable rose, lasts exactly i_reset_cycles cycles and ends before the
+      // quiesce request drops
+      if (sequence_start) begin
+        assert ((holder == OWNER_LBIST) && rose_r && quiesce_req);
+      end
+      if (sequence_now) begin
+        assert (quiesce_req && (sequence_count <= SEQUENCE_WIDTH'(i_reset_cycles)));
+      end
+      if (sequence_end) begin
+        assert (sequence_count_r == SEQUENCE_WIDTH'(i_reset_cycles));
+      end
+      if (quiesce_drop) begin
+        assert (cut_rst_n_r);
+        assert (sequence_done_r == ((holder_r == OWNER_LBIST) && rose_r));
       end
     end
 
@@ -216,6 +370,17 @@ module sc_occ_props
         assert (cut_pulse == shift_pulse);
       end
 
+      // After scan enable fell in an ownership, the CUT clock waits
+      // FALL_SETTLE cycles, for a capture, the CUT reset and pass-through alike
+      if (cut_pulse && !scan_en && rose_r) begin
+        assert (scan_en_age >= cfg_r.fall_settle);
+      end
+
+      // The CUT clock runs while the CUT is in reset
+      if (!cut_rst_n) begin
+        assert (cut_pulse);
+      end
+
       // At most a launch-capture pair per window, on consecutive cycles,
       // and never split
       if (tested_r && quiesce_req) begin
@@ -226,9 +391,13 @@ module sc_occ_props
       end
     end
 
-    // A slice on a settled, owned path is shifted within SHIFT_BOUND cycles
     if (checking && CHECKS[CHECK_PROGRESS]) begin
+      // A slice on a settled, owned path is shifted within SHIFT_BOUND cycles
       assert (shift_wait_r < WAIT_WIDTH'(SHIFT_BOUND));
+
+      // The quiesce request drops within RELEASE_BOUND cycles of the end of
+      // the CUT reset sequence
+      assert (release_wait_r < RELEASE_WAIT_WIDTH'(RELEASE_BOUND));
     end
   end
 
