@@ -1,4 +1,5 @@
 rtl/sc_pkg.sv
+rtl/sc_lbist_pkg.sv
 rtl/sc_fdm_pkg.sv
 rtl/sc_clkgate.sv
 rtl/sc_occ.sv

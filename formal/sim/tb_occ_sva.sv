@@ -10,16 +10,24 @@ module tb_occ_sva;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic ate_req = 1'b0;
-  logic lbist_req = 1'b0;
+  logic lbist_want = 1'b0;
+  logic lbist_cut = 1'b0;
+  logic lbist_req;
+  logic ack_held = 1'b0;
   logic quiesce_ack = 1'b0;
   capture_cfg_t capture_cfg = '{rise_settle: 4'd2, fall_settle: 4'd2, double_pulse: 1'b1};
+  logic [sc_lbist_pkg::RESET_CYCLES_WIDTH-1:0] reset_cycles = 8'd16;
   logic slice_valid = 1'b0;
   logic capture_start = 1'b0;
   logic capture_decide = 1'b0;
   logic capture_take = 1'b0;
   owner_e owner;
+  owner_e holder;
   logic path_ready;
+  logic path_drop;
   logic refused;
+  logic lbist_refused;
+  logic idle;
   logic quiesce_req;
   logic shift_pulse;
   logic capture_done;
@@ -38,11 +46,16 @@ module tb_occ_sva;
       .i_ate_req       (ate_req),
       .i_lbist_req     (lbist_req),
       .o_owner         (owner),
+      .o_holder        (holder),
       .o_path_ready    (path_ready),
+      .o_path_drop     (path_drop),
       .o_refused       (refused),
+      .o_lbist_refused (lbist_refused),
+      .o_idle          (idle),
       .o_quiesce_req   (quiesce_req),
       .i_quiesce_ack   (quiesce_ack),
       .i_capture_cfg   (capture_cfg),
+      .i_reset_cycles  (reset_cycles),
       .i_slice_valid   (slice_valid),
       .o_shift_pulse   (shift_pulse),
       .i_capture_start (capture_start),
@@ -57,9 +70,14 @@ module tb_occ_sva;
 
   bind sc_occ sc_occ_sva u_sva (.*);
 
+  // Withdraw the LBIST request now and then between the decision and the pair
+  assign lbist_req = lbist_want && !lbist_cut;
+
   // Acknowledge the quiesce request after a few cycles, and drop it now and then
   always @(posedge clk) begin
-    if (!quiesce_req) begin
+    if (ack_held) begin
+      quiesce_ack <= 1'b0;
+    end else if (!quiesce_req) begin
       quiesce_ack <= ($urandom_range(99) < 5) ? 1'b1 : 1'b0;
     end else if (!quiesce_ack) begin
       quiesce_ack <= ($urandom_range(99) < 30);
@@ -91,6 +109,18 @@ module tb_occ_sva;
     end
   end
 
+  // Withdraw the LBIST request just after some launch pulses, in the high
+  // phase of the clock, so that it falls between launch and capture
+  always @(posedge clk) begin
+    #1;
+    if (!lbist_want) begin
+      lbist_cut = 1'b0;
+    end else if (cut_clk && !scan_en && path_ready && (holder == OWNER_LBIST) &&
+                 ($urandom_range(99) < 30)) begin
+      lbist_cut = 1'b1;
+    end
+  end
+
   // Run sessions of both owners, with conflicts and core resets
   initial begin
     repeat (3) @(posedge clk);
@@ -106,38 +136,51 @@ module tb_occ_sva;
             fall_settle: 4'($urandom_range(6, 1)),
             double_pulse: 1'($urandom_range(1))
         };
+        reset_cycles = ($urandom_range(9) == 0) ? 8'($urandom_range(255, 1)) :
+            8'($urandom_range(8, 1));
       end
+
+      // Withhold the acknowledge in some sessions, so scan enable never rises
+      ack_held = ($urandom_range(4) == 0);
       case ($urandom_range(
           4
       ))
         0, 1: ate_req = 1'b1;
-        2, 3: lbist_req = 1'b1;
+        2, 3: lbist_want = 1'b1;
         default: begin
-          ate_req   = 1'b1;
-          lbist_req = 1'b1;
+          ate_req    = 1'b1;
+          lbist_want = 1'b1;
         end
       endcase
-      repeat ($urandom_range(500, 100)) @(posedge clk);
+      repeat (ack_held ? $urandom_range(20, 1) : $urandom_range(500, 100)) @(posedge clk);
       @(negedge clk);
       if ($urandom_range(9) == 0) begin
         rst_n = 1'b0;
         repeat ($urandom_range(3, 1)) @(posedge clk);
         @(negedge clk) rst_n = 1'b1;
       end
-      ate_req   = 1'b0;
-      lbist_req = 1'b0;
+      ate_req    = 1'b0;
+      lbist_want = 1'b0;
       repeat ($urandom_range(60, 1)) @(posedge clk);
+      ack_held = 1'b0;
     end
     repeat (50) @(posedge clk);
 
     // Every property must have been exercised
+    $display("tb_occ_sva: %0d owner changes, %0d scan enable rises, %0d shift pulses, %0d slice waits",
+             u_dut.u_sva.hits_owner_change, u_dut.u_sva.hits_scan_en_rise,
+             u_dut.u_sva.hits_shift_pulse, u_dut.u_sva.hits_shift_wait);
+    $display("tb_occ_sva: %0d capture pulses, %0d pairs with the LBIST request withdrawn",
+             u_dut.u_sva.hits_pair, u_dut.u_sva.hits_pair_drop);
     $display(
-        "tb_occ_sva: %0d owner changes, %0d scan enable rises, %0d shift pulses, %0d capture pulses, %0d slice waits",
-        u_dut.u_sva.hits_owner_change, u_dut.u_sva.hits_scan_en_rise, u_dut.u_sva.hits_shift_pulse,
-        u_dut.u_sva.hits_pair, u_dut.u_sva.hits_shift_wait);
+        "tb_occ_sva: %0d CUT reset sequences, %0d LBIST releases without scan enable, %0d LBIST refusals",
+        u_dut.u_sva.hits_reset_sequence, u_dut.u_sva.hits_release_no_rise,
+        u_dut.u_sva.hits_lbist_refused);
     if ((u_dut.u_sva.hits_owner_change == 0) || (u_dut.u_sva.hits_scan_en_rise == 0) ||
         (u_dut.u_sva.hits_shift_pulse == 0) || (u_dut.u_sva.hits_pair == 0) ||
-        (u_dut.u_sva.hits_shift_wait == 0)) begin
+        (u_dut.u_sva.hits_pair_drop == 0) || (u_dut.u_sva.hits_shift_wait == 0) ||
+        (u_dut.u_sva.hits_reset_sequence == 0) || (u_dut.u_sva.hits_release_no_rise == 0) ||
+        (u_dut.u_sva.hits_lbist_refused == 0)) begin
       $error("tb_occ_sva: a property was never exercised");
       $finish;
     end
