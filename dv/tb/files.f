@@ -1,6 +1,7 @@
 dv/model/sc_model_pkg.sv
 dv/tb/sc_tb_if.sv
 dv/tb/sc_tb_pkg.sv
+dv/tb/sc_tb_lbist_regs_pkg.sv
 dv/tb/sc_tap_bfm_pkg.sv
 dv/tb/sc_tb_tests_pkg.sv
 dv/tb/sc_tb_rx_tests_pkg.sv

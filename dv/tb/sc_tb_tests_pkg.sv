@@ -5,6 +5,10 @@ package sc_tb_tests_pkg;
   import sc_model_pkg::*;
   import sc_tb_pkg::*;
   import sc_tap_bfm_pkg::*;
+  import sc_tb_lbist_regs_pkg::lbist_regs_model;
+  import sc_tb_lbist_regs_pkg::WORD_LAST;
+  import sc_tb_lbist_regs_pkg::CTRL_START;
+  import sc_tb_lbist_regs_pkg::CTRL_STOP;
 
   class top_test;
     localparam int unsigned WARMUP_LENGTH = 8;
@@ -18,6 +22,7 @@ package sc_tb_tests_pkg;
 
     virtual sc_tb_if vif;
     tap_bfm tap;
+    lbist_regs_model regs;
     bit long_chains;
     int unsigned load_length;
     int lengths[NUM_CHAINS];
@@ -35,6 +40,7 @@ package sc_tb_tests_pkg;
       this.lengths = lengths;
       load_length = long_chains ? MAX_CHAIN_LEN : 32;
       capture_config = CAPTURE_DEFAULT;
+      regs = new();
       vif.rst_n = 1'b0;
       vif.psel = 1'b0;
       vif.penable = 1'b0;
@@ -56,34 +62,125 @@ package sc_tb_tests_pkg;
       repeat (4) @(posedge vif.clk);
     endtask
 
-    // One APB4 transfer, checked against the documented idle completer
-    task apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata);
+    // One APB4 transfer, checked against the register file model
+    task apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                    input logic [3:0] strobe = 4'hf);
+      bit refused;
+      bit known;
+      logic [31:0] expected;
+      string kind;
+      string wanted;
+      string outcome;
       #1ns;
       vif.psel    = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite  = write;
       vif.paddr   = addr;
       vif.pwdata  = wdata;
-      vif.pstrb   = write ? 4'hf : 4'h0;
+      vif.pstrb   = write ? strobe : 4'h0;
       vif.pprot   = 3'b000;
       @(posedge vif.clk);
       #1ns;
       vif.penable = 1'b1;
-      @(posedge vif.clk);
-      if (vif.pready !== 1'b1 || vif.pslverr !== 1'b1 || vif.prdata !== 32'h0)
+
+      // Sample in the middle of the access phase, where the read value is valid
+      @(negedge vif.clk);
+      regs.apb_access(write, addr, wdata, vif.pstrb, vif.rst_n, refused, expected, known);
+      kind = write ? "write" : "read";
+      if (write || refused) wanted = "-";
+      else if (known) wanted = $sformatf("%h", expected);
+      else wanted = "any";
+      if (vif.pready !== 1'b1 || vif.pslverr !== refused ||
+          (!write && !refused && known && vif.prdata !== expected))
         $fatal(
             1,
-            "%s: APB %s %h gave PREADY %b PSLVERR %b PRDATA %h, expected 1 1 0",
+            "%s: APB %s %h (data %h, strobe %h) gave PREADY %b PSLVERR %b PRDATA %h, expected 1 %b %s",
             test_name,
-            write ? string'("write") : string'("read"),
+            kind,
             addr,
+            wdata,
+            vif.pstrb,
             vif.pready,
             vif.pslverr,
-            vif.prdata
+            vif.prdata,
+            refused,
+            wanted
         );
+      if (refused) outcome = "refused";
+      else if (write) outcome = $sformatf("<= %h accepted", wdata);
+      else outcome = $sformatf("-> %h", vif.prdata);
+      $display("%s: APB %s %h (strobe %h) %s", test_name, kind, addr, vif.pstrb, outcome);
+      @(posedge vif.clk);
       #1ns;
       vif.psel    = 1'b0;
       vif.penable = 1'b0;
+    endtask
+
+    // Write, then read the same address back
+    task apb_write_read(input logic [11:0] addr, input logic [31:0] wdata,
+                        input logic [3:0] strobe = 4'hf);
+      apb_access(1'b1, addr, wdata, strobe);
+      apb_access(1'b0, addr, '0);
+    endtask
+
+    // Random APB4 traffic from its own generator, so the stream draws stay as they are
+    task apb_random(input int unsigned seed, input int unsigned count);
+      int unsigned draw;
+      logic [11:0] addr;
+      logic [31:0] wdata;
+      logic [3:0] strobe;
+      bit write;
+      draw = seed | 1;
+      for (int i = 0; i < count; i++) begin
+        draw ^= draw << 13;
+        draw ^= draw >> 17;
+        draw ^= draw << 5;
+
+        // Pick mostly mapped words, some anywhere in the 64 words, some at random
+        case (draw % 8)
+          0, 1: addr = 12'(draw >> 8);
+          7: addr = {4'h0, 6'((draw >> 8) % 64), 2'b00};
+          default: addr = {4'h0, 6'((draw >> 8) % (WORD_LAST + 1)), 2'b00};
+        endcase
+        write  = draw[3];
+        strobe = draw[6:4] == 3'b000 ? 4'(draw >> 24) : 4'hf;
+
+        // Draw small values for the range checks, else 32 random bits
+        draw ^= draw << 13;
+        draw ^= draw >> 17;
+        draw ^= draw << 5;
+        wdata = draw[1:0] == 2'b00 ? 32'(draw >> 28) : 32'(draw);
+        // Keep clear of starting or stopping a run
+        if (addr == 12'h000) wdata &= ~(CTRL_START | CTRL_STOP);
+        if (write) apb_write_read(addr, wdata, strobe);
+        else apb_access(1'b0, addr, '0);
+      end
+    endtask
+
+    // One access through the LBIST instruction, checked against the register file model
+    task lbist_tap_access(input bit write, input logic [REG_ADDR_WIDTH-1:0] word,
+                          input logic [31:0] wdata);
+      logic [31:0] value;
+      logic [31:0] expected;
+      bit error;
+      bit refused;
+      bit known;
+      tap.reg_access(IR_LBIST, write, word, wdata, value, error);
+      regs.word_access(write, int'(word), wdata, refused, expected, known);
+      if (error !== refused || (!write && !refused && known && value !== expected))
+        $fatal(
+            1,
+            "%s: LBIST %s of word %h gave error %b data %h, expected error %b data %h",
+            test_name,
+            write ? string'("write") : string'("read"),
+            word,
+            error,
+            value,
+            refused,
+            expected
+        );
+      $display("%s: LBIST %s of word %h %s", test_name, write ? string'("write") : string'("read"),
+               word, refused ? string'("refused") : $sformatf("done, data %h", value));
     endtask
 
     // Readable seeds, one per test
@@ -106,11 +203,13 @@ package sc_tb_tests_pkg;
 
     // Reset both domains and the model at the start of a test
     task start_test();
+      regs.start(vif);
       tap.trst_pulse(4);
       tap.idle(1);
       core_reset(8);
       repeat (4) @(posedge vif.clk);
       sc_model_reset();
+      regs.sync_misr();
       sc_model_cut_clear();
       for (int c = 0; c < NUM_CHAINS; c++) sc_model_set_chain_length(c, int'(lengths[c]));
       cut.clear();
@@ -782,8 +881,6 @@ package sc_tb_tests_pkg;
     endtask
 
     task test_config_access();
-      logic [31:0] value;
-      bit error;
       $display("%s: reset values and field widths", test_name);
       expect_access(1'b0, CFG_CTRL, '0, 1'b0, 32'h0);
       expect_access(1'b0, CFG_CHAIN_LEN, '0, 1'b0, 32'(CHAIN_LEN_RESET));
@@ -811,13 +908,15 @@ package sc_tb_tests_pkg;
       expect_access(1'b0, CFG_WARMUP, '0, 1'b0, 32'(WARMUP_RESET));
       expect_access(1'b0, CFG_CAPTURE, '0, 1'b0, CAPTURE_DEFAULT);
 
-      // VERSION is word 6'h0f and reads 32'h0001_0000; STATUS (6'h01) is read only
       $display("%s: LBIST register file through the TAP", test_name);
-      tap.reg_access(IR_LBIST, 1'b0, 6'h0f, '0, value, error);
-      if (error || value != 32'h0001_0000)
-        $fatal(1, "%s: LBIST VERSION read gave %h, error %b", test_name, value, error);
-      tap.reg_access(IR_LBIST, 1'b1, 6'h01, 32'h1, value, error);
-      if (!error) $fatal(1, "%s: LBIST write to STATUS completed without the error bit", test_name);
+      lbist_tap_access(1'b0, 6'h0f, '0);
+      lbist_tap_access(1'b0, 6'h00, '0);
+      lbist_tap_access(1'b1, 6'h01, 32'h1);
+      lbist_tap_access(1'b1, 6'h03, 32'h0000_1040);
+      lbist_tap_access(1'b1, 6'h03, 32'hffff_2357);
+      lbist_tap_access(1'b0, 6'h03, '0);
+      lbist_tap_access(1'b1, 6'h30, 32'h1);
+      apb_access(1'b0, 12'h00c, '0);
 
       $display("%s: test parameters locked while ATE_EN is set", test_name);
       take_path(1'b1, load_length, WARMUP_LENGTH);
@@ -845,6 +944,16 @@ package sc_tb_tests_pkg;
       send();
       repeat (3 * load_length) @(posedge vif.clk);
 
+      // Write LBIST registers and a table entry under traffic
+      $display("%s: LBIST registers written under traffic", test_name);
+      apb_access(1'b1, 12'h000, 32'h0000_000c);
+      apb_access(1'b1, 12'h00c, 32'h0000_2337);
+      apb_access(1'b1, 12'h080, 32'h1234_5678);
+      apb_access(1'b1, 12'h01c, 32'h0000_0000);
+      apb_access(1'b1, 12'h020, 32'hcafe_f00d);
+      apb_access(1'b1, 12'h024, 32'h0bad_cafe);
+      apb_access(1'b0, 12'h01c, '0);
+
       // Reset the core in mid-load, long enough for CWDATA nibbles to be dropped
       check_cut_reset = 1'b1;
       $display("%s: core reset with channel traffic running", test_name);
@@ -868,8 +977,16 @@ package sc_tb_tests_pkg;
       apb_access(1'b0, 12'h000, 32'h0);
       apb_access(1'b1, 12'h004, 32'hffff_ffff);
 
+      // Reset values again, the table entry kept
+      apb_access(1'b0, 12'h00c, '0);
+      apb_access(1'b0, 12'h080, '0);
+      apb_access(1'b0, 12'h01c, '0);
+      apb_access(1'b0, 12'h020, '0);
+      apb_access(1'b0, 12'h024, '0);
+
       // TAP: poll until ready, then ordinary accesses
       sc_model_reset();
+      regs.sync_misr();
       cut.clear();
       sb.clear_counts();
       for (int i = 0; i < OWN_POLL_LIMIT; i++) begin
@@ -972,9 +1089,11 @@ package sc_tb_tests_pkg;
       vif.rst_n = 1'b1;
       @(posedge vif.clk);
       apb_access(1'b1, 12'h010, 32'h5a5a_5a5a);
+      apb_access(1'b0, 12'h010, '0);
 
       // Poll until ready, then stream again
       sc_model_reset();
+      regs.sync_misr();
       cut.clear();
       sb.clear_counts();
       for (int i = 0; i < OWN_POLL_LIMIT; i++) begin
@@ -1129,7 +1248,9 @@ package sc_tb_tests_pkg;
         end else if (choice < 95) begin
           wait_done();
           check_status($sformatf("step %0d", step));
-          apb_access(state[0], 12'(state >> 4), state);
+          apb_random(state, 8);
+          apb_access(1'b0, 12'h030, '0);
+          apb_access(1'b0, 12'h034, '0);
         end else begin
           // Core reset under traffic, then take the path again
           $display("%s: step %0d: core reset under traffic", test_name, step);
@@ -1140,6 +1261,7 @@ package sc_tb_tests_pkg;
           core_reset(5);
           repeat (4) @(posedge vif.clk);
           sc_model_reset();
+          regs.sync_misr();
           cut.clear();
           sb.clear_counts();
           take_path(channel_source, load_length, WARMUP_LENGTH);
@@ -1931,6 +2053,13 @@ package sc_tb_tests_pkg;
         "resume_hunt": test_resume_hunt();
         default: run_more(test_name);
       endcase
+      if (regs.accesses != 0)
+        $display(
+            "%s: %0d LBIST register accesses checked, %0d refused",
+            test_name,
+            regs.accesses,
+            regs.refusals
+        );
     endtask
 
     // Tests of a derived class
