@@ -26,14 +26,6 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - ``top-short-core_reset_mid``, ``top-short-core_reset_tap``,
-       ``top-short-random_mix``
-     - The APB4 transfers of these tests still expect the completer that
-       answered every access with ``PSLVERR`` and zero read data before the
-       LBIST register file was built. The register file now answers as the
-       section "Register file" of the specification gives, so the tests stop
-       at their first APB access. Their expectation must follow the register
-       map.
    * - ``make synth-check``
      - The checkpoint RAM macro needs 1.04 ns of hold time at its inputs at the
        slow corner. Before placement no hold buffers drive them, so the hold
