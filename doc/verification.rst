@@ -737,8 +737,11 @@ Assumptions
        lie between two TCK edges
      - TCK runs at no more than a quarter of the core clock (20 MHz against
        80 MHz), as the same section requires
-   * - The capture settings of ``sc_occ`` change only while the path is idle
-     - the configuration never changes under a running stream
+   * - The capture settings and the CUT reset length (TIMING.RESET_CYCLES) of
+       ``sc_occ`` change only while the path is idle, and the reset length is
+       1 to 255
+     - The configuration never changes under a running stream. TIMING cannot
+       be written while STATUS.BUSY is set, and a RESET_CYCLES of 0 is refused.
 
 The handshake proofs need no quiet period after Test-Logic-Reset.
 
@@ -808,24 +811,37 @@ clock controller that raises scan enable without the acknowledge fails
        start-up
      - 13 s
    * - ``sc_occ ownership``
-     - package sizes
-     - At most one owner, and only while it requests the path. The owner
-       changes only through idle. ``o_scan_en`` rises only after
-       ``i_quiesce_ack`` in the previous cycle and is high only with
-       ``o_quiesce_req``.
-     - at most 27 s
+     - package sizes, CUT reset of 1 to 255 cycles
+     - At most one owner and one holder. The owner is the holder, and only
+       while it requests the path. The holder takes the path only on its own
+       request when it is not refused, keeps it until ``o_quiesce_req`` falls
+       and changes only through idle. A refused LBIST request stays refused
+       until it is withdrawn. The owner leaves exactly at the edge after
+       ``o_path_drop``. ``o_scan_en`` rises only after ``i_quiesce_ack`` and
+       the holder's request in the previous cycle, and it is high only with
+       ``o_quiesce_req`` and never while ``o_cut_rst_n`` is low. The CUT reset
+       sequence comes only after an LBIST ownership in which ``o_scan_en``
+       rose, holds ``o_cut_rst_n`` low for exactly RESET_CYCLES cycles and
+       ends before ``o_quiesce_req`` falls. Every such ownership ends with it.
+     - 172 s
    * - ``sc_occ pulses``
      - as above
      - Shift pulses are at least two cycles apart. With scan enable high in a
-       test the CUT clock pulses exactly with ``o_shift_pulse``. At most one
-       launch-capture pair comes per capture window, never split except by a
-       core reset.
-     - at most 27 s
+       test the CUT clock pulses exactly with ``o_shift_pulse``. After
+       ``o_scan_en`` falls in an ownership, the next CUT pulse (capture, CUT
+       reset or pass-through) comes FALL_SETTLE cycles later or after that.
+       The CUT clock pulses at every edge at which ``o_cut_rst_n`` is low. At
+       most one launch-capture pair comes per capture window, never split
+       except by a core reset, also when the request is withdrawn between
+       launch and capture.
+     - 3 s
    * - ``sc_occ progress``
      - as above
-     - a slice on an owned path, with scan enable high for RISE_SETTLE cycles
-       and no capture start, is shifted within SHIFT_BOUND = 2 cycles
-     - at most 27 s
+     - A slice on an owned path, with scan enable high for RISE_SETTLE cycles
+       and no capture start, is shifted within SHIFT_BOUND = 2 cycles.
+       ``o_quiesce_req`` falls within RELEASE_BOUND = 2 cycles of the end of
+       the CUT reset sequence.
+     - 2 s
    * - ``sc_lpct_src nibbles``
      - channel FIFO depth 4
      - every channel nibble sampled every second cycle reaches the receiver

@@ -81,6 +81,7 @@ make -j8 lint elab test coverage formal mutants
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
 | `make lbist-coverage` | kyupy stuck-at fault simulation of the range-FFT butterfly and decimation filter under 16,384 LBIST loads, writing dv/coverage/results.rst |
+| `make fault-campaign` | 10,000 single flips in the control flops during LBIST sessions, writing dv/campaign/results.rst |
 | `make lbist-signature` | the expected MISR signature of an LBIST session on that circuit (`LBIST_SEED`, `LBIST_PATTERNS`, `LBIST_GROUP_MASK`) |
 
 Verilator 5.052, slang, Yosys 0.69, Icarus Verilog, OpenOCD, Python 3 with
@@ -97,7 +98,8 @@ Verilator 5.052, slang, Yosys 0.69, Icarus Verilog, OpenOCD, Python 3 with
 | Backpressure cycles of the decoder and the receiver on worst-case continuous CODEWORD streams | 0 | 0 (decoder), 0 (receiver) | `make unit-cwframe` |
 | Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) | | 4.66 and 1.36 | `make compress-sample` |
 | LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in dv/coverage/results.rst) | `make lbist-coverage` |
+| Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 14 of 6,538 (0.21%), listed in dv/campaign/results.rst | `make fault-campaign` |
 | Mutants of the committed table killed by their catching tests | all, at most two waived | 31 of 32, one waived as equivalent (M10) | `make mutants` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +5.43 ns, hold +0.27 ns | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.06 ns, hold +0.27 ns | `make synth` |
-| Cells after synthesis (flops) | | 26,655 (4,641), 455,530 um2 | `make synth` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +0.93 ns (RAM output to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.04 ns, hold +0.27 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro | | 38,574 (6,415), 741,510 um2 | `make synth` |
