@@ -753,17 +753,25 @@ All proofs are unbounded (``abc pdr``). The cover tasks are bounded
 ``sc_lpct_src``) and only show that the assumptions leave each case
 reachable: both watched entries delivered, FIRST dropped by a reset of each
 side (Test-Logic-Reset alone included) with SECOND delivered, a full FIFO,
-each progress bound reached exactly, a change of owner and a launch-capture
-pair.
+each progress bound reached exactly, a change of owner each way, a
+launch-capture pair (also one with the LBIST request withdrawn between launch
+and capture), a CUT reset sequence of three cycles followed by the drop of
+``o_quiesce_req``, and an LBIST release without a rise of scan enable.
 
 All 17 tasks pass, the 12 proofs below and the five cover tasks. The times
 were measured by ``make -j3 formal`` on a shared 8-core machine, where the
 whole target took 4 min 8 s. The cover tasks took 6 s and 22 s for the two
-directions of ``sc_xhs``, 4 s for ``sc_afifo`` and at most 27 s each for the
-other two. As a hand-run check, a copy of the FIFO without the read pointer
-realignment fails ``entries`` and ``formal-sva-afifo``, and a copy of the
-clock controller that raises scan enable without the acknowledge fails
-``ownership`` and the simulation.
+directions of ``sc_xhs``, 4 s for ``sc_afifo``, 9 s for ``sc_occ`` and at
+most 27 s for ``sc_lpct_src``. As a hand-run check, a copy of the FIFO without
+the read pointer realignment fails ``entries`` and ``formal-sva-afifo``, and a
+copy of the clock controller that raises scan enable without the acknowledge
+fails ``ownership`` and the simulation. Eight further copies of the clock
+controller, each with one fault in the LBIST release, each fail their task and
+``formal-sva-occ``: a CUT reset after a tester release, one after an LBIST
+release without a rise of scan enable, a sequence one cycle short, the request
+dropped during the CUT reset, no FALL_SETTLE wait before it, the CUT clock
+stopped in it, a pair split by a withdrawn request and a release that waits
+for a tester request before it ends.
 
 .. list-table::
    :header-rows: 1
@@ -823,7 +831,7 @@ clock controller that raises scan enable without the acknowledge fails
        sequence comes only after an LBIST ownership in which ``o_scan_en``
        rose, holds ``o_cut_rst_n`` low for exactly RESET_CYCLES cycles and
        ends before ``o_quiesce_req`` falls. Every such ownership ends with it.
-     - 172 s
+     - 201 s
    * - ``sc_occ pulses``
      - as above
      - Shift pulses are at least two cycles apart. With scan enable high in a
@@ -834,14 +842,14 @@ clock controller that raises scan enable without the acknowledge fails
        most one launch-capture pair comes per capture window, never split
        except by a core reset, also when the request is withdrawn between
        launch and capture.
-     - 3 s
+     - 4 s
    * - ``sc_occ progress``
      - as above
      - A slice on an owned path, with scan enable high for RISE_SETTLE cycles
        and no capture start, is shifted within SHIFT_BOUND = 2 cycles.
        ``o_quiesce_req`` falls within RELEASE_BOUND = 2 cycles of the end of
        the CUT reset sequence.
-     - 2 s
+     - 1 s
    * - ``sc_lpct_src nibbles``
      - channel FIFO depth 4
      - every channel nibble sampled every second cycle reaches the receiver
@@ -854,6 +862,12 @@ clock controller that raises scan enable without the acknowledge fails
      - a live nibble on the selected channel path reaches the receiver within
        CHAN_FIFO_DEPTH - 1 = 3 ready cycles
      - at most 27 s
+
+The clock controller harness takes a CUT pulse with ``o_scan_en`` low under
+``o_quiesce_req`` for a capture pulse only while ``o_cut_rst_n`` is high, and
+it ends a test where the CUT reset sequence starts. That sequence runs the CUT
+clock with scan enable low before the request falls, so its pulses would
+otherwise count as captures.
 
 ``o_overrun`` also flags a dropped TAP nibble, so the nibble source proof
 would accept a channel nibble lost in the same cycle as a TAP drop.
@@ -884,8 +898,11 @@ if any property was never exercised.
    * - ``formal-sva-xhs_rsp``
      - pass: 5,627 transfers delivered, 196 after a drop
    * - ``formal-sva-occ``
-     - pass: 60 changes of owner, 934 rises of scan enable, 9,323 shift
-       pulses, 993 capture pulses, 9,056 waiting cycles
+     - pass: 34 changes of owner, 588 rises of scan enable, 5,937 shift
+       pulses, 569 capture pulses (11 pairs with the LBIST request withdrawn
+       between launch and capture), 5,714 waiting cycles, 53 CUT reset
+       sequences, 7 LBIST releases without a rise of scan enable, 14 refused
+       LBIST requests
    * - ``formal-sva-lpct_src``
      - pass: 16,889 channel nibbles delivered, 23 overflows, 679 waiting
        cycles
