@@ -576,24 +576,25 @@ Results
      - Measured by ``make coverage``
    * - Lines of rtl/sc_top.f
      - at least 90%
-     - 1,632 of 1,635 (99.8%)
+     - 2,519 of 2,558 (98.5%)
    * - Branches of rtl/sc_top.f
      - at least 90%
-     - 712 of 714 (99.7%)
+     - 1,028 of 1,049 (98.0%)
    * - Excluded points
      -
-     - 58 (42 in assertion blocks, 14 in constant functions, 2 unreachable
-       default arms)
+     - 64 (assertion blocks, constant functions and four unreachable
+       default arms, each listed with its reason in dv/coverage_waivers.txt)
    * - Cover points hit
      - all
-     - see ``make coverage``
+     - 13 of 13
    * - Run time from a clean build folder
      - ten minutes with ``-j8``
-     - 6 min 52 s with ``-j3`` on a shared 8-core machine, most of it in the
+     - 3 min 14 s with ``-j6`` on a shared 8-core machine, most of it in the
        Verilator builds
 
-Without the exclusions the figures are 1,661 of 1,762 lines (94.3%) and 720
-of 728 branches (98.9%).
+Most of the missed lines and arms are in the LBIST register file
+(sc_lbist_regs, 39 lines and 16 arms) and the LBIST sequencer (5 arms); the
+report lists each one.
 
 Cover points
 ~~~~~~~~~~~~
@@ -633,7 +634,7 @@ Cover points
    * - ``c_wake_launch_capture``
      - wake request between the launch and the capture pulse of an LBIST
        pattern
-     - see ``make coverage``
+     - 2
    * - ``c_control_beside_run``
      - PAD, MASK or DICT_WRITE decoded beside a held run
      - 1,504
@@ -760,7 +761,7 @@ and capture), a CUT reset sequence of three cycles followed by the drop of
 
 All 17 tasks pass, the 12 proofs below and the five cover tasks. The times
 were measured by ``make -j3 formal`` on a shared 8-core machine, where the
-whole target took 4 min 8 s. The cover tasks took 6 s and 22 s for the two
+whole target took 7 min 12 s. The cover tasks took 6 s and 22 s for the two
 directions of ``sc_xhs``, 4 s for ``sc_afifo``, 9 s for ``sc_occ`` and at
 most 27 s for ``sc_lpct_src``. As a hand-run check, a copy of the FIFO without
 the read pointer realignment fails ``entries`` and ``formal-sva-afifo``, and a
