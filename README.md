@@ -58,6 +58,8 @@ flops against their reachable values and raises the fault line.
 - doc/design_review.rst: review findings with their fixes and covering tests
 - doc/protocol.rst: the protocol models of the retry exchange and what they found
 - doc/known_issues.rst: failing tests, missed targets and features not built
+- doc/coverage.rst: the LBIST circuit under test, its scan stitching and the kyupy coverage flow
+- dv/coverage/results.rst and dv/campaign/results.rst: generated results of the coverage flow and the fault-injection campaign
 - include/sc_regs.h: register map for tester and host software
 
 ## Running
