@@ -958,6 +958,20 @@ circuit under test* describes with its results. ``make cut-func`` checks that
 circuit against a C model, ``make lbist-coverage-sample`` runs the flow on 256
 patterns in CI, and ``make lbist-coverage`` runs the full session outside CI.
 
+``make lbist-cut-session``, also in CI, runs a session of 1,024 patterns
+through ``sc_top`` on the flattened netlist (dv/coverage/tb_cut_session.sv).
+``sc_top`` is built with the stitching file's chain lengths, and its chain
+ports, ``o_scan_en`` and ``o_cut_clk`` drive ``sc_cut_scan_wrap``. The wrapper
+holds the CUT reset inactive as the expected signature assumes, so
+``o_cut_rst_n`` is only observed. The testbench programs session 0 over APB4
+with EXPECT from ``make lbist-signature`` and requires PASS and the model's
+signature in SIGNATURE, then runs again with one bit of EXPECT flipped and
+requires FAIL with cause MISMATCH and ``o_fault`` high. In both runs every
+shift must carry the slice of the loads file, every unloaded bit within its
+chain's length must equal kyupy's good machine, each load must be followed by
+exactly one capture pulse, and ``o_cut_rst_n`` must stay high through the
+session and then be low for RESET_CYCLES cycles before ``o_irq`` rises.
+
 Fault-injection campaign
 ------------------------
 

@@ -28,7 +28,7 @@ COV_TOOL_FLAGS := -std=c11 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
 COV_KYUPY := $(PYTHON) dv/coverage/lbist_coverage.py
 COV_CHAIN_LENGTH = $$(awk '/^\# chains/ {print $$7}' $(COV_DIR)/chains.txt)
 
-TEST_TARGETS += cut-func lbist-coverage-sample
+TEST_TARGETS += cut-func lbist-coverage-sample lbist-cut-session
 
 .PHONY: cut-func cut-netlist lbist-coverage lbist-coverage-sample lbist-signature
 
@@ -155,3 +155,36 @@ lbist-signature: $(COV_DIR)/sc_cut_scan.v $(COV_FULL_DIR)/loads.hex $(COV_DIR)/l
 		--batch $(COV_BATCH) --unloads $(COV_FULL_DIR)/unloads_good.hex
 	$(COV_DIR)/lbist_signature $(COV_DIR)/chains.txt $(COV_CHAIN_LENGTH) $(LBIST_GROUP_MASK) \
 		$(COV_FULL_DIR)/unloads_good.hex | tee $(COV_FULL_DIR)/signature.txt
+
+# LBIST session through sc_top on the flattened netlist: the run must pass
+# with the expected signature and fail with one bit of EXPECT flipped
+CUT_SESSION_PATTERNS := 1024
+CUT_SESSION_DIR = $(COV_DIR)/session-$(LBIST_SEED)-$(CUT_SESSION_PATTERNS)
+CUT_SESSION_SIM_DIR := $(COV_DIR)/cut-session
+CUT_SESSION_TB := dv/cut/sc_cut_pkg.sv dv/cut/sc_cut_scan_wrap.sv dv/coverage/tb_cut_session.sv \
+	dv/common/tb_fault_check.sv
+
+.PHONY: lbist-cut-session
+
+$(CUT_SESSION_SIM_DIR)/sim: $(RTL_FILES) $(CUT_SESSION_TB) $(COV_DIR)/sc_cut_scan_flat.v $(TOP_BINDS)
+	@echo "== lbist: verilator build of sc_top with the flattened CUT"
+	@mkdir -p $(CUT_SESSION_SIM_DIR)
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -f $(RTL_F) $(CUT_SESSION_TB) $(COV_DIR)/sc_cut_scan_flat.v \
+		$(TOP_BINDS) --top-module tb_cut_session -Mdir $(CUT_SESSION_SIM_DIR) -o sim \
+		> $(CUT_SESSION_SIM_DIR)/build.log 2>&1 || { tail -40 $(CUT_SESSION_SIM_DIR)/build.log; exit 1; }
+
+# Expected signature from the good-machine flow of lbist-signature, built
+# beside the testbench under make -j
+$(CUT_SESSION_DIR)/signature.txt: $(COV_DIR)/sc_cut_scan.v $(COV_DIR)/chains.txt $(COV_DIR)/lbist_loads \
+		$(COV_DIR)/lbist_signature dv/coverage/lbist_coverage.py
+	@echo "== lbist: expected signature of $(CUT_SESSION_PATTERNS) patterns"
+	$(MAKE) --no-print-directory lbist-signature LBIST_PATTERNS=$(CUT_SESSION_PATTERNS) LBIST_GROUP_MASK=0
+
+lbist-cut-session: $(CUT_SESSION_SIM_DIR)/sim $(CUT_SESSION_DIR)/signature.txt
+	@echo "== lbist: session through sc_top on the flattened CUT"
+	expected=$$(awk '$$1 == "signature" {print $$2}' $(CUT_SESSION_DIR)/signature.txt); \
+	test -n "$$expected" || { echo "lbist: no signature in $(CUT_SESSION_DIR)/signature.txt"; exit 1; }; \
+	$(CUT_SESSION_SIM_DIR)/sim $(SIM_RUN_FLAGS) +patterns=$(CUT_SESSION_PATTERNS) +seed=$(LBIST_SEED) \
+		+expect=$$expected +loads=$(CUT_SESSION_DIR)/loads.hex +unloads=$(CUT_SESSION_DIR)/unloads_good.hex \
+		+chains=$(COV_DIR)/chains.txt 2>&1 | tee $(CUT_SESSION_SIM_DIR)/sim.log
+	@grep -q "TEST PASSED" $(CUT_SESSION_SIM_DIR)/sim.log || { echo "lbist-cut-session FAILED"; exit 1; }
