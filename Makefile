@@ -30,6 +30,7 @@ include mk/model.mk
 include mk/top.mk
 include mk/lint.mk
 include mk/syn.mk
+include mk/pnr.mk
 include mk/mutants.mk
 include mk/jtag.mk
 include mk/protocol.mk

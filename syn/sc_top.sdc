@@ -10,10 +10,21 @@ create_clock -name tck -period 50.0 [get_ports i_tck]
 # i_clk, i_tck and o_cut_clk carry clocks and get no port delay.
 create_generated_clock -name cut_clk -source [get_ports i_clk] -divide_by 1 [get_ports o_cut_clk]
 
-# Every crossing between the core and TAP domains goes through a synchronizer,
-# the Gray-pointer FIFO or a toggle handshake with held data, so the two
-# domains are not timed against each other.
-set_clock_groups -asynchronous -group {core_clk cut_clk} -group {tck}
+# The core and TAP clocks are asynchronous. Every path between them starts or
+# ends in a crossing structure: the Gray pointers and the memory of the CWDATA
+# FIFO, the held data and toggles of the register and status handshakes, and
+# the reset indications, each of which enters the other domain only through a
+# synchronizer. The held data and the FIFO words stay stable for at least two
+# cycles of the receiving clock after their toggle or pointer is seen, and a
+# Gray pointer changes one bit per write. Bounding each path by one period of
+# the faster clock, without clock latency, therefore keeps every word and
+# pointer value coherent at the receiving flops. The hold check between the two
+# clocks has no meaning, so its bound is zero.
+set crossing_bound 12.5
+foreach {launch capture} {tck {core_clk cut_clk} {core_clk cut_clk} tck} {
+  set_max_delay $crossing_bound -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture]
+  set_min_delay 0.0 -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture]
+}
 
 # Setup margin for jitter, hold margin for skew before the clock tree exists
 set_clock_uncertainty -setup 0.25 [get_clocks {core_clk cut_clk}]

@@ -1,0 +1,22 @@
+# Layout with OpenROAD-flow-scripts on IHP SG13G2, outside CI
+
+FLOW_HOME ?= /opt/orfs/flow
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_CORES ?= $(shell nproc)
+PNR_RESULTS := $(PNR_DIR)/results/ihp-sg13g2/sc_top/base
+
+.PHONY: pnr pnr-check
+
+pnr:
+	@echo "== pnr: OpenROAD flow, ihp-sg13g2, $(PNR_CORES) cores"
+	@test -d $(FLOW_HOME) || { echo "pnr: flow not found in $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@date +%s > $(PNR_DIR)/start_time
+	TMPDIR=/tmp TERM=xterm $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+		WORK_HOME=$(PNR_DIR) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(PNR_CORES) finish
+	@date +%s > $(PNR_DIR)/end_time
+	$(MAKE) pnr-check
+
+# Fail on a missing report, an unparsed line, negative slack or a DRC count
+pnr-check:
+	$(PYTHON) syn/pnr/summary.py $(PNR_DIR) | tee $(PNR_DIR)/summary.txt

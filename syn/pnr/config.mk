@@ -1,0 +1,42 @@
+# Layout of sc_top on IHP SG13G2
+
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(PNR_DIR)/../..)
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACRO := RM_IHPSG13_1P_256x64_c2_bm_bist
+
+export DESIGN_NAME = sc_top
+export DESIGN_NICKNAME = sc_top
+export PLATFORM = ihp-sg13g2
+
+# Sources and constraints shared with make synth
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/syn/sc_top.f))
+export SDC_FILE = $(REPO_DIR)/syn/sc_top.sdc
+
+# Keep the state codes that the fault detection tables list
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc -nofsm
+
+# Checkpoint RAM macro
+export ADDITIONAL_LEFS = $(SRAM_DIR)/lef/$(SRAM_MACRO).lef
+export ADDITIONAL_SLOW_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
+export ADDITIONAL_TYP_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_typ_1p20V_25C.lib
+export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_fast_1p32V_m55C.lib
+export ADDITIONAL_GDS = $(SRAM_DIR)/gds/$(SRAM_MACRO).gds
+
+# Timing corners
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.1
+export TNS_END_PERCENT = 100
+
+# Floorplan with the macro at the bottom edge, pins facing the core
+export DIE_AREA = 0 0 1320 1320
+export CORE_AREA = 20 20 1300 1300
+export PLACE_DENSITY = 0.60
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(PNR_DIR)/pdn.tcl
+
+# Decap cells break rule M1.b, so fill with filler cells only
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
