@@ -17,6 +17,11 @@ export SDC_FILE = $(REPO_DIR)/syn/sc_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 
+# Map for area, because the speed script buffers every high fanout and
+# doubles the cell count. Placement and the repair steps size the critical
+# paths instead.
+export ABC_AREA = 1
+
 # Checkpoint RAM macro
 export ADDITIONAL_LEFS = $(SRAM_DIR)/lef/$(SRAM_MACRO).lef
 export ADDITIONAL_SLOW_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
@@ -33,10 +38,13 @@ export TNS_END_PERCENT = 100
 # Floorplan with the macro at the bottom edge, pins facing the core
 export DIE_AREA = 0 0 1320 1320
 export CORE_AREA = 20 20 1300 1300
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.62
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
+
+# Figures per corner and clock for the summary
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/report.tcl
 
 # Decap cells break rule M1.b, so fill with filler cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
