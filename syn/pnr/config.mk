@@ -17,10 +17,10 @@ export SDC_FILE = $(REPO_DIR)/syn/sc_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 
-# Map for area, because the speed script buffers every high fanout and
-# doubles the cell count. Placement and the repair steps size the critical
-# paths instead.
+# Map for area and drop the buffers of the mapper, which add about 40,000
+# cells. The repair steps after placement buffer and size the nets that need it.
 export ABC_AREA = 1
+export REMOVE_ABC_BUFFERS = 1
 
 # Checkpoint RAM macro
 export ADDITIONAL_LEFS = $(SRAM_DIR)/lef/$(SRAM_MACRO).lef
