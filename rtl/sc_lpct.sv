@@ -68,6 +68,7 @@ module sc_lpct
     // Clock controller
     output logic         o_ate_req,
     input  owner_e       i_owner,
+    input  logic         i_lbist_path,
     input  logic         i_path_ready,
     input  logic         i_path_drop,
     input  logic         i_refused,
@@ -167,6 +168,9 @@ module sc_lpct
   mask_t                      ctl_mask_value;
   logic                       ctl_misr_clear;
   logic                       ctl_misr_compare;
+  logic                       ctl_mask_kept;
+  logic                       ctl_blocked;
+  logic                       chan_blocked;
   logic                       ring_clear;
   logic                       ring_step;
   nibble_t                    ring_inject;
@@ -236,9 +240,10 @@ module sc_lpct
       .i_control_error        (ev_control_error),
       .i_commit               (ev_commit),
       .i_overrun              (src_overrun | (src_overflow & boundary)),
-      .i_refused              (i_refused),
+      .i_refused              (i_refused | ctl_blocked | chan_blocked),
       .i_resume_wait          (resume_wait),
       .i_owner                (i_owner),
+      .i_lbist_path           (i_lbist_path),
       .i_alarm                (i_alarm),
       .i_misr_signature       (i_misr_signature),
       .i_misr_compare_done    (i_misr_compare_done),
@@ -469,15 +474,25 @@ module sc_lpct
   assign o_cw_dict_direct = cw_frame;
   assign o_cw_seg_ready = cw_frame ? cw_seg_ready : 1'b1;
 
-  // Stream mask updates win over a configuration write
-  assign o_mask_write = seq_mask_write | ctl_mask_write | cfg_mask_write;
-  assign o_mask_value = seq_mask_write ? seq_mask_value :
-                        ctl_mask_write ? ctl_mask_value : cfg_mask_value;
+  // Drop CONTROL effects still pending when the LBIST manager takes the path
+  assign ctl_mask_kept = ctl_mask_write & ~i_lbist_path;
+  assign ctl_blocked = i_lbist_path & (ctl_mask_write | ctl_misr_clear | ctl_misr_compare);
 
-  // MISR_RESET clears the signature only, and CTRL.CLEAR wins over a compare
-  assign o_misr_clear = clear;
-  assign o_misr_clear_signature = ctl_misr_clear;
-  assign o_misr_compare = ctl_misr_compare & ~clear;
+  // Flag channel data sent while the LBIST manager holds the path
+  assign chan_blocked = i_lbist_path & chan_en & (i_chan != NIB_IDLE);
+
+  // Stream mask updates win over a configuration write
+  assign o_mask_write = seq_mask_write | ctl_mask_kept | cfg_mask_write;
+  assign o_mask_value = seq_mask_write ? seq_mask_value :
+                        ctl_mask_kept ? ctl_mask_value : cfg_mask_value;
+
+  // MISR_RESET clears the signature only, and CTRL.CLEAR wins over a compare.
+  // An accepted CLEAR acts at the latest one edge into an LBIST hold, well
+  // before the LBIST manager owns the path, so the owner gate only keeps a
+  // clear from an upset flop away from a session's signature.
+  assign o_misr_clear = clear & (i_owner != OWNER_LBIST);
+  assign o_misr_clear_signature = ctl_misr_clear & ~i_lbist_path;
+  assign o_misr_compare = ctl_misr_compare & ~clear & ~i_lbist_path;
 
   assign o_ate_req = ate_en;
 
@@ -506,6 +521,9 @@ module sc_lpct
 
   a_resp_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_wait |-> !load_step);
+
+  a_no_stream_with_lbist :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lbist_path |-> !active);
 `endif
 
 endmodule

@@ -46,6 +46,7 @@ module sc_lpct_regs
 
     // Scan path and MISR state
     input owner_e                  i_owner,
+    input logic                    i_lbist_path,
     input logic                    i_alarm,
     input logic   [MISR_WIDTH-1:0] i_misr_signature,
     input logic                    i_misr_compare_done,
@@ -105,6 +106,7 @@ module sc_lpct_regs
   reg_req_t            lbist_req_r;
   logic                config_access;
   logic                write;
+  logic                blocked;
   logic                refuse;
   logic         [31:0] read_data;
   len_t                new_chain_len;
@@ -136,12 +138,19 @@ module sc_lpct_regs
           double_pulse: i_req.wdata[8]
       };
 
+  // Writes that would reach the MISR or the mask while the LBIST manager holds the path
+  assign blocked = write & i_lbist_path &
+                   (((i_req.addr == CFG_CTRL) & i_req.wdata[CTRL_CLEAR]) | (i_req.addr == CFG_MASK));
+
   // Decode a configuration access
   always_comb begin
     refuse    = 1'b0;
     read_data = '0;
     unique case (i_req.addr)
-      CFG_CTRL: read_data[CTRL_DIAG_EN:CTRL_ATE_EN] = {diag_en_r, chan_en_r, ate_en_r};
+      CFG_CTRL: begin
+        read_data[CTRL_DIAG_EN:CTRL_ATE_EN] = {diag_en_r, chan_en_r, ate_en_r};
+        refuse = blocked;
+      end
       CFG_CHAIN_LEN: begin
         read_data[LEN_WIDTH-1:0] = chain_len_r;
         refuse = write & (ate_en_r | (new_chain_len == '0) |
@@ -160,12 +169,15 @@ module sc_lpct_regs
         read_data[2:0] = sel0_r;
         read_data[6:4] = sel1_r;
       end
-      CFG_MASK: read_data[NUM_GROUPS-1:0] = i_mask;
+      CFG_MASK: begin
+        read_data[NUM_GROUPS-1:0] = i_mask;
+        refuse = blocked;
+      end
       CFG_VERSION: begin
         read_data = VERSION_VALUE;
         refuse    = write;
       end
-      default:  refuse = 1'b1;
+      default: refuse = 1'b1;
     endcase
   end
 
@@ -289,7 +301,7 @@ module sc_lpct_regs
       if (i_frame_error) frame_error_r <= 1'b1;
       if (i_control_error) control_error_r <= 1'b1;
       if (i_overrun) overrun_r <= 1'b1;
-      if (i_refused) refused_r <= 1'b1;
+      if (i_refused || (config_access && blocked)) refused_r <= 1'b1;
     end
   end
 
@@ -385,6 +397,10 @@ module sc_lpct_regs
 
   a_clear_self :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |=> !clear_r);
+
+  a_blocked_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      config_access && blocked |=> !clear_r && !mask_write_r && refused_r);
 
   a_no_parameter_write_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

@@ -525,6 +525,7 @@ module sc_top
       .o_chain_si             (lpct_chain_si),
       .o_ate_req              (ate_req),
       .i_owner                (owner),
+      .i_lbist_path           (lbist_path),
       .i_path_ready           (path_ready),
       .i_path_drop            (path_drop),
       .i_refused              (refused),

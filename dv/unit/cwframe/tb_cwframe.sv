@@ -150,6 +150,7 @@ module tb_cwframe;
       .o_chain_si             (chain_si),
       .o_ate_req              (ate_req),
       .i_owner                (owner),
+      .i_lbist_path           (1'b0),
       .i_path_ready           (path_ready),
       .i_path_drop            (1'b0),
       .i_refused              (1'b0),

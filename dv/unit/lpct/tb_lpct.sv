@@ -62,6 +62,7 @@ module tb_lpct;
   logic ate_req;
   owner_e owner;
   logic path_ready;
+  logic lbist_path;
   capture_cfg_t capture_cfg;
   logic slice_valid;
   logic shift_pulse;
@@ -141,6 +142,7 @@ module tb_lpct;
       .o_chain_si             (chain_si),
       .o_ate_req              (ate_req),
       .i_owner                (owner),
+      .i_lbist_path           (lbist_path),
       .i_path_ready           (path_ready),
       .i_path_drop            (1'b0),
       .i_refused              (1'b0),
@@ -531,6 +533,24 @@ module tb_lpct;
     end
   endtask
 
+  // One CONFIG write in the cycle of a release of the LBIST hold. With held set
+  // the hold lasts through the access cycle, else it ends just before it.
+  task automatic write_at_release(input int addr, input logic [31:0] wdata, input bit held,
+                                  output reg_rsp_t result);
+    @(negedge clk);
+    lbist_path = held;
+    req_valid = 1'b1;
+    req = '{target: TARGET_CONFIG, write: 1'b1, addr: 6'(addr), wdata: wdata};
+    @(negedge clk);
+    req_valid  = 1'b0;
+    lbist_path = 1'b0;
+    while (!rsp_valid) @(negedge clk);
+    result = rsp;
+    rsp_ready = 1'b1;
+    @(negedge clk);
+    rsp_ready = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------
   // Waiting helpers
 
@@ -617,6 +637,7 @@ module tb_lpct;
     lbist_rsp       = '0;
     misr_fail       = 1'b0;
     occ_stall       = 1'b0;
+    lbist_path      = 1'b0;
     cw_backpressure = 1'b0;
     tap_gap         = 0;
     load_errors     = 0;
@@ -1278,6 +1299,118 @@ module tb_lpct;
     release u_dut.u_regs.capture_r.double_pulse;
     #1;
     if (cfg_parity_error != '0) $fatal(1, "parity error %b after release", cfg_parity_error);
+
+    // Commands that reach the MISR or the mask while the LBIST manager holds the path
+    $display("[%0d] tester commands during an LBIST hold", cycle);
+    reg_write(CFG_CTRL, 32'h0, 1'b0);
+    wait_cycles(10);
+    clear_status(32'h0);
+    load_errors    = 0;
+    frame_errors   = 0;
+    control_errors = 0;
+    reg_write(CFG_MASK, 32'h00c3, 1'b0);
+    events.delete();
+
+    // Refused in the last cycle of the hold, accepted in the first cycle after it
+    lbist_path = 1'b1;
+    write_at_release(CFG_CTRL, 32'h8, 1'b1, r);
+    wait_cycles(2);
+    if (!r.error || events.size() != 0 || !snap.refused)
+      $fatal(
+          1,
+          "CTRL.CLEAR in the last cycle of the hold: error %0b, %0d events, refused %0b",
+          r.error,
+          events.size(),
+          snap.refused
+      );
+    lbist_path = 1'b1;
+    write_at_release(CFG_MASK, 32'hffff, 1'b1, r);
+    wait_cycles(2);
+    if (!r.error || events.size() != 0 || mask_r != 16'h00c3)
+      $fatal(
+          1,
+          "MASK in the last cycle of the hold: error %0b, %0d events, mask %h",
+          r.error,
+          events.size(),
+          mask_r
+      );
+    lbist_path = 1'b1;
+    write_at_release(CFG_CTRL, 32'h8, 1'b0, r);
+    wait_cycles(2);
+    if (r.error || events.size() != 1 || events[0] != "misr_clear" || snap.refused)
+      $fatal(
+          1,
+          "CTRL.CLEAR after the hold: error %0b, %0d events, refused %0b",
+          r.error,
+          events.size(),
+          snap.refused
+      );
+    events.delete();
+    lbist_path = 1'b1;
+    write_at_release(CFG_MASK, 32'hffff, 1'b0, r);
+    wait_cycles(2);
+    if (r.error || mask_r != 16'hffff) $fatal(1, "MASK after the hold not written");
+
+    // Other writes pass, and only a channel nibble other than IDLE is flagged
+    lbist_path = 1'b1;
+    reg_write(CFG_CTRL, 32'h2, 1'b0);
+    reg_write(CFG_DIAG, 32'h0, 1'b0);
+    wait_cycles(40);
+    if (snap.refused) $fatal(1, "refused flag set by IDLE channel nibbles");
+    chan_queue.push_back(4'h5);
+    wait_cycles(8);
+    if (!snap.refused || events.size() != 1)
+      $fatal(
+          1, "channel nibble during the hold: refused %0b, %0d events", snap.refused, events.size()
+      );
+    lbist_path = 1'b0;
+    reg_write(CFG_CTRL, 32'h8, 1'b0);
+    wait_cycles(2);
+    ref_capture_count = 0;
+    ref_commit_count  = 0;
+
+    // CONTROL effects still pending when the hold starts are dropped and flagged
+    reg_write(CFG_CTRL, 32'h1, 1'b0);
+    wait_cycles(10);
+    next_response = 1'b0;
+    payload.delete();
+    cw_control(payload, CTL_MASK);
+    put_bits(payload, 16'h0f0f, 16);
+    cw_control(payload, CTL_EXPECT_LO);
+    put_bits(payload, 32'h0, 32);
+    cw_control(payload, CTL_EXPECT_HI);
+    put_bits(payload, 32'h0, 32);
+    cw_control(payload, CTL_MISR_RESET);
+    force u_dut.seq_idle = 1'b0;
+    events.delete();
+    control_frame(payload, 1'b0, 1'b0, tap_queue);
+    while (!u_dut.ctl_pending) @(posedge clk);
+    @(negedge clk);
+    req_valid = 1'b1;
+    req = '{target: TARGET_CONFIG, write: 1'b1, addr: CFG_CTRL, wdata: 32'h0};
+    @(negedge clk);
+    req_valid  = 1'b0;
+    lbist_path = 1'b1;
+    release u_dut.seq_idle;
+    while (!rsp_valid) @(negedge clk);
+    rsp_ready = 1'b1;
+    @(negedge clk);
+    rsp_ready = 1'b0;
+    wait_cycles(20);
+    ref_commit_count++;
+    check_counts(0, 0, 0);
+    if (events.size() != 0 || !snap.refused || mask_r != 16'hffff)
+      $fatal(
+          1,
+          "CONTROL effects in the hold: %0d events, refused %0b, mask %h",
+          events.size(),
+          snap.refused,
+          mask_r
+      );
+    lbist_path = 1'b0;
+    reg_write(CFG_CTRL, 32'h1, 1'b0);
+    wait_cycles(10);
+    next_response = 1'b0;
 
     // A TAP reset drops an answer the crossing has not taken
     $display("[%0d] TAP reset with an answer pending", cycle);
