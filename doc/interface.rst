@@ -372,7 +372,8 @@ shifted in are ignored.
    * - 9
      - alarm of the fault detection unit
    * - 10
-     - refused: an ownership request was refused (sticky)
+     - refused: an ownership request was refused, or a tester command was
+       refused because the LBIST manager holds the scan path (sticky)
    * - 15:11
      - zero
    * - 31:16
@@ -451,7 +452,9 @@ access. Bits not listed read as 0 and ignore writes.
 Writes to CHAIN_LEN, WARMUP and CAPTURE are refused while ATE_EN is set, so
 the test parameters never change under a running stream. A field value out of
 range is refused, checked after the unlisted bits are dropped. A write to
-VERSION is refused. Every configuration register carries an even parity bit over its
+VERSION is refused. A write of CTRL with CLEAR set and a write of MASK are
+refused while the LBIST manager holds the scan path (section "Ownership with
+a run"). Every configuration register carries an even parity bit over its
 stored fields, kept for the fault detection unit.
 
 Scan-path ownership
@@ -1348,11 +1351,65 @@ the reported window, because PASS and FAIL come from EXPECT.
 Ownership with a run
 ~~~~~~~~~~~~~~~~~~~~
 
-While the LBIST manager holds the path, CTRL.ATE_EN of the configuration
-registers is refused by the clock controller and the refused flag of STATUS is
-set. A run started while the tester holds the path ends at once with cause
-REFUSED. The stream receiver drops channel and CWDATA data while the LBIST
-manager owns the path, as for any stream data without ownership.
+The LBIST manager holds the scan path from the edge at which it raises
+``o_quiesce_req`` for a run to the edge at which ``o_quiesce_req`` falls after
+the run's release. While it holds the path, no tester command changes the
+MISR, the ring, the mask register or the chains. The table lists every tester
+command that can reach them, and what it does during the hold. A refused
+command sets the refused flag of STATUS (bit 10), which stays set until a
+CTRL.CLEAR that is accepted or a core reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Reaches
+     - During the hold
+   * - CONFIG write of CTRL with CLEAR set
+     - MISR, first failing index, counters and sticky flags
+     - refused: the error bit of the access is set, no field of CTRL is
+       written and the refused flag is set
+   * - CONFIG write of MASK
+     - mask register
+     - refused, as above
+   * - CONFIG write of CTRL with CLEAR clear
+     - ATE_EN, a request for the path
+     - accepted. The request is refused by the clock controller, which sets
+       the refused flag
+   * - CONFIG write of CHAIN_LEN, WARMUP, CAPTURE or DIAG
+     - the tester's frame and capture settings, the routing to ``o_resp``
+     - accepted. The run uses its own L, TIMING and MODE, so the write has no
+       effect on it
+   * - LINEAR, CODEWORD, CONTROL or RESUME frame through CWDATA
+     - ring, chains, mask, MISR and compare
+     - every nibble is dropped at the TAP and sets the overrun bit of the
+       CWDATA capture. Nothing reaches the core, so STATUS is unchanged
+   * - the same frames on the channels
+     - as above
+     - the channels are not read. With CTRL.CHAN_EN set, any cycle of the
+       hold with a nibble other than IDLE on ``i_chan`` sets the refused
+       flag
+   * - MASK, EXPECT_HI or MISR_RESET of a CONTROL frame that committed
+       before the tester released the path
+     - mask, compare, MISR
+     - the effects are applied in payload order during the release. An
+       effect that has not taken place when the hold starts is dropped and
+       sets the refused flag. The frame still counts in the control commit
+       count, and its DICT_WRITE effects are applied
+
+The refusal of a CONFIG write is decided in the core cycle in which the write
+is executed. A write executed in the last cycle of the hold, the cycle that
+ends with the edge at which ``o_quiesce_req`` falls, is refused. A write
+executed in the next cycle is accepted. An accepted write acts one edge
+later. A CTRL.CLEAR executed in the cycle before the hold therefore clears the
+MISR one edge after ``o_quiesce_req`` rises, before the run clears it for its
+first session, so the session's signature is not affected. A MASK write
+executed in that cycle is accepted but lost, because the hold has started when
+it would act. Unless the run ends before its first session, that session
+replaces the mask with its group mask anyway.
+
+A run started while the tester holds the path ends at once with cause
+REFUSED.
 
 A core reset in a run resets the manager with the rest of the core: results,
 descriptors and table tag return to their reset values, and the CUT returns to
@@ -1685,9 +1742,9 @@ Concurrent requests
      - Outcome
    * - CONFIG write to MASK and a mask update from the stream in one cycle
      - the stream's update wins
-   * - CTRL.CLEAR and a counter increment, a MISR step or a compare in one
-       cycle
-     - the clear wins; the increment, step or compare result is lost
+   * - CTRL.CLEAR and a counter increment, a sticky flag being set, a MISR
+       step or a compare in one cycle
+     - the clear wins; the increment, flag, step or compare result is lost
    * - CONFIG write to CHAIN_LEN, WARMUP or CAPTURE while ATE_EN is set
      - refused
    * - ATE_EN cleared while a frame is in progress
@@ -1707,3 +1764,7 @@ Concurrent requests
    * - CTRL.ATE_EN set while an LBIST run holds the path, or a start while
        the tester holds it
      - refused and flagged
+   * - CONFIG write of CTRL.CLEAR or MASK in the cycle in which an LBIST run
+       releases the path
+     - refused and flagged when the run still holds the path in the cycle of
+       the write, accepted in the next cycle (section "Ownership with a run")

@@ -84,10 +84,6 @@ Limits and weaknesses
        ``capture_start_r`` drops or adds a capture pulse, which the stuck-at
        capture cannot see. The generated list in dv/campaign/results.rst has
        every case.
-   * - CTRL.CLEAR of the configuration registers during an LBIST run
-     - The clear reaches the MISR also while the LBIST manager holds the
-       path, so a tester that writes it during a run corrupts the session's
-       signature. The session then fails its compare, so no pass is reported.
    * - X in simulation
      - Verilator is two-state, so X cells are modelled as random values with
        an unknown flag in the model. A leak shows as a signature mismatch.

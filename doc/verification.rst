@@ -96,6 +96,13 @@ one checks against reference code in the testbench.
      - CODEWORD frames through the receiver and the real decoder on long
        worst-case streams. It prints the backpressure cycles of the decoder
        and the receiver, which must be 0.
+   * - ``unit-lpct``
+     - besides the frames and errors, CONFIG writes of CTRL.CLEAR and MASK in
+       the last cycle of an LBIST hold (refused, no effect) and in the first
+       cycle after it (accepted), channel nibbles during a hold (only a
+       nibble other than IDLE sets the refused flag), and the MASK, compare
+       and MISR_RESET effects of a committed CONTROL frame dropped and flagged
+       when the hold starts before they are applied
    * - ``unit-misr``
      - MISR steps and compares, saturating counters, and checkpoints: 600
        one-shift patterns after a signature clear, none while checkpoints are
@@ -301,7 +308,7 @@ LBIST testbench
 The LBIST manager is verified at the pins of ``sc_top`` by its own testbench
 in dv/tb_lbist, built once with Verilator (``make lbist-build``) and run once
 per test with ``+test=<name>``. Every test is a make target ``lbist-<name>``,
-and ``make lbist`` runs all 37 of them and prints the number passed and
+and ``make lbist`` runs all 38 of them and prints the number passed and
 failed. The build uses 128 unequal chains of 16 to 28 cells, and sessions load
 them with L from 28 to 32, so the per-chain cut-off of the unload is exercised
 in every session.
@@ -450,6 +457,14 @@ of *Design review*.
    * - ``lbist-refused``, ``lbist-ate_en_during_run``
      - a start while the tester owns the path, and CTRL.ATE_EN written during
        a run (refused flag, no ownership until the request is withdrawn)
+   * - ``lbist-tester_blocked``
+     - CONFIG writes of CTRL.CLEAR and MASK in the middle session of a run,
+       each refused with the error bit, then a CONTROL frame (MASK,
+       MISR_RESET and a compare) through CWDATA, dropped with the CWDATA
+       overrun bit, and on the channels, which sets the refused flag. Every
+       session passes with the model's signature, the mask register keeps the
+       session's mask, STATUS shows no compare and no fail, and a CTRL.CLEAR
+       after the run is accepted and clears the flag and the MISR
    * - ``lbist-regs_reset``, ``lbist-regs_pslverr``, ``lbist-regs_range``,
        ``lbist-regs_busy``
      - reset values through APB and the TAP, every refusal rule, range checks

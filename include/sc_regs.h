@@ -71,7 +71,8 @@
 
 #define SC_VERSION_VALUE      0x00010000u
 
-/* STATUS register bit positions */
+/* STATUS register bit positions. REFUSED is also set by a CONFIG write of
+   CTRL.CLEAR or MASK, and by channel data, while an LBIST run holds the path. */
 #define SC_ST_CORE_READY      0u
 #define SC_ST_OWNED           1u
 #define SC_ST_COMPARE_DONE    2u

@@ -56,7 +56,7 @@ module tb_lbist
       .o_bsr_update (bsr_update),
       .o_bsr_extest (bsr_extest),
       .i_bsr_tdo    (1'b0),
-      .i_chan       (4'h0),
+      .i_chan       (func_if.chan),
       .o_resp       (tb_if.resp),
       .o_chain_si   (chain_si),
       .i_chain_so   (chain_so),

@@ -3,6 +3,7 @@
 interface tb_lbist_if (
     input logic clk
 );
+  logic [3:0] chan;
   logic quiesce_req;
   logic quiesce_ack;
   logic wake_req;

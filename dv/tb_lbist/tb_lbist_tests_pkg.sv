@@ -28,10 +28,16 @@ package tb_lbist_tests_pkg;
 
   // Configuration side, through the CONFIG instruction
   localparam logic [31:0] CONFIG_ATE_EN = 32'h1;
+  localparam logic [31:0] CONFIG_CHAN_EN = 32'h2;
+  localparam logic [31:0] CONFIG_CLEAR = 32'h8;
   localparam int CONFIG_STATUS_OWNED = 1;
+  localparam int CONFIG_STATUS_COMPARE_DONE = 2;
   localparam int CONFIG_STATUS_FAIL = 3;
   localparam int CONFIG_STATUS_ALARM = 9;
   localparam int CONFIG_STATUS_REFUSED = 10;
+  localparam int CONFIG_STATUS_SIGNATURE = 128;
+  localparam int CWDATA_OWNED = 1;
+  localparam int CWDATA_OVERRUN = 2;
 
   localparam int unsigned NEVER = 32'hffff_ffff;
   localparam int unsigned POLL_CYCLES = 48;
@@ -125,6 +131,7 @@ package tb_lbist_tests_pkg;
       vif.rst_n       = 1'b0;
       fif.wake_req    = 1'b0;
       fif.lbist_start = 1'b0;
+      fif.chan        = NIB_IDLE;
       foreach (sessions[s]) sessions[s] = new(s);
     endfunction
 
@@ -1889,6 +1896,160 @@ package tb_lbist_tests_pkg;
     endtask
 
     // ------------------------------------------------------------------
+    // Tester commands during a run
+    // ------------------------------------------------------------------
+
+    // A CONTROL frame that would mask every group, reset the MISR and compare it with zero
+    function void blocked_control_frame(ref nibble_t nibbles[$]);
+      sc_model_stream_clear();
+      sc_model_ctl_clear();
+      sc_model_ctl_mask(16'hffff);
+      sc_model_ctl_misr_reset();
+      sc_model_ctl_expect(64'h0);
+      if (sc_model_build_control(0, 0) < 0) $fatal(1, "%s: CONTROL build failed", test_name);
+      nibbles.delete();
+      for (int i = 0; i < sc_model_stream_length(); i++)
+      nibbles.push_back(nibble_t'(sc_model_stream_nibble(i)));
+      sc_model_stream_clear();
+    endfunction
+
+    // Hold each nibble on the channels for two cycles, as a tester does
+    task drive_channels(input nibble_t nibbles[$]);
+      foreach (nibbles[i]) begin
+        @(posedge vif.clk);
+        #1ns;
+        fif.chan = nibbles[i];
+        @(posedge vif.clk);
+      end
+      @(posedge vif.clk);
+      #1ns;
+      fif.chan = NIB_IDLE;
+    endtask
+
+    task config_write_error(input string what, input logic [REG_ADDR_WIDTH-1:0] addr,
+                            input logic [31:0] wdata, output bit error);
+      logic [31:0] rdata;
+      tap.reg_access(IR_CONFIG, 1'b1, addr, wdata, rdata, error);
+      $display("%s: %s, CONFIG write %h <= %h, error bit %b", test_name, what, addr, wdata, error);
+    endtask
+
+    task expect_config_error(input string what, input logic [REG_ADDR_WIDTH-1:0] addr,
+                             input logic [31:0] wdata, input bit expected_error);
+      bit error;
+      config_write_error(what, addr, wdata, error);
+      if (error !== expected_error)
+        $fatal(1, "%s: %s: error bit %b, expected %b", test_name, what, error, expected_error);
+    endtask
+
+    task expect_refused_flag(input string what, input bit expected_flag);
+      logic [STATUS_DR_WIDTH-1:0] status;
+      config_status(status);
+      $display("%s: %s: STATUS refused %b owned %b compare done %b fail %b", test_name, what,
+               status[CONFIG_STATUS_REFUSED], status[CONFIG_STATUS_OWNED],
+               status[CONFIG_STATUS_COMPARE_DONE], status[CONFIG_STATUS_FAIL]);
+      if (status[CONFIG_STATUS_REFUSED] !== expected_flag || status[CONFIG_STATUS_OWNED] ||
+          status[CONFIG_STATUS_COMPARE_DONE] || status[CONFIG_STATUS_FAIL])
+        $fatal(
+            1,
+            "%s: %s: STATUS %h, expected refused %b and no ownership, compare or fail",
+            test_name,
+            what,
+            status[15:0],
+            expected_flag
+        );
+    endtask
+
+    // Fail unless the CUT is still being loaded by plan entry e
+    task expect_in_entry(input int e, input string what);
+      if (cut.no_load_yet || cut.load_entry != e || fif.quiesce_req !== 1'b1)
+        $fatal(1, "%s: %s did not fall in %s", test_name, what, cut.plan[e].describe());
+    endtask
+
+    // CTRL.CLEAR, MASK writes and CONTROL frames while the run holds the path
+    task test_tester_blocked();
+      logic [STATUS_DR_WIDTH-1:0] status;
+      logic [31:0] mask;
+      logic [3:0] capture;
+      bit clear_error;
+      bit mask_error;
+      nibble_t frame[$];
+      blocked_control_frame(frame);
+
+      // Run 1: CTRL.CLEAR and a MASK write in session 1, results checked first
+      setup_three(30, 120, 10, 1'b1);
+      run_over = 1'b0;
+      fork
+        watch_run();
+      join_none
+      start_by_ctrl();
+      wait_load(1, 3, 4);
+      config_write_error("CTRL.CLEAR during the run", CFG_CTRL, CONFIG_CLEAR, clear_error);
+      config_write_error("MASK during the run", CFG_MASK, 32'hffff, mask_error);
+      tap.config_read(CFG_MASK, mask);
+      if (mask != 32'(sessions[1].mask))
+        $fatal(
+            1, "%s: MASK reads %h in session 1, its mask is %h", test_name, mask, sessions[1].mask
+        );
+      expect_in_entry(1, "the CONFIG writes");
+      wait_run_end();
+      check_end();
+      if (!clear_error || !mask_error)
+        $fatal(
+            1,
+            "%s: error bits %b (CTRL.CLEAR) and %b (MASK), both writes must be refused",
+            test_name,
+            clear_error,
+            mask_error
+        );
+      expect_refused_flag("after CTRL.CLEAR and MASK", 1'b1);
+
+      // Once the path is released, CTRL.CLEAR is accepted and clears the flag and the MISR
+      expect_config_error("CTRL.CLEAR after the run", CFG_CTRL, CONFIG_CLEAR, 1'b0);
+      expect_refused_flag("after the accepted CTRL.CLEAR", 1'b0);
+      config_status(status);
+      if (status[CONFIG_STATUS_SIGNATURE+:64] != 64'h0)
+        $fatal(
+            1, "%s: signature %h after CTRL.CLEAR", test_name, status[CONFIG_STATUS_SIGNATURE+:64]
+        );
+
+      // Run 2: the CONTROL frame through CWDATA, then on the channels
+      predict_run();
+      run_over = 1'b0;
+      fork
+        watch_run();
+      join_none
+      start_by_ctrl();
+      wait_load(1, 2, 4);
+      tap.cwdata_stream(frame, -1, capture);
+      tap.cwdata_flags(capture);
+      expect_in_entry(1, "the CWDATA frame");
+      $display("%s: CONTROL frame of %0d nibbles through CWDATA, capture bits %b", test_name,
+               frame.size(), capture);
+      if (capture[CWDATA_OWNED] || !capture[CWDATA_OVERRUN])
+        $fatal(1, "%s: CWDATA capture %b, expected not owned and overrun", test_name, capture);
+      expect_refused_flag("after the CWDATA frame", 1'b0);
+      expect_config_error("CTRL.CHAN_EN during the run", CFG_CTRL, CONFIG_CHAN_EN, 1'b0);
+      drive_channels(frame);
+      expect_in_entry(1, "the channel frame");
+      $display("%s: CONTROL frame of %0d nibbles on the channels at cycle %0d", test_name,
+               frame.size(), pins.cycle);
+      expect_refused_flag("after the channel frame", 1'b1);
+      wait_run_end();
+      check_end();
+      tap.config_read(CFG_MASK, mask);
+      if (mask != 32'(sessions[2].mask))
+        $fatal(
+            1,
+            "%s: MASK reads %h after the run, the last session's mask is %h",
+            test_name,
+            mask,
+            sessions[2].mask
+        );
+      expect_refused_flag("after the run", 1'b1);
+      tap.config_write(CFG_CTRL, 32'h0);
+    endtask
+
+    // ------------------------------------------------------------------
     // Register file
     // ------------------------------------------------------------------
 
@@ -2731,6 +2892,7 @@ package tb_lbist_tests_pkg;
         "alarm_at_start": test_alarm_at_start();
         "refused": test_refused();
         "ate_en_during_run": test_ate_en_during_run();
+        "tester_blocked": test_tester_blocked();
         "regs_reset": test_regs_reset();
         "regs_pslverr": test_regs_pslverr();
         "regs_range": test_regs_range();
