@@ -1170,25 +1170,31 @@ int sc_model_push_nibble(int nibble) {
   }
 }
 
+/* A LINEAR frame cut short: the rest of its load runs with zero slices */
+static void abort_linear(void) {
+  uint64_t zero[2] = {0, 0};
+  if (model.state == PARSE_LINEAR_WARMUP) {
+    model.count = 0;
+  }
+  if (model.state != PARSE_LINEAR_CRC) {
+    for (int shift = model.count; shift < model.chain_len; shift++) {
+      load_shift(shift, zero);
+    }
+    finish_unload();
+    snapshot_load();
+  }
+  load_error();
+}
+
 /* A TAP reset aborts the frame in flight */
 void sc_model_tap_abort(void) {
-  uint64_t zero[2] = {0, 0};
   switch (model.state) {
     case PARSE_IDLE:
       return;
     case PARSE_LINEAR_WARMUP:
-      model.count = 0;
-      /* fall through */
     case PARSE_LINEAR_LOAD:
-      for (int shift = model.count; shift < model.chain_len; shift++) {
-        load_shift(shift, zero);
-      }
-      finish_unload();
-      snapshot_load();
-      load_error();
-      return;
     case PARSE_LINEAR_CRC:
-      load_error();
+      abort_linear();
       return;
     case PARSE_CONTROL_LENGTH:
     case PARSE_CONTROL_PAYLOAD:
@@ -1201,6 +1207,34 @@ void sc_model_tap_abort(void) {
       return;
     default:
       frame_error();
+      return;
+  }
+}
+
+/*
+ * An input FIFO overflow ends the frame in flight as a load error. Outside a
+ * load nothing is shifted, so a CONTROL or RESUME frame leaves the next
+ * unload as it was. Between frames it only sets the overrun flag, which the
+ * model does not keep.
+ */
+void sc_model_overflow(void) {
+  int keep;
+  switch (model.state) {
+    case PARSE_IDLE:
+      return;
+    case PARSE_LINEAR_WARMUP:
+    case PARSE_LINEAR_LOAD:
+    case PARSE_LINEAR_CRC:
+      abort_linear();
+      return;
+    case PARSE_CODEWORD_HEADER:
+    case PARSE_CODEWORD_PAYLOAD:
+      cw_error();
+      return;
+    default:
+      keep = model.no_response;
+      load_error();
+      model.no_response = keep;
       return;
   }
 }

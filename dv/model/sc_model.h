@@ -77,6 +77,7 @@ void sc_model_take_path(void);
 void sc_model_set_mask(int mask);
 void sc_model_clear(void);
 void sc_model_tap_abort(void);
+void sc_model_overflow(void);
 
 /* Circuit under test, cell 0 at the scan-in end */
 void sc_model_cut_clear(void);

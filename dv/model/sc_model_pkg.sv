@@ -64,6 +64,7 @@ package sc_model_pkg;
   import "DPI-C" function void sc_model_set_mask(input int mask);
   import "DPI-C" function void sc_model_clear();
   import "DPI-C" function void sc_model_tap_abort();
+  import "DPI-C" function void sc_model_overflow();
 
   // Circuit under test
   import "DPI-C" function void sc_model_cut_clear();

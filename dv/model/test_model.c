@@ -643,6 +643,72 @@ static void test_x_and_abort(void) {
   CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 0);
 }
 
+/*
+ * An input FIFO overflow: in a LINEAR load as a TAP abort, in a CONTROL or
+ * RESUME frame a load error that leaves the next unload as it was, between
+ * frames nothing the model keeps.
+ */
+static void test_overflow(void) {
+  /* The first seven nibbles of the MASK 16'h1234 frame of test_control */
+  static const int control_start[7] = {0xa, 0, 0, 6, 3, 0xa, 1};
+  long long reference;
+  printf("input FIFO overflow in every frame type\n");
+
+  /* Reference: three patterns with a visible defect, no error */
+  small_setup(1);
+  sc_model_cut_set_defect(5, 1, 1);
+  zero_linear(SC_MASK_HOLD, 0);
+  zero_linear(SC_MASK_HOLD, 0);
+  zero_linear(SC_MASK_HOLD, 0);
+  reference = sc_model_signature();
+  CHECK(reference != 0, "the defect does not reach the MISR");
+
+  /* Overflow in a CONTROL payload: nothing committed, P1's response kept */
+  small_setup(1);
+  sc_model_cut_set_defect(5, 1, 1);
+  zero_linear(SC_MASK_HOLD, 0);
+  zero_linear(SC_MASK_HOLD, 0);
+  push_nibbles(control_start, 7);
+  sc_model_overflow();
+  CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), 1);
+  CHECK_EQ(sc_model_status(SC_ST_CONTROL_ERROR_COUNT), 0);
+  CHECK_EQ(sc_model_status(SC_ST_FRAME_ERROR_COUNT), 0);
+  CHECK_EQ(sc_model_status(SC_ST_CONTROL_COMMIT_COUNT), 0);
+  CHECK_EQ(sc_model_status(SC_ST_CAPTURE_COUNT), 2);
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+  CHECK_EQ(sc_model_status(SC_ST_IN_FRAME), 0);
+  CHECK_EQ(sc_model_status(SC_ST_MASK), 0);
+  resume_now();
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 0);
+  zero_linear(SC_MASK_HOLD, 0);
+  CHECK_EQ(sc_model_signature(), reference);
+
+  /* Overflow in a RESUME frame, then in its resend between frames */
+  sc_model_push_nibble(0xc);
+  sc_model_push_nibble(0x0);
+  sc_model_overflow();
+  CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), 2);
+  CHECK_EQ(sc_model_status(SC_ST_FRAME_ERROR_COUNT), 0);
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+  resume_now();
+  sc_model_overflow();
+  CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), 2);
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 0);
+
+  /* Overflow in a LINEAR load: zero slices, as the TAP abort of the same load */
+  small_setup(1);
+  sc_model_cut_set_defect(5, 1, 1);
+  zero_linear(SC_MASK_HOLD, 0);
+  zero_linear(SC_MASK_HOLD, 0);
+  sc_model_push_nibble(0x3);
+  sc_model_push_nibble(0);
+  sc_model_push_nibble(0);
+  sc_model_overflow();
+  CHECK_EQ(sc_model_signature(), 0xa000a0a);
+  CHECK_EQ(sc_model_status(SC_ST_LOAD_ERROR_COUNT), 1);
+  CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
+}
+
 static void test_outputs(void) {
   uint8_t unload[SC_NUM_CHAINS];
   int loaded[SC_NUM_CHAINS][2];
@@ -1138,6 +1204,7 @@ int main(void) {
   test_misr();
   test_compare();
   test_x_and_abort();
+  test_overflow();
   test_outputs();
   test_saturation();
   test_encoder();
