@@ -501,8 +501,8 @@ owns the path. Otherwise they are ignored. Sampled nibbles wait in a 16-nibble
 input FIFO, sized in the section "Buffers" of the CODEWORD frame. An overflow
 inside a LINEAR load is a load error, an overflow elsewhere in a frame is a
 load error that leaves the next unload as it was (a CODEWORD frame follows the
-section "Errors in a CODEWORD frame"), and an overflow between frames sets the
-overrun flag.
+section "Errors in a CODEWORD frame"), and an overflow between frames, in
+resume wait included, sets the overrun flag.
 
 Stream format
 -------------

@@ -44,9 +44,6 @@ Limits and weaknesses
    * - Equivalence of mutant M10
      - The equivalence that waives M10 was shown with a hand-run eqy check,
        which is not yet a make target.
-   * - Protocol test case ``overflow_in_control``
-     - Not written, because an input FIFO overflow inside a CONTROL payload
-       cannot be forced from the pins without a testbench hook.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a

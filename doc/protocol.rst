@@ -301,10 +301,14 @@ What the models leave out
 Test cases
 ----------
 
-Every counterexample above becomes a top-level test. Four are written and
-pass. ``top-short-overflow_in_control`` is not written, because an overflow
-of the input FIFO inside a CONTROL payload cannot be forced from the pins
-without a testbench hook. In ``top-short-resume_hunt`` the resent P1 also
+Every counterexample above becomes a top-level test, and all five pass. A
+stream that meets the rate rule never overflows the input FIFO inside a
+CONTROL payload, so ``top-short-overflow_in_control`` forces the overflow in
+the testbench: it holds the link from the channel FIFO to the receiver after
+the tenth nibble of C0 until the FIFO is full, and releases it in the cycle of
+the sample that overflows, so exactly one nibble is lost. The model takes the
+nibbles the receiver took, then the overflow, then the rest of the frame
+without the lost nibble. In ``top-short-resume_hunt`` the resent P1 also
 starts a false RESUME, so the frame error count rises by two, on which the
 RTL and the model agree. Each test streams the frames from the tester's side
 and checks STATUS, the MISR and every compare against the reference model.
@@ -323,11 +327,14 @@ and checks STATUS, the MISR and every compare against the reference model.
        shifts and the resent P1 load is unloaded masked. Both compares pass,
        capture count 3, commit count 2.
    * - ``top-short-overflow_in_control``
-     - Channel source. P0, P1, then C0 with an input FIFO overflow inside its
-       payload, then 12 IDLE nibbles, RESUME (2, 0), C0, P2 and C1.
-     - One load error, C0 not committed the first time. P1's response enters
-       the MISR during P2's load, not masked. Both compares pass, commit
-       count 2.
+     - Channel source. P0, P1, then C0 (compare, MISR_RESET and MASK) with an
+       input FIFO overflow inside its payload, then 12 IDLE nibbles, RESUME
+       (2, 0), C0, P2 and C1.
+     - One load error and no control error, overrun or shift after the
+       overflow. C0 is not committed the first time, so the commit count, the
+       compare flags and the mask register are unchanged and resume wait is
+       set. P1's response enters the MISR during P2's load, not masked. Both
+       compares pass, capture count 3, commit count 2.
    * - ``top-short-stale_resume``
      - P0, P1, a bad header nibble (``4'h1``), 12 IDLE nibbles, RESUME
        (2, 0), C0, then 12 IDLE nibbles, RESUME (2, 0) and C0 again, then

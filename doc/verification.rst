@@ -56,7 +56,9 @@ a re-run against a checkpoint table.
        ``16'h29b1``, ring and MISR steps, frames, error paths, saturation),
        the RESUME CRC (``16'hcc9c`` for zero counts, every single-bit CRC
        error and the former check nibble refused), a retry on both sides of
-       the capture count wrap, and the compactor outputs of each shift
+       the capture count wrap, an input FIFO overflow in a LINEAR load, a
+       CONTROL and a RESUME frame and between frames, and the compactor
+       outputs of each shift
    * - ``model-lbist``
      - the session model's self-test, then short sessions against a plain
        Python reference written from the specification, which must give the
@@ -230,9 +232,11 @@ top`` runs them all.
    * - ``top-short-cw_long_run``, ``top-short-cw_random_mix``
      - 2,048-bit runs at the channel rate, and random mixes of every frame
        type with errors and source changes
-   * - ``top-short-abort_zero_fill``, ``top-short-stale_resume``,
-       ``top-short-resume_after_commit``, ``top-short-resume_hunt``
-     - the cases that the protocol models found
+   * - ``top-short-abort_zero_fill``, ``top-short-overflow_in_control``,
+       ``top-short-stale_resume``, ``top-short-resume_after_commit``,
+       ``top-short-resume_hunt``
+     - the cases that the protocol models found. The overflow of the channel
+       FIFO is forced by holding the link to the receiver (dv/tb/sc_tb_stall.sv)
    * - ``top-short-false_resume``
      - after a load error, a CODEWORD frame in flight whose payload holds two
        IDLE nibbles, a RESUME header, the current capture and commit counts

@@ -10,5 +10,6 @@ dv/tb/sc_chan_bfm.sv
 dv/tb/sc_cut_model.sv
 dv/tb/sc_func_model.sv
 dv/tb/sc_tb_checks.sv
+dv/tb/sc_tb_stall.sv
 dv/tb/tb_top.sv
 dv/common/tb_fault_check.sv

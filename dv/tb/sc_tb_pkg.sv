@@ -282,9 +282,34 @@ package sc_tb_pkg;
     endfunction
   endclass
 
+  // Stall of the receiver's nibble link, which overflows the channel FIFO
+  class link_stall;
+    // Set by the test: stall after this many taken nibbles, counted from the
+    // first one other than IDLE after arming
+    bit armed;
+    int after;
+
+    // Reported by the stall: nibbles taken before the overflow, cycles held,
+    // overflows seen up to 64 cycles after the release
+    int taken;
+    int held_cycles;
+    int overflows;
+    bit done;
+
+    function void arm(int count);
+      armed       = 1'b1;
+      after       = count;
+      taken       = 0;
+      held_cycles = 0;
+      overflows   = 0;
+      done        = 1'b0;
+    endfunction
+  endclass
+
   cut_chains cut;
   scoreboard sb;
   chan_queue chan;
+  link_stall stall;
 
   // Set by the tests that check the CUT reset after a core reset
   bit check_cut_reset;

@@ -41,8 +41,98 @@ package sc_tb_rx_tests_pkg;
         "resume_soak": test_resume_soak(60);
         "capture_wrap": test_capture_wrap();
         "diag_mode": test_diag_mode();
+        "overflow_in_control": test_overflow_in_control();
         default: $fatal(1, "unknown test %s", name);
       endcase
+    endtask
+
+    // P0, P1, C0 with an input FIFO overflow in its payload, 12 IDLE nibbles,
+    // RESUME (2, 0), C0, P2 and C1. The overflow is forced by holding the link
+    // from the channel FIFO to the receiver, which a stream that meets the rate
+    // rule never does.
+    task test_overflow_in_control();
+      localparam int STALL_AFTER = 9;
+      localparam int STALL_LIMIT = 4000;
+      localparam int CONTROL_HEAD = 5;
+      localparam int CRC_NIBBLES = 4;
+      nibble_t c0[$];
+      nibble_t taken_part[$];
+      nibble_t dropped_part[$];
+      longint shifts_before;
+      int lost;
+      int waited;
+      take_path(1'b1, load_length, WARMUP_LENGTH);
+      add_linear(MODEL_MASK_HOLD, seed_base + 0, 0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 1, 0);
+      send();
+      wait_done();
+      check_status("after P0 and P1");
+
+      // C0 compares, resets the MISR and sets a mask, so a commit shows in the mask register
+      sc_model_ctl_clear();
+      sc_model_ctl_expect(sc_model_good_signature());
+      sc_model_ctl_misr_reset();
+      sc_model_ctl_mask(16'h0f00);
+      if (sc_model_build_control(0, 0) < 0) $fatal(1, "%s: CONTROL build failed", test_name);
+      sb.take_stream(c0);
+
+      // Send C0 with the link held after STALL_AFTER of its nibbles
+      shifts_before = cut.shifts;
+      stall.arm(STALL_AFTER);
+      chan.push(c0);
+      waited = 0;
+      while (!stall.done) begin
+        @(posedge vif.clk);
+        waited++;
+        if (waited > STALL_LIMIT) $fatal(1, "%s: the stall never released", test_name);
+      end
+      lost = STALL_AFTER + 16;
+      $display("%s: %0d of %0d C0 nibbles taken, nibble %0d lost, %0d overflows", test_name,
+               stall.taken, c0.size(), lost, stall.overflows);
+      if (stall.overflows != 1 || stall.taken != STALL_AFTER + 1)
+        $fatal(
+            1,
+            "%s: %0d overflows with %0d nibbles taken, expected one after %0d",
+            test_name,
+            stall.overflows,
+            stall.taken,
+            STALL_AFTER + 1
+        );
+      if (stall.taken <= CONTROL_HEAD || lost >= c0.size() - CRC_NIBBLES)
+        $fatal(1, "%s: the overflow is not inside the payload of C0", test_name);
+
+      // The model takes what the receiver took, the overflow, then the rest without the lost nibble
+      foreach (c0[i]) begin
+        if (i < stall.taken) taken_part.push_back(c0[i]);
+        else if (i != lost) dropped_part.push_back(c0[i]);
+      end
+      sb.feed(taken_part);
+      sc_model_overflow();
+      sb.feed(dropped_part);
+      wait_done();
+      check_status("after the overflow");
+      expect_model("load error count", ST_LOAD_ERROR_COUNT, 1);
+      expect_model("control error count", ST_CONTROL_ERROR_COUNT, 0);
+      expect_model("commit count", ST_CONTROL_COMMIT_COUNT, 0);
+      expect_model("capture count", ST_CAPTURE_COUNT, 2);
+      expect_model("resume wait", ST_RESUME_WAIT, 1);
+      expect_model("compare done", ST_COMPARE_DONE, 0);
+      check_mask_register();
+      if (cut.shifts != shifts_before)
+        $fatal(1, "%s: %0d shifts after the overflow", test_name, cut.shifts - shifts_before);
+
+      // Resume and send C0 again, then P2 and C1
+      add_resume_after(RESUME_IDLES, 2, 0);
+      send();
+      send_nibbles(c0);
+      add_linear(MODEL_MASK_HOLD, seed_base + 2, 0);
+      send();
+      add_compare(1'b0);
+      send();
+      check_protocol_end(3, 2);
+      expect_model("load error count", ST_LOAD_ERROR_COUNT, 1);
+      expect_model("compacted responses", ST_COMPACTED_COUNT, 2);
+      check_mask_register();
     endtask
 
     // Count the cycles with o_resp[0] low, from its first rise until the watch stops

@@ -126,6 +126,8 @@ module tb_top
       .i_irq        (irq)
   );
 
+  sc_tb_stall u_stall (.i_clk(clk));
+
   sc_tb_checks u_checks (
       .i_clk        (clk),
       .i_rst_n      (tb_if.rst_n),
@@ -147,9 +149,10 @@ module tb_top
     cut = new();
     for (int c = 0; c < NUM_CHAINS; c++) cut.len[c] = lengths[c];
     cut.clear();
-    sb   = new(cut);
+    sb = new(cut);
     chan = new();
-    tap  = new(tb_if, TCK_HALF);
+    stall = new();
+    tap = new(tb_if, TCK_HALF);
     test = new(tb_if, tap, LONG_CHAINS, lengths);
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no test selected, give +test=<name>");
     test.run(name);
