@@ -44,9 +44,6 @@ Limits and weaknesses
    * - Equivalence of mutant M10
      - The equivalence that waives M10 was shown with a hand-run eqy check,
        which is not yet a make target.
-   * - Protocol test case ``overflow_in_control``
-     - Not written, because an input FIFO overflow inside a CONTROL payload
-       cannot be forced from the pins without a testbench hook.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a
@@ -84,10 +81,6 @@ Limits and weaknesses
        ``capture_start_r`` drops or adds a capture pulse, which the stuck-at
        capture cannot see. The generated list in dv/campaign/results.rst has
        every case.
-   * - CTRL.CLEAR of the configuration registers during an LBIST run
-     - The clear reaches the MISR also while the LBIST manager holds the
-       path, so a tester that writes it during a run corrupts the session's
-       signature. The session then fails its compare, so no pass is reported.
    * - X in simulation
      - Verilator is two-state, so X cells are modelled as random values with
        an unknown flag in the model. A leak shows as a signature mismatch.
