@@ -502,6 +502,9 @@ package tb_lbist_pkg;
   // Withdraws the acknowledge while set
   bit quiesce_force_low;
 
+  // Acknowledges as soon as the request is high, for an acknowledge at edge 1
+  bit quiesce_ack_at_once;
+
   // Pin checks: the tester owns the path, expected settle and reset lengths
   bit tester_path;
   int expected_reset_cycles = 16;

@@ -294,6 +294,7 @@ package tb_lbist_tests_pkg;
       alarm_set             = 1'b0;
       quiesce_ack_delay     = 6;
       quiesce_force_low     = 1'b0;
+      quiesce_ack_at_once   = 1'b0;
       tester_path           = 1'b0;
       expected_reset_cycles = 16;
       expected_fall_settle  = 4;
@@ -1889,6 +1890,275 @@ package tb_lbist_tests_pkg;
     endtask
 
     // ------------------------------------------------------------------
+    // Requests that meet the quiesce handshake
+    // ------------------------------------------------------------------
+
+    localparam int ABORT_WAKE = 0;
+    localparam int ABORT_STOP = 1;
+
+    // Edges of the first request of a run, numbered as the pin monitor counts
+    // them, -1 until seen. Request edge n of the specification is monitor edge
+    // request_edge + n - 1.
+    longint request_edge;
+    longint request_fall_edge;
+    longint ack_edge;
+    longint wake_edge;
+    longint second_request_edge;
+    bit     sampling;
+    string  case_notes;
+
+    function void begin_sampling();
+      request_edge        = -1;
+      request_fall_edge   = -1;
+      ack_edge            = -1;
+      wake_edge           = -1;
+      second_request_edge = -1;
+      sampling            = 1'b1;
+    endfunction
+
+    // Read the pins in the low phase, where they hold what the next edge samples
+    task sample_request();
+      forever begin
+        longint edge_index;
+        @(negedge vif.clk);
+        if (!sampling) continue;
+        edge_index = pins.cycle + 1;
+        if (request_edge < 0 && fif.quiesce_req === 1'b1) request_edge = edge_index;
+        if (request_edge >= 0 && request_fall_edge < 0 && fif.quiesce_req !== 1'b1)
+          request_fall_edge = edge_index;
+        if (request_edge >= 0 && request_fall_edge < 0 && ack_edge < 0 && fif.quiesce_ack === 1'b1)
+          ack_edge = edge_index;
+        if (request_fall_edge >= 0 && second_request_edge < 0 && fif.quiesce_req === 1'b1)
+          second_request_edge = edge_index;
+        if (wake_edge < 0 && fif.wake_req === 1'b1) wake_edge = edge_index;
+      end
+    endtask
+
+    // Keep a failed check of one case, so a sweep reports every failing case
+    function void check_case(input bit condition, input string message);
+      if (condition) return;
+      case_notes = case_notes == "" ? message : {case_notes, "; ", message};
+    endfunction
+
+    function logic [31:0] report_word(expected_report_t r);
+      return {8'h0, 8'(r.window), 6'h0, 2'(r.diag), 1'b0, 3'(r.cause), 4'(r.result)};
+    endfunction
+
+    // Every RESULT as predicted, read over APB
+    task check_case_results();
+      logic [31:0] value;
+      foreach (expected[s]) begin
+        apb_read(session_word(s, LB_RESULT), value);
+        check_case(value == report_word(expected[s]), $sformatf(
+                   "RESULT of session %0d %h (%s, cause %0d), expected %h (%s, cause %0d)",
+                   s,
+                   value,
+                   result_name(
+                       int'(value[3:0])
+                   ),
+                   value[6:4],
+                   report_word(
+                       expected[s]
+                   ),
+                   result_name(
+                       expected[s].result
+                   ),
+                   expected[s].cause
+                   ));
+      end
+    endtask
+
+    // i_lbist_start rises after edge start_edge, so that the next edge samples it
+    task start_pin_after(input longint start_edge);
+      wait_cycle(start_edge);
+      fif.lbist_start = 1'b1;
+      fork
+        begin
+          cycles(3);
+          #1ns;
+          fif.lbist_start = 1'b0;
+        end
+      join_none
+    endtask
+
+    // Edges from the rise of i_lbist_start to request edge 1, in a run that passes
+    task measure_start_latency(output longint latency);
+      longint start_edge;
+      quiesce_ack_delay = 0;
+      predict_run();
+      begin_sampling();
+      run_over   = 1'b0;
+      start_edge = pins.cycle + 4;
+      start_pin_after(start_edge);
+      wait_run_end();
+      check_end();
+      latency = request_edge - start_edge;
+      $display("%s: request edge 1 comes %0d edges after i_lbist_start rose", test_name, latency);
+    endtask
+
+    // One run with the abort first sampled at request edge abort_at and the
+    // acknowledge at request edge ack_at
+    task abort_case(input int kind, input int abort_at, input int ack_at, input longint latency,
+                    output string notes);
+      string what;
+      string abort_name;
+      string scan_en_seen;
+      int cause;
+      longint start_edge;
+      longint abort_edge;
+      longint clock_stops;
+      logic [31:0] value;
+      abort_name = "CTRL.STOP";
+      if (kind == ABORT_WAKE) abort_name = "i_wake_req";
+      what = $sformatf("%s at request edge %0d, acknowledge at edge %0d", abort_name, abort_at,
+                       ack_at);
+      cause = kind == ABORT_WAKE ? CAUSE_WAKE : CAUSE_STOP;
+      quiesce_ack_at_once = ack_at == 1;
+      quiesce_ack_delay = ack_at == 1 ? -1 : ack_at - 2;
+      predict_run();
+      expect_abort(0, cause);
+      expected_session = -1;
+      clock_stops = pins.clock_stopped_before_ack;
+      begin_sampling();
+      run_over   = 1'b0;
+      start_edge = pins.cycle + 4;
+      abort_edge = start_edge + latency + abort_at - 1;
+      fork
+        start_pin_after(start_edge);
+        if (kind == ABORT_WAKE) begin
+          wait_cycle(abort_edge - 1);
+          fif.wake_req = 1'b1;
+        end else begin
+          apb_at(abort_edge, 1'b1, LB_CTRL, ctrl_bits | CTRL_STOP, value);
+        end
+      join
+      wait_run_end();
+      lower_wake();
+      cycles(8);
+
+      // The case must be the one planned
+      if (request_edge != start_edge + latency)
+        $fatal(
+            1,
+            "%s: %s: request edge 1 at %0d, the calibration gave %0d",
+            test_name,
+            what,
+            request_edge,
+            start_edge + latency
+        );
+      if (kind == ABORT_WAKE && wake_edge != abort_edge)
+        $fatal(
+            1,
+            "%s: %s: i_wake_req first sampled at %0d, planned %0d",
+            test_name,
+            what,
+            wake_edge,
+            abort_edge
+        );
+      if (ack_edge >= 0 && ack_edge - request_edge + 1 != ack_at)
+        $fatal(
+            1,
+            "%s: %s: acknowledge first sampled at request edge %0d",
+            test_name,
+            what,
+            ack_edge - request_edge + 1
+        );
+
+      case_notes = "";
+      check_case_results();
+      apb_read(LB_STATUS, value);
+      check_case(
+          !value[STATUS_BUSY] && value[STATUS_DONE] && value[STATUS_ABORTED] && !value[STATUS_FAIL],
+          $sformatf("STATUS %h, expected done and aborted", value));
+      check_case(request_fall_edge >= 0 && fif.quiesce_req === 1'b0,
+                 "o_quiesce_req still high when the run was reported done");
+      if (abort_at < ack_at) begin
+        check_case(!pins.interval_scan_en_rose, $sformatf(
+                   "o_scan_en rose at edge %0d", pins.scan_en_rise_cycle - request_edge + 1));
+        check_case(pins.cut_resets == 0 && cut.reset_pulses == 0, $sformatf(
+                   "o_cut_rst_n low for %0d CUT edges", cut.reset_pulses));
+        check_case(cut.shifts == 0 && cut.captures == 0, $sformatf(
+                   "%0d shift and %0d capture pulses", cut.shifts, cut.captures));
+        check_case(pins.clock_stopped_before_ack == clock_stops,
+                   "o_cut_clk stopped before the acknowledge");
+      end else begin
+        // The order is not specified here, but the CUT reset must match the scan enable
+        check_case(
+            pins.interval_scan_en_rose ? pins.cut_resets == 1 :
+                       pins.cut_resets == 0 && cut.reset_pulses == 0,
+            $sformatf(
+            "%0d CUT resets with o_scan_en %s",
+            pins.cut_resets,
+            pins.interval_scan_en_rose ? "risen" : "never risen"
+            ));
+        check_case(
+            cut.last_shift_cycle <= abort_edge + longint'(ABORT_LATENCY) &&
+                       cut.last_capture_cycle <= abort_edge + longint'(ABORT_LATENCY),
+            $sformatf(
+            "CUT pulse at edge %0d, after the abort",
+            cut.last_shift_cycle >
+                             cut.last_capture_cycle ? cut.last_shift_cycle - request_edge + 1 :
+                             cut.last_capture_cycle - request_edge + 1
+            ));
+      end
+      notes = case_notes;
+      scan_en_seen = "stayed low";
+      if (pins.interval_scan_en_rose)
+        scan_en_seen = $sformatf("rose at edge %0d", pins.scan_en_rise_cycle - request_edge + 1);
+      $display(
+          "%s: %s: request sampled low again at edge %0d, o_scan_en %s, %0d CUT reset edges: %s",
+          test_name, what, request_fall_edge - request_edge + 1, scan_en_seen, cut.reset_pulses,
+          notes == "" ? "as specified" : {"FAILED: ", notes});
+    endtask
+
+    // Wake request and STOP at request edges 0 to 4 against an acknowledge at
+    // edges 1 to 5. An abort seen before the acknowledge leaves the CUT untouched.
+    task test_abort_before_ack();
+      localparam int ACK_LAST = 5;
+      longint latency;
+      string failed[$];
+      int count;
+      setup_three(10, 10, 10, 1'b1);
+      fork
+        sample_request();
+      join_none
+      measure_start_latency(latency);
+      count = 0;
+      for (int kind = ABORT_WAKE; kind <= ABORT_STOP; kind++) begin
+        for (int abort_at = 0; abort_at <= 4; abort_at++) begin
+          for (int ack_at = 1; ack_at <= ACK_LAST; ack_at++) begin
+            string notes;
+
+            // An abort at or before the edge that samples the start is not in a run
+            if (latency + abort_at - 1 <= 1) begin
+              $display("%s: abort at request edge %0d comes with the start, left out", test_name,
+                       abort_at);
+              continue;
+            end
+            abort_case(kind, abort_at, ack_at, latency, notes);
+            count++;
+            if (notes != "")
+              failed.push_back($sformatf(
+                               "%s at edge %0d, acknowledge at edge %0d: %s",
+                               kind == ABORT_WAKE ? "wake" : "stop",
+                               abort_at,
+                               ack_at,
+                               notes
+                               ));
+          end
+        end
+      end
+      quiesce_ack_at_once = 1'b0;
+      sampling = 1'b0;
+      if (pins.functional_errors != 0)
+        failed.push_back($sformatf("%0d functional-mode pin errors", pins.functional_errors));
+      $display("%s: %0d cases, %0d failed", test_name, count, failed.size());
+      foreach (failed[i]) $display("%s: failed: %s", test_name, failed[i]);
+      if (failed.size() != 0)
+        $fatal(1, "%s: %0d of %0d cases failed", test_name, failed.size(), count);
+    endtask
+
+    // ------------------------------------------------------------------
     // Register file
     // ------------------------------------------------------------------
 
@@ -2731,6 +3001,7 @@ package tb_lbist_tests_pkg;
         "alarm_at_start": test_alarm_at_start();
         "refused": test_refused();
         "ate_en_during_run": test_ate_en_during_run();
+        "abort_before_ack": test_abort_before_ack();
         "regs_reset": test_regs_reset();
         "regs_pslverr": test_regs_pslverr();
         "regs_range": test_regs_range();
