@@ -28,6 +28,7 @@ package tb_lbist_tests_pkg;
 
   // Configuration side, through the CONFIG instruction
   localparam logic [31:0] CONFIG_ATE_EN = 32'h1;
+  localparam logic [31:0] CONFIG_CLEAR = 32'h8;
   localparam int CONFIG_STATUS_OWNED = 1;
   localparam int CONFIG_STATUS_FAIL = 3;
   localparam int CONFIG_STATUS_ALARM = 9;
@@ -631,6 +632,22 @@ package tb_lbist_tests_pkg;
       run_over = 1'b1;
       $display("%s: run ended at cycle %0d: %0d shifts, %0d captures, %0d loads checked",
                test_name, pins.cycle, cut.shifts, cut.captures, cut.checked_loads);
+    endtask
+
+    // Poll STATUS for at most bound cycles, for a test that reports a hung run itself
+    task poll_run_end(input int unsigned bound, output bit ended, output logic [31:0] status);
+      int unsigned waited;
+      waited = 0;
+      ended  = 1'b0;
+      forever begin
+        apb_read(LB_STATUS, status);
+        if (!status[STATUS_BUSY]) break;
+        if (waited > bound) return;
+        cycles(POLL_CYCLES);
+        waited += POLL_CYCLES + 3;
+      end
+      ended = 1'b1;
+      run_over = 1'b1;
     endtask
 
     // Mid-run reads: RUNNING, SESSION, RERUN, PROGRESS and CHECKPOINT
@@ -2158,6 +2175,219 @@ package tb_lbist_tests_pkg;
         $fatal(1, "%s: %0d of %0d cases failed", test_name, failed.size(), count);
     endtask
 
+    // Outcome of a run that meets the tester's request
+    localparam int MEET_RUN_FIRST = 0;
+    localparam int MEET_RUN_THEN_TESTER = 1;
+    localparam int MEET_TESTER_WINS = 2;
+    localparam int MEET_INCONSISTENT = 3;
+    localparam int MEET_RUN_EITHER = 4;
+
+    function string meet_name(int outcome);
+      case (outcome)
+        MEET_RUN_FIRST: return "run first, tester refused";
+        MEET_RUN_THEN_TESTER: return "run first, tester after its release";
+        MEET_TESTER_WINS: return "tester wins, run refused";
+        MEET_RUN_EITHER: return "run first, tester refused or after the run's release";
+        default: return "inconsistent";
+      endcase
+    endfunction
+
+    // Take the tester's ATE_EN back and clear its sticky flags
+    task withdraw_tester();
+      tap.config_write(CFG_CTRL, CONFIG_CLEAR);
+      while (fif.quiesce_req !== 1'b0) @(posedge vif.clk);
+      cycles(8);
+      tester_path = 1'b0;
+    endtask
+
+    // Owned and refused flags of the configuration STATUS once the path has settled
+    task tester_flags(output bit owned, output bit refused);
+      logic [STATUS_DR_WIDTH-1:0] status;
+      cycles(100);
+      config_status(status);
+      owned   = status[CONFIG_STATUS_OWNED];
+      refused = status[CONFIG_STATUS_REFUSED];
+    endtask
+
+    // QUIESCE_TIMEOUT = 1 and a CONFIG write of CTRL.ATE_EN against CTRL.START.
+    // Two requests meet in one cycle when each alone raises o_quiesce_req at the
+    // same edge, so the APB start is swept around the edge that makes the run's
+    // request coincide with the tester's.
+    task test_timeout_one_meets_tester();
+      localparam int OFFSET_FIRST = -3;
+      localparam int OFFSET_LAST = 3;
+      longint lbist_latency;
+      longint tester_latency;
+      longint tester_edge;
+      longint start_edge;
+      logic [31:0] value;
+      logic [REG_DR_WIDTH-1:0] result;
+      logic [31:0] status;
+      bit owned;
+      bit refused;
+      bit ended;
+      string failed[$];
+      int outcomes[$];
+      int switches;
+
+      place_x_cells();
+      set_session(0, 10, 32, 1'b1, 16'h0000);
+      compute_good();
+      quiesce_timeout = 1;
+      program_all();
+      quiesce_ack_delay = 0;
+      tap.select(IR_CONFIG);
+      fork
+        sample_request();
+      join_none
+
+      // The run alone: an acknowledge at edge 2 is too late
+      predict_run();
+      expect_abort(0, CAUSE_QUIESCE);
+      expected_session = -1;
+      begin_sampling();
+      run_over   = 1'b0;
+      start_edge = pins.cycle + 6;
+      apb_at(start_edge, 1'b1, LB_CTRL, ctrl_bits | CTRL_START, value);
+      wait_run_end();
+      lbist_latency = request_edge - start_edge;
+      $display("%s: the run alone: request edge 1 %0d edges after the START access, held %0d edges",
+               test_name, lbist_latency, request_fall_edge - request_edge);
+      if (request_fall_edge - request_edge != quiesce_timeout + 1)
+        $fatal(
+            1,
+            "%s: request held %0d edges for QUIESCE_TIMEOUT = 1",
+            test_name,
+            request_fall_edge - request_edge
+        );
+      if (pins.interval_scan_en_rose || pins.cut_resets != 0)
+        $fatal(1, "%s: the CUT was touched after a timeout", test_name);
+      check_end();
+
+      // The tester alone, its scan started just after an edge
+      tester_path = 1'b1;
+      tap.select(IR_CONFIG);
+      begin_sampling();
+      @(posedge vif.clk);
+      #1ns;
+      tester_edge = pins.cycle;
+      tap.access_scan(IR_CONFIG, {1'b0, 1'b1, CFG_CTRL, CONFIG_ATE_EN}, result);
+      tap.poll_done(IR_CONFIG, result);
+      tester_flags(owned, refused);
+      tester_latency = request_edge - tester_edge;
+      $display("%s: the tester alone: request edge 1 %0d edges after its scan began, owned %b",
+               test_name, tester_latency, owned);
+      if (!owned || refused) $fatal(1, "%s: the tester alone did not own the path", test_name);
+      withdraw_tester();
+
+      // Sweep the start across the tester's request
+      for (int offset = OFFSET_FIRST; offset <= OFFSET_LAST; offset++) begin
+        longint tester_request;
+        longint lbist_request;
+        int cause;
+        int outcome;
+        int wanted;
+        bit matched;
+        string edges;
+        string seen;
+        predict_run();
+        expected_session = -1;
+        tester_path = 1'b1;
+        tap.select(IR_CONFIG);
+        begin_sampling();
+        run_over = 1'b0;
+        @(posedge vif.clk);
+        #1ns;
+        tester_edge    = pins.cycle;
+        tester_request = tester_edge + tester_latency;
+        start_edge     = tester_request - lbist_latency + offset;
+        lbist_request  = start_edge + lbist_latency;
+        fork
+          tap.access_scan(IR_CONFIG, {1'b0, 1'b1, CFG_CTRL, CONFIG_ATE_EN}, result);
+          apb_at(start_edge, 1'b1, LB_CTRL, ctrl_bits | CTRL_START, value);
+        join
+        tap.poll_done(IR_CONFIG, result);
+        poll_run_end(run_cycle_bound(), ended, status);
+        tester_flags(owned, refused);
+        apb_read(session_word(0, LB_RESULT), value);
+        cause = int'(value[6:4]);
+        if (!ended)
+          $display(
+              "%s: start %0d cycles from the tie: run still busy with STATUS %h",
+              test_name,
+              offset,
+              status
+          );
+
+        // Classify from the pins and registers alone
+        if (!ended) outcome = MEET_INCONSISTENT;
+        else if (value[3:0] == RES_ABORTED && cause == CAUSE_REFUSED && owned && refused &&
+            request_edge == tester_request)
+          outcome = MEET_TESTER_WINS;
+        else if (value[3:0] == RES_ABORTED && cause == CAUSE_QUIESCE &&
+                 request_edge == lbist_request && request_fall_edge - request_edge == 2)
+          outcome = owned == refused ? MEET_INCONSISTENT : owned ? MEET_RUN_THEN_TESTER :
+              MEET_RUN_FIRST;
+        else outcome = MEET_INCONSISTENT;
+        outcomes.push_back(outcome);
+
+        // The tester wins a tie, and a run one cycle ahead still holds the path
+        wanted = offset >= 0 ? MEET_TESTER_WINS : offset == -1 ? MEET_RUN_FIRST : MEET_RUN_EITHER;
+        matched = outcome == wanted || (wanted == MEET_RUN_EITHER &&
+                                        (outcome == MEET_RUN_FIRST || outcome == MEET_RUN_THEN_TESTER));
+        edges = $sformatf("request sampled high from edge %0d", request_edge - tester_request);
+        if (request_fall_edge >= 0)
+          edges = {edges, $sformatf(" to %0d", request_fall_edge - tester_request - 1)};
+        if (second_request_edge >= 0)
+          edges = {edges, $sformatf(" and from %0d", second_request_edge - tester_request)};
+        if (!ended) edges = {edges, $sformatf(", run never ended (STATUS %h)", status)};
+        seen = $sformatf(
+            "%s, RESULT %h (%s, cause %0d), tester owned %b refused %b",
+            edges,
+            value,
+            result_name(
+                int'(value[3:0])
+            ),
+            cause,
+            owned,
+            refused
+        );
+        $display("%s: start %0d cycles from the tie: %s: %s%s", test_name, offset, seen, meet_name(
+                 outcome), matched ? "" : {", expected ", meet_name(wanted)});
+        if (!matched)
+          failed.push_back(
+              $sformatf(
+              "start %0d cycles from the tie: %s; expected %s", offset, seen, meet_name(wanted)));
+        withdraw_tester();
+
+        // A hung run ends with the tester's release or else with a core reset
+        if (!ended) begin
+          poll_run_end(run_cycle_bound(), ended, status);
+          $display("%s: after the tester's release the run is %s, STATUS %h", test_name,
+                   ended ? "over" : "busy", status);
+          if (!ended) begin
+            core_reset(8);
+            cycles(40);
+            program_all();
+          end
+        end
+      end
+
+      // The winner changes once along the sweep
+      switches = 0;
+      for (int i = 1; i < outcomes.size(); i++)
+        if ((outcomes[i] == MEET_TESTER_WINS) != (outcomes[i-1] == MEET_TESTER_WINS)) switches++;
+      if (switches != 1)
+        failed.push_back($sformatf("the winner changes %0d times along the sweep", switches));
+      sampling = 1'b0;
+      if (pins.functional_errors != 0)
+        failed.push_back($sformatf("%0d functional-mode pin errors", pins.functional_errors));
+      foreach (failed[i]) $display("%s: failed: %s", test_name, failed[i]);
+      if (failed.size() != 0)
+        $fatal(1, "%s: %0d of %0d checks failed", test_name, failed.size(), outcomes.size() + 1);
+      $display("%s: every start offset gives the specified owner", test_name);
+    endtask
+
     // ------------------------------------------------------------------
     // Register file
     // ------------------------------------------------------------------
@@ -3002,6 +3232,7 @@ package tb_lbist_tests_pkg;
         "refused": test_refused();
         "ate_en_during_run": test_ate_en_during_run();
         "abort_before_ack": test_abort_before_ack();
+        "timeout_one_meets_tester": test_timeout_one_meets_tester();
         "regs_reset": test_regs_reset();
         "regs_pslverr": test_regs_pslverr();
         "regs_range": test_regs_range();
