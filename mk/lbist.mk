@@ -14,7 +14,7 @@ LBIST_TESTS := session_pass four_sessions first_unload_flush status_irq signatur
 	wake_quiesce wake_load wake_pair wake_flush wake_compare wake_release watchdog stop \
 	dr5_quiesce_timeout alarm_mid_session alarm_at_start refused ate_en_during_run \
 	ack_drop regs_reset regs_pslverr regs_range regs_busy regs_table regs_apb_tap_meet regs_start_write \
-	regs_same_cycle abort_before_ack timeout_one_meets_tester \
+	regs_same_cycle abort_before_ack timeout_one_meets_tester tester_clear_during_run \
 	core_reset_mid trst_mid
 
 LBIST_TARGETS := $(addprefix lbist-,$(LBIST_TESTS))

@@ -29,6 +29,8 @@ package tb_lbist_tests_pkg;
   // Configuration side, through the CONFIG instruction
   localparam logic [31:0] CONFIG_ATE_EN = 32'h1;
   localparam logic [31:0] CONFIG_CLEAR = 32'h8;
+  localparam int CONFIG_STATUS_COMPARE_DONE = 2;
+  localparam int CONFIG_STATUS_CONTROL_ERROR = 6;
   localparam int CONFIG_STATUS_OWNED = 1;
   localparam int CONFIG_STATUS_FAIL = 3;
   localparam int CONFIG_STATUS_ALARM = 9;
@@ -2388,6 +2390,117 @@ package tb_lbist_tests_pkg;
       $display("%s: every start offset gives the specified owner", test_name);
     endtask
 
+    // A CONTROL frame through CWDATA and CTRL.CLEAR of the configuration
+    // registers during a session leave its signature and its PASS alone
+    task test_tester_clear_during_run();
+      localparam int CONTROL_PATTERN = 10;
+      localparam int CLEAR_PATTERN = 30;
+      string names[4] = '{
+          "no tester command",
+          "a CONTROL frame",
+          "CTRL.CLEAR",
+          "a CONTROL frame and CTRL.CLEAR"
+      };
+      nibble_t frame[$];
+      longint unchanged;
+      string failed[$];
+
+      place_x_cells();
+      set_session(0, 60, 32, 1'b1, 16'h0000);
+      compute_good();
+      program_all();
+
+      // Build a frame that unmasks the X groups, resets the MISR and compares
+      sc_model_stream_clear();
+      sc_model_ctl_clear();
+      sc_model_ctl_mask(0);
+      sc_model_ctl_misr_reset();
+      sc_model_ctl_expect(sessions[0].good_signature ^ 64'h1);
+      if (sc_model_build_control(0, 0) < 0) $fatal(1, "%s: CONTROL build failed", test_name);
+      sc_model_build_idle(4);
+      for (int i = 0; i < sc_model_stream_length(); i++)
+        frame.push_back(nibble_t'(sc_model_stream_nibble(i)));
+
+      foreach (names[c]) begin
+        bit control;
+        bit clear;
+        logic [31:0] value;
+        logic [31:0] rdata;
+        logic [3:0] flags;
+        logic [STATUS_DR_WIDTH-1:0] status;
+        longint signature;
+        bit error;
+        control = c == 1 || c == 3;
+        clear   = c == 2 || c == 3;
+        $display("%s: session with %s", test_name, names[c]);
+        predict_run();
+        run_over = 1'b0;
+        start_by_ctrl();
+        case_notes = "";
+
+        // Send the frame, then check that CWDATA dropped it for lack of ownership
+        if (control) begin
+          wait_load(0, CONTROL_PATTERN, 4);
+          $display("%s: CONTROL frame of %0d nibbles into CWDATA at cycle %0d", test_name,
+                   frame.size(), pins.cycle);
+          tap.cwdata_stream(frame, -1, flags);
+          tap.cwdata_flags(flags);
+          check_case(!flags[1] && flags[2], $sformatf(
+                     "CWDATA capture %b after the frame, expected not owned and overrun", flags));
+        end
+
+        // Write CTRL.CLEAR; its error bit is not checked, the specification leaves it open
+        if (clear) begin
+          wait_load(0, CLEAR_PATTERN, 4);
+          tap.reg_access(IR_CONFIG, 1'b1, CFG_CTRL, CONFIG_CLEAR, rdata, error);
+          $display("%s: CONFIG CTRL.CLEAR done at cycle %0d, in the load of pattern %0d",
+                   test_name, pins.cycle, cut.load_pattern);
+        end
+        if (cut.load_entry != 0 || cut.load_pattern >= sessions[0].patterns)
+          $fatal(1, "%s: the commands ended after the session's last load", test_name);
+        wait_run_end();
+
+        apb_read(session_word(0, LB_RESULT), value);
+        apb_read_signature(LB_SIGNATURE_LO, signature);
+        if (c == 0) unchanged = signature;
+        $display("%s: %s: RESULT %h (%s, cause %0d), SIGNATURE %h, model %h, without commands %h",
+                 test_name, names[c], value, result_name(int'(value[3:0])), value[6:4], signature,
+                 expected_signature, unchanged);
+        check_case(value == report_word(expected[0]), $sformatf(
+                   "RESULT %h (%s, cause %0d), expected PASS",
+                   value,
+                   result_name(
+                       int'(value[3:0])
+                   ),
+                   value[6:4]
+                   ));
+        check_case(signature == expected_signature && signature == unchanged, $sformatf(
+                   "SIGNATURE %h, model %h", signature, expected_signature));
+
+        // The dropped frame neither commits nor compares
+        if (c == 1) begin
+          config_status(status);
+          check_case(
+              status[103:96] == 0 && !status[CONFIG_STATUS_CONTROL_ERROR] &&
+                         !status[CONFIG_STATUS_COMPARE_DONE] && !status[CONFIG_STATUS_FAIL],
+              $sformatf(
+              "configuration STATUS %h, commit count %0d, expected no commit, compare or error",
+              status[15:0],
+              status[103:96]
+              ));
+        end
+        if (case_notes != "") begin
+          failed.push_back({names[c], ": ", case_notes});
+          $display("%s: %s: FAILED: %s", test_name, names[c], case_notes);
+        end else begin
+          check_end();
+        end
+      end
+      foreach (failed[i]) $display("%s: failed: %s", test_name, failed[i]);
+      if (failed.size() != 0)
+        $fatal(1, "%s: %0d of %0d sessions failed", test_name, failed.size(), $size(names));
+    endtask
+
     // ------------------------------------------------------------------
     // Register file
     // ------------------------------------------------------------------
@@ -3233,6 +3346,7 @@ package tb_lbist_tests_pkg;
         "ate_en_during_run": test_ate_en_during_run();
         "abort_before_ack": test_abort_before_ack();
         "timeout_one_meets_tester": test_timeout_one_meets_tester();
+        "tester_clear_during_run": test_tester_clear_during_run();
         "regs_reset": test_regs_reset();
         "regs_pslverr": test_regs_pslverr();
         "regs_range": test_regs_range();
