@@ -67,6 +67,7 @@ module tb_lbist_cut
             tb_lbist_pkg::cut.capture(cycle);
           end
           window_pulses++;
+          if (window_pulses == 2) tb_lbist_pkg::cut.second_pulse(cycle);
         end
       end
       o_chain_so = tb_lbist_pkg::cut.scan_out();

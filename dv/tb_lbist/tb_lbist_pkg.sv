@@ -85,6 +85,7 @@ package tb_lbist_pkg;
     int     entry;
     int     pattern;
     longint cycle;
+    longint second_cycle;
     longint load_start;
     int     pulses;
   endclass
@@ -355,12 +356,13 @@ package tb_lbist_pkg;
         );
       check_load(load_entry, load_pattern);
       apply_capture(load_pattern, r.run);
-      record            = new();
-      record.entry      = load_entry;
-      record.pattern    = load_pattern;
-      record.cycle      = cycle;
-      record.load_start = load_start;
-      record.pulses     = 0;
+      record              = new();
+      record.entry        = load_entry;
+      record.pattern      = load_pattern;
+      record.cycle        = cycle;
+      record.second_cycle = -1;
+      record.load_start   = load_start;
+      record.pulses       = 0;
       records.push_back(record);
       open_window = record;
       entry_captures[load_entry]++;
@@ -374,6 +376,11 @@ package tb_lbist_pkg;
         next_pattern = load_pattern + 1;
       end
       load_pending = 1'b1;
+    endfunction
+
+    // Second pulse of the open capture window
+    function void second_pulse(longint cycle);
+      if (open_window != null) open_window.second_cycle = cycle;
     endfunction
 
     // Close a capture window and check its pulse count

@@ -1429,7 +1429,7 @@ package tb_lbist_tests_pkg;
         longint launch;
         longint period;
         longint raise;
-        int records_before;
+        capture_record last;
         $display("%s: wake seen %0d edges from the launch edge", test_name, offsets[i]);
         setup_three(30, 10, 10, 1'b1);
         run_over = 1'b0;
@@ -1440,7 +1440,6 @@ package tb_lbist_tests_pkg;
         raise  = launch + offsets[i] - 1;
         wait_cycle(raise);
         #3ns;
-        records_before = cut.records.size();
         expect_abort(0, CAUSE_WAKE);
         raise_wake($sformatf("for launch cycle %0d", launch));
         wait_run_end();
@@ -1459,6 +1458,33 @@ package tb_lbist_tests_pkg;
         if (cut.records.size() == 13 && cut.records[12].pulses != 2)
           $fatal(1, "%s: %0d pulses in the last window", test_name, cut.records[12].pulses);
         check_stopped(launch + 1, "the pair of pattern 12");
+
+        // Both pulses on consecutive cycles, then one controlled CUT reset of full length
+        last = cut.records[cut.records.size()-1];
+        if (last.second_cycle != last.cycle + 1)
+          $fatal(
+              1,
+              "%s: capture pulse of pattern %0d at cycle %0d, launch at %0d",
+              test_name,
+              last.pattern,
+              last.second_cycle,
+              last.cycle
+          );
+        if (pins.cut_resets != 1 || cut.reset_pulses != reset_cycles ||
+            pins.cut_reset_fall_cycle <= last.second_cycle)
+          $fatal(
+              1,
+              "%s: %0d CUT resets of %0d CUT edges from cycle %0d, expected one of %0d after the capture pulse at %0d",
+              test_name,
+              pins.cut_resets,
+              cut.reset_pulses,
+              pins.cut_reset_fall_cycle,
+              reset_cycles,
+              last.second_cycle
+          );
+        $display("%s: pair at cycles %0d and %0d, CUT reset from cycle %0d for %0d edges",
+                 test_name, last.cycle, last.second_cycle, pins.cut_reset_fall_cycle,
+                 cut.reset_pulses);
         expected_session = 0;
         check_end();
         start_test();
