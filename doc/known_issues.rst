@@ -32,6 +32,23 @@ Failing tests and missed targets
        slack of the core clock is -0.56 ns, all of it at the macro's data,
        address and enable pins (``make synth``). The hold repair of the layout
        flow is where these paths get their delay.
+   * - ``make lbist-abort_before_ack``
+     - A wake request or STOP seen at request edge 0, 1 or 2 does not stop an
+       acknowledge at any later edge up to edge 3, and a STOP seen one edge
+       before the acknowledge is too late at every edge tested. Scan enable
+       then rises one edge after the acknowledge and the controlled reset
+       sequence runs, although the abort came before the acknowledge. 14 of
+       the 50 runs fail this way.
+   * - ``make lbist-timeout_one_meets_tester``
+     - With QUIESCE_TIMEOUT = 1, a run whose request meets the tester's in the
+       same cycle ends with cause QUIESCE instead of REFUSED, while the tester
+       takes the path. A run that times out three cycles before the tester
+       asks stays busy in its release state until the tester gives the path
+       back.
+   * - ``make lbist-tester_clear_during_run``
+     - CTRL.CLEAR of the configuration registers reaches the MISR also while
+       the LBIST manager holds the path, so the session fails its compare with
+       cause MISMATCH. No pass is reported.
 
 Limits and weaknesses
 ---------------------
@@ -62,16 +79,6 @@ Limits and weaknesses
      - The 256 x 64 table carries no parity. A corrupted entry can only move
        the reported failing window, because PASS and FAIL come from the
        session's expected signature.
-   * - Wake request or stop in the first two cycles of a quiesce request
-     - If the acknowledge comes at the first or second edge of
-       ``o_quiesce_req`` and a wake request or stop arrived in the first
-       cycle of the request, scan enable can rise before the abort takes
-       effect, and the controlled reset sequence then runs. The
-       specification says that an abort before the acknowledge leaves the
-       CUT untouched.
-   * - Quiesce timeout of one cycle against a tester request
-     - With QUIESCE_TIMEOUT = 1, a run whose request meets the tester's in
-       the same cycle ends with cause QUIESCE instead of REFUSED.
    * - Flips that end in a reported pass
      - The fault-injection campaign (``make fault-campaign``) meets its
        target, but 14 flips that changed the outcome still ended in a
@@ -84,10 +91,6 @@ Limits and weaknesses
        ``capture_start_r`` drops or adds a capture pulse, which the stuck-at
        capture cannot see. The generated list in dv/campaign/results.rst has
        every case.
-   * - CTRL.CLEAR of the configuration registers during an LBIST run
-     - The clear reaches the MISR also while the LBIST manager holds the
-       path, so a tester that writes it during a run corrupts the session's
-       signature. The session then fails its compare, so no pass is reported.
    * - X in simulation
      - Verilator is two-state, so X cells are modelled as random values with
        an unknown flag in the model. A leak shows as a signature mismatch.

@@ -301,7 +301,7 @@ LBIST testbench
 The LBIST manager is verified at the pins of ``sc_top`` by its own testbench
 in dv/tb_lbist, built once with Verilator (``make lbist-build``) and run once
 per test with ``+test=<name>``. Every test is a make target ``lbist-<name>``,
-and ``make lbist`` runs all 37 of them and prints the number passed and
+and ``make lbist`` runs all 40 of them and prints the number passed and
 failed. The build uses 128 unequal chains of 16 to 28 cells, and sessions load
 them with L from 28 to 32, so the per-chain cut-off of the unload is exercised
 in every session.
@@ -312,8 +312,8 @@ The testbench contains:
   wait state and returns ``PSLVERR`` to the test;
 - the TAP bus-functional model of dv/tb for LBIST, CONFIG and STATUS scans;
 - a functional side that acknowledges the quiesce request after a
-  programmable delay or never, and drivers for ``i_wake_req`` and
-  ``i_lbist_start``;
+  programmable delay, in the cycle the request rises, or never, and drivers
+  for ``i_wake_req`` and ``i_lbist_start``;
 - a CUT model whose capture applies the model's capture function and the
   defects scheduled by pattern and run, with X cells in groups that every
   session masks;
@@ -426,7 +426,9 @@ of *Design review*.
        the flush, in the fall settle and in the CUT reset of the release
    * - ``lbist-wake_pair``
      - a wake request seen one edge before, at and after the launch edge of a
-       double pulse. The pair is never split and completes once launched.
+       double pulse. The pair is never split and completes once launched, its
+       two pulses come on consecutive cycles, and one controlled CUT reset of
+       RESET_CYCLES edges starts after the capture pulse.
    * - ``lbist-wake_compare``
      - a wake request from the last flush shift on, in steps. The session
        reads PASS or ABORTED, and never ABORTED after a PASS at an earlier
@@ -450,6 +452,27 @@ of *Design review*.
    * - ``lbist-refused``, ``lbist-ate_en_during_run``
      - a start while the tester owns the path, and CTRL.ATE_EN written during
        a run (refused flag, no ownership until the request is withdrawn)
+   * - ``lbist-abort_before_ack``
+     - a wake request and a STOP first seen at request edges 0 to 4 against an
+       acknowledge first seen at edges 1 to 5, 50 runs. An abort seen at an
+       earlier edge than the acknowledge leaves ``o_scan_en`` low and
+       ``o_cut_rst_n`` high, gives the CUT no test pulse, drops
+       ``o_quiesce_req`` and reports ABORTED with the abort's cause. Where both
+       are seen at one edge, or the acknowledge first, the test checks the
+       result and that a CUT reset follows exactly when scan enable rose.
+   * - ``lbist-timeout_one_meets_tester``
+     - QUIESCE_TIMEOUT = 1 and a CONFIG write of CTRL.ATE_EN against
+       CTRL.START, the start swept from three cycles before the tie to three
+       after it. From the tie on, the run ends with cause REFUSED and the
+       tester owns the path. A run one cycle ahead ends with cause QUIESCE and
+       the tester stays refused. Every run is reported done while the tester
+       still holds the path, and the winner changes once along the sweep.
+   * - ``lbist-tester_clear_during_run``
+     - a CONTROL frame through CWDATA (MASK 0, MISR_RESET and a wrong
+       EXPECT) and CTRL.CLEAR of the configuration registers during a session,
+       each alone and both. The session keeps the model's signature and PASS,
+       the same as without the commands, and the dropped frame neither commits
+       nor compares.
    * - ``lbist-regs_reset``, ``lbist-regs_pslverr``, ``lbist-regs_range``,
        ``lbist-regs_busy``
      - reset values through APB and the TAP, every refusal rule, range checks
@@ -474,6 +497,16 @@ of *Design review*.
        edge 2 ordinary), ``i_lbist_start`` held high through a core reset
        (no run), and TRST in mid-session (the run passes, the TAP access
        right after TRST is ordinary)
+
+Two ownership requests are taken to meet in one cycle when each of them,
+made alone, first shows ``o_quiesce_req`` high at the same edge.
+``lbist-timeout_one_meets_tester`` measures both latencies in a run of each
+request alone, starting the tester's scan just after a core clock edge so that
+its crossing takes the same number of cycles every time, and checks in every
+swept run that the first request rose at the measured edge. The abort tests
+number the edges of a request as the quiesce timeout does, edge 1 being the
+first edge that samples ``o_quiesce_req`` high, and take the edge of a STOP as
+the edge that ends its access phase.
 
 From the pins the testbench cannot tell in which cycle a TAP access reaches
 the register file, so ``lbist-regs_apb_tap_meet`` checks that every outcome is
