@@ -33,12 +33,13 @@ Failing tests and missed targets
        address and enable pins (``make synth``). The hold repair of the layout
        flow is where these paths get their delay.
    * - ``make lbist-abort_before_ack``
-     - A wake request or STOP seen at request edge 0, 1 or 2 does not stop an
-       acknowledge at any later edge up to edge 3, and a STOP seen one edge
-       before the acknowledge is too late at every edge tested. Scan enable
-       then rises one edge after the acknowledge and the controlled reset
-       sequence runs, although the abort came before the acknowledge. 14 of
-       the 50 runs fail this way.
+     - A wake request or STOP taken at request edge 0 to 2 does not stop an
+       acknowledge at edge 3 or earlier, and one taken at the acknowledge's own
+       edge never wins. Scan enable then rises and the controlled reset
+       sequence runs, although the CUT must stay untouched. Where the abort
+       does win, ``o_quiesce_req`` falls at edge 4 or later instead of at the
+       abort's edge. 38 of the 50 runs fail, every one in which the abort must
+       win.
    * - ``make lbist-timeout_one_meets_tester``
      - With QUIESCE_TIMEOUT = 1, a run whose request meets the tester's in the
        same cycle ends with cause QUIESCE instead of REFUSED, while the tester

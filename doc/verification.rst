@@ -453,13 +453,14 @@ of *Design review*.
      - a start while the tester owns the path, and CTRL.ATE_EN written during
        a run (refused flag, no ownership until the request is withdrawn)
    * - ``lbist-abort_before_ack``
-     - a wake request and a STOP first seen at request edges 0 to 4 against an
-       acknowledge first seen at edges 1 to 5, 50 runs. An abort seen at an
-       earlier edge than the acknowledge leaves ``o_scan_en`` low and
-       ``o_cut_rst_n`` high, gives the CUT no test pulse, drops
-       ``o_quiesce_req`` and reports ABORTED with the abort's cause. Where both
-       are seen at one edge, or the acknowledge first, the test checks the
-       result and that a CUT reset follows exactly when scan enable rose.
+     - a wake request and a STOP taken at request edges 0 to 4 against an
+       acknowledge first sampled at edges 1 to 5, 50 runs. An abort taken at
+       the acknowledge's edge or earlier drops ``o_quiesce_req`` at its own
+       edge (edge 1 at the earliest), leaves ``o_scan_en`` low and
+       ``o_cut_rst_n`` high and gives the CUT no test pulse. A later abort
+       finds ``o_scan_en`` risen at the acknowledge's edge and is followed by
+       one controlled reset. Every run reports ABORTED with the abort's
+       cause.
    * - ``lbist-timeout_one_meets_tester``
      - QUIESCE_TIMEOUT = 1 and a CONFIG write of CTRL.ATE_EN against
        CTRL.START, the start swept from three cycles before the tie to three
@@ -505,8 +506,8 @@ request alone, starting the tester's scan just after a core clock edge so that
 its crossing takes the same number of cycles every time, and checks in every
 swept run that the first request rose at the measured edge. The abort tests
 number the edges of a request as the quiesce timeout does, edge 1 being the
-first edge that samples ``o_quiesce_req`` high, and take the edge of a STOP as
-the edge that ends its access phase.
+first edge that samples ``o_quiesce_req`` high. A signal that changes at edge
+``n`` is first sampled with its new value at edge ``n + 1``.
 
 From the pins the testbench cannot tell in which cycle a TAP access reaches
 the register file, so ``lbist-regs_apb_tap_meet`` checks that every outcome is

@@ -2041,22 +2041,26 @@ package tb_lbist_tests_pkg;
       $display("%s: request edge 1 comes %0d edges after i_lbist_start rose", test_name, latency);
     endtask
 
-    // One run with the abort first sampled at request edge abort_at and the
-    // acknowledge at request edge ack_at
-    task abort_case(input int kind, input int abort_at, input int ack_at, input longint latency,
+    // One run with the abort taken at request edge taken_at and the acknowledge
+    // first sampled at request edge ack_at. A wake request is taken at the edge
+    // that samples it, a STOP at the edge after the end of its access phase.
+    task abort_case(input int kind, input int taken_at, input int ack_at, input longint latency,
                     output string notes);
       string what;
       string abort_name;
       string scan_en_seen;
+      string fall_seen;
       int cause;
+      int fall_at;
       longint start_edge;
       longint abort_edge;
+      longint taken_edge;
       longint clock_stops;
       logic [31:0] value;
       abort_name = "CTRL.STOP";
       if (kind == ABORT_WAKE) abort_name = "i_wake_req";
-      what = $sformatf("%s at request edge %0d, acknowledge at edge %0d", abort_name, abort_at,
-                       ack_at);
+      what = $sformatf("%s taken at request edge %0d, acknowledge at edge %0d", abort_name,
+                       taken_at, ack_at);
       cause = kind == ABORT_WAKE ? CAUSE_WAKE : CAUSE_STOP;
       quiesce_ack_at_once = ack_at == 1;
       quiesce_ack_delay = ack_at == 1 ? -1 : ack_at - 2;
@@ -2067,7 +2071,8 @@ package tb_lbist_tests_pkg;
       begin_sampling();
       run_over   = 1'b0;
       start_edge = pins.cycle + 4;
-      abort_edge = start_edge + latency + abort_at - 1;
+      taken_edge = start_edge + latency + taken_at - 1;
+      abort_edge = kind == ABORT_WAKE ? taken_edge : taken_edge - 1;
       fork
         start_pin_after(start_edge);
         if (kind == ABORT_WAKE) begin
@@ -2081,8 +2086,9 @@ package tb_lbist_tests_pkg;
       lower_wake();
       cycles(8);
 
-      // The case must be the one planned
-      if (request_edge != start_edge + latency)
+      // The case must be the one planned. An abort taken before edge 1 may keep
+      // the request from rising at all.
+      if (request_edge != start_edge + latency && !(taken_at == 0 && request_edge < 0))
         $fatal(
             1,
             "%s: %s: request edge 1 at %0d, the calibration gave %0d",
@@ -2115,9 +2121,16 @@ package tb_lbist_tests_pkg;
       check_case(
           !value[STATUS_BUSY] && value[STATUS_DONE] && value[STATUS_ABORTED] && !value[STATUS_FAIL],
           $sformatf("STATUS %h, expected done and aborted", value));
-      check_case(request_fall_edge >= 0 && fif.quiesce_req === 1'b0,
+      check_case(fif.quiesce_req === 1'b0,
                  "o_quiesce_req still high when the run was reported done");
-      if (abort_at < ack_at) begin
+      if (taken_at <= ack_at) begin
+        // The abort wins: the request falls at the abort's edge, at edge 1 at the earliest
+        fall_at = taken_at < 1 ? 2 : taken_at + 1;
+        check_case(request_edge < 0 || request_fall_edge - request_edge + 1 == fall_at, $sformatf(
+                   "o_quiesce_req sampled low again at edge %0d, expected %0d",
+                   request_fall_edge - request_edge + 1,
+                   fall_at
+                   ));
         check_case(!pins.interval_scan_en_rose, $sformatf(
                    "o_scan_en rose at edge %0d", pins.scan_en_rise_cycle - request_edge + 1));
         check_case(pins.cut_resets == 0 && cut.reset_pulses == 0, $sformatf(
@@ -2127,37 +2140,45 @@ package tb_lbist_tests_pkg;
         check_case(pins.clock_stopped_before_ack == clock_stops,
                    "o_cut_clk stopped before the acknowledge");
       end else begin
-        // The order is not specified here, but the CUT reset must match the scan enable
+        // The acknowledge wins: scan enable rises at its edge and the reset sequence follows
+        check_case(pins.interval_scan_en_rose && pins.scan_en_rise_cycle - request_edge == ack_at,
+                   $sformatf(
+                   "o_scan_en %s, expected to rise at edge %0d",
+                   pins.interval_scan_en_rose ? $sformatf(
+                       "sampled high from edge %0d", pins.scan_en_rise_cycle - request_edge + 1
+                   ) : "never rose",
+                   ack_at
+                   ));
+        check_case(pins.cut_resets == 1 && cut.reset_pulses == reset_cycles, $sformatf(
+                   "%0d CUT resets of %0d CUT edges, expected one of %0d",
+                   pins.cut_resets,
+                   cut.reset_pulses,
+                   reset_cycles
+                   ));
         check_case(
-            pins.interval_scan_en_rose ? pins.cut_resets == 1 :
-                       pins.cut_resets == 0 && cut.reset_pulses == 0,
-            $sformatf(
-            "%0d CUT resets with o_scan_en %s",
-            pins.cut_resets,
-            pins.interval_scan_en_rose ? "risen" : "never risen"
-            ));
-        check_case(
-            cut.last_shift_cycle <= abort_edge + longint'(ABORT_LATENCY) &&
-                       cut.last_capture_cycle <= abort_edge + longint'(ABORT_LATENCY),
-            $sformatf(
-            "CUT pulse at edge %0d, after the abort",
-            cut.last_shift_cycle >
-                             cut.last_capture_cycle ? cut.last_shift_cycle - request_edge + 1 :
-                             cut.last_capture_cycle - request_edge + 1
-            ));
+            cut.last_shift_cycle <= taken_edge + longint'(ABORT_LATENCY) &&
+                       cut.last_capture_cycle <= taken_edge + longint'(ABORT_LATENCY),
+            "CUT pulses after the abort");
       end
       notes = case_notes;
+      fall_seen = "never rose";
+      if (request_edge >= 0)
+        fall_seen = $sformatf(
+            "sampled low again at edge %0d", request_fall_edge - request_edge + 1
+        );
       scan_en_seen = "stayed low";
       if (pins.interval_scan_en_rose)
-        scan_en_seen = $sformatf("rose at edge %0d", pins.scan_en_rise_cycle - request_edge + 1);
-      $display(
-          "%s: %s: request sampled low again at edge %0d, o_scan_en %s, %0d CUT reset edges: %s",
-          test_name, what, request_fall_edge - request_edge + 1, scan_en_seen, cut.reset_pulses,
-          notes == "" ? "as specified" : {"FAILED: ", notes});
+        scan_en_seen = $sformatf(
+            "sampled high from edge %0d", pins.scan_en_rise_cycle - request_edge + 1
+        );
+      $display("%s: %s: o_quiesce_req %s, o_scan_en %s, %0d CUT reset edges: %s", test_name, what,
+               fall_seen, scan_en_seen, cut.reset_pulses,
+               notes == "" ? "as specified" : {"FAILED: ", notes});
     endtask
 
-    // Wake request and STOP at request edges 0 to 4 against an acknowledge at
-    // edges 1 to 5. An abort seen before the acknowledge leaves the CUT untouched.
+    // Wake request and STOP taken at request edges 0 to 4 against an
+    // acknowledge at edges 1 to 5. An abort taken at the acknowledge's edge or
+    // earlier leaves the CUT untouched.
     task test_abort_before_ack();
       localparam int ACK_LAST = 5;
       longint latency;
@@ -2170,23 +2191,23 @@ package tb_lbist_tests_pkg;
       measure_start_latency(latency);
       count = 0;
       for (int kind = ABORT_WAKE; kind <= ABORT_STOP; kind++) begin
-        for (int abort_at = 0; abort_at <= 4; abort_at++) begin
+        for (int taken_at = 0; taken_at <= 4; taken_at++) begin
           for (int ack_at = 1; ack_at <= ACK_LAST; ack_at++) begin
             string notes;
 
-            // An abort at or before the edge that samples the start is not in a run
-            if (latency + abort_at - 1 <= 1) begin
-              $display("%s: abort at request edge %0d comes with the start, left out", test_name,
-                       abort_at);
+            // An abort that reaches the pins at or before the edge that samples the start is not in a run
+            if (latency + taken_at - 1 - (kind == ABORT_STOP ? 1 : 0) <= 1) begin
+              $display("%s: abort taken at request edge %0d comes with the start, left out",
+                       test_name, taken_at);
               continue;
             end
-            abort_case(kind, abort_at, ack_at, latency, notes);
+            abort_case(kind, taken_at, ack_at, latency, notes);
             count++;
             if (notes != "")
               failed.push_back($sformatf(
-                               "%s at edge %0d, acknowledge at edge %0d: %s",
+                               "%s taken at edge %0d, acknowledge at edge %0d: %s",
                                kind == ABORT_WAKE ? "wake" : "stop",
-                               abort_at,
+                               taken_at,
                                ack_at,
                                notes
                                ));
