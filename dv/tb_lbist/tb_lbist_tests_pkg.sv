@@ -30,6 +30,7 @@ package tb_lbist_tests_pkg;
   localparam logic [31:0] CONFIG_ATE_EN = 32'h1;
   localparam logic [31:0] CONFIG_CHAN_EN = 32'h2;
   localparam logic [31:0] CONFIG_CLEAR = 32'h8;
+  localparam int CONFIG_STATUS_CONTROL_ERROR = 6;
   localparam int CONFIG_STATUS_OWNED = 1;
   localparam int CONFIG_STATUS_COMPARE_DONE = 2;
   localparam int CONFIG_STATUS_FAIL = 3;
@@ -301,6 +302,7 @@ package tb_lbist_tests_pkg;
       alarm_set             = 1'b0;
       quiesce_ack_delay     = 6;
       quiesce_force_low     = 1'b0;
+      quiesce_ack_at_once   = 1'b0;
       tester_path           = 1'b0;
       expected_reset_cycles = 16;
       expected_fall_settle  = 4;
@@ -637,6 +639,22 @@ package tb_lbist_tests_pkg;
       run_over = 1'b1;
       $display("%s: run ended at cycle %0d: %0d shifts, %0d captures, %0d loads checked",
                test_name, pins.cycle, cut.shifts, cut.captures, cut.checked_loads);
+    endtask
+
+    // Poll STATUS for at most bound cycles, for a test that reports a hung run itself
+    task poll_run_end(input int unsigned bound, output bit ended, output logic [31:0] status);
+      int unsigned waited;
+      waited = 0;
+      ended  = 1'b0;
+      forever begin
+        apb_read(LB_STATUS, status);
+        if (!status[STATUS_BUSY]) break;
+        if (waited > bound) return;
+        cycles(POLL_CYCLES);
+        waited += POLL_CYCLES + 3;
+      end
+      ended = 1'b1;
+      run_over = 1'b1;
     endtask
 
     // Mid-run reads: RUNNING, SESSION, RERUN, PROGRESS and CHECKPOINT
@@ -1416,7 +1434,7 @@ package tb_lbist_tests_pkg;
         longint launch;
         longint period;
         longint raise;
-        int records_before;
+        capture_record last;
         $display("%s: wake seen %0d edges from the launch edge", test_name, offsets[i]);
         setup_three(30, 10, 10, 1'b1);
         run_over = 1'b0;
@@ -1427,7 +1445,6 @@ package tb_lbist_tests_pkg;
         raise  = launch + offsets[i] - 1;
         wait_cycle(raise);
         #3ns;
-        records_before = cut.records.size();
         expect_abort(0, CAUSE_WAKE);
         raise_wake($sformatf("for launch cycle %0d", launch));
         wait_run_end();
@@ -1446,6 +1463,33 @@ package tb_lbist_tests_pkg;
         if (cut.records.size() == 13 && cut.records[12].pulses != 2)
           $fatal(1, "%s: %0d pulses in the last window", test_name, cut.records[12].pulses);
         check_stopped(launch + 1, "the pair of pattern 12");
+
+        // Both pulses on consecutive cycles, then one controlled CUT reset of full length
+        last = cut.records[cut.records.size()-1];
+        if (last.second_cycle != last.cycle + 1)
+          $fatal(
+              1,
+              "%s: capture pulse of pattern %0d at cycle %0d, launch at %0d",
+              test_name,
+              last.pattern,
+              last.second_cycle,
+              last.cycle
+          );
+        if (pins.cut_resets != 1 || cut.reset_pulses != reset_cycles ||
+            pins.cut_reset_fall_cycle <= last.second_cycle)
+          $fatal(
+              1,
+              "%s: %0d CUT resets of %0d CUT edges from cycle %0d, expected one of %0d after the capture pulse at %0d",
+              test_name,
+              pins.cut_resets,
+              cut.reset_pulses,
+              pins.cut_reset_fall_cycle,
+              reset_cycles,
+              last.second_cycle
+          );
+        $display("%s: pair at cycles %0d and %0d, CUT reset from cycle %0d for %0d edges",
+                 test_name, last.cycle, last.second_cycle, pins.cut_reset_fall_cycle,
+                 cut.reset_pulses);
         expected_session = 0;
         check_end();
         start_test();
@@ -2047,6 +2091,620 @@ package tb_lbist_tests_pkg;
         );
       expect_refused_flag("after the run", 1'b1);
       tap.config_write(CFG_CTRL, 32'h0);
+    endtask
+
+    // ------------------------------------------------------------------
+    // Requests that meet the quiesce handshake
+    // ------------------------------------------------------------------
+
+    localparam int ABORT_WAKE = 0;
+    localparam int ABORT_STOP = 1;
+
+    // Edges of the first request of a run, numbered as the pin monitor counts
+    // them, -1 until seen. Request edge n of the specification is monitor edge
+    // request_edge + n - 1.
+    longint request_edge;
+    longint request_fall_edge;
+    longint ack_edge;
+    longint wake_edge;
+    longint second_request_edge;
+    bit     sampling;
+    string  case_notes;
+
+    function void begin_sampling();
+      request_edge        = -1;
+      request_fall_edge   = -1;
+      ack_edge            = -1;
+      wake_edge           = -1;
+      second_request_edge = -1;
+      sampling            = 1'b1;
+    endfunction
+
+    // Read the pins in the low phase, where they hold what the next edge samples
+    task sample_request();
+      forever begin
+        longint edge_index;
+        @(negedge vif.clk);
+        if (!sampling) continue;
+        edge_index = pins.cycle + 1;
+        if (request_edge < 0 && fif.quiesce_req === 1'b1) request_edge = edge_index;
+        if (request_edge >= 0 && request_fall_edge < 0 && fif.quiesce_req !== 1'b1)
+          request_fall_edge = edge_index;
+        if (request_edge >= 0 && request_fall_edge < 0 && ack_edge < 0 && fif.quiesce_ack === 1'b1)
+          ack_edge = edge_index;
+        if (request_fall_edge >= 0 && second_request_edge < 0 && fif.quiesce_req === 1'b1)
+          second_request_edge = edge_index;
+        if (wake_edge < 0 && fif.wake_req === 1'b1) wake_edge = edge_index;
+      end
+    endtask
+
+    // Keep a failed check of one case, so a sweep reports every failing case
+    function void check_case(input bit condition, input string message);
+      if (condition) return;
+      case_notes = case_notes == "" ? message : {case_notes, "; ", message};
+    endfunction
+
+    function logic [31:0] report_word(expected_report_t r);
+      return {8'h0, 8'(r.window), 6'h0, 2'(r.diag), 1'b0, 3'(r.cause), 4'(r.result)};
+    endfunction
+
+    // Every RESULT as predicted, read over APB
+    task check_case_results();
+      logic [31:0] value;
+      foreach (expected[s]) begin
+        apb_read(session_word(s, LB_RESULT), value);
+        check_case(value == report_word(expected[s]), $sformatf(
+                   "RESULT of session %0d %h (%s, cause %0d), expected %h (%s, cause %0d)",
+                   s,
+                   value,
+                   result_name(
+                       int'(value[3:0])
+                   ),
+                   value[6:4],
+                   report_word(
+                       expected[s]
+                   ),
+                   result_name(
+                       expected[s].result
+                   ),
+                   expected[s].cause
+                   ));
+      end
+    endtask
+
+    // i_lbist_start rises after edge start_edge, so that the next edge samples it
+    task start_pin_after(input longint start_edge);
+      wait_cycle(start_edge);
+      fif.lbist_start = 1'b1;
+      fork
+        begin
+          cycles(3);
+          #1ns;
+          fif.lbist_start = 1'b0;
+        end
+      join_none
+    endtask
+
+    // Edges from the rise of i_lbist_start to request edge 1, in a run that passes
+    task measure_start_latency(output longint latency);
+      longint start_edge;
+      quiesce_ack_delay = 0;
+      predict_run();
+      begin_sampling();
+      run_over   = 1'b0;
+      start_edge = pins.cycle + 4;
+      start_pin_after(start_edge);
+      wait_run_end();
+      check_end();
+      latency = request_edge - start_edge;
+      $display("%s: request edge 1 comes %0d edges after i_lbist_start rose", test_name, latency);
+    endtask
+
+    // One run with the abort taken at request edge taken_at and the acknowledge
+    // first sampled at request edge ack_at. A wake request is taken at the edge
+    // that samples it, a STOP at the edge after the end of its access phase.
+    task abort_case(input int kind, input int taken_at, input int ack_at, input longint latency,
+                    output string notes);
+      string what;
+      string abort_name;
+      string scan_en_seen;
+      string fall_seen;
+      int cause;
+      int fall_at;
+      longint start_edge;
+      longint abort_edge;
+      longint taken_edge;
+      longint clock_stops;
+      logic [31:0] value;
+      abort_name = "CTRL.STOP";
+      if (kind == ABORT_WAKE) abort_name = "i_wake_req";
+      what = $sformatf("%s taken at request edge %0d, acknowledge at edge %0d", abort_name,
+                       taken_at, ack_at);
+      cause = kind == ABORT_WAKE ? CAUSE_WAKE : CAUSE_STOP;
+      quiesce_ack_at_once = ack_at == 1;
+      quiesce_ack_delay = ack_at == 1 ? -1 : ack_at - 2;
+      predict_run();
+      expect_abort(0, cause);
+      expected_session = -1;
+      clock_stops = pins.clock_stopped_before_ack;
+      begin_sampling();
+      run_over   = 1'b0;
+      start_edge = pins.cycle + 4;
+      taken_edge = start_edge + latency + taken_at - 1;
+      abort_edge = kind == ABORT_WAKE ? taken_edge : taken_edge - 1;
+      fork
+        start_pin_after(start_edge);
+        if (kind == ABORT_WAKE) begin
+          wait_cycle(abort_edge - 1);
+          fif.wake_req = 1'b1;
+        end else begin
+          apb_at(abort_edge, 1'b1, LB_CTRL, ctrl_bits | CTRL_STOP, value);
+        end
+      join
+      wait_run_end();
+      lower_wake();
+      cycles(8);
+
+      // The case must be the one planned. An abort taken before edge 1 may keep
+      // the request from rising at all.
+      if (request_edge != start_edge + latency && !(taken_at == 0 && request_edge < 0))
+        $fatal(
+            1,
+            "%s: %s: request edge 1 at %0d, the calibration gave %0d",
+            test_name,
+            what,
+            request_edge,
+            start_edge + latency
+        );
+      if (kind == ABORT_WAKE && wake_edge != abort_edge)
+        $fatal(
+            1,
+            "%s: %s: i_wake_req first sampled at %0d, planned %0d",
+            test_name,
+            what,
+            wake_edge,
+            abort_edge
+        );
+      if (ack_edge >= 0 && ack_edge - request_edge + 1 != ack_at)
+        $fatal(
+            1,
+            "%s: %s: acknowledge first sampled at request edge %0d",
+            test_name,
+            what,
+            ack_edge - request_edge + 1
+        );
+
+      case_notes = "";
+      check_case_results();
+      apb_read(LB_STATUS, value);
+      check_case(
+          !value[STATUS_BUSY] && value[STATUS_DONE] && value[STATUS_ABORTED] && !value[STATUS_FAIL],
+          $sformatf("STATUS %h, expected done and aborted", value));
+      check_case(fif.quiesce_req === 1'b0,
+                 "o_quiesce_req still high when the run was reported done");
+      if (taken_at <= ack_at) begin
+        // The abort wins: the request falls at the abort's edge, at edge 1 at the earliest
+        fall_at = taken_at < 1 ? 2 : taken_at + 1;
+        check_case(request_edge < 0 || request_fall_edge - request_edge + 1 == fall_at, $sformatf(
+                   "o_quiesce_req sampled low again at edge %0d, expected %0d",
+                   request_fall_edge - request_edge + 1,
+                   fall_at
+                   ));
+        check_case(!pins.interval_scan_en_rose, $sformatf(
+                   "o_scan_en rose at edge %0d", pins.scan_en_rise_cycle - request_edge + 1));
+        check_case(pins.cut_resets == 0 && cut.reset_pulses == 0, $sformatf(
+                   "o_cut_rst_n low for %0d CUT edges", cut.reset_pulses));
+        check_case(cut.shifts == 0 && cut.captures == 0, $sformatf(
+                   "%0d shift and %0d capture pulses", cut.shifts, cut.captures));
+        check_case(pins.clock_stopped_before_ack == clock_stops,
+                   "o_cut_clk stopped before the acknowledge");
+      end else begin
+        // The acknowledge wins: scan enable rises at its edge and the reset sequence follows
+        check_case(pins.interval_scan_en_rose && pins.scan_en_rise_cycle - request_edge == ack_at,
+                   $sformatf(
+                   "o_scan_en %s, expected to rise at edge %0d",
+                   pins.interval_scan_en_rose ? $sformatf(
+                       "sampled high from edge %0d", pins.scan_en_rise_cycle - request_edge + 1
+                   ) : "never rose",
+                   ack_at
+                   ));
+        check_case(pins.cut_resets == 1 && cut.reset_pulses == reset_cycles, $sformatf(
+                   "%0d CUT resets of %0d CUT edges, expected one of %0d",
+                   pins.cut_resets,
+                   cut.reset_pulses,
+                   reset_cycles
+                   ));
+        check_case(
+            cut.last_shift_cycle <= taken_edge + longint'(ABORT_LATENCY) &&
+                       cut.last_capture_cycle <= taken_edge + longint'(ABORT_LATENCY),
+            "CUT pulses after the abort");
+      end
+      notes = case_notes;
+      fall_seen = "never rose";
+      if (request_edge >= 0)
+        fall_seen = $sformatf(
+            "sampled low again at edge %0d", request_fall_edge - request_edge + 1
+        );
+      scan_en_seen = "stayed low";
+      if (pins.interval_scan_en_rose)
+        scan_en_seen = $sformatf(
+            "sampled high from edge %0d", pins.scan_en_rise_cycle - request_edge + 1
+        );
+      $display("%s: %s: o_quiesce_req %s, o_scan_en %s, %0d CUT reset edges: %s", test_name, what,
+               fall_seen, scan_en_seen, cut.reset_pulses,
+               notes == "" ? "as specified" : {"FAILED: ", notes});
+    endtask
+
+    // Wake request and STOP taken at request edges 0 to 4 against an
+    // acknowledge at edges 1 to 5. An abort taken at the acknowledge's edge or
+    // earlier leaves the CUT untouched.
+    task test_abort_before_ack();
+      localparam int ACK_LAST = 5;
+      longint latency;
+      string failed[$];
+      int count;
+      setup_three(10, 10, 10, 1'b1);
+      fork
+        sample_request();
+      join_none
+      measure_start_latency(latency);
+      count = 0;
+      for (int kind = ABORT_WAKE; kind <= ABORT_STOP; kind++) begin
+        for (int taken_at = 0; taken_at <= 4; taken_at++) begin
+          for (int ack_at = 1; ack_at <= ACK_LAST; ack_at++) begin
+            string notes;
+
+            // An abort that reaches the pins at or before the edge that samples the start is not in a run
+            if (latency + taken_at - 1 - (kind == ABORT_STOP ? 1 : 0) <= 1) begin
+              $display("%s: abort taken at request edge %0d comes with the start, left out",
+                       test_name, taken_at);
+              continue;
+            end
+            abort_case(kind, taken_at, ack_at, latency, notes);
+            count++;
+            if (notes != "")
+              failed.push_back($sformatf(
+                               "%s taken at edge %0d, acknowledge at edge %0d: %s",
+                               kind == ABORT_WAKE ? "wake" : "stop",
+                               taken_at,
+                               ack_at,
+                               notes
+                               ));
+          end
+        end
+      end
+      quiesce_ack_at_once = 1'b0;
+      sampling = 1'b0;
+      if (pins.functional_errors != 0)
+        failed.push_back($sformatf("%0d functional-mode pin errors", pins.functional_errors));
+      $display("%s: %0d cases, %0d failed", test_name, count, failed.size());
+      foreach (failed[i]) $display("%s: failed: %s", test_name, failed[i]);
+      if (failed.size() != 0)
+        $fatal(1, "%s: %0d of %0d cases failed", test_name, failed.size(), count);
+    endtask
+
+    // Outcome of a run that meets the tester's request
+    localparam int MEET_RUN_FIRST = 0;
+    localparam int MEET_RUN_THEN_TESTER = 1;
+    localparam int MEET_TESTER_WINS = 2;
+    localparam int MEET_INCONSISTENT = 3;
+    localparam int MEET_RUN_EITHER = 4;
+
+    function string meet_name(int outcome);
+      case (outcome)
+        MEET_RUN_FIRST: return "run first, tester refused";
+        MEET_RUN_THEN_TESTER: return "run first, tester after its release";
+        MEET_TESTER_WINS: return "tester wins, run refused";
+        MEET_RUN_EITHER: return "run first, tester refused or after the run's release";
+        default: return "inconsistent";
+      endcase
+    endfunction
+
+    // Take the tester's ATE_EN back and clear its sticky flags
+    task withdraw_tester();
+      tap.config_write(CFG_CTRL, CONFIG_CLEAR);
+      while (fif.quiesce_req !== 1'b0) @(posedge vif.clk);
+      cycles(8);
+      tester_path = 1'b0;
+    endtask
+
+    // Owned and refused flags of the configuration STATUS once the path has settled
+    task tester_flags(output bit owned, output bit refused);
+      logic [STATUS_DR_WIDTH-1:0] status;
+      cycles(100);
+      config_status(status);
+      owned   = status[CONFIG_STATUS_OWNED];
+      refused = status[CONFIG_STATUS_REFUSED];
+    endtask
+
+    // QUIESCE_TIMEOUT = 1 and a CONFIG write of CTRL.ATE_EN against CTRL.START.
+    // Two requests meet in one cycle when each alone raises o_quiesce_req at the
+    // same edge, so the APB start is swept around the edge that makes the run's
+    // request coincide with the tester's.
+    task test_timeout_one_meets_tester();
+      localparam int OFFSET_FIRST = -3;
+      localparam int OFFSET_LAST = 3;
+      longint lbist_latency;
+      longint tester_latency;
+      longint tester_edge;
+      longint start_edge;
+      logic [31:0] value;
+      logic [REG_DR_WIDTH-1:0] result;
+      logic [31:0] status;
+      bit owned;
+      bit refused;
+      bit ended;
+      string failed[$];
+      int outcomes[$];
+      int switches;
+
+      place_x_cells();
+      set_session(0, 10, 32, 1'b1, 16'h0000);
+      compute_good();
+      quiesce_timeout = 1;
+      program_all();
+      quiesce_ack_delay = 0;
+      tap.select(IR_CONFIG);
+      fork
+        sample_request();
+      join_none
+
+      // The run alone: an acknowledge at edge 2 is too late
+      predict_run();
+      expect_abort(0, CAUSE_QUIESCE);
+      expected_session = -1;
+      begin_sampling();
+      run_over   = 1'b0;
+      start_edge = pins.cycle + 6;
+      apb_at(start_edge, 1'b1, LB_CTRL, ctrl_bits | CTRL_START, value);
+      wait_run_end();
+      lbist_latency = request_edge - start_edge;
+      $display("%s: the run alone: request edge 1 %0d edges after the START access, held %0d edges",
+               test_name, lbist_latency, request_fall_edge - request_edge);
+      if (request_fall_edge - request_edge != quiesce_timeout + 1)
+        $fatal(
+            1,
+            "%s: request held %0d edges for QUIESCE_TIMEOUT = 1",
+            test_name,
+            request_fall_edge - request_edge
+        );
+      if (pins.interval_scan_en_rose || pins.cut_resets != 0)
+        $fatal(1, "%s: the CUT was touched after a timeout", test_name);
+      check_end();
+
+      // The tester alone, its scan started just after an edge
+      tester_path = 1'b1;
+      tap.select(IR_CONFIG);
+      begin_sampling();
+      @(posedge vif.clk);
+      #1ns;
+      tester_edge = pins.cycle;
+      tap.access_scan(IR_CONFIG, {1'b0, 1'b1, CFG_CTRL, CONFIG_ATE_EN}, result);
+      tap.poll_done(IR_CONFIG, result);
+      tester_flags(owned, refused);
+      tester_latency = request_edge - tester_edge;
+      $display("%s: the tester alone: request edge 1 %0d edges after its scan began, owned %b",
+               test_name, tester_latency, owned);
+      if (!owned || refused) $fatal(1, "%s: the tester alone did not own the path", test_name);
+      withdraw_tester();
+
+      // Sweep the start across the tester's request
+      for (int offset = OFFSET_FIRST; offset <= OFFSET_LAST; offset++) begin
+        longint tester_request;
+        longint lbist_request;
+        int cause;
+        int outcome;
+        int wanted;
+        bit matched;
+        string edges;
+        string seen;
+        predict_run();
+        expected_session = -1;
+        tester_path = 1'b1;
+        tap.select(IR_CONFIG);
+        begin_sampling();
+        run_over = 1'b0;
+        @(posedge vif.clk);
+        #1ns;
+        tester_edge    = pins.cycle;
+        tester_request = tester_edge + tester_latency;
+        start_edge     = tester_request - lbist_latency + offset;
+        lbist_request  = start_edge + lbist_latency;
+        fork
+          tap.access_scan(IR_CONFIG, {1'b0, 1'b1, CFG_CTRL, CONFIG_ATE_EN}, result);
+          apb_at(start_edge, 1'b1, LB_CTRL, ctrl_bits | CTRL_START, value);
+        join
+        tap.poll_done(IR_CONFIG, result);
+        poll_run_end(run_cycle_bound(), ended, status);
+        tester_flags(owned, refused);
+        apb_read(session_word(0, LB_RESULT), value);
+        cause = int'(value[6:4]);
+        if (!ended)
+          $display(
+              "%s: start %0d cycles from the tie: run still busy with STATUS %h",
+              test_name,
+              offset,
+              status
+          );
+
+        // Classify from the pins and registers alone
+        if (!ended) outcome = MEET_INCONSISTENT;
+        else if (value[3:0] == RES_ABORTED && cause == CAUSE_REFUSED && owned && refused &&
+            request_edge == tester_request)
+          outcome = MEET_TESTER_WINS;
+        else if (value[3:0] == RES_ABORTED && cause == CAUSE_QUIESCE &&
+                 request_edge == lbist_request && request_fall_edge - request_edge == 2)
+          outcome = owned == refused ? MEET_INCONSISTENT : owned ? MEET_RUN_THEN_TESTER :
+              MEET_RUN_FIRST;
+        else outcome = MEET_INCONSISTENT;
+        outcomes.push_back(outcome);
+
+        // The tester wins a tie, and a run one cycle ahead still holds the path
+        wanted = offset >= 0 ? MEET_TESTER_WINS : offset == -1 ? MEET_RUN_FIRST : MEET_RUN_EITHER;
+        matched = outcome == wanted || (wanted == MEET_RUN_EITHER &&
+                                        (outcome == MEET_RUN_FIRST || outcome == MEET_RUN_THEN_TESTER));
+        edges = $sformatf("request sampled high from edge %0d", request_edge - tester_request);
+        if (request_fall_edge >= 0)
+          edges = {edges, $sformatf(" to %0d", request_fall_edge - tester_request - 1)};
+        if (second_request_edge >= 0)
+          edges = {edges, $sformatf(" and from %0d", second_request_edge - tester_request)};
+        if (!ended) edges = {edges, $sformatf(", run never ended (STATUS %h)", status)};
+        seen = $sformatf(
+            "%s, RESULT %h (%s, cause %0d), tester owned %b refused %b",
+            edges,
+            value,
+            result_name(
+                int'(value[3:0])
+            ),
+            cause,
+            owned,
+            refused
+        );
+        $display("%s: start %0d cycles from the tie: %s: %s%s", test_name, offset, seen, meet_name(
+                 outcome), matched ? "" : {", expected ", meet_name(wanted)});
+        if (!matched)
+          failed.push_back(
+              $sformatf(
+              "start %0d cycles from the tie: %s; expected %s", offset, seen, meet_name(wanted)));
+        withdraw_tester();
+
+        // A hung run ends with the tester's release or else with a core reset
+        if (!ended) begin
+          poll_run_end(run_cycle_bound(), ended, status);
+          $display("%s: after the tester's release the run is %s, STATUS %h", test_name,
+                   ended ? "over" : "busy", status);
+          if (!ended) begin
+            core_reset(8);
+            cycles(40);
+            program_all();
+          end
+        end
+      end
+
+      // The winner changes once along the sweep
+      switches = 0;
+      for (int i = 1; i < outcomes.size(); i++)
+        if ((outcomes[i] == MEET_TESTER_WINS) != (outcomes[i-1] == MEET_TESTER_WINS)) switches++;
+      if (switches != 1)
+        failed.push_back($sformatf("the winner changes %0d times along the sweep", switches));
+      sampling = 1'b0;
+      if (pins.functional_errors != 0)
+        failed.push_back($sformatf("%0d functional-mode pin errors", pins.functional_errors));
+      foreach (failed[i]) $display("%s: failed: %s", test_name, failed[i]);
+      if (failed.size() != 0)
+        $fatal(1, "%s: %0d of %0d checks failed", test_name, failed.size(), outcomes.size() + 1);
+      $display("%s: every start offset gives the specified owner", test_name);
+    endtask
+
+    // A CONTROL frame through CWDATA and CTRL.CLEAR of the configuration
+    // registers during a session leave its signature and its PASS alone
+    task test_tester_clear_during_run();
+      localparam int CONTROL_PATTERN = 10;
+      localparam int CLEAR_PATTERN = 30;
+      string names[4] = '{
+          "no tester command",
+          "a CONTROL frame",
+          "CTRL.CLEAR",
+          "a CONTROL frame and CTRL.CLEAR"
+      };
+      nibble_t frame[$];
+      longint unchanged;
+      string failed[$];
+
+      place_x_cells();
+      set_session(0, 60, 32, 1'b1, 16'h0000);
+      compute_good();
+      program_all();
+
+      // Build a frame that unmasks the X groups, resets the MISR and compares
+      sc_model_stream_clear();
+      sc_model_ctl_clear();
+      sc_model_ctl_mask(0);
+      sc_model_ctl_misr_reset();
+      sc_model_ctl_expect(sessions[0].good_signature ^ 64'h1);
+      if (sc_model_build_control(0, 0) < 0) $fatal(1, "%s: CONTROL build failed", test_name);
+      sc_model_build_idle(4);
+      for (int i = 0; i < sc_model_stream_length(); i++)
+        frame.push_back(nibble_t'(sc_model_stream_nibble(i)));
+
+      foreach (names[c]) begin
+        bit control;
+        bit clear;
+        logic [31:0] value;
+        logic [31:0] rdata;
+        logic [3:0] flags;
+        logic [STATUS_DR_WIDTH-1:0] status;
+        longint signature;
+        bit error;
+        control = c == 1 || c == 3;
+        clear   = c == 2 || c == 3;
+        $display("%s: session with %s", test_name, names[c]);
+        predict_run();
+        run_over = 1'b0;
+        start_by_ctrl();
+        case_notes = "";
+
+        // Send the frame, then check that CWDATA dropped it for lack of ownership
+        if (control) begin
+          wait_load(0, CONTROL_PATTERN, 4);
+          $display("%s: CONTROL frame of %0d nibbles into CWDATA at cycle %0d", test_name,
+                   frame.size(), pins.cycle);
+          tap.cwdata_stream(frame, -1, flags);
+          tap.cwdata_flags(flags);
+          check_case(!flags[1] && flags[2], $sformatf(
+                     "CWDATA capture %b after the frame, expected not owned and overrun", flags));
+        end
+
+        // Write CTRL.CLEAR; its error bit is not checked, the specification leaves it open
+        if (clear) begin
+          wait_load(0, CLEAR_PATTERN, 4);
+          tap.reg_access(IR_CONFIG, 1'b1, CFG_CTRL, CONFIG_CLEAR, rdata, error);
+          $display("%s: CONFIG CTRL.CLEAR done at cycle %0d, in the load of pattern %0d",
+                   test_name, pins.cycle, cut.load_pattern);
+        end
+        if (cut.load_entry != 0 || cut.load_pattern >= sessions[0].patterns)
+          $fatal(1, "%s: the commands ended after the session's last load", test_name);
+        wait_run_end();
+
+        apb_read(session_word(0, LB_RESULT), value);
+        apb_read_signature(LB_SIGNATURE_LO, signature);
+        if (c == 0) unchanged = signature;
+        $display("%s: %s: RESULT %h (%s, cause %0d), SIGNATURE %h, model %h, without commands %h",
+                 test_name, names[c], value, result_name(int'(value[3:0])), value[6:4], signature,
+                 expected_signature, unchanged);
+        check_case(value == report_word(expected[0]), $sformatf(
+                   "RESULT %h (%s, cause %0d), expected PASS",
+                   value,
+                   result_name(
+                       int'(value[3:0])
+                   ),
+                   value[6:4]
+                   ));
+        check_case(signature == expected_signature && signature == unchanged, $sformatf(
+                   "SIGNATURE %h, model %h", signature, expected_signature));
+
+        // The dropped frame neither commits nor compares
+        if (c == 1) begin
+          config_status(status);
+          check_case(
+              status[103:96] == 0 && !status[CONFIG_STATUS_CONTROL_ERROR] &&
+                         !status[CONFIG_STATUS_COMPARE_DONE] && !status[CONFIG_STATUS_FAIL],
+              $sformatf(
+              "configuration STATUS %h, commit count %0d, expected no commit, compare or error",
+              status[15:0],
+              status[103:96]
+              ));
+        end
+        if (case_notes != "") begin
+          failed.push_back({names[c], ": ", case_notes});
+          $display("%s: %s: FAILED: %s", test_name, names[c], case_notes);
+        end else begin
+          check_end();
+        end
+      end
+      foreach (failed[i]) $display("%s: failed: %s", test_name, failed[i]);
+      if (failed.size() != 0)
+        $fatal(1, "%s: %0d of %0d sessions failed", test_name, failed.size(), $size(names));
     endtask
 
     // ------------------------------------------------------------------
@@ -2893,6 +3551,9 @@ package tb_lbist_tests_pkg;
         "refused": test_refused();
         "ate_en_during_run": test_ate_en_during_run();
         "tester_blocked": test_tester_blocked();
+        "abort_before_ack": test_abort_before_ack();
+        "timeout_one_meets_tester": test_timeout_one_meets_tester();
+        "tester_clear_during_run": test_tester_clear_during_run();
         "regs_reset": test_regs_reset();
         "regs_pslverr": test_regs_pslverr();
         "regs_range": test_regs_range();
