@@ -14,10 +14,10 @@ cover: depth 60
 cover: smtbmc yices
 
 [script]
-entries: read_slang -G CHECKS=3'b001 --top sc_afifo_props sc_sync.sv sc_sync_rst.sv sc_afifo.sv sc_afifo_props.sv
-progress: read_slang -G CHECKS=3'b010 --top sc_afifo_props sc_sync.sv sc_sync_rst.sv sc_afifo.sv sc_afifo_props.sv
-level: read_slang -G CHECKS=3'b100 --top sc_afifo_props sc_sync.sv sc_sync_rst.sv sc_afifo.sv sc_afifo_props.sv
-cover: read_slang --top sc_afifo_props sc_sync.sv sc_sync_rst.sv sc_afifo.sv sc_afifo_props.sv
+entries: read_slang -G CHECKS=3'b001 --top sc_afifo_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_afifo.sv sc_afifo_props.sv
+progress: read_slang -G CHECKS=3'b010 --top sc_afifo_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_afifo.sv sc_afifo_props.sv
+level: read_slang -G CHECKS=3'b100 --top sc_afifo_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_afifo.sv sc_afifo_props.sv
+cover: read_slang --top sc_afifo_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_afifo.sv sc_afifo_props.sv
 prep -top sc_afifo_props
 memory_map
 opt_clean
@@ -28,6 +28,7 @@ select -assert-none t:$dff t:$adff t:$dffe t:$adffe t:$sdff t:$sdffe t:$sdffce t
 [files]
 ../rtl/sc_sync.sv
 ../rtl/sc_sync_rst.sv
+../rtl/sc_xside.sv
 ../rtl/sc_afifo.sv
 sc_afifo_props.sv
 sc_tick_map.v

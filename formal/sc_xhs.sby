@@ -17,12 +17,12 @@ rsp_cover: depth 60
 covers: smtbmc yices
 
 [script]
-req_transfers: read_slang -G TAP_TO_CORE=1 -G CHECKS=2'b01 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
-req_progress: read_slang -G TAP_TO_CORE=1 -G CHECKS=2'b10 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
-rsp_transfers: read_slang -G CORE_PER_TCK=3 -G TAP_TO_CORE=0 -G CHECKS=2'b01 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
-rsp_progress: read_slang -G CORE_PER_TCK=3 -G TAP_TO_CORE=0 -G CHECKS=2'b10 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
-cover: read_slang -G TAP_TO_CORE=1 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
-rsp_cover: read_slang -G CORE_PER_TCK=3 -G TAP_TO_CORE=0 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xhs.sv sc_xhs_props.sv
+req_transfers: read_slang -G TAP_TO_CORE=1 -G CHECKS=2'b01 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_xhs.sv sc_xhs_props.sv
+req_progress: read_slang -G TAP_TO_CORE=1 -G CHECKS=2'b10 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_xhs.sv sc_xhs_props.sv
+rsp_transfers: read_slang -G CORE_PER_TCK=3 -G TAP_TO_CORE=0 -G CHECKS=2'b01 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_xhs.sv sc_xhs_props.sv
+rsp_progress: read_slang -G CORE_PER_TCK=3 -G TAP_TO_CORE=0 -G CHECKS=2'b10 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_xhs.sv sc_xhs_props.sv
+cover: read_slang -G TAP_TO_CORE=1 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_xhs.sv sc_xhs_props.sv
+rsp_cover: read_slang -G CORE_PER_TCK=3 -G TAP_TO_CORE=0 --top sc_xhs_props sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_xhs.sv sc_xhs_props.sv
 prep -top sc_xhs_props
 memory_map
 opt_clean
@@ -33,6 +33,7 @@ select -assert-none t:$dff t:$adff t:$dffe t:$adffe t:$sdff t:$sdffe t:$sdffce t
 [files]
 ../rtl/sc_sync.sv
 ../rtl/sc_sync_rst.sv
+../rtl/sc_xside.sv
 ../rtl/sc_xhs.sv
 sc_xhs_props.sv
 sc_tick_map.v

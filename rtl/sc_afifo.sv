@@ -26,20 +26,8 @@ module sc_afifo #(
 
   localparam int unsigned DEPTH = 1 << DEPTH_LOG2;
   localparam int unsigned PTR_WIDTH = DEPTH_LOG2 + 1;
-  localparam int unsigned SETTLED_STAGES = SYNC_STAGES + 1;
-
-  // A side waits HOLD cycles after its own reset or the peer indication
-  // ends. The indication releases through two stages and the pointers and
-  // the settled flag through SYNC_STAGES or more, so a pointer or flag
-  // launched before the peer left reset can still be in flight when the
-  // indication falls. HOLD covers those stages plus one cycle of
-  // metastability skew.
-  localparam int unsigned HOLD = SYNC_STAGES + 2;
-  localparam int unsigned HOLD_WIDTH = $clog2(HOLD + 1);
-  localparam logic [HOLD_WIDTH-1:0] HOLD_LOAD = HOLD_WIDTH'(HOLD);
 
   typedef logic [PTR_WIDTH-1:0] ptr_t;
-  typedef logic [HOLD_WIDTH-1:0] hold_t;
 
   function automatic ptr_t bin_to_gray(ptr_t bin);
     return bin ^ (bin >> 1);
@@ -62,32 +50,28 @@ module sc_afifo #(
   ptr_t wbin_nxt;
   ptr_t wgray_r;
   ptr_t wgray_nxt;
-  hold_t whold_r;
-  hold_t whold_nxt;
   ptr_t rgray_wsync;
-  logic settled_wsync;
+  logic write_flag;
   logic write_enable;
+  logic unused_write_open;
+  logic unused_write_realign;
   logic full;
   logic push;
-  logic write_live;
 
   // Read side
   ptr_t rbin_r;
   ptr_t rbin_nxt;
   ptr_t rgray_r;
   ptr_t rgray_nxt;
-  hold_t rhold_r;
-  hold_t rhold_nxt;
-  logic settled_r;
-  logic settled_nxt;
   ptr_t wgray_rsync;
-  logic realign;
+  logic read_flag;
   logic read_enable;
+  logic unused_read_open;
+  logic realign;
   logic empty;
   logic pop;
-  logic read_live;
 
-  // Cross the pointers and the settled flag
+  // Cross the pointers
   sc_sync #(
       .WIDTH      (PTR_WIDTH),
       .STAGES     (SYNC_STAGES),
@@ -98,18 +82,6 @@ module sc_afifo #(
       .i_rst_n(i_wrst_n),
       .i_d    (rgray_r),
       .o_q    (rgray_wsync)
-  );
-
-  sc_sync #(
-      .WIDTH      (1),
-      .STAGES     (SETTLED_STAGES),
-      .RESET_VALUE(1'b0),
-      .ASYNC_RESET(WRITE_ASYNC_RESET)
-  ) u_settled_sync (
-      .i_clk  (i_wclk),
-      .i_rst_n(i_wrst_n),
-      .i_d    (settled_r),
-      .o_q    (settled_wsync)
   );
 
   sc_sync #(
@@ -124,42 +96,60 @@ module sc_afifo #(
       .o_q    (wgray_rsync)
   );
 
-  // Block a side in reset; an asynchronous reset already holds the flops
-  if (WRITE_ASYNC_RESET) begin : g_write_live_async
-    assign write_live = 1'b1;
-  end else begin : g_write_live_sync
-    assign write_live = i_wrst_n;
-  end
+  // Hold and realign each side. Only the read side, the core, realigns: it
+  // loads the synchronized write pointer after its own reset and after the
+  // write-side indication falls, which empties the FIFO without a transfer.
+  // The write side keeps its pointer and waits for the settled flag. After
+  // its own reset the write side trusts that flag only if the read side has
+  // dropped it by then, so a write-side reset must last three read cycles.
+  // In the top the TAP stays in Test-Logic-Reset after TRST, which holds the
+  // read side off for longer than that.
+  sc_xside #(
+      .SYNC_STAGES (SYNC_STAGES),
+      .ASYNC_RESET (WRITE_ASYNC_RESET),
+      .REALIGN     (1'b0),
+      .BLOCKED_FLAG(1'b0)
+  ) u_write_side (
+      .i_clk       (i_wclk),
+      .i_rst_n     (i_wrst_n),
+      .i_sync_rst_n(1'b1),
+      .i_peer_reset(i_wpeer_reset),
+      .i_peer_flag (read_flag),
+      .o_flag      (write_flag),
+      .o_open      (unused_write_open),
+      .o_enable    (write_enable),
+      .o_realign   (unused_write_realign)
+  );
 
-  if (READ_ASYNC_RESET) begin : g_read_live_async
-    assign read_live = 1'b1;
-  end else begin : g_read_live_sync
-    assign read_live = i_rrst_n;
-  end
+  sc_xside #(
+      .SYNC_STAGES (SYNC_STAGES),
+      .ASYNC_RESET (READ_ASYNC_RESET),
+      .REALIGN     (1'b1),
+      .BLOCKED_FLAG(1'b0)
+  ) u_read_side (
+      .i_clk       (i_rclk),
+      .i_rst_n     (i_rrst_n),
+      .i_sync_rst_n(1'b1),
+      .i_peer_reset(i_rpeer_reset),
+      .i_peer_flag (write_flag),
+      .o_flag      (read_flag),
+      .o_open      (unused_read_open),
+      .o_enable    (read_enable),
+      .o_realign   (realign)
+  );
 
-  // Decide whether the write side may push. After its own reset the write
-  // side trusts the settled flag only if the read side has dropped it by
-  // then, so a write-side reset must last three read cycles. In the top the
-  // TAP stays in Test-Logic-Reset after TRST, which holds the read side off
-  // for longer than that.
-  assign write_enable = write_live && !i_wpeer_reset && (whold_r == '0) && settled_wsync;
+  // Decide whether the write side may push
   assign full = (wgray_r == {~rgray_wsync[PTR_WIDTH-1-:2], rgray_wsync[PTR_WIDTH-3:0]});
   assign o_wready = write_enable && !full;
   assign push = i_wvalid && o_wready;
 
-  // Advance the write pointer and the hold counter
+  // Advance the write pointer
   always_comb begin
     wbin_nxt  = wbin_r;
     wgray_nxt = wgray_r;
-    whold_nxt = whold_r;
     if (push) begin
       wbin_nxt  = wbin_r + ptr_t'(1);
       wgray_nxt = bin_to_gray(wbin_nxt);
-    end
-    if (i_wpeer_reset) begin
-      whold_nxt = HOLD_LOAD;
-    end else if (whold_r != '0) begin
-      whold_nxt = whold_r - hold_t'(1);
     end
   end
 
@@ -168,11 +158,9 @@ module sc_afifo #(
       if (!i_wrst_n) begin
         wbin_r  <= '0;
         wgray_r <= '0;
-        whold_r <= HOLD_LOAD;
       end else begin
         wbin_r  <= wbin_nxt;
         wgray_r <= wgray_nxt;
-        whold_r <= whold_nxt;
       end
     end
   end else begin : g_write_sync
@@ -180,11 +168,9 @@ module sc_afifo #(
       if (!i_wrst_n) begin
         wbin_r  <= '0;
         wgray_r <= '0;
-        whold_r <= HOLD_LOAD;
       end else begin
         wbin_r  <= wbin_nxt;
         wgray_r <= wgray_nxt;
-        whold_r <= whold_nxt;
       end
     end
   end
@@ -196,67 +182,43 @@ module sc_afifo #(
     end
   end
 
-  // Realign once the hold ends, then read. Only the read side, the core,
-  // realigns: it loads the synchronized write pointer after its own reset and
-  // after the write-side indication falls, which empties the FIFO without a
-  // transfer. The write side keeps its pointer and waits for the settled flag,
-  // which crosses one stage later than the pointer so that the realigned
-  // pointer has always arrived first.
-  assign realign = !i_rpeer_reset && (rhold_r == hold_t'(1));
-  assign read_enable = read_live && !i_rpeer_reset && settled_r;
+  // Read once settled, realign when the hold ends
   assign empty = (rgray_r == wgray_rsync);
   assign o_rvalid = read_enable && !empty;
   assign o_rdata = mem_r[rbin_r[DEPTH_LOG2-1:0]];
   assign pop = o_rvalid && i_rready;
 
   always_comb begin
-    rbin_nxt    = rbin_r;
-    rgray_nxt   = rgray_r;
-    rhold_nxt   = rhold_r;
-    settled_nxt = settled_r;
+    rbin_nxt  = rbin_r;
+    rgray_nxt = rgray_r;
     if (pop) begin
       rbin_nxt  = rbin_r + ptr_t'(1);
       rgray_nxt = bin_to_gray(rbin_nxt);
     end
-    if (i_rpeer_reset) begin
-      rhold_nxt   = HOLD_LOAD;
-      settled_nxt = 1'b0;
-    end else if (rhold_r != '0) begin
-      rhold_nxt = rhold_r - hold_t'(1);
-    end
     if (realign) begin
-      rgray_nxt   = wgray_rsync;
-      rbin_nxt    = gray_to_bin(wgray_rsync);
-      settled_nxt = 1'b1;
+      rgray_nxt = wgray_rsync;
+      rbin_nxt  = gray_to_bin(wgray_rsync);
     end
   end
 
   if (READ_ASYNC_RESET) begin : g_read_async
     always_ff @(posedge i_rclk or negedge i_rrst_n) begin
       if (!i_rrst_n) begin
-        rbin_r    <= '0;
-        rgray_r   <= '0;
-        rhold_r   <= HOLD_LOAD;
-        settled_r <= 1'b0;
+        rbin_r  <= '0;
+        rgray_r <= '0;
       end else begin
-        rbin_r    <= rbin_nxt;
-        rgray_r   <= rgray_nxt;
-        rhold_r   <= rhold_nxt;
-        settled_r <= settled_nxt;
+        rbin_r  <= rbin_nxt;
+        rgray_r <= rgray_nxt;
       end
     end
   end else begin : g_read_sync
     always_ff @(posedge i_rclk) begin
       if (!i_rrst_n) begin
-        rbin_r    <= '0;
-        rgray_r   <= '0;
-        rhold_r   <= HOLD_LOAD;
-        settled_r <= 1'b0;
+        rbin_r  <= '0;
+        rgray_r <= '0;
       end else begin
-        rbin_r    <= rbin_nxt;
-        rgray_r   <= rgray_nxt;
-        rhold_r   <= rhold_nxt;
-        settled_r <= settled_nxt;
+        rbin_r  <= rbin_nxt;
+        rgray_r <= rgray_nxt;
       end
     end
   end

@@ -5,6 +5,7 @@ rtl/sc_fdm_table_pkg.sv
 rtl/sc_tables_pkg.sv
 rtl/sc_sync.sv
 rtl/sc_sync_rst.sv
+rtl/sc_xside.sv
 rtl/sc_clkgate.sv
 rtl/sc_crc16.sv
 rtl/sc_afifo.sv
