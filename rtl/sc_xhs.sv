@@ -278,21 +278,6 @@ module sc_xhs #(
   a_dst_idle_in_sync_reset :
   assert property (p_dst_idle_in_sync_reset);
 
-  // Only the side that realigns does without a synchronous reset
-  if (SRC_REALIGN) begin : g_src_sync_reset_unused
-    property p_src_sync_reset_unused;
-      @(posedge i_src_clk) i_src_sync_rst_n;
-    endproperty
-    a_src_sync_reset_unused :
-    assert property (p_src_sync_reset_unused);
-  end else begin : g_dst_sync_reset_unused
-    property p_dst_sync_reset_unused;
-      @(posedge i_dst_clk) i_dst_sync_rst_n;
-    endproperty
-    a_dst_sync_reset_unused :
-    assert property (p_dst_sync_reset_unused);
-  end
-
   property p_dst_valid_pulse;
     @(posedge i_dst_clk) disable iff (!dst_checked) o_dst_valid |=> !o_dst_valid;
   endproperty

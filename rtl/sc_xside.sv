@@ -123,12 +123,7 @@ module sc_xside #(
       );
 
       // Remember the peer blocked since the last reset
-      always_comb begin
-        blocked_seen_nxt = blocked_seen_r || blocked_sync;
-        if (!i_sync_rst_n) begin
-          blocked_seen_nxt = 1'b0;
-        end
-      end
+      assign blocked_seen_nxt = blocked_seen_r || blocked_sync;
 
       if (ASYNC_RESET) begin : g_async
         always_ff @(posedge i_clk or negedge i_rst_n) begin
@@ -153,7 +148,7 @@ module sc_xside #(
       assign o_realign = !i_peer_reset && (hold_r == hold_t'(1));
     end
 
-    // Settle at the realignment, unsettle on any reset
+    // Settle at the realignment, unsettle on the peer indication
     always_comb begin
       settled_nxt = settled_r;
       if (i_peer_reset) begin
@@ -161,9 +156,6 @@ module sc_xside #(
       end
       if (o_realign) begin
         settled_nxt = 1'b1;
-      end
-      if (!i_sync_rst_n) begin
-        settled_nxt = 1'b0;
       end
     end
 
@@ -277,6 +269,15 @@ module sc_xside #(
   endproperty
   a_realign_once :
   assert property (p_realign_once);
+
+  // Only the side that does without a synchronous reset realigns
+  if (REALIGN) begin : g_sync_reset_unused
+    property p_sync_reset_unused;
+      @(posedge i_clk) i_sync_rst_n;
+    endproperty
+    a_sync_reset_unused :
+    assert property (p_sync_reset_unused);
+  end
 
   if (!REALIGN && BLOCKED_FLAG) begin : g_blocked_check
     property p_blocked_in_hold;
