@@ -82,7 +82,9 @@ Each unit has its own testbench in dv/unit/<unit>, run by ``make
 unit-<unit>`` (``make units`` runs them all): sync, afifo, xhs, tap, crc16,
 ring, xmask, cmp, misr, occ, cwdec, lpct, fdm, lbist_regs and lbist_seq. A
 further testbench (cwframe) sends CODEWORD frames through the receiver. Each
-one checks against reference code in the testbench.
+one checks against reference code in the testbench. The hold and realignment
+logic that both crossings share (``sc_xside``) is tested through the afifo and
+xhs testbenches.
 
 .. list-table::
    :header-rows: 1
@@ -937,8 +939,8 @@ Mutants
 
 The mutant table holds deliberate design faults: one-line faults drawn with
 ``shuf`` across the units, half in control logic, each applied to a copy of
-the RTL and run against its catching unit test by ``make mutants``. Of the 32
-rows, 31 are killed. M10 survives and is waived as equivalent, because the
+the RTL and run against its catching unit test by ``make mutants``. Of the 31
+rows, 30 are killed. M10 survives and is waived as equivalent, because the
 changed comparison gives the same segment length at the only value where the
 two differ.
 

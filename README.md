@@ -104,7 +104,7 @@ Verilator 5.052, slang, Yosys 0.69, Icarus Verilog, OpenOCD, Python 3 with
 | Line and branch coverage of rtl/sc_top.f over every testbench, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines, 98.0% branches, 13 of 13 cover points | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) | all pass | 12 of 12 proofs and 5 of 5 cover tasks | `make formal` |
 | `.ci/run` on a clean clone, `make -j8 lint elab test coverage formal mutants` on an eight-core machine | half an hour for the six targets | 13 min 31 s (lint, elab and test were not timed on their own) | `.ci/run` |
-| Mutants of the committed table killed by their catching tests | all, at most two waived | 31 of 32, one waived as equivalent (M10) | `make mutants` |
+| Mutants of the committed table killed by their catching tests | all, at most two waived | 30 of 31, one waived as equivalent (M10) | `make mutants` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +0.93 ns (RAM output to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.04 ns, hold +0.27 ns | `make synth` |
 | Cells after synthesis (flops), with the 256 x 64 RAM macro | | 38,574 (6,415), 741,510 um2 | `make synth` |
