@@ -106,7 +106,10 @@ one checks against reference code in the testbench.
        request or a reset at random points, against a timing model of the
        clock controller. The CUT reset sequence after an LBIST release is
        measured on the pin against its programmed length, and the CUT reset
-       after every core reset against its fixed length.
+       after every core reset against its fixed length. Then each flop of
+       the two CUT reset timers is flipped once in a reset sequence, and
+       ``o_cut_rst_n`` must still follow the model while ``o_check_error``
+       flags the disagreement, which it must never do without a flip.
    * - ``unit-lbist_regs``
      - the LBIST register file against a model of the register map: reset
        values, every stored word, range checks, refusals while busy, APB and
@@ -832,7 +835,9 @@ for a tester request before it ends.
        sequence comes only after an LBIST ownership in which ``o_scan_en``
        rose, holds ``o_cut_rst_n`` low for exactly RESET_CYCLES cycles and
        ends before ``o_quiesce_req`` falls. Every such ownership ends with it.
-     - 201 s
+       The two timers of the CUT reset never disagree (``o_check_error``
+       stays low).
+     - 276 s
    * - ``sc_occ pulses``
      - as above
      - Shift pulses are at least two cycles apart. With scan enable high in a

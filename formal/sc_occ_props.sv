@@ -79,6 +79,7 @@ module sc_occ_props
   logic cut_clk;
   logic scan_en;
   logic cut_rst_n;
+  logic check_error;
   logic cut_pulse;
   logic capture_pulse;
   logic shift_ready;
@@ -117,7 +118,8 @@ module sc_occ_props
       .o_cut_clk       (cut_clk),
       .o_scan_en       (scan_en),
       .o_cut_rst_n     (cut_rst_n),
-      .o_fdm_state     (fdm_state)
+      .o_fdm_state     (fdm_state),
+      .o_check_error   (check_error)
   );
 
   // Alternate the core clock from step to step
@@ -341,6 +343,9 @@ module sc_occ_props
       if (!cut_rst_n) begin
         assert (!scan_en);
       end
+
+      // The two timers of the CUT reset agree without a fault
+      assert (!check_error);
 
       // The CUT reset sequence follows only an LBIST ownership in which scan
       // enable rose, lasts exactly i_reset_cycles cycles and ends before the

@@ -26,7 +26,8 @@ module sc_occ_sva
     input logic                          i_capture_start,
     input logic                          o_cut_clk,
     input logic                          o_scan_en,
-    input logic                          o_cut_rst_n
+    input logic                          o_cut_rst_n,
+    input logic                          o_check_error
 );
 
   localparam int unsigned SETTLE_MAX = 15;
@@ -50,6 +51,7 @@ module sc_occ_sva
   bit quiesce_req = 1'b0;
   bit scan_en = 1'b0;
   bit cut_rst_n = 1'b0;
+  bit check_error = 1'b0;
   bit shift_pulse = 1'b0;
   bit ate_req = 1'b0;
   bit lbist_req = 1'b0;
@@ -138,6 +140,7 @@ module sc_occ_sva
     quiesce_req <= o_quiesce_req;
     scan_en <= o_scan_en;
     cut_rst_n <= o_cut_rst_n;
+    check_error <= o_check_error;
     shift_pulse <= o_shift_pulse;
     ate_req <= i_ate_req;
     lbist_req <= i_lbist_req;
@@ -307,6 +310,10 @@ module sc_occ_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) checking && scan_en |-> quiesce_req);
   a_scan_en_cut_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) checking && !cut_rst_n |-> !scan_en);
+
+  // The two timers of the CUT reset agree without a fault
+  a_cut_reset_timers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) checking |-> !check_error);
 
   // The CUT reset sequence follows only an LBIST ownership in which scan
   // enable rose, lasts exactly i_reset_cycles cycles and ends before the

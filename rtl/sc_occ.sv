@@ -47,7 +47,8 @@ module sc_occ
     output logic o_cut_rst_n,
 
     // Fault detection partitions
-    output sc_fdm_pkg::fdm_occ_t o_fdm_state
+    output sc_fdm_pkg::fdm_occ_t o_fdm_state,
+    output logic                 o_check_error
 );
 
   localparam int unsigned SETTLE_WIDTH = 4;
@@ -116,6 +117,13 @@ module sc_occ
   logic   [CUT_RESET_WIDTH-1:0] cut_reset_last;
   logic                         cut_rst_n_r;
   logic                         cut_rst_n_nxt;
+  logic   [CUT_RESET_WIDTH-1:0] cut_hold_count_r;
+  logic   [CUT_RESET_WIDTH-1:0] cut_hold_count_nxt;
+  logic                         cut_hold_r;
+  logic                         cut_hold_nxt;
+  logic                         cut_hold_lbist_r;
+  logic                         cut_hold_lbist_nxt;
+  logic   [CUT_RESET_WIDTH-1:0] cut_hold_last;
 
   logic                         ate_want;
   logic                         lbist_want;
@@ -129,6 +137,7 @@ module sc_occ
   logic                         fall_settled;
   logic                         fall_settled_now;
   logic                         cut_reset_start;
+  logic                         cut_released;
 
   // Decode requests
   assign ate_want = i_ate_req & ~ate_blocked_r;
@@ -137,6 +146,7 @@ module sc_occ
   assign lbist_conflict = lbist_want & (state_r != ST_IDLE) & (holder_r != OWNER_LBIST);
   assign holder_req = (holder_r == OWNER_LBIST) ? i_lbist_req : i_ate_req;
   assign leaving = ~holder_req | ~i_quiesce_ack | release_r;
+  assign cut_released = cut_rst_n_r & ~cut_hold_r;
 
   // Count settle cycles. The count is how long scan enable has held its value,
   // so a CUT edge at the end of a cycle is allowed once it reaches the setting.
@@ -167,11 +177,11 @@ module sc_occ
 
     unique case (state_r)
       ST_IDLE: begin
-        if (cut_rst_n_r && ate_want) begin
+        if (cut_released && ate_want) begin
           state_nxt       = ST_QUIESCE;
           holder_nxt      = OWNER_ATE;
           quiesce_req_nxt = 1'b1;
-        end else if (cut_rst_n_r && lbist_want) begin
+        end else if (cut_released && lbist_want) begin
           state_nxt       = ST_QUIESCE;
           holder_nxt      = OWNER_LBIST;
           quiesce_req_nxt = 1'b1;
@@ -288,7 +298,7 @@ module sc_occ
 
       // Hand the path back one cycle after the CUT reset is released
       ST_RESET: begin
-        if (cut_rst_n_r) begin
+        if (cut_released) begin
           state_nxt       = ST_IDLE;
           holder_nxt      = OWNER_NONE;
           quiesce_req_nxt = 1'b0;
@@ -332,6 +342,31 @@ module sc_occ
     end
   end
 
+  // Time the same length a second time with inverted flops and a flag of its
+  // own for the LBIST length. o_cut_rst_n needs both timers, so one flipped
+  // flop, the state included, can neither release the CUT early nor end the
+  // sequence. The count is the complement of the first one, so synthesis
+  // does not merge the two and the proofs see a bitwise relation.
+  assign cut_hold_last = cut_hold_lbist_r ? i_reset_cycles : CUT_RESET_LAST;
+
+  always_comb begin
+    cut_hold_count_nxt = cut_hold_count_r;
+    cut_hold_nxt       = cut_hold_r;
+    cut_hold_lbist_nxt = cut_hold_lbist_r;
+    if (cut_reset_start) begin
+      cut_hold_count_nxt = ~CUT_RESET_WIDTH'(1);
+      cut_hold_nxt       = 1'b1;
+      cut_hold_lbist_nxt = 1'b1;
+    end else if (cut_hold_r) begin
+      if (~cut_hold_count_r >= cut_hold_last) begin
+        cut_hold_nxt       = 1'b0;
+        cut_hold_lbist_nxt = 1'b0;
+      end else begin
+        cut_hold_count_nxt = cut_hold_count_r - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r           <= ST_IDLE;
@@ -355,6 +390,9 @@ module sc_occ
       lbist_blocked_r   <= 1'b0;
       cut_reset_count_r <= '0;
       cut_rst_n_r       <= 1'b0;
+      cut_hold_count_r  <= '1;
+      cut_hold_r        <= 1'b1;
+      cut_hold_lbist_r  <= 1'b0;
     end else begin
       state_r           <= state_nxt;
       phase_r           <= phase_nxt;
@@ -377,6 +415,9 @@ module sc_occ
       lbist_blocked_r   <= lbist_blocked_nxt;
       cut_reset_count_r <= cut_reset_count_nxt;
       cut_rst_n_r       <= cut_rst_n_nxt;
+      cut_hold_count_r  <= cut_hold_count_nxt;
+      cut_hold_r        <= cut_hold_nxt;
+      cut_hold_lbist_r  <= cut_hold_lbist_nxt;
     end
   end
 
@@ -398,7 +439,10 @@ module sc_occ
   assign o_shift_pulse = shift_pulse_r;
   assign o_capture_done = capture_done_r;
   assign o_scan_en = scan_en_r;
-  assign o_cut_rst_n = cut_rst_n_r;
+  assign o_cut_rst_n = cut_released;
+
+  // The two CUT reset timers disagree
+  assign o_check_error = cut_rst_n_r == cut_hold_r;
 
   // The owner leaves at the next edge, where the receiver also clears the
   // chain inputs, so they are zero from the first cycle without an owner
@@ -488,7 +532,7 @@ module sc_occ
   else $error("test pulse while the path is not owned");
 
   a_cut_reset_functional :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cut_rst_n_r |-> !scan_en_r && gate_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cut_released |-> !scan_en_r && gate_en_r)
   else $error("CUT reset without a running clock or with scan enable high");
 
   a_path_drop_owner :
@@ -510,7 +554,7 @@ module sc_occ
 
   a_release_after_cut_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_RESET && !cut_rst_n_r |=> quiesce_req_r)
+      state_r == ST_RESET && !cut_released |=> quiesce_req_r)
   else $error("quiesce request dropped while the CUT is in reset");
 
   a_state_legal :

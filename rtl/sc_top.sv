@@ -402,6 +402,7 @@ module sc_top
   logic         refused;
   logic         lbist_refused;
   logic         occ_idle;
+  logic         unused_occ_check_error;
   capture_cfg_t capture_cfg;
   logic         slice_valid;
   logic         shift_pulse;
@@ -435,7 +436,8 @@ module sc_top
       .o_cut_clk       (o_cut_clk),
       .o_scan_en       (o_scan_en),
       .o_cut_rst_n     (o_cut_rst_n),
-      .o_fdm_state     (occ_fdm_state)
+      .o_fdm_state     (occ_fdm_state),
+      .o_check_error   (unused_occ_check_error)
   );
 
   // Receiver and hybrid controller

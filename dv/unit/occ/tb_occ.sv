@@ -86,6 +86,7 @@ module tb_occ;
   logic                                  cut_clk;
   logic                                  scan_en;
   logic                                  cut_rst_n;
+  logic                                  check_error;
 
   sc_occ u_dut (
       .i_clk           (clk),
@@ -110,7 +111,8 @@ module tb_occ;
       .o_capture_done  (capture_done),
       .o_cut_clk       (cut_clk),
       .o_scan_en       (scan_en),
-      .o_cut_rst_n     (cut_rst_n)
+      .o_cut_rst_n     (cut_rst_n),
+      .o_check_error   (check_error)
   );
 
   function automatic int max2(int a, int b);
@@ -133,6 +135,8 @@ module tb_occ;
   int unsigned lbist_quiesce_abandoned = 0;
   int unsigned lbist_refused_cycles = 0;
   int unsigned long_resets_checked = 0;
+  bit          flip_window = 1'b0;
+  int unsigned check_error_cycles = 0;
 
   mode_e       mode;
   owner_e      m_holder;
@@ -500,6 +504,10 @@ module tb_occ;
       if (lbist_refused) lbist_refused_cycles++;
       if (!cut_rst_n && scan_en) fail("scan enable high during the CUT reset");
       if (refused) refusals++;
+      if (check_error) begin
+        check_error_cycles++;
+        if (!flip_window) fail("check error without a flipped flop");
+      end
     end
 
     se_q = scan_en;
@@ -804,6 +812,67 @@ module tb_occ;
     endcase
   endtask
 
+  // Advance one cycle in the stimulus phase of the cycle
+  task automatic next_cycle();
+    @(posedge clk);
+    #2;
+  endtask
+
+  // Flip one CUT reset flop in the middle of a cycle and release the force
+  // before the next edge, so the flop keeps the flipped value until its own
+  // next-state logic writes it again. A counter gets its top bit flipped,
+  // which brings its end nearer early in a sequence.
+  task automatic flip_cut_reset_flop(int which);
+    #1;
+    case (which)
+      0, 4: force u_dut.cut_rst_n_r = ~u_dut.cut_rst_n_r;
+      1: force u_dut.cut_hold_r = ~u_dut.cut_hold_r;
+      2: force u_dut.cut_reset_count_r = u_dut.cut_reset_count_r ^ 8'h80;
+      default: force u_dut.cut_hold_count_r = u_dut.cut_hold_count_r ^ 8'h80;
+    endcase
+    #6;
+    case (which)
+      0, 4: release u_dut.cut_rst_n_r;
+      1: release u_dut.cut_hold_r;
+      2: release u_dut.cut_reset_count_r;
+      default: release u_dut.cut_hold_count_r;
+    endcase
+  endtask
+
+  // Run a CUT reset sequence with one flipped flop. The model still expects
+  // the full length, and the check error must be raised.
+  task automatic flipped_cut_reset(int which);
+    int unsigned errors_before;
+    int unsigned check_errors_before;
+    string names[5] = '{
+        "cut_rst_n_r",
+        "cut_hold_r",
+        "cut_reset_count_r",
+        "cut_hold_count_r",
+        "cut_rst_n_r after a core reset"
+    };
+    $display("flip of %s in the CUT reset sequence", names[which]);
+    errors_before = errors;
+    check_errors_before = check_error_cycles;
+    if (which == 4) begin
+      rst_n <= 1'b0;
+      repeat (2) next_cycle();
+      rst_n <= 1'b1;
+      next_cycle();
+    end else begin
+      lbist_req <= 1'b1;
+      while (!path_ready) next_cycle();
+      lbist_req <= 1'b0;
+      while (cut_rst_n) next_cycle();
+    end
+    repeat (3) next_cycle();
+    flip_cut_reset_flop(which);
+    while (!cut_rst_n || !idle) next_cycle();
+    if (check_error_cycles == check_errors_before)
+      fail($sformatf("no check error for %s", names[which]));
+    if (errors != errors_before) fail($sformatf("flip of %s changed the CUT reset", names[which]));
+  endtask
+
   initial begin
     bit     ok;
     class_e where;
@@ -846,6 +915,21 @@ module tb_occ;
       #2;
       stimulus_step();
     end
+
+    // Flip each CUT reset flop once, from functional mode with 40 reset cycles
+    ate_req        <= 1'b0;
+    lbist_req      <= 1'b0;
+    slice_valid    <= 1'b0;
+    capture_start  <= 1'b0;
+    capture_decide <= 1'b0;
+    capture_take   <= 1'b0;
+    force_ack_low = 1'b0;
+    while (!idle || !cut_rst_n || reset_cycles > 0) next_cycle();
+    reset_cycles_cfg <= RESET_CYCLES_WIDTH'(40);
+    session_reset_cycles = 40;
+    flip_window = 1'b1;
+    for (int which = 0; which < 5; which++) flipped_cut_reset(which);
+    flip_window = 1'b0;
 
     $display("shift edges %0d, capture edges %0d, taken %0d, skipped %0d, refusals %0d",
              shift_edges, capture_edges, captures_taken, captures_skipped, refusals);
