@@ -123,7 +123,14 @@ one checks against reference code in the testbench.
        passing and failing sessions, the flush of a one-pattern session,
        diagnosis re-runs and their windows, wake requests in every phase and
        between launch and capture, the quiesce timeout, watchdog, stop,
-       alarm, refusal and start conditions
+       alarm, refusal and start conditions. A wake and a stop are placed in
+       each request cycle from the one before ``o_quiesce_req`` rises to cycle
+       3, against a first acknowledge at edges 1 to 3. A tester request one
+       cycle before, in and after the run's first request cycle meets a
+       quiesce timeout of 1. ``lbist_blocked_r``, ``refused_seen_r``,
+       ``cut_rst_n_r`` and the top bit of the CUT reset counter are each
+       flipped early in the CUT reset sequence, and the reset length and the
+       cycle of done must equal those of the same run without the flip.
 
 Top-level testbench
 -------------------

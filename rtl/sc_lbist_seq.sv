@@ -41,6 +41,7 @@ module sc_lbist_seq
     output logic         [RESET_CYCLES_WIDTH-1:0] o_reset_cycles,
     input  logic                                  i_path_ready,
     input  owner_e                                i_owner,
+    input  owner_e                                i_holder,
     input  logic                                  i_lbist_refused,
     input  logic                                  i_occ_idle,
     output logic                                  o_slice_valid,
@@ -83,9 +84,10 @@ module sc_lbist_seq
     output sc_fdm_pkg::fdm_lb_seq_t o_fdm_state
 );
 
-  // An abort before this many request cycles waits for them, so that a refusal
-  // of the request is always seen before the release. A quiesce timeout does
-  // not wait, because the acknowledge must not be taken after it.
+  // An abort before the clock controller has taken the request waits this
+  // many request cycles, so that a refusal of the request is always seen
+  // before the release. An abort after it, or a quiesce timeout, does not
+  // wait, because the acknowledge must not be taken after it.
   localparam int unsigned REQUEST_SETTLE = 3;
   localparam int unsigned REQUEST_AGE_WIDTH = $clog2(REQUEST_SETTLE + 1);
   localparam logic [REQUEST_AGE_WIDTH-1:0] REQUEST_AGE_MAX = REQUEST_AGE_WIDTH'(REQUEST_SETTLE);
@@ -242,6 +244,8 @@ module sc_lbist_seq
   session_index_t                         candidate;
   logic                                   start_event;
   logic                                   path_ours;
+  logic                                   holder_ours;
+  logic                                   withdraw_now;
   logic                                   in_session;
   logic                                   abortable;
   logic                                   request_settled;
@@ -294,16 +298,16 @@ module sc_lbist_seq
   // Decode run events
   assign start_event = i_start | (i_lbist_start & ~lbist_start_prev_r);
   assign path_ours = i_path_ready & (i_owner == OWNER_LBIST);
+  assign holder_ours = i_holder == OWNER_LBIST;
   assign in_session = (state_r == LB_ST_SEED) | (state_r == LB_ST_SHIFT) |
       (state_r == LB_ST_CAPTURE) | (state_r == LB_ST_FLUSH) | (state_r == LB_ST_COMPARE);
   assign abortable = (state_r == LB_ST_QUIESCE) | (state_r == LB_ST_NEXT) | in_session;
   assign request_settled = request_age_r == REQUEST_AGE_MAX;
 
-  // Mark the edges at which the clock controller holds o_quiesce_req. It is
-  // high exactly when the controller is not idle. The first edge after the
-  // request is skipped, because a controller held by the tester is not idle
-  // either and its refusal is only visible one cycle later.
-  assign quiesce_sample = requested_r & (request_age_r != '0) & ~i_occ_idle;
+  // Mark the edges at which the clock controller holds o_quiesce_req for this
+  // run. The holder tells it apart from a request of the tester, which wins a
+  // tie and is refused only one cycle later.
+  assign quiesce_sample = requested_r & holder_ours;
 
   // Detect the abort causes
   assign quiesce_timeout = (state_r == LB_ST_QUIESCE) & quiesce_sample & ~ack_seen_r &
@@ -334,6 +338,12 @@ module sc_lbist_seq
 
   assign abort_any = abort_pending_r | abort_event;
   assign abort_result = (cause_r == CAUSE_ALARM) ? RES_FAIL : RES_ABORTED;
+
+  // Withdraw the request in the cycle of a wake, stop or alarm once the clock
+  // controller holds it, so that an acknowledge of the same cycle raises no
+  // scan enable
+  assign withdraw_now = (state_r == LB_ST_QUIESCE) & request_r & holder_ours &
+      (abort_pending_r | i_alarm | i_wake_req | i_stop);
 
   // Decode the load and shift handshake
   assign shifted = chain_valid_r & i_shift_pulse;
@@ -452,7 +462,7 @@ module sc_lbist_seq
             ack_seen_nxt = 1'b1;
           end
 
-          if (abort_any && (request_settled || quiesce_timeout)) begin
+          if (abort_any && (request_settled || quiesce_timeout || holder_ours)) begin
             state_nxt        = LB_ST_REPORT;
             request_nxt      = 1'b0;
             report_index_nxt = '0;
@@ -577,11 +587,13 @@ module sc_lbist_seq
       end
 
       // Wait for the clock controller to hand the path back. A refused or
-      // never raised request left it with another owner or idle.
+      // never raised request left it with another owner or idle, which the
+      // holder must confirm, so that one flipped flag cannot end the run
+      // inside the CUT reset sequence.
       LB_ST_RELEASE: begin
         request_nxt = 1'b0;
         owned_nxt   = 1'b0;
-        if (!requested_r || refused_seen_r || i_occ_idle) begin
+        if (i_occ_idle || ((!requested_r || refused_seen_r) && !holder_ours)) begin
           state_nxt = LB_ST_IDLE;
           busy_nxt  = 1'b0;
           done_nxt  = 1'b1;
@@ -831,10 +843,11 @@ module sc_lbist_seq
   end
 
   // Drive the outputs
-  // Busy falls at the edge where the register file takes the done pulse
+  // Busy falls at the edge where the register file takes the done pulse. Done
+  // also needs the idle state, so that a flipped done flop reports no end.
   assign o_busy = busy_r | done_r;
   assign o_started = started_r;
-  assign o_done = done_r;
+  assign o_done = done_r & (state_r == LB_ST_IDLE);
   assign o_report_write = report_write_r;
   assign o_report_session = report_session_r;
   assign o_report = report_r;
@@ -844,7 +857,7 @@ module sc_lbist_seq
   assign o_progress_patterns = capture_count_r;
   assign o_progress_window = window_r;
 
-  assign o_lbist_req = request_r;
+  assign o_lbist_req = request_r & ~withdraw_now;
   assign o_capture_cfg = '{
           rise_settle: i_timing.rise_settle,
           fall_settle: i_timing.fall_settle,
@@ -959,6 +972,10 @@ module sc_lbist_seq
   a_timeout_withdraws :
   assert property (quiesce_timeout |=> !request_r && state_r == LB_ST_REPORT)
   else $error("path request held after a quiesce timeout");
+
+  a_withdraw_kept :
+  assert property (withdraw_now |=> !request_r && state_r == LB_ST_REPORT)
+  else $error("path request withdrawn for one cycle only");
 
   a_request_in_run :
   assert property (request_r |-> busy_r)

@@ -680,6 +680,7 @@ module sc_top
       .o_reset_cycles        (lbist_reset_cycles),
       .i_path_ready          (path_ready),
       .i_owner               (owner),
+      .i_holder              (holder),
       .i_lbist_refused       (lbist_refused),
       .i_occ_idle            (occ_idle),
       .o_slice_valid         (lbist_slice_valid),

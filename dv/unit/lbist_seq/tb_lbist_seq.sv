@@ -65,12 +65,30 @@ module tb_lbist_seq;
   int                                  ack_last = NEVER;
   int                                  quiesce_edges;
 
+  // Wake, stop and tester request placed by the cycles of the run's request
+  logic                                wake_pin;
+  logic                                stop_pin;
+  logic                                ate_pin;
+  bit                                  abort_placed = 1'b0;
+  int                                  abort_cycle = 0;
+  bit                                  abort_by_stop = 1'b0;
+  logic                                abort_now;
+  logic                                abort_held = 1'b0;
+  bit                                  tie_placed = 1'b0;
+  int                                  tie_offset = 0;
+  logic                                tie_now;
+  logic                                tie_held = 1'b0;
+  int                                  request_cycles = 0;
+
   // Clock controller
   logic                                lbist_req;
   capture_cfg_t                        capture_cfg;
   logic           [               7:0] reset_cycles;
   logic                                path_ready;
   owner_e                              owner;
+  owner_e                              holder;
+  logic                                occ_refused;
+  logic                                occ_check_error;
   logic                                lbist_refused;
   logic                                occ_idle;
   logic                                slice_valid;
@@ -117,7 +135,7 @@ module tb_lbist_seq;
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
       .i_start               (start),
-      .i_stop                (stop),
+      .i_stop                (stop_pin),
       .i_sessions            (sessions),
       .i_timing              (timing),
       .i_quiesce_timeout     (quiesce_timeout),
@@ -137,7 +155,7 @@ module tb_lbist_seq;
       .o_progress_patterns   (progress_patterns),
       .o_progress_window     (progress_window),
       .i_lbist_start         (lbist_start),
-      .i_wake_req            (wake_req),
+      .i_wake_req            (wake_pin),
       .i_quiesce_ack         (quiesce_ack),
       .i_alarm               (alarm),
       .o_lbist_req           (lbist_req),
@@ -145,6 +163,7 @@ module tb_lbist_seq;
       .o_reset_cycles        (reset_cycles),
       .i_path_ready          (path_ready),
       .i_owner               (owner),
+      .i_holder              (holder),
       .i_lbist_refused       (lbist_refused),
       .i_occ_idle            (occ_idle),
       .o_slice_valid         (slice_valid),
@@ -177,12 +196,12 @@ module tb_lbist_seq;
   sc_occ u_occ (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_ate_req       (ate_req),
+      .i_ate_req       (ate_pin),
       .i_lbist_req     (lbist_req),
       .o_owner         (owner),
-      .o_holder        (),
+      .o_holder        (holder),
       .o_path_ready    (path_ready),
-      .o_refused       (),
+      .o_refused       (occ_refused),
       .o_lbist_refused (lbist_refused),
       .o_idle          (occ_idle),
       .o_quiesce_req   (quiesce_req),
@@ -198,7 +217,8 @@ module tb_lbist_seq;
       .o_cut_clk       (cut_clk),
       .o_scan_en       (scan_en),
       .o_cut_rst_n     (cut_rst_n),
-      .o_fdm_state     ()
+      .o_fdm_state     (),
+      .o_check_error   (occ_check_error)
   );
   sc_ring u_ring (
       .i_clk      (clk),
@@ -290,6 +310,35 @@ module tb_lbist_seq;
         quiesce_edges + 1 >= ack_first && (ack_last == NEVER || quiesce_edges + 1 <= ack_last);
   end
 
+  // Request cycle k of o_quiesce_req ends with edge k + 1. Cycle -1 is the
+  // cycle before o_quiesce_req rises, with the run's request already up. A
+  // placed wake stays high until the next test, a placed stop lasts one cycle.
+  always_comb begin
+    abort_now = 1'b0;
+    if (!abort_placed || abort_held) abort_now = 1'b0;
+    else if (abort_cycle < 0) abort_now = u_dut.request_r && !quiesce_req;
+    else abort_now = quiesce_req && quiesce_edges == abort_cycle;
+    wake_pin = wake_req || (!abort_by_stop && (abort_now || abort_held));
+    stop_pin = stop || (abort_by_stop && abort_now);
+  end
+
+  // The tester asks for the path tie_offset cycles after the first cycle of
+  // the run's request and keeps asking until the next test
+  always_comb begin
+    tie_now = 1'b0;
+    if (!tie_placed || tie_held) tie_now = 1'b0;
+    else if (tie_offset < 0) tie_now = state == LB_ST_QUIESCE && !lbist_req;
+    else tie_now = lbist_req && request_cycles == tie_offset;
+    ate_pin = ate_req || tie_now || tie_held;
+  end
+
+  always @(posedge clk) begin
+    if (abort_now) abort_held <= 1'b1;
+    if (tie_now) tie_held <= 1'b1;
+    if (started) request_cycles <= 0;
+    else if (lbist_req) request_cycles <= request_cycles + 1;
+  end
+
   // Circuit under test, clocked by the CUT clock. The scan inputs are taken
   // in the low phase and the CUT acts just after the edge, as a flop would.
   cut_state_t cut_cells;
@@ -359,6 +408,9 @@ module tb_lbist_seq;
   int            first_ack_edge = NEVER;
   logic          scan_en_rose = 1'b0;
   logic          cut_reset_seen = 1'b0;
+  logic          occ_refused_seen = 1'b0;
+  bit            flip_test = 1'b0;
+  int            check_error_cycles = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -382,6 +434,41 @@ module tb_lbist_seq;
       end
       if (scan_en) scan_en_rose = 1'b1;
       if (!cut_rst_n) cut_reset_seen = 1'b1;
+      if (occ_refused) occ_refused_seen = 1'b1;
+      if (occ_check_error) begin
+        check_error_cycles++;
+        if (!flip_test) fail("clock controller check error without a flipped flop");
+      end
+    end
+  end
+
+  // Run timing, in cycles from the start: the CUT reset sequence and done
+  int run_cycle = 0;
+  int start_cycle = 0;
+  int cut_fall_cycle = NEVER;
+  int cut_rise_cycle = NEVER;
+  int done_cycle = NEVER;
+  int request_first_cycle = NEVER;
+  int ate_first_cycle = NEVER;
+
+  always @(posedge clk) begin
+    run_cycle++;
+    if (rst_n) begin
+      if (started) begin
+        start_cycle         = run_cycle;
+        cut_fall_cycle      = NEVER;
+        cut_rise_cycle      = NEVER;
+        done_cycle          = NEVER;
+        request_first_cycle = NEVER;
+        ate_first_cycle     = NEVER;
+      end
+      if (lbist_req && request_first_cycle == NEVER) request_first_cycle = run_cycle;
+      if (ate_pin && ate_first_cycle == NEVER) ate_first_cycle = run_cycle;
+      if (busy && !cut_rst_n && cut_fall_cycle == NEVER) cut_fall_cycle = run_cycle - start_cycle;
+      if (cut_rst_n && cut_fall_cycle != NEVER && cut_rise_cycle == NEVER) begin
+        cut_rise_cycle = run_cycle - start_cycle;
+      end
+      if (done) done_cycle = run_cycle - start_cycle;
     end
   end
 
@@ -577,6 +664,14 @@ module tb_lbist_seq;
     request_wait_seen   = 0;
     quiesce_edges_seen  = 0;
     first_ack_edge      = NEVER;
+    abort_placed <= 1'b0;
+    abort_held   <= 1'b0;
+    tie_placed   <= 1'b0;
+    tie_held     <= 1'b0;
+    abort_by_stop      = 1'b0;
+    occ_refused_seen   = 1'b0;
+    flip_test          = 1'b0;
+    check_error_cycles = 0;
     @(posedge clk);
   endtask
 
@@ -681,6 +776,51 @@ module tb_lbist_seq;
   task automatic raise_wake();
     wake_req <= 1'b1;
     watch_abort = 1'b1;
+  endtask
+
+  // Flops flipped at the start of the CUT reset sequence
+  typedef enum int {
+    FLIP_LBIST_BLOCKED,
+    FLIP_REFUSED_SEEN,
+    FLIP_CUT_RST_N,
+    FLIP_CUT_RESET_COUNT,
+    FLIP_COUNT
+  } flip_e;
+
+  // Flip one flop just after an edge, as an upset would: the force is
+  // released before the next edge, so the flop keeps the flipped value
+  // until its own next-state logic writes it again
+  task automatic flip_flop(flip_e which);
+    logic [7:0] original;
+    logic [7:0] flipped;
+    #1;
+    case (which)
+      FLIP_LBIST_BLOCKED: original = 8'(u_occ.lbist_blocked_r);
+      FLIP_REFUSED_SEEN: original = 8'(u_dut.refused_seen_r);
+      FLIP_CUT_RST_N: original = 8'(u_occ.cut_rst_n_r);
+      default: original = u_occ.cut_reset_count_r;
+    endcase
+    case (which)
+      FLIP_LBIST_BLOCKED: force u_occ.lbist_blocked_r = ~u_occ.lbist_blocked_r;
+      FLIP_REFUSED_SEEN: force u_dut.refused_seen_r = ~u_dut.refused_seen_r;
+      FLIP_CUT_RST_N: force u_occ.cut_rst_n_r = ~u_occ.cut_rst_n_r;
+      default: force u_occ.cut_reset_count_r = u_occ.cut_reset_count_r ^ 8'h80;
+    endcase
+    #7;
+    case (which)
+      FLIP_LBIST_BLOCKED: release u_occ.lbist_blocked_r;
+      FLIP_REFUSED_SEEN: release u_dut.refused_seen_r;
+      FLIP_CUT_RST_N: release u_occ.cut_rst_n_r;
+      default: release u_occ.cut_reset_count_r;
+    endcase
+    case (which)
+      FLIP_LBIST_BLOCKED: flipped = 8'(u_occ.lbist_blocked_r);
+      FLIP_REFUSED_SEEN: flipped = 8'(u_dut.refused_seen_r);
+      FLIP_CUT_RST_N: flipped = 8'(u_occ.cut_rst_n_r);
+      default: flipped = u_occ.cut_reset_count_r;
+    endcase
+    checks++;
+    if (flipped == original) fail($sformatf("%s did not flip", which.name()));
   endtask
 
   localparam lbist_report_t PASS = '{RES_PASS, CAUSE_NONE, DIAG_NONE, '0};
@@ -1134,6 +1274,143 @@ module tb_lbist_seq;
     if (owner != OWNER_ATE) fail("the tester lost the path to a refused request");
     ate_req <= 1'b0;
     while (!occ_idle) @(posedge clk);
+
+    // A wake or a stop in request cycle k (sampled at edge k + 1 of
+    // o_quiesce_req) against the first acknowledge at edge a. The abort wins
+    // when k + 1 <= a: o_quiesce_req falls at edge k + 1 (edge 1 for k = -1)
+    // and the CUT is never touched. Otherwise scan enable rose at edge a and
+    // the controlled reset sequence follows.
+    for (int by_stop = 0; by_stop <= 1; by_stop++) begin
+      for (int k = -1; k <= 3; k++) begin
+        for (int a = 1; a <= 3; a++) begin
+          lbist_cause_e cause;
+          bit           wins;
+          cause = by_stop ? CAUSE_STOP : CAUSE_WAKE;
+          wins  = k + 1 <= a;
+          begin_test($sformatf("abort_%s_cycle%0d_ack%0d", by_stop ? "stop" : "wake", k, a));
+          set_session(1, 64'h5a5a, 3, 8, 16'h0000, 1'b0);
+          ack_first = a;
+          abort_placed <= 1'b1;
+          abort_cycle   = k;
+          abort_by_stop = by_stop;
+          expected[1]   = aborted(cause);
+          start_run();
+          wait_done();
+          check_results();
+          checks++;
+          if (!abort_held) fail($sformatf("%s: the abort was never placed", test_name));
+          if (wins) begin
+            if (scan_en_rose || cut_reset_seen) begin
+              fail($sformatf("%s: scan enable rose or the CUT was reset", test_name));
+            end
+            if (quiesce_edges_seen != ((k < 0) ? 1 : k + 1)) begin
+              fail($sformatf("%s: o_quiesce_req high at %0d edges", test_name, quiesce_edges_seen));
+            end
+          end else if (!scan_en_rose || !cut_reset_seen) begin
+            fail($sformatf("%s: no CUT reset after scan enable rose", test_name));
+          end
+        end
+      end
+    end
+
+    // QUIESCE_TIMEOUT of 1 against a tester request one cycle before, in the
+    // same cycle as and one cycle after the first cycle of the run's request.
+    // The tester wins the first two and the run is refused. The run wins the
+    // third, and the tester's request is refused.
+    for (int offset = -1; offset <= 1; offset++) begin
+      for (int acked = 0; acked <= 1; acked++) begin
+        begin_test($sformatf("timeout1_tester_at_%0d_ack%0d", offset, acked));
+        set_session(2, 64'h6b6b, 3, 8, 16'h0000, 1'b0);
+        quiesce_timeout = 16'd1;
+        ack_first = acked ? 1 : NEVER;
+        tie_placed <= 1'b1;
+        tie_offset = offset;
+        if (offset < 1) expected[2] = aborted(CAUSE_REFUSED);
+        else expected[2] = acked ? PASS : aborted(CAUSE_QUIESCE);
+        start_run();
+        wait_done();
+        check_results();
+        checks++;
+        if (!tie_held) fail($sformatf("%s: the tester request was never placed", test_name));
+        if (cut_reset_seen && offset < 1)
+          fail($sformatf("%s: CUT reset in a refused run", test_name));
+        if (offset == 1 && !occ_refused_seen) begin
+          fail($sformatf("%s: the tester's request was not refused", test_name));
+        end
+        if (ate_first_cycle - request_first_cycle != offset) begin
+          fail($sformatf(
+               "%s: tester request %0d cycles after the run's request",
+               test_name,
+               ate_first_cycle - request_first_cycle
+               ));
+        end
+        if (offset == 1 && !acked) check_timeout(1);
+        tie_placed <= 1'b0;
+        tie_held   <= 1'b0;
+        while (!occ_idle) @(posedge clk);
+      end
+    end
+
+    // A flipped flop at the start of the CUT reset sequence after a passing
+    // session neither ends the run nor releases the CUT before the reference
+    // run does
+    begin
+      int reference_fall;
+      int reference_rise;
+      int reference_done;
+      begin_test("flip_reference");
+      set_session(0, 64'h7c7c, 4, 8, 16'h0000, 1'b0);
+      timing.reset_cycles = 8'd40;
+      expected[0] = PASS;
+      start_run();
+      wait_done();
+      check_results();
+      reference_fall = cut_fall_cycle;
+      reference_rise = cut_rise_cycle;
+      reference_done = done_cycle;
+      checks++;
+      if (reference_rise - reference_fall != 40 || reference_done <= reference_rise) begin
+        fail($sformatf(
+             "reference run: CUT reset from %0d to %0d, done at %0d",
+             reference_fall,
+             reference_rise,
+             reference_done
+             ));
+      end
+      for (int f = 0; f < FLIP_COUNT; f++) begin
+        flip_e which;
+        which = flip_e'(f);
+        begin_test($sformatf("flip_%s", which.name()));
+        set_session(0, 64'h7c7c, 4, 8, 16'h0000, 1'b0);
+        timing.reset_cycles = 8'd40;
+        expected[0] = PASS;
+        flip_test = 1'b1;
+        start_run();
+        while (cut_rst_n) @(posedge clk);
+        repeat (3) @(posedge clk);
+        flip_flop(which);
+        wait_done();
+        check_results();
+        checks++;
+        if (cut_fall_cycle != reference_fall || cut_rise_cycle != reference_rise ||
+            done_cycle != reference_done) begin
+          fail($sformatf(
+               "%s: CUT reset from %0d to %0d, done at %0d, reference %0d to %0d, done at %0d",
+               test_name,
+               cut_fall_cycle,
+               cut_rise_cycle,
+               done_cycle,
+               reference_fall,
+               reference_rise,
+               reference_done
+               ));
+        end
+        if ((which == FLIP_CUT_RST_N || which == FLIP_CUT_RESET_COUNT) && check_error_cycles == 0) begin
+          fail($sformatf("%s: no check error while the CUT reset timers disagree", test_name));
+        end
+        while (!occ_idle) @(posedge clk);
+      end
+    end
 
     // Start conditions
     begin_test("no_session");
