@@ -158,7 +158,7 @@ Top-level ports
      - out
      - 1
      - ``i_clk``
-     - CUT functional reset, active low, registered
+     - CUT functional reset, active low, the AND of two registers
    * - ``o_quiesce_req``
      - out
      - 1
@@ -1074,6 +1074,15 @@ If ``o_scan_en`` never rose in the run (a quiesce timeout, or a wake request
 or stop before the acknowledge), the CUT was not touched, so only
 ``o_quiesce_req`` is dropped and ``o_cut_rst_n`` stays high.
 
+The clock controller times the reset sequence, and the CUT reset after a core
+reset, with two separate counters, and ``o_cut_rst_n`` rises only when both
+have reached the end. The manager reports the run done only when the clock
+controller has returned to idle, or, after a refused or never raised request,
+when the clock controller shows that it does not hold the path for the run.
+One flipped flop therefore can neither release the CUT early nor report a run
+done before its reset sequence has ended. Where the two counters disagree,
+the CUT stays in reset until the later one ends.
+
 Checkpoints and diagnosis
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1131,15 +1140,40 @@ Aborts
      - ABORTED
 
 The quiesce timeout counts rising edges of ``i_clk`` from the first edge at
-which ``o_quiesce_req`` is high, as edge 1. If ``i_quiesce_ack`` has not been
-sampled high at any of edges 1 to QUIESCE_TIMEOUT, the run is aborted with
-cause QUIESCE, so an acknowledge at edge QUIESCE_TIMEOUT is in time. The manager
-withdraws its request at that edge and ``o_quiesce_req`` falls at edge
-QUIESCE_TIMEOUT + 1, before the clock controller can take a later acknowledge.
-``o_scan_en`` therefore never rises after a timeout. Should it rise all the
-same, the controlled reset sequence follows, because that sequence depends only
-on whether ``o_scan_en`` rose. After a core reset, ``o_quiesce_req`` rises only
-when the CUT reset has ended, and the count starts with it.
+which ``o_quiesce_req`` is high for the run, as edge 1. If ``i_quiesce_ack``
+has not been sampled high at any of edges 1 to QUIESCE_TIMEOUT, the run is
+aborted with cause QUIESCE, so an acknowledge at edge QUIESCE_TIMEOUT is in
+time. The manager withdraws its request at that edge and ``o_quiesce_req``
+falls at edge QUIESCE_TIMEOUT + 1, before the clock controller can take a later
+acknowledge. ``o_scan_en`` therefore never rises after a timeout. Should it
+rise all the same, the controlled reset sequence follows, because that
+sequence depends only on whether ``o_scan_en`` rose. After a core reset,
+``o_quiesce_req`` rises only when the CUT reset has ended, and the count
+starts with it. While the tester holds the path, ``o_quiesce_req`` is the
+tester's and no edge is counted. A run asks for the path from the second cycle
+of STATUS.BUSY on. If the tester's request reaches the clock controller one
+cycle earlier or in the same cycle, the run is refused with cause REFUSED,
+whatever QUIESCE_TIMEOUT is. A tester request one cycle later is refused
+instead, and the run goes on.
+
+A wake request, a stop or the alarm before ``o_scan_en`` has risen leaves the
+CUT untouched. Such an abort is taken at the edge that samples it, which for
+CTRL.STOP is the edge after the one that ends the write's access phase. With
+the edges of ``o_quiesce_req`` numbered as for the quiesce timeout:
+
+- An abort taken at edge ``n`` drops ``o_quiesce_req`` at edge ``n``, whatever
+  ``i_quiesce_ack`` is at that edge, and ``o_scan_en`` does not rise. An abort
+  and the first acknowledge sampled at the same edge therefore give the
+  abort.
+- After an abort taken before edge 1, ``o_quiesce_req`` either stays low or is
+  high for the run only in the cycle before edge 1.
+- An acknowledge first sampled at edge ``a`` raises ``o_scan_en`` at edge
+  ``a`` unless an abort was taken at edge ``a`` or earlier. An abort taken
+  after edge ``a`` finds ``o_scan_en`` high, so the path is released with the
+  controlled reset sequence.
+
+In every case the run ends with the abort's cause. ``o_cut_rst_n`` stays high
+when ``o_scan_en`` never rose.
 
 The acknowledge must stay high while the run holds the path. If it falls during
 the RISE_SETTLE wait or in mid-run, the clock controller releases the path (in
@@ -1704,6 +1738,13 @@ Concurrent requests
      - accepted, and used by the run
    * - wake request, watchdog or stop between launch and capture
      - the pair completes, then the run is aborted
+   * - wake request, stop or alarm and the first ``i_quiesce_ack`` sampled at
+       the same edge
+     - the abort wins: ``o_quiesce_req`` falls at that edge and ``o_scan_en``
+       does not rise
+   * - the path requests of an LBIST run and of the tester in one cycle, with
+       any QUIESCE_TIMEOUT
+     - the tester wins, and the run ends with cause REFUSED
    * - CTRL.ATE_EN set while an LBIST run holds the path, or a start while
        the tester holds it
      - refused and flagged
