@@ -117,7 +117,10 @@ xhs testbenches.
        request or a reset at random points, against a timing model of the
        clock controller. The CUT reset sequence after an LBIST release is
        measured on the pin against its programmed length, and the CUT reset
-       after every core reset against its fixed length.
+       after every core reset against its fixed length. Then each flop of
+       the two CUT reset timers is flipped once in a reset sequence, and
+       ``o_cut_rst_n`` must still follow the model while ``o_check_error``
+       flags the disagreement, which it must never do without a flip.
    * - ``unit-lbist_regs``
      - the LBIST register file against a model of the register map: reset
        values, every stored word, range checks, refusals while busy, APB and
@@ -131,7 +134,14 @@ xhs testbenches.
        passing and failing sessions, the flush of a one-pattern session,
        diagnosis re-runs and their windows, wake requests in every phase and
        between launch and capture, the quiesce timeout, watchdog, stop,
-       alarm, refusal and start conditions
+       alarm, refusal and start conditions. A wake and a stop are placed in
+       each request cycle from the one before ``o_quiesce_req`` rises to cycle
+       3, against a first acknowledge at edges 1 to 3. A tester request one
+       cycle before, in and after the run's first request cycle meets a
+       quiesce timeout of 1. ``lbist_blocked_r``, ``refused_seen_r``,
+       ``cut_rst_n_r`` and the top bit of the CUT reset counter are each
+       flipped early in the CUT reset sequence, and the reset length and the
+       cycle of done must equal those of the same run without the flip.
 
 Top-level testbench
 -------------------
@@ -887,7 +897,9 @@ for a tester request before it ends.
        sequence comes only after an LBIST ownership in which ``o_scan_en``
        rose, holds ``o_cut_rst_n`` low for exactly RESET_CYCLES cycles and
        ends before ``o_quiesce_req`` falls. Every such ownership ends with it.
-     - 201 s
+       The two timers of the CUT reset never disagree (``o_check_error``
+       stays low).
+     - 276 s
    * - ``sc_occ pulses``
      - as above
      - Shift pulses are at least two cycles apart. With scan enable high in a

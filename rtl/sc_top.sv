@@ -402,6 +402,7 @@ module sc_top
   logic         refused;
   logic         lbist_refused;
   logic         occ_idle;
+  logic         unused_occ_check_error;
   capture_cfg_t capture_cfg;
   logic         slice_valid;
   logic         shift_pulse;
@@ -435,7 +436,8 @@ module sc_top
       .o_cut_clk       (o_cut_clk),
       .o_scan_en       (o_scan_en),
       .o_cut_rst_n     (o_cut_rst_n),
-      .o_fdm_state     (occ_fdm_state)
+      .o_fdm_state     (occ_fdm_state),
+      .o_check_error   (unused_occ_check_error)
   );
 
   // Receiver and hybrid controller
@@ -679,6 +681,7 @@ module sc_top
       .o_reset_cycles        (lbist_reset_cycles),
       .i_path_ready          (path_ready),
       .i_owner               (owner),
+      .i_holder              (holder),
       .i_lbist_refused       (lbist_refused),
       .i_occ_idle            (occ_idle),
       .o_slice_valid         (lbist_slice_valid),
