@@ -1079,9 +1079,12 @@ or stop before the acknowledge), the CUT was not touched, so only
 
 The clock controller times the reset sequence, and the CUT reset after a core
 reset, with two separate counters, and ``o_cut_rst_n`` rises only when both
-have reached the end. The manager reports the run done only when the clock
-controller has returned to idle, or, after a refused or never raised request,
-when the clock controller shows that it does not hold the path for the run.
+have reached the end. The manager reports the run done when the clock
+controller has returned to idle or has given the path to the tester, or, after
+a refused or never raised request, when the clock controller shows that it
+does not hold the path for the run. A tester that takes the path right after
+the run's release therefore never delays the end of the run. The holder codes
+of the tester and the LBIST manager differ in two bits.
 One flipped flop therefore can neither release the CUT early nor report a run
 done before its reset sequence has ended. Where the two counters disagree,
 the CUT stays in reset until the later one ends.

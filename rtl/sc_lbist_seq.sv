@@ -589,11 +589,13 @@ module sc_lbist_seq
       // Wait for the clock controller to hand the path back. A refused or
       // never raised request left it with another owner or idle, which the
       // holder must confirm, so that one flipped flag cannot end the run
-      // inside the CUT reset sequence.
+      // inside the CUT reset sequence. The tester gets the path only after
+      // the release, and its holder code is two flips away from ours.
       LB_ST_RELEASE: begin
         request_nxt = 1'b0;
         owned_nxt   = 1'b0;
-        if (i_occ_idle || ((!requested_r || refused_seen_r) && !holder_ours)) begin
+        if (i_occ_idle || (i_holder == OWNER_ATE) ||
+            ((!requested_r || refused_seen_r) && !holder_ours)) begin
           state_nxt = LB_ST_IDLE;
           busy_nxt  = 1'b0;
           done_nxt  = 1'b1;
