@@ -1373,12 +1373,14 @@ its unit can reach. The lists form the constant table package
 registers, of the 12 dictionary entries, of the mask register and of the 33
 parity-protected registers of the LBIST register file (CTRL, TIMING,
 QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the seven stored words of each
-session descriptor).
+session descriptor), and it counts the CUT clock pulses of every capture
+window, as the section "Capture pulse check" describes.
 
-An unlisted value or a parity error sets the alarm. The alarm is set at the
-second rising edge of ``i_clk`` after the edge that loads the unlisted value
-or the corrupted register, and at the third edge for a dictionary entry,
-whose parity check has a register of its own. Once set, the alarm holds until
+An unlisted value, a parity error or a wrong capture pulse count sets the
+alarm. The alarm is set at the second rising edge of ``i_clk`` after the edge
+that loads the unlisted value or the corrupted register, and at the third edge
+for a dictionary entry, whose parity check has a register of its own. Once
+set, the alarm holds until
 the core reset. CTRL.CLEAR and a TAP reset do not clear it. While the alarm is
 set:
 
@@ -1555,6 +1557,62 @@ flow and fails if the result differs from the committed table, so you must
 regenerate the table after any change to these files. ``make test`` runs the
 quick ``make fdm-table-hash``, which only compares the recorded SHA-256 with
 the current files.
+
+Capture pulse check
+~~~~~~~~~~~~~~~~~~~
+
+A stuck-at capture cannot tell one capture pulse from two, so a pulse that the
+clock controller drops or adds changes no signature. The capture pulse check
+(``sc_fdm_capture``) counts the CUT clock pulses of every capture window and
+compares the count with the configuration of the holder of the path. It takes
+the pulses from the enable of the CUT clock gate, which decides every pulse of
+``o_cut_clk``, and the windows from ``o_scan_en``, ``o_quiesce_req`` and
+``o_cut_rst_n``. It does not read the flops that sequence the pulses.
+
+A capture window opens in a cycle in which ``o_scan_en`` is low after a cycle
+in which it was high, with ``o_quiesce_req`` and ``o_cut_rst_n`` high. It
+closes in the first later cycle in which ``o_scan_en`` is high, ``o_quiesce_req``
+is low or ``o_cut_rst_n`` is low. A gate enable in a cycle of the window is a
+capture pulse, which the CUT sees at the edge that ends the cycle. A gate
+enable in a cycle with ``o_scan_en``, ``o_quiesce_req`` and ``o_cut_rst_n``
+high is a shift pulse. The pass-through clock in functional mode and in the
+quiesce wait, and the clock of the CUT reset sequence, fall in no window. A
+core reset ends a window without a check.
+
+When a window opens, the check takes the expected count E from the holder's
+configuration, 2 when the double pulse bit is set and 1 otherwise. For the
+tester this is CAPTURE.DOUBLE and for the LBIST manager MODE.DOUBLE of the
+running session. It also notes whether at least L shift pulses came since the
+previous window opened, where L is MODE.L of the running session. A later
+change of the configuration does not affect the window. When the window
+closes, its count must be one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Holder
+     - Pulses
+     - Accepted when
+   * - tester
+     - E or 0
+     - always, 0 being a suppressed capture or a release of the path
+   * - LBIST manager
+     - E
+     - at least L shift pulses came before the window
+   * - LBIST manager
+     - 0
+     - the window ends with ``o_quiesce_req`` or ``o_cut_rst_n`` low, that is
+       a release of the path, not with ``o_scan_en`` rising
+
+Any other count, three pulses or more included, sets the alarm. A
+launch-capture pair that an abort or a release lets finish is accepted, and so
+is a release from the shift phase, whose window has no pulse. The alarm is set
+at the second rising edge of ``i_clk`` after the edge that closes the window,
+which is the edge at which ``o_scan_en`` rises, ``o_quiesce_req`` falls or
+``o_cut_rst_n`` falls.
+
+A capture that never starts opens no window, so the check does not see it. An
+LBIST session then waits for the capture until the watchdog aborts it.
 
 Error behavior
 --------------

@@ -21,6 +21,9 @@ module sc_fdm
     input logic                      i_mask_parity_error,
     input logic [LB_PARITY_BITS-1:0] i_lbist_parity_error,
 
+    // Capture pulse count check, already registered
+    input logic i_capture_error,
+
     output logic o_alarm
 );
 
@@ -210,7 +213,8 @@ module sc_fdm
       .o_legal(legal[PART_LB_RESULT_LO])
   );
 
-  // Register the check results, then latch the alarm until the core reset
+  // Register the check results, then latch the alarm until the core reset.
+  // The capture check has its own register, so it goes to the alarm directly.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       illegal_r      <= '0;
@@ -220,7 +224,7 @@ module sc_fdm
       illegal_r <= ~legal;
       parity_error_r <= (|i_cfg_parity_error) | (|i_dict_parity_error) | i_mask_parity_error |
           (|i_lbist_parity_error);
-      alarm_r <= alarm_r | (|illegal_r) | parity_error_r;
+      alarm_r <= alarm_r | (|illegal_r) | parity_error_r | i_capture_error;
     end
   end
 
@@ -285,7 +289,7 @@ module sc_fdm
 
   a_alarm_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !alarm_r ##1 alarm_r |-> $past(
-      |illegal_r || parity_error_r
+      |illegal_r || parity_error_r || i_capture_error
   ));
 
   a_alarm_latency :

@@ -36,6 +36,7 @@ module sc_lbist
     // Clock controller
     output logic                                  o_lbist_req,
     output capture_cfg_t                          o_capture_cfg,
+    output len_t                                  o_chain_len,
     output logic         [RESET_CYCLES_WIDTH-1:0] o_reset_cycles,
     input  logic                                  i_path_ready,
     input  owner_e                                i_owner,
@@ -244,6 +245,9 @@ module sc_lbist
       .i_wdata(regs_ram_wdata),
       .o_rdata(ram_rdata)
   );
+
+  // Chain length of the running session, for the capture pulse check
+  assign o_chain_len = sessions[session].chain_len;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

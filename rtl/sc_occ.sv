@@ -47,7 +47,10 @@ module sc_occ
     output logic o_cut_rst_n,
 
     // Fault detection partitions
-    output sc_fdm_pkg::fdm_occ_t o_fdm_state
+    output sc_fdm_pkg::fdm_occ_t o_fdm_state,
+
+    // Enable of the CUT clock gate, for the capture pulse check
+    output logic o_gate_en
 );
 
   localparam int unsigned SETTLE_WIDTH = 4;
@@ -399,6 +402,7 @@ module sc_occ
   assign o_capture_done = capture_done_r;
   assign o_scan_en = scan_en_r;
   assign o_cut_rst_n = cut_rst_n_r;
+  assign o_gate_en = gate_en_r;
 
   // The owner leaves at the next edge, where the receiver also clears the
   // chain inputs, so they are zero from the first cycle without an owner

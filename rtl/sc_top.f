@@ -29,5 +29,6 @@ rtl/sc_lpct_ctl.sv
 rtl/sc_lpct_regs.sv
 rtl/sc_lpct.sv
 rtl/sc_fdm_part.sv
+rtl/sc_fdm_capture.sv
 rtl/sc_fdm.sv
 rtl/sc_top.sv

@@ -277,6 +277,7 @@ module sc_top
   fdm_lbist_t                      lbist_fdm_state;
   logic                            mask_parity_error;
   logic       [LB_PARITY_BITS-1:0] lbist_parity_error;
+  logic                            capture_error;
   logic                            alarm;
 
   // Codeword decoder
@@ -355,6 +356,7 @@ module sc_top
   logic                                  lpct_misr_clear_signature;
   logic                                  lbist_path_req;
   capture_cfg_t                          lbist_capture_cfg;
+  len_t                                  lbist_chain_len;
   logic         [RESET_CYCLES_WIDTH-1:0] lbist_reset_cycles;
   logic                                  lbist_slice_valid;
   logic                                  lbist_capture_start;
@@ -409,6 +411,7 @@ module sc_top
   logic         capture_decide;
   logic         capture_take;
   logic         capture_done;
+  logic         cut_gate_en;
 
   sc_occ u_occ (
       .i_clk           (i_clk),
@@ -435,7 +438,8 @@ module sc_top
       .o_cut_clk       (o_cut_clk),
       .o_scan_en       (o_scan_en),
       .o_cut_rst_n     (o_cut_rst_n),
-      .o_fdm_state     (occ_fdm_state)
+      .o_fdm_state     (occ_fdm_state),
+      .o_gate_en       (cut_gate_en)
   );
 
   // Receiver and hybrid controller
@@ -675,6 +679,7 @@ module sc_top
       .o_fail                (lbist_fail),
       .o_lbist_req           (lbist_path_req),
       .o_capture_cfg         (lbist_capture_cfg),
+      .o_chain_len           (lbist_chain_len),
       .o_reset_cycles        (lbist_reset_cycles),
       .i_path_ready          (path_ready),
       .i_owner               (owner),
@@ -706,6 +711,20 @@ module sc_top
       .o_fdm_state           (lbist_fdm_state)
   );
 
+  // Count the CUT pulses of each capture window
+  sc_fdm_capture u_fdm_capture (
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_gate_en        (cut_gate_en),
+      .i_scan_en        (o_scan_en),
+      .i_quiesce_req    (o_quiesce_req),
+      .i_cut_rst_n      (o_cut_rst_n),
+      .i_lbist          (lbist_path),
+      .i_double_pulse   (capture_cfg.double_pulse),
+      .i_lbist_chain_len(lbist_chain_len),
+      .o_error          (capture_error)
+  );
+
   // Fault detection on the core's control flops
   sc_fdm u_fdm (
       .i_clk               (i_clk),
@@ -718,6 +737,7 @@ module sc_top
       .i_dict_parity_error (cw_dict_parity_error),
       .i_mask_parity_error (mask_parity_error),
       .i_lbist_parity_error(lbist_parity_error),
+      .i_capture_error     (capture_error),
       .o_alarm             (alarm)
   );
 

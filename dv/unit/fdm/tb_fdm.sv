@@ -8,6 +8,7 @@ module tb_fdm;
   import sc_fdm_table_pkg::*;
 
   localparam int unsigned ALARM_LATENCY = 2;
+  localparam int unsigned CAPTURE_ALARM_LATENCY = 1;
   localparam int unsigned HOLD_CYCLES = 50;
   localparam int unsigned WALK_CYCLES = 4000;
   localparam int unsigned DATA_SEED = 32'h5eed_fd01;
@@ -24,6 +25,7 @@ module tb_fdm;
   logic        [               5:0] cfg_parity_error;
   logic        [  DICT_ENTRIES-1:0] dict_parity_error;
   logic                             mask_parity_error;
+  logic                             capture_error;
   logic                             alarm;
   int                               errors = 0;
   int unsigned                      random_state = DATA_SEED;
@@ -39,6 +41,7 @@ module tb_fdm;
       .i_dict_parity_error (dict_parity_error),
       .i_mask_parity_error (mask_parity_error),
       .i_lbist_parity_error(lbist_parity_error),
+      .i_capture_error     (capture_error),
       .o_alarm             (alarm)
   );
 
@@ -186,13 +189,15 @@ module tb_fdm;
     dict_parity_error  = '0;
     mask_parity_error  = 1'b0;
     lbist_parity_error = '0;
+    capture_error      = 1'b0;
   endtask
 
   task automatic set_parity(int unsigned input_index, logic value);
     if (input_index < 6) cfg_parity_error[input_index] = value;
     else if (input_index < 6 + DICT_ENTRIES) dict_parity_error[input_index-6] = value;
     else if (input_index < LBIST_PARITY_FIRST) mask_parity_error = value;
-    else lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
+    else if (input_index < PARITY_INPUTS) lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
+    else capture_error = value;
   endtask
 
   task automatic fail(string message);
@@ -216,17 +221,18 @@ module tb_fdm;
   endtask
 
   // Apply one fault for one cycle, check the latency, the latch and the release by reset
-  task automatic check_fault(string name, int unsigned part, logic [15:0] value, int parity);
+  task automatic check_fault(string name, int unsigned part, logic [15:0] value, int parity,
+                             int unsigned latency = ALARM_LATENCY);
     if (parity < 0) set_part(part, value);
     else set_parity(parity, 1'b1);
     cycle();
     all_legal();
     // The first edge registers the check, the second sets the alarm
-    for (int unsigned edge_count = 1; edge_count < ALARM_LATENCY; edge_count++) begin
+    for (int unsigned edge_count = 1; edge_count < latency; edge_count++) begin
       if (alarm !== 1'b0) fail($sformatf("%s: alarm after %0d edges", name, edge_count));
       cycle();
     end
-    if (alarm !== 1'b1) fail($sformatf("%s: no alarm %0d edges later", name, ALARM_LATENCY));
+    if (alarm !== 1'b1) fail($sformatf("%s: no alarm %0d edges later", name, latency));
     for (int unsigned hold = 0; hold < HOLD_CYCLES; hold++) begin
       for (int unsigned other = 0; other < NUM_PARTITIONS; other++) begin
         set_part(other, random_legal(other));
@@ -290,6 +296,10 @@ module tb_fdm;
       $display("parity input %0d", parity);
       check_fault($sformatf("parity input %0d", parity), 0, '0, parity);
     end
+
+    // The capture pulse check registers its error itself, so the alarm follows at the next edge
+    $display("capture pulse check error");
+    check_fault("capture pulse check error", 0, '0, PARITY_INPUTS, CAPTURE_ALARM_LATENCY);
 
     // An unlisted value held through reset fires again after the release
     $display("fault held through reset");
