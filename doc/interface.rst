@@ -1470,9 +1470,14 @@ Partitions
      - 142
    * - LB_SESSION
      - ``sc_lbist_seq``
-     - ``session_started_r``, ``rerun_r``, ``session_failed_r``, ``session_ended_r``, ``report_write_r``, ``report_r.result`` (4), ``seed_load_r``, ``mask_write_r``, ``clear_signature_r``, ``capture_start_r``, ``capture_pending_r``, ``unload_pending_r`` (2)
-     - 16
-     - 103
+     - ``session_started_r``, ``rerun_r``, ``session_failed_r``, ``session_ended_r``, ``report_write_r``, ``report_r.result`` (4), ``seed_load_r``, ``mask_write_r``, ``clear_signature_r``
+     - 12
+     - 22
+   * - LB_CAPTURE
+     - ``sc_lbist_seq``
+     - ``capture_start_r``, ``capture_pending_r``, ``unload_pending_r`` (2), ``chain_last_r``, ``chain_response_r``
+     - 6
+     - 36
    * - LB_LOAD
      - ``sc_lbist_seq``
      - ``load_active_r``, ``load_flush_r``, ``load_response_r``, ``chain_valid_r``, ``drain_r`` (3)
@@ -1512,15 +1517,20 @@ Partitions
 The flops are listed from the most significant bit of the partition value,
 which is the order of the fields of the partition types in ``sc_fdm_pkg``,
 with multi-bit registers in their own bit order. Each unit shows its
-partitions on an output port ``o_fdm_state``. The 20 partitions hold 181
+partitions on an output port ``o_fdm_state``. The 21 partitions hold 183
 flops. A RESULT partition holds the codes of two sessions, the higher session
 first. The register file stores a report whose RESULT code is not one of the
 five codes as FAIL, so the stored codes keep their distance whatever the
-sequencer sends. Flops that carry no invariant, or whose partition could not
-be proved in the time limit of the flow, are left out: the sticky status flags
-of the register bank, because every combination of them is reachable, the
-edge detector of ``i_lbist_start``, and ``chain_last_r`` and
-``chain_response_r`` of the LBIST sequencer.
+sequencer sends. Flops that carry no invariant are left out: the sticky status
+flags of the register bank, because every combination of them is reachable,
+the edge detector of ``i_lbist_start``, and the flops of the capture pulse
+check, whose flip can raise the alarm or change the verdict of one capture
+window.
+
+``chain_last_r`` and ``chain_response_r`` of the LBIST sequencer sit with the
+capture request flags in LB_CAPTURE, whose proof takes seconds. Grouped with
+``chain_valid_r`` or with the load flags of LB_LOAD, they left values that pdr
+did not decide within the flow's limit.
 
 Datapath registers are not part of any partition: the ring, slices, CRC
 registers, MISR, compactor, shift and field data, FIFO contents and pointers,

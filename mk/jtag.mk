@@ -7,9 +7,9 @@ JTAG_MODEL := dv/model/sc_tap_model.c
 JTAG_TESTS := idcode tlr_walk random_walk bsr config status cwdata \
 	trst_config trst_cwdata rst_config rst_cwdata rst_no_repeat rst_cut \
 	both_resets fdm_rx_frame fdm_rx_decode fdm_seq_load fdm_seq_capture fdm_ctl fdm_regs fdm_src \
-	fdm_occ_owner fdm_occ_pulse fdm_cwdec fdm_slice fdm_lb_run fdm_lb_session fdm_lb_load \
-	fdm_lb_compare fdm_lb_control fdm_lb_tap fdm_lb_prefetch fdm_lb_result_hi fdm_lb_result_lo \
-	fdm_lbist_parity
+	fdm_occ_owner fdm_occ_pulse fdm_cwdec fdm_slice fdm_lb_run fdm_lb_session fdm_lb_capture \
+	fdm_lb_load fdm_lb_compare fdm_lb_control fdm_lb_tap fdm_lb_prefetch fdm_lb_result_hi \
+	fdm_lb_result_lo fdm_lbist_parity
 JTAG_OPENOCD_DIR := dv/tb_jtag/openocd
 JTAG_OPENOCD_TIMEOUT ?= 60
 JTAG_TEST_TIMEOUT ?= 120

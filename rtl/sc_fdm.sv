@@ -151,6 +151,15 @@ module sc_fdm
   );
 
   sc_fdm_part #(
+      .WIDTH(LB_CAPTURE_WIDTH),
+      .COUNT(LB_CAPTURE_COUNT),
+      .LEGAL(LB_CAPTURE_LEGAL)
+  ) u_lb_capture (
+      .i_value(i_lbist_state.seq.capture),
+      .o_legal(legal[PART_LB_CAPTURE])
+  );
+
+  sc_fdm_part #(
       .WIDTH(LB_LOAD_WIDTH),
       .COUNT(LB_LOAD_COUNT),
       .LEGAL(LB_LOAD_LEGAL)
@@ -245,6 +254,7 @@ module sc_fdm
       $bits(fdm_cwdec_t),
       $bits(fdm_lb_run_t),
       $bits(fdm_lb_session_t),
+      $bits(fdm_lb_capture_t),
       $bits(fdm_lb_load_t),
       $bits(fdm_lb_compare_t),
       $bits(fdm_lb_control_t),
@@ -267,6 +277,7 @@ module sc_fdm
       CWDEC_WIDTH,
       LB_RUN_WIDTH,
       LB_SESSION_WIDTH,
+      LB_CAPTURE_WIDTH,
       LB_LOAD_WIDTH,
       LB_COMPARE_WIDTH,
       LB_CONTROL_WIDTH,

@@ -169,10 +169,16 @@ package sc_fdm_pkg;
     logic       seed_load;
     logic       mask_write;
     logic       clear_signature;
+  } fdm_lb_session_t;
+
+  // LBIST sequencer, capture request and unload bookkeeping
+  typedef struct packed {
     logic       capture_start;
     logic       capture_pending;
     logic [1:0] unload_pending;
-  } fdm_lb_session_t;
+    logic       chain_last;
+    logic       chain_response;
+  } fdm_lb_capture_t;
 
   // LBIST sequencer, load
   typedef struct packed {
@@ -195,6 +201,7 @@ package sc_fdm_pkg;
   typedef struct packed {
     fdm_lb_run_t     run;
     fdm_lb_session_t session;
+    fdm_lb_capture_t capture;
     fdm_lb_load_t    load;
     fdm_lb_compare_t compare;
   } fdm_lb_seq_t;

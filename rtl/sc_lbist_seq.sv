@@ -897,10 +897,14 @@ module sc_lbist_seq
           report_result: report_r.result,
           seed_load: seed_load_r,
           mask_write: mask_write_r,
-          clear_signature: clear_signature_r,
+          clear_signature: clear_signature_r
+      };
+  assign o_fdm_state.capture = '{
           capture_start: capture_start_r,
           capture_pending: capture_pending_r,
-          unload_pending: unload_pending_r
+          unload_pending: unload_pending_r,
+          chain_last: chain_last_r,
+          chain_response: chain_response_r
       };
   assign o_fdm_state.load = '{
           load_active: load_active_r,

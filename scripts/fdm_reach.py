@@ -98,10 +98,12 @@ PARTITIONS = [
     Partition("LB_RUN", "sc_lbist_seq", ".run", 16,
               "state_r[4:0] busy_r started_r done_r request_r requested_r refused_seen_r owned_r "
               "abort_pending_r ack_seen_r request_age_r[1:0]"),
-    Partition("LB_SESSION", "sc_lbist_seq", ".session", 16,
+    Partition("LB_SESSION", "sc_lbist_seq", ".session", 12,
               "session_started_r rerun_r session_failed_r session_ended_r report_write_r "
-              "report_r.result[3:0] seed_load_r mask_write_r clear_signature_r capture_start_r "
-              "capture_pending_r unload_pending_r[1:0]"),
+              "report_r.result[3:0] seed_load_r mask_write_r clear_signature_r"),
+    Partition("LB_CAPTURE", "sc_lbist_seq", ".capture", 6,
+              "capture_start_r capture_pending_r unload_pending_r[1:0] chain_last_r "
+              "chain_response_r"),
     Partition("LB_LOAD", "sc_lbist_seq", ".load", 7,
               "load_active_r load_flush_r load_response_r chain_valid_r drain_r[2:0]"),
     Partition("LB_COMPARE", "sc_lbist_seq", ".compare", 5,

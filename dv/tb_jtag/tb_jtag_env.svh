@@ -1048,6 +1048,7 @@ class tb_jtag_env;
       "fdm_slice": test_fdm(sc_fdm_table_pkg::PART_SLICE);
       "fdm_lb_run": test_fdm(sc_fdm_table_pkg::PART_LB_RUN);
       "fdm_lb_session": test_fdm(sc_fdm_table_pkg::PART_LB_SESSION);
+      "fdm_lb_capture": test_fdm(sc_fdm_table_pkg::PART_LB_CAPTURE);
       "fdm_lb_load": test_fdm(sc_fdm_table_pkg::PART_LB_LOAD);
       "fdm_lb_compare": test_fdm(sc_fdm_table_pkg::PART_LB_COMPARE);
       "fdm_lb_control": test_fdm(sc_fdm_table_pkg::PART_LB_CONTROL);

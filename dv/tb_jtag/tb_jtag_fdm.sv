@@ -39,6 +39,8 @@ module tb_jtag_fdm (
       PART_LB_RUN: foreach (LB_RUN_LEGAL[i]) if (16'(LB_RUN_LEGAL[i]) == value) return 1'b1;
       PART_LB_SESSION:
       foreach (LB_SESSION_LEGAL[i]) if (16'(LB_SESSION_LEGAL[i]) == value) return 1'b1;
+      PART_LB_CAPTURE:
+      foreach (LB_CAPTURE_LEGAL[i]) if (16'(LB_CAPTURE_LEGAL[i]) == value) return 1'b1;
       PART_LB_LOAD: foreach (LB_LOAD_LEGAL[i]) if (16'(LB_LOAD_LEGAL[i]) == value) return 1'b1;
       PART_LB_COMPARE:
       foreach (LB_COMPARE_LEGAL[i]) if (16'(LB_COMPARE_LEGAL[i]) == value) return 1'b1;
@@ -94,6 +96,10 @@ module tb_jtag_fdm (
           lbist.seq.session.report_result = 4'(pick);
           o_found = !listed(part, 16'(lbist.seq.session));
         end
+        PART_LB_CAPTURE: begin
+          {lbist.seq.capture.capture_start, lbist.seq.capture.chain_last} = 2'(pick);
+          o_found = !listed(part, 16'(lbist.seq.capture));
+        end
         PART_LB_LOAD: begin
           {lbist.seq.load.chain_valid, lbist.seq.load.load_active, lbist.seq.load.drain} = 5'(pick);
           o_found = !listed(part, 16'(lbist.seq.load));
@@ -130,6 +136,10 @@ module tb_jtag_fdm (
       PART_LB_RUN: tb_jtag.dut.u_lbist.u_seq.state_r = lbist_state_e'(lbist.seq.run.state);
       PART_LB_SESSION:
       tb_jtag.dut.u_lbist.u_seq.report_r.result = lbist_result_e'(lbist.seq.session.report_result);
+      PART_LB_CAPTURE: begin
+        tb_jtag.dut.u_lbist.u_seq.capture_start_r = lbist.seq.capture.capture_start;
+        tb_jtag.dut.u_lbist.u_seq.chain_last_r = lbist.seq.capture.chain_last;
+      end
       PART_LB_LOAD: begin
         tb_jtag.dut.u_lbist.u_seq.chain_valid_r = lbist.seq.load.chain_valid;
         tb_jtag.dut.u_lbist.u_seq.load_active_r = lbist.seq.load.load_active;
