@@ -38,4 +38,87 @@ module tb_lbist_fdm (
     end
   end
 
+  // Upset one capture flop by a write that it keeps until its next update:
+  // flip the second-pulse flop at the first pulse of a window, raise the
+  // sequencer's capture start in the cycle a capture completes, or clear it
+  // in the cycle of a capture request
+  bit capture_pulse_last = 1'b0;
+  bit upset_applied;
+
+  always @(negedge i_clk) begin
+    upset_applied = 1'b0;
+    if (!tb_lbist_pkg::upset_done) begin
+      unique case (tb_lbist_pkg::upset_request)
+        tb_lbist_pkg::UPSET_SECOND_PULSE: begin
+          if (tb_lbist.u_dut.u_occ.capture_pulse_r && !capture_pulse_last) begin
+            $assertoff;
+            tb_lbist.u_dut.u_occ.second_pulse_r = !tb_lbist.u_dut.u_occ.second_pulse_r;
+            upset_applied = 1'b1;
+          end
+        end
+        tb_lbist_pkg::UPSET_CAPTURE_ADD: begin
+          if (tb_lbist.u_dut.u_occ.capture_done_r && tb_lbist.u_dut.u_lbist.u_seq.capture_pending_r)
+          begin
+            $assertoff;
+            tb_lbist.u_dut.u_lbist.u_seq.capture_start_r = 1'b1;
+            upset_applied = 1'b1;
+          end
+        end
+        tb_lbist_pkg::UPSET_CAPTURE_DROP: begin
+          if (tb_lbist.u_dut.u_lbist.u_seq.capture_start_r) begin
+            $assertoff;
+            tb_lbist.u_dut.u_lbist.u_seq.capture_start_r = 1'b0;
+            upset_applied = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+    capture_pulse_last = tb_lbist.u_dut.u_occ.capture_pulse_r;
+
+    if (upset_applied) begin
+      $display("fdm: upset %s at cycle %0d", tb_lbist_pkg::upset_request.name(),
+               tb_lbist_pkg::pins.cycle);
+      tb_lbist_pkg::cut.upset_seen = 1'b1;
+      if (tb_lbist_pkg::upset_request == tb_lbist_pkg::UPSET_CAPTURE_DROP) begin
+        repeat (2) @(negedge i_clk);
+        $asserton;
+      end else begin
+        tb_lbist_pkg::alarm_injected = 1'b1;
+        check_alarm_after_window(tb_lbist_pkg::upset_request == tb_lbist_pkg::UPSET_SECOND_PULSE);
+        $asserton;
+      end
+      tb_lbist_pkg::upset_done = 1'b1;
+    end
+  end
+
+  // The alarm rises at the second edge after the edge that closes the capture window
+  task automatic check_alarm_after_window(bit window_open);
+    longint close_cycle;
+    int unsigned waited;
+    close_cycle = -1;
+    waited = 0;
+    while (close_cycle < 0) begin
+      @(posedge i_clk);
+      #1ns;
+      if (++waited > 200) $fatal(1, "fdm: no capture window closed after the upset");
+      if (!window_open) begin
+        window_open = !tb_lbist.u_dut.o_scan_en;
+      end else if (tb_lbist.u_dut.o_scan_en || !tb_lbist.u_dut.o_quiesce_req ||
+                   !tb_lbist.u_dut.o_cut_rst_n) begin
+        close_cycle = tb_lbist_pkg::pins.cycle;
+      end
+      if (tb_lbist.u_dut.alarm) $fatal(1, "fdm: alarm before the capture window closed");
+    end
+    @(posedge i_clk);
+    #1ns;
+    if (tb_lbist.u_dut.alarm) $fatal(1, "fdm: alarm one edge after the capture window closed");
+    @(posedge i_clk);
+    #1ns;
+    if (!tb_lbist.u_dut.alarm) $fatal(1, "fdm: no alarm two edges after the capture window closed");
+    tb_lbist_pkg::upset_alarm_cycle = tb_lbist_pkg::pins.cycle;
+    $display("fdm: window closed at cycle %0d, alarm at cycle %0d", close_cycle,
+             tb_lbist_pkg::upset_alarm_cycle);
+  endtask
+
 endmodule

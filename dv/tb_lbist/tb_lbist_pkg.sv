@@ -122,6 +122,9 @@ package tb_lbist_pkg;
     int              checked_loads;
     capture_record   open_window;
 
+    // Set by an upset of a capture flop, after which windows are not checked
+    bit              upset_seen;
+
     function new();
       random_state = 32'h1b15_7c07;
       foreach (len[c]) len[c] = CELLS;
@@ -171,6 +174,7 @@ package tb_lbist_pkg;
       last_capture_cycle = -1;
       checked_loads      = 0;
       open_window        = null;
+      upset_seen         = 1'b0;
     endfunction
 
     function slice_t scan_out();
@@ -330,6 +334,12 @@ package tb_lbist_pkg;
       session_run r;
       capture_record record;
       if (no_load_yet) $fatal(1, "cut: capture pulse at cycle %0d before any load", cycle);
+      if (upset_seen && load_pending) begin
+        $display("cut: capture window at cycle %0d without a load, after the upset", cycle);
+        captures++;
+        last_capture_cycle = cycle;
+        return;
+      end
       if (load_pending)
         $fatal(1, "cut: second capture window at cycle %0d without a load in between", cycle);
       r = plan[load_entry];
@@ -382,7 +392,10 @@ package tb_lbist_pkg;
       if (open_window == null) return;
       open_window.pulses = pulses;
       expected = plan[open_window.entry].double_pulse ? 2 : 1;
-      if (pulses != expected)
+      if (pulses != expected && upset_seen)
+        $display("cut: %0d CUT pulses in the capture window at cycle %0d after the upset, %0d planned",
+                 pulses, open_window.cycle, expected);
+      else if (pulses != expected)
         $fatal(
             1,
             "cut: %0d CUT pulses in the capture window of pattern %0d of %s at cycle %0d, expected %0d",
@@ -513,5 +526,17 @@ package tb_lbist_pkg;
   // Alarm injection request and its acknowledge
   bit alarm_request;
   bit alarm_done;
+
+  // Upsets of the capture flops, served by the forced-fault module
+  typedef enum int {
+    UPSET_NONE,
+    UPSET_SECOND_PULSE,
+    UPSET_CAPTURE_ADD,
+    UPSET_CAPTURE_DROP
+  } upset_e;
+
+  upset_e upset_request = UPSET_NONE;
+  bit     upset_done;
+  longint upset_alarm_cycle;
 
 endpackage

@@ -1811,6 +1811,91 @@ package tb_lbist_tests_pkg;
       check_end();
     endtask
 
+    // Upset of a capture flop, served by the forced-fault module
+    task inject_upset(input upset_e kind);
+      upset_done    = 1'b0;
+      upset_request = kind;
+      while (!upset_done) @(posedge vif.clk);
+      upset_request = UPSET_NONE;
+    endtask
+
+    // A double-pulse and a single-pulse session, with the second-pulse flop
+    // flipped at the first pulse of one window in each run: the capture check
+    // raises the alarm when the window closes, and the run aborts
+    task test_fdm_second_pulse();
+      for (int s = 0; s < 2; s++) begin
+        if (s != 0) begin
+          start_test();
+          alarm_injected = 1'b0;
+        end
+        place_x_cells();
+        set_session(0, 12, 32, 1'b1, 16'h0000);
+        set_session(1, 12, 30, 1'b0, 16'h0010);
+        compute_good();
+        ctrl_bits = CTRL_IRQ_EN;
+        program_all();
+        predict_run();
+        start_by_ctrl();
+        wait_load(s, 5, 8);
+        expect_abort(s, CAUSE_ALARM);
+        $display("%s: flipping the second-pulse flop in the %s session %0d", test_name,
+                 s == 0 ? "double-pulse" : "single-pulse", s);
+        inject_upset(UPSET_SECOND_PULSE);
+        expect_alarm();
+        wait_run_end();
+        check_stopped(upset_alarm_cycle, "the capture check alarm");
+        expected_session = s;
+        check_end();
+        check_alarm_visible();
+      end
+    endtask
+
+    // The sequencer's capture start raised in the cycle a capture completes
+    // asks for a window with no load before it, which the capture check
+    // reports. Cleared in the cycle of the request, it drops the capture, so
+    // the session waits until the watchdog aborts it without an alarm.
+    task test_fdm_capture_start();
+      place_x_cells();
+      set_session(0, 12, 32, 1'b0, 16'h0000);
+      set_session(1, 8, 30, 1'b1, 16'h0010);
+      compute_good();
+      ctrl_bits = CTRL_IRQ_EN;
+      program_all();
+      predict_run();
+      start_by_ctrl();
+      wait_load(0, 4, 8);
+      expect_abort(0, CAUSE_ALARM);
+      $display("%s: raising the capture start after the capture of pattern 4", test_name);
+      inject_upset(UPSET_CAPTURE_ADD);
+      expect_alarm();
+      wait_run_end();
+      check_stopped(upset_alarm_cycle, "the capture check alarm");
+      expected_session = 0;
+      check_end();
+      check_alarm_visible();
+
+      start_test();
+      alarm_injected = 1'b0;
+      place_x_cells();
+      set_session(0, 12, 32, 1'b0, 16'h0000);
+      set_session(1, 8, 30, 1'b1, 16'h0010);
+      compute_good();
+      ctrl_bits = CTRL_IRQ_EN;
+      watchdog = 4000;
+      program_all();
+      predict_run();
+      start_by_ctrl();
+      wait_load(1, 3, 8);
+      expect_abort(1, CAUSE_WATCHDOG);
+      $display("%s: clearing the capture start of pattern 3 of session 1", test_name);
+      inject_upset(UPSET_CAPTURE_DROP);
+      wait_run_end();
+      expected_session = 1;
+      check_end();
+      if (fif.fault !== 1'b0) $fatal(1, "%s: o_fault high after the dropped capture", test_name);
+      $display("%s: the dropped capture ended in a watchdog abort, the alarm stayed low", test_name);
+    endtask
+
     // Take the path as the tester and wait until it is owned
     task tester_take();
       logic [STATUS_DR_WIDTH-1:0] status;
@@ -2729,6 +2814,8 @@ package tb_lbist_tests_pkg;
         "ack_drop": test_ack_drop();
         "alarm_mid_session": test_alarm_mid_session();
         "alarm_at_start": test_alarm_at_start();
+        "fdm_second_pulse": test_fdm_second_pulse();
+        "fdm_capture_start": test_fdm_capture_start();
         "refused": test_refused();
         "ate_en_during_run": test_ate_en_during_run();
         "regs_reset": test_regs_reset();
