@@ -53,11 +53,16 @@ Limits and weaknesses
        shift pulse to the tester's load sequencer while the LBIST manager
        holds the path) is listed, so a fault that produces it goes
        undetected.
-   * - Flops left out of the LB_LOAD partition
-     - ``chain_last_r`` and ``chain_response_r`` of the LBIST sequencer are
-       in no partition, because the proof of LB_LOAD with them did not
-       finish within the flow's 900 s limit. A flip of either one changes
-       the unload of one pattern, which the signature compare sees.
+   * - Capture that never starts
+     - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
+       capture request drops the capture. Scan enable stays high and no
+       capture window opens, so the capture pulse check has nothing to
+       count. The session waits for the capture until the watchdog aborts it
+       with cause WATCHDOG, so no pass is reported, but the alarm stays low.
+   * - Tester captures after a short load
+     - The capture pulse check requires a whole load of L shifts before a
+       capture only in LBIST operation. An extra tester capture window with
+       the configured pulse count is not reported.
    * - Checkpoint table
      - The 256 x 64 table carries no parity. A corrupted entry can only move
        the reported failing window, because PASS and FAIL come from the
@@ -80,10 +85,12 @@ Limits and weaknesses
        the sequencer reports the run done about 36 cycles before the CUT
        reset sequence ends. A flip of ``cut_rst_n_r`` during the controlled
        reset releases the CUT early, and that value is reachable, so the
-       alarm stays low. A flip of ``second_pulse_r`` or of the sequencer's
-       ``capture_start_r`` drops or adds a capture pulse, which the stuck-at
-       capture cannot see. The generated list in dv/campaign/results.rst has
-       every case.
+       alarm stays low. The generated list in dv/campaign/results.rst has
+       every case. That page was made before the capture pulse check and the
+       LB_CAPTURE partition were added, so it still lists the flips of
+       ``second_pulse_r`` and of the sequencer's ``capture_start_r`` that
+       dropped or added a capture pulse, and it has no flips of the check's
+       own flops. ``make fault-campaign`` regenerates it.
    * - CTRL.CLEAR of the configuration registers during an LBIST run
      - The clear reaches the MISR also while the LBIST manager holds the
        path, so a tester that writes it during a run corrupts the session's

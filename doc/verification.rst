@@ -81,8 +81,9 @@ Unit testbenches
 Each unit has its own testbench in dv/unit/<unit>, run by ``make
 unit-<unit>`` (``make units`` runs them all): sync, afifo, xhs, tap, crc16,
 ring, xmask, cmp, misr, occ, cwdec, lpct, fdm, lbist_regs and lbist_seq. A
-further testbench (cwframe) sends CODEWORD frames through the receiver. Each
-one checks against reference code in the testbench.
+further testbench (cwframe) sends CODEWORD frames through the receiver, and
+one more (fdm_capture) runs the capture pulse check on its own and behind the
+clock controller. Each one checks against reference code in the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -301,7 +302,7 @@ LBIST testbench
 The LBIST manager is verified at the pins of ``sc_top`` by its own testbench
 in dv/tb_lbist, built once with Verilator (``make lbist-build``) and run once
 per test with ``+test=<name>``. Every test is a make target ``lbist-<name>``,
-and ``make lbist`` runs all 37 of them and prints the number passed and
+and ``make lbist`` runs all 39 of them and prints the number passed and
 failed. The build uses 128 unequal chains of 16 to 28 cells, and sessions load
 them with L from 28 to 32, so the per-chain cut-off of the unload is exercised
 in every session.
@@ -447,6 +448,14 @@ of *Design review*.
        Every RESULT reads FAIL with cause ALARM, ``o_fault`` is high, no path
        is requested with the alarm set, and the alarm is kept by CLEAR and
        released by the core reset.
+   * - ``lbist-fdm_second_pulse``, ``lbist-fdm_capture_start``
+     - upsets of the capture flops by a write from the testbench. The
+       second-pulse flop flipped at the first pulse of a double-pulse and of
+       a single-pulse window, and the sequencer's capture start raised in the
+       cycle a capture completes, each set the alarm exactly two edges after
+       the window closes, and the run aborts with cause ALARM. The capture
+       start cleared in the cycle of its request stops the session until the
+       watchdog aborts it, with the alarm low.
    * - ``lbist-refused``, ``lbist-ate_en_during_run``
      - a start while the tester owns the path, and CTRL.ATE_EN written during
        a run (refused flag, no ownership until the request is withdrawn)
@@ -925,12 +934,22 @@ files it was made from.
      - What it checks
    * - ``unit-fdm``, ``jtag-fdm_*``
      - every partition with a value outside its table, every parity input,
-       alarm latency, latching and release by reset only, at unit level and
-       through the pins
+       the capture check input, alarm latency, latching and release by reset
+       only, at unit level and through the pins
+   * - ``unit-fdm_capture``
+     - the capture pulse check against the rules of the interface
+       specification for every pulse count, holder, pulse setting, way of
+       closing and load length, then behind the clock controller: 1,500 runs
+       of both holders with suppressed captures, releases, acknowledge drops
+       and core resets at random points without a single error, and 200 flips
+       of the second-pulse flop and 200 extra LBIST capture requests, each
+       reported in the cycle after its window closes
    * - ``fdm-table-hash``
      - the committed table of reachable values was made from the current RTL
-   * - ``lbist-alarm_mid_session``, ``lbist-alarm_at_start``
-     - the alarm during and before an LBIST run (see `LBIST testbench`_)
+   * - ``lbist-alarm_mid_session``, ``lbist-alarm_at_start``,
+       ``lbist-fdm_second_pulse``, ``lbist-fdm_capture_start``
+     - the alarm during and before an LBIST run, and from the capture pulse
+       check (see `LBIST testbench`_)
 
 Mutants
 -------
@@ -1027,8 +1046,8 @@ core reset must clear it.
 
    * - Targets
      - Registers
-   * - every flop of the 20 fault detection partitions of ``sc_fdm_pkg``
-     - 138 registers of ``sc_lpct_rx``, ``sc_lpct_seq``, ``sc_lpct_ctl``,
+   * - every flop of the 21 fault detection partitions of ``sc_fdm_pkg``
+     - 140 registers of ``sc_lpct_rx``, ``sc_lpct_seq``, ``sc_lpct_ctl``,
        ``sc_lpct_regs``, ``sc_lpct_src``, ``sc_lpct_slice``, ``sc_occ``,
        ``sc_cwdec``, ``sc_lbist_seq`` and ``sc_lbist_regs``. Of the RESULT
        registers only the 4-bit result codes, which form the partitions
@@ -1036,6 +1055,8 @@ core reset must clear it.
      - the stored fields of CTRL, TIMING, QUIESCE_TIMEOUT, WATCHDOG and
        TABLE_TAG and the seven stored words of the four session descriptors,
        with their parity bits (44 registers)
+   * - the flops of the capture pulse check
+     - ``sc_fdm_capture``, among them its shift count (8 registers)
 
 Outcomes
 ~~~~~~~~
@@ -1131,9 +1152,13 @@ The results page lists every miss and the counts by partition and register.
 
 The CUT captures once per capture window whatever the number of pulses, as the
 LBIST session model does, so the pulse count is the only trace of a split or
-an extra pulse. The campaign flips only the registers in the table. Counters,
-datapath registers, the checkpoint table and flops outside the partitions are
-not flipped, and each flip is a single inversion, never a stuck flop.
+an extra pulse. The two capture pulse misses were measured before the capture
+pulse check was added, which reports both (``lbist-fdm_second_pulse`` and
+``lbist-fdm_capture_start``). The campaign flips only the registers in the
+table. Counters other than the shift count of the capture pulse check,
+datapath registers, the checkpoint table and the other flops outside the
+partitions are not flipped, and each flip is a single inversion, never a
+stuck flop.
 
 Not run yet
 -----------

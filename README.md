@@ -30,7 +30,7 @@ flops against their reachable values and raises the fault line.
  o_tdo ◄┴─── STATUS ◄──── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off) ◄──────┘
                                         └──► o_resp[1:0] (diagnostic mode)
 
- sc_fdm: 20 control-flop partitions and parity of sc_lpct, sc_occ, sc_cwdec, sc_xmask, sc_lbist ──► o_fault, STATUS, RESULT
+ sc_fdm: 21 control-flop partitions, parity of sc_lpct, sc_occ, sc_cwdec, sc_xmask, sc_lbist, capture pulse count ──► o_fault, STATUS, RESULT
 ```
 
 ## Features
@@ -49,7 +49,7 @@ flops against their reachable values and raises the fault line.
 | Codeword decoder (reloadable dictionary with parity, literal, run-length and control codewords, one codeword per cycle) | built |
 | CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
-| Fault detection over 20 partitions of 181 control flops, with reachable values proved by SymbiYosys, and parity checks of the configuration, dictionary, mask and LBIST registers | built |
+| Fault detection over 21 partitions of 183 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, and a count of the CUT clock pulses of every capture window | built |
 
 ## Documents
 
