@@ -393,8 +393,12 @@ package tb_lbist_pkg;
       open_window.pulses = pulses;
       expected = plan[open_window.entry].double_pulse ? 2 : 1;
       if (pulses != expected && upset_seen)
-        $display("cut: %0d CUT pulses in the capture window at cycle %0d after the upset, %0d planned",
-                 pulses, open_window.cycle, expected);
+        $display(
+            "cut: %0d CUT pulses in the capture window at cycle %0d after the upset, %0d planned",
+            pulses,
+            open_window.cycle,
+            expected
+        );
       else if (pulses != expected)
         $fatal(
             1,
@@ -536,7 +540,7 @@ package tb_lbist_pkg;
   } upset_e;
 
   upset_e upset_request = UPSET_NONE;
-  bit     upset_done;
+  bit upset_done;
   longint upset_alarm_cycle;
 
 endpackage

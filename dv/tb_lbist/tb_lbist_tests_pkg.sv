@@ -1881,7 +1881,7 @@ package tb_lbist_tests_pkg;
       set_session(1, 8, 30, 1'b1, 16'h0010);
       compute_good();
       ctrl_bits = CTRL_IRQ_EN;
-      watchdog = 4000;
+      watchdog  = 4000;
       program_all();
       predict_run();
       start_by_ctrl();
@@ -1893,7 +1893,8 @@ package tb_lbist_tests_pkg;
       expected_session = 1;
       check_end();
       if (fif.fault !== 1'b0) $fatal(1, "%s: o_fault high after the dropped capture", test_name);
-      $display("%s: the dropped capture ended in a watchdog abort, the alarm stayed low", test_name);
+      $display("%s: the dropped capture ended in a watchdog abort, the alarm stayed low",
+               test_name);
     endtask
 
     // Take the path as the tester and wait until it is owned

@@ -200,7 +200,8 @@ module tb_fdm;
     if (input_index < 6) cfg_parity_error[input_index] = value;
     else if (input_index < 6 + DICT_ENTRIES) dict_parity_error[input_index-6] = value;
     else if (input_index < LBIST_PARITY_FIRST) mask_parity_error = value;
-    else if (input_index < PARITY_INPUTS) lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
+    else if (input_index < PARITY_INPUTS)
+      lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
     else capture_error = value;
   endtask
 

@@ -116,8 +116,8 @@ module tb_fdm_capture;
   task automatic window(bit lbist, bit double_pulse, int pulses, close_e close, int shift_count,
                         int chain_len);
     bit legal;
-    rule_lbist     = lbist;
-    rule_double    = double_pulse;
+    rule_lbist = lbist;
+    rule_double = double_pulse;
     rule_chain_len = len_t'(chain_len);
     legal = window_legal(lbist, double_pulse, pulses, close == CLOSE_RISE, shift_count, chain_len);
     rule_windows++;
@@ -206,6 +206,12 @@ module tb_fdm_capture;
         end
       end
     end
+    // A load longer than the shift count holds, with the longest chain length
+    take_path(4);
+    shifts(2100);
+    window(1'b1, 1'b1, 2, CLOSE_RISE, 2100, 1200);
+    window(1'b1, 1'b1, 0, CLOSE_CUT_RESET, 0, 1200);
+
     $display("rules: %0d windows, %0d errors expected and seen", rule_windows,
              rule_errors_expected);
   endtask
@@ -291,7 +297,7 @@ module tb_fdm_capture;
   bit          pin_window;
   int          pin_pulses;
   bit          pin_lbist;
-  int unsigned window_count    [2][3];
+  int unsigned window_count        [2][3];
   int unsigned release_pairs = 0;
   int unsigned reset_in_window = 0;
 
@@ -303,7 +309,7 @@ module tb_fdm_capture;
       if (pin_window) reset_in_window++;
       pin_window = 1'b0;
     end else if (pin_window && (scan_en || !quiesce_req || !cut_rst_n)) begin
-      window_count[pin_lbist][pin_pulses > 2 ? 2 : pin_pulses]++;
+      window_count[pin_lbist][pin_pulses>2?2 : pin_pulses]++;
       if (!scan_en && pin_pulses != 0) release_pairs++;
       pin_window = 1'b0;
       closing    = 1'b1;
@@ -356,7 +362,7 @@ module tb_fdm_capture;
 
   task automatic new_lbist_session();
     session_length = $urandom_range(1, 6);
-    lbist_chain_len <= len_t'(session_length);
+    lbist_chain_len  <= len_t'(session_length);
     cfg.double_pulse <= 1'($urandom_range(0, 1));
     patterns_left = $urandom_range(1, 3);
     flushing = 1'b0;
@@ -428,8 +434,15 @@ module tb_fdm_capture;
   task automatic stimulus_step();
     stim_cycles++;
     if (stim_cycles > STUCK_LIMIT)
-      $fatal(1, "TEST FAILED: stimulus stuck in %s (rst_n %b, reset %0d, quiesce %b, CUT reset %b)",
-             stim.name(), rst_n, reset_left, quiesce_req, cut_rst_n);
+      $fatal(
+          1,
+          "TEST FAILED: stimulus stuck in %s (rst_n %b, reset %0d, quiesce %b, CUT reset %b)",
+          stim.name(),
+          rst_n,
+          reset_left,
+          quiesce_req,
+          cut_rst_n
+      );
     capture_start  <= 1'b0;
     capture_decide <= 1'b0;
     capture_take   <= 1'b0;
@@ -528,7 +541,7 @@ module tb_fdm_capture;
         !capture_pulse_last) begin
       u_occ.second_pulse_r = !u_occ.second_pulse_r;
       fault_armed = 1'b0;
-      fault_done  = 1'b1;
+      fault_done = 1'b1;
     end
     capture_pulse_last = u_occ.capture_pulse_r;
   end
@@ -556,8 +569,13 @@ module tb_fdm_capture;
       @(posedge clk);
       #2;
       if (occ_error !== expect_error)
-        fail($sformatf("%s: capture error %b in run %0d, expected %b", kind.name(), occ_error,
-                       session_count, expect_error));
+        fail($sformatf(
+             "%s: capture error %b in run %0d, expected %b",
+             kind.name(),
+             occ_error,
+             session_count,
+             expect_error
+             ));
       if (expect_error) begin
         // Clear the alarm path with a core reset and start again
         expect_error = 1'b0;
@@ -573,8 +591,12 @@ module tb_fdm_capture;
         waited      = 0;
       end
       if (fault_done && ++waited > ERROR_WAIT)
-        $fatal(1, "TEST FAILED: %s: no window closed %0d cycles after the fault", kind.name(),
-               ERROR_WAIT);
+        $fatal(
+            1,
+            "TEST FAILED: %s: no window closed %0d cycles after the fault",
+            kind.name(),
+            ERROR_WAIT
+        );
       stimulus_step();
     end
   endtask
@@ -607,8 +629,13 @@ module tb_fdm_capture;
     $display("controller: %0d legal runs", OCC_SESSIONS);
     run_occ(FAULT_NONE, OCC_SESSIONS);
     foreach (window_count[lbist, pulses])
-      $display("  %s windows with %0d%s pulses: %0d", lbist ? "LBIST " : "tester", pulses,
-               pulses == 2 ? " or more" : "", window_count[lbist][pulses]);
+    $display(
+        "  %s windows with %0d%s pulses: %0d",
+        lbist ? "LBIST " : "tester",
+        pulses,
+        pulses == 2 ? " or more" : "",
+        window_count[lbist][pulses]
+    );
     $display("  windows ended by a release after their pulses: %0d, by a core reset: %0d",
              release_pairs, reset_in_window);
     legal_windows = 0;
