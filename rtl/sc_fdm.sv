@@ -21,6 +21,12 @@ module sc_fdm
     input logic                      i_mask_parity_error,
     input logic [LB_PARITY_BITS-1:0] i_lbist_parity_error,
 
+    // Capture pulse count check, already registered
+    input logic i_capture_error,
+
+    // Disagreement of the two CUT reset timers
+    input logic i_timer_error,
+
     output logic o_alarm
 );
 
@@ -148,6 +154,15 @@ module sc_fdm
   );
 
   sc_fdm_part #(
+      .WIDTH(LB_CAPTURE_WIDTH),
+      .COUNT(LB_CAPTURE_COUNT),
+      .LEGAL(LB_CAPTURE_LEGAL)
+  ) u_lb_capture (
+      .i_value(i_lbist_state.seq.capture),
+      .o_legal(legal[PART_LB_CAPTURE])
+  );
+
+  sc_fdm_part #(
       .WIDTH(LB_LOAD_WIDTH),
       .COUNT(LB_LOAD_COUNT),
       .LEGAL(LB_LOAD_LEGAL)
@@ -210,7 +225,8 @@ module sc_fdm
       .o_legal(legal[PART_LB_RESULT_LO])
   );
 
-  // Register the check results, then latch the alarm until the core reset
+  // Register the check results, then latch the alarm until the core reset.
+  // The capture check has its own register, so it goes to the alarm directly.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       illegal_r      <= '0;
@@ -219,8 +235,8 @@ module sc_fdm
     end else begin
       illegal_r <= ~legal;
       parity_error_r <= (|i_cfg_parity_error) | (|i_dict_parity_error) | i_mask_parity_error |
-          (|i_lbist_parity_error);
-      alarm_r <= alarm_r | (|illegal_r) | parity_error_r;
+          (|i_lbist_parity_error) | i_timer_error;
+      alarm_r <= alarm_r | (|illegal_r) | parity_error_r | i_capture_error;
     end
   end
 
@@ -241,6 +257,7 @@ module sc_fdm
       $bits(fdm_cwdec_t),
       $bits(fdm_lb_run_t),
       $bits(fdm_lb_session_t),
+      $bits(fdm_lb_capture_t),
       $bits(fdm_lb_load_t),
       $bits(fdm_lb_compare_t),
       $bits(fdm_lb_control_t),
@@ -263,6 +280,7 @@ module sc_fdm
       CWDEC_WIDTH,
       LB_RUN_WIDTH,
       LB_SESSION_WIDTH,
+      LB_CAPTURE_WIDTH,
       LB_LOAD_WIDTH,
       LB_COMPARE_WIDTH,
       LB_CONTROL_WIDTH,
@@ -285,7 +303,7 @@ module sc_fdm
 
   a_alarm_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !alarm_r ##1 alarm_r |-> $past(
-      |illegal_r || parity_error_r
+      |illegal_r || parity_error_r || i_capture_error
   ));
 
   a_alarm_latency :

@@ -48,7 +48,10 @@ module sc_occ
 
     // Fault detection partitions
     output sc_fdm_pkg::fdm_occ_t o_fdm_state,
-    output logic                 o_check_error
+    output logic                 o_check_error,
+
+    // Enable of the CUT clock gate, for the capture pulse check
+    output logic o_gate_en
 );
 
   localparam int unsigned SETTLE_WIDTH = 4;
@@ -443,6 +446,7 @@ module sc_occ
 
   // The two CUT reset timers disagree
   assign o_check_error = cut_rst_n_r == cut_hold_r;
+  assign o_gate_en = gate_en_r;
 
   // The owner leaves at the next edge, where the receiver also clears the
   // chain inputs, so they are zero from the first cycle without an owner

@@ -8,11 +8,13 @@ module tb_fdm;
   import sc_fdm_table_pkg::*;
 
   localparam int unsigned ALARM_LATENCY = 2;
+  localparam int unsigned CAPTURE_ALARM_LATENCY = 1;
   localparam int unsigned HOLD_CYCLES = 50;
   localparam int unsigned WALK_CYCLES = 4000;
   localparam int unsigned DATA_SEED = 32'h5eed_fd01;
   localparam int unsigned LBIST_PARITY_FIRST = 6 + DICT_ENTRIES + 1;
-  localparam int unsigned PARITY_INPUTS = LBIST_PARITY_FIRST + LB_PARITY_BITS;
+  localparam int unsigned TIMER_INPUT = LBIST_PARITY_FIRST + LB_PARITY_BITS;
+  localparam int unsigned PARITY_INPUTS = TIMER_INPUT + 1;
 
   logic                             clk = 1'b0;
   logic                             rst_n;
@@ -24,6 +26,8 @@ module tb_fdm;
   logic        [               5:0] cfg_parity_error;
   logic        [  DICT_ENTRIES-1:0] dict_parity_error;
   logic                             mask_parity_error;
+  logic                             capture_error;
+  logic                             timer_error;
   logic                             alarm;
   int                               errors = 0;
   int unsigned                      random_state = DATA_SEED;
@@ -39,6 +43,8 @@ module tb_fdm;
       .i_dict_parity_error (dict_parity_error),
       .i_mask_parity_error (mask_parity_error),
       .i_lbist_parity_error(lbist_parity_error),
+      .i_capture_error     (capture_error),
+      .i_timer_error       (timer_error),
       .o_alarm             (alarm)
   );
 
@@ -67,6 +73,7 @@ module tb_fdm;
       PART_SLICE: return SLICE_WIDTH;
       PART_LB_RUN: return LB_RUN_WIDTH;
       PART_LB_SESSION: return LB_SESSION_WIDTH;
+      PART_LB_CAPTURE: return LB_CAPTURE_WIDTH;
       PART_LB_LOAD: return LB_LOAD_WIDTH;
       PART_LB_COMPARE: return LB_COMPARE_WIDTH;
       PART_LB_CONTROL: return LB_CONTROL_WIDTH;
@@ -92,6 +99,7 @@ module tb_fdm;
       PART_SLICE: return SLICE_COUNT;
       PART_LB_RUN: return LB_RUN_COUNT;
       PART_LB_SESSION: return LB_SESSION_COUNT;
+      PART_LB_CAPTURE: return LB_CAPTURE_COUNT;
       PART_LB_LOAD: return LB_LOAD_COUNT;
       PART_LB_COMPARE: return LB_COMPARE_COUNT;
       PART_LB_CONTROL: return LB_CONTROL_COUNT;
@@ -117,6 +125,7 @@ module tb_fdm;
       PART_SLICE: return 16'(SLICE_LEGAL[index]);
       PART_LB_RUN: return 16'(LB_RUN_LEGAL[index]);
       PART_LB_SESSION: return 16'(LB_SESSION_LEGAL[index]);
+      PART_LB_CAPTURE: return 16'(LB_CAPTURE_LEGAL[index]);
       PART_LB_LOAD: return 16'(LB_LOAD_LEGAL[index]);
       PART_LB_COMPARE: return 16'(LB_COMPARE_LEGAL[index]);
       PART_LB_CONTROL: return 16'(LB_CONTROL_LEGAL[index]);
@@ -166,6 +175,7 @@ module tb_fdm;
       PART_SLICE: lpct_state.slice = fdm_slice_t'(value[SLICE_WIDTH-1:0]);
       PART_LB_RUN: lbist_state.seq.run = fdm_lb_run_t'(value[LB_RUN_WIDTH-1:0]);
       PART_LB_SESSION: lbist_state.seq.session = fdm_lb_session_t'(value[LB_SESSION_WIDTH-1:0]);
+      PART_LB_CAPTURE: lbist_state.seq.capture = fdm_lb_capture_t'(value[LB_CAPTURE_WIDTH-1:0]);
       PART_LB_LOAD: lbist_state.seq.load = fdm_lb_load_t'(value[LB_LOAD_WIDTH-1:0]);
       PART_LB_COMPARE: lbist_state.seq.compare = fdm_lb_compare_t'(value[LB_COMPARE_WIDTH-1:0]);
       PART_LB_CONTROL: lbist_state.regs.control = fdm_lb_control_t'(value[LB_CONTROL_WIDTH-1:0]);
@@ -186,13 +196,18 @@ module tb_fdm;
     dict_parity_error  = '0;
     mask_parity_error  = 1'b0;
     lbist_parity_error = '0;
+    capture_error      = 1'b0;
+    timer_error        = 1'b0;
   endtask
 
   task automatic set_parity(int unsigned input_index, logic value);
     if (input_index < 6) cfg_parity_error[input_index] = value;
     else if (input_index < 6 + DICT_ENTRIES) dict_parity_error[input_index-6] = value;
     else if (input_index < LBIST_PARITY_FIRST) mask_parity_error = value;
-    else lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
+    else if (input_index < TIMER_INPUT)
+      lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
+    else if (input_index == TIMER_INPUT) timer_error = value;
+    else capture_error = value;
   endtask
 
   task automatic fail(string message);
@@ -216,17 +231,18 @@ module tb_fdm;
   endtask
 
   // Apply one fault for one cycle, check the latency, the latch and the release by reset
-  task automatic check_fault(string name, int unsigned part, logic [15:0] value, int parity);
+  task automatic check_fault(string name, int unsigned part, logic [15:0] value, int parity,
+                             int unsigned latency = ALARM_LATENCY);
     if (parity < 0) set_part(part, value);
     else set_parity(parity, 1'b1);
     cycle();
     all_legal();
     // The first edge registers the check, the second sets the alarm
-    for (int unsigned edge_count = 1; edge_count < ALARM_LATENCY; edge_count++) begin
+    for (int unsigned edge_count = 1; edge_count < latency; edge_count++) begin
       if (alarm !== 1'b0) fail($sformatf("%s: alarm after %0d edges", name, edge_count));
       cycle();
     end
-    if (alarm !== 1'b1) fail($sformatf("%s: no alarm %0d edges later", name, ALARM_LATENCY));
+    if (alarm !== 1'b1) fail($sformatf("%s: no alarm %0d edges later", name, latency));
     for (int unsigned hold = 0; hold < HOLD_CYCLES; hold++) begin
       for (int unsigned other = 0; other < NUM_PARTITIONS; other++) begin
         set_part(other, random_legal(other));
@@ -290,6 +306,10 @@ module tb_fdm;
       $display("parity input %0d", parity);
       check_fault($sformatf("parity input %0d", parity), 0, '0, parity);
     end
+
+    // The capture pulse check registers its error itself, so the alarm follows at the next edge
+    $display("capture pulse check error");
+    check_fault("capture pulse check error", 0, '0, PARITY_INPUTS, CAPTURE_ALARM_LATENCY);
 
     // An unlisted value held through reset fires again after the release
     $display("fault held through reset");
