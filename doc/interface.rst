@@ -1718,6 +1718,16 @@ which is the edge at which ``o_scan_en`` rises, ``o_quiesce_req`` falls or
 A capture that never starts opens no window, so the check does not see it. An
 LBIST session then waits for the capture until the watchdog aborts it.
 
+CUT reset timers
+~~~~~~~~~~~~~~~~
+
+The two counters that time the CUT reset in the clock controller (see
+"Session" in the LBIST manager section) run in step in every cycle. When they
+disagree, the unit treats it as a parity error: the alarm is set at the second
+rising edge of ``i_clk`` after the edge that loaded the disagreeing value. The
+CUT stays in reset until the later counter ends, so the alarm reports the
+fault without shortening the reset.
+
 Error behavior
 --------------
 
