@@ -120,6 +120,9 @@ one checks against reference code in the testbench.
      - the LBIST register file against a model of the register map: reset
        values, every stored word, range checks, refusals while busy, APB and
        TAP accesses in the same cycle, the checkpoint table from both ports,
+       TABLE_DATA reads in the first cycle after each kind of index or entry
+       change (a TAP change in the setup phase of an APB read among them) and
+       during runs while the sequencer reads the table,
        run ends against IRQ clears, CLEAR and starts in the same cycle,
        parity errors, and 400,000 cycles of random APB, TAP and sequencer
        traffic

@@ -468,6 +468,9 @@ module tb_lbist_regs;
   int unsigned runs_with_table_work = 0;
   int unsigned seq_reads = 0;
   int unsigned first_cycle_table_reads = 0;
+  int unsigned table_reads_next_cycle = 0;
+  int unsigned tap_changes_in_setup = 0;
+  int unsigned table_reads_seq_reading = 0;
 
   task automatic fail_test(string message);
     $display("tb_lbist_regs: FAIL at %0t: %s", $time, message);
@@ -493,13 +496,21 @@ module tb_lbist_regs;
   apb_phase_e    apb_phase;
   int unsigned   apb_gap;
   bit            apb_random;
+  bit            apb_back_to_back;
   word_t         last_change_word;
   int unsigned   last_change_cycle;
 
-  // TAP requester
+  // TAP requester: a request goes in any cycle, or waits for an APB access
+  // phase or setup phase to arrive in
+  typedef enum int {
+    TAP_ANY,
+    TAP_AT_ACCESS,
+    TAP_AT_SETUP
+  } tap_timing_e;
+
   typedef struct {
-    reg_req_t req;
-    bit       meet;
+    reg_req_t    req;
+    tap_timing_e timing;
   } tap_transfer_t;
 
   tap_transfer_t tap_queue         [$];
@@ -624,6 +635,8 @@ module tb_lbist_regs;
           table_reads++;
           if (!known) table_reads_unknown++;
           if (cycle - last_change_cycle <= 2) table_read_after_change++;
+          if (cycle - last_change_cycle == 1) table_reads_next_cycle++;
+          if (busy && seq_ram_en) table_reads_seq_reading++;
           if (busy && busy_age < REGS_TABLE_CYCLES) run_start_table_reads++;
           if (cycle == reset_done_cycle) first_cycle_table_reads++;
         end
@@ -671,10 +684,16 @@ module tb_lbist_regs;
         table_reads++;
         if (!known) table_reads_unknown++;
         if (cycle - last_change_cycle <= 2) table_read_after_change++;
+        if (cycle - last_change_cycle == 1) table_reads_next_cycle++;
+        if (busy && seq_ram_en) table_reads_seq_reading++;
         if (busy && busy_age < REGS_TABLE_CYCLES) run_start_table_reads++;
         if (cycle == reset_done_cycle) first_cycle_table_reads++;
       end
       if (tap_exec_req.write && !tap_expect_error) begin
+        if (tap_exec_req.addr inside {W_INDEX, W_DATA_HI} && psel && !penable && !pwrite &&
+            paddr[7:2] inside {W_DATA_LO, W_DATA_HI}) begin
+          tap_changes_in_setup++;
+        end
         if (tap_exec_req.addr == W_DATA_HI) table_writes++;
         if (tap_exec_req.addr inside {W_INDEX, W_DATA_HI}) last_change_cycle = cycle;
         model_write(tap_exec_req.addr, tap_exec_req.wdata);
@@ -805,7 +824,10 @@ module tb_lbist_regs;
       APB_SETUP: apb_phase = APB_ACCESS;
       default: begin
         if (apb_random && apb_queue.size() == 0 && chance(600)) apb_queue.push_back(random_apb());
-        if (apb_phase == APB_ACCESS) apb_gap = chance(400) ? 0 : pick(1, 3);
+        if (apb_phase == APB_ACCESS) begin
+          apb_gap = chance(400) ? 0 : pick(1, 3);
+          if (apb_back_to_back) apb_gap = 0;
+        end
         if (apb_gap > 0) begin
           apb_gap--;
           apb_phase = APB_IDLE;
@@ -837,15 +859,17 @@ module tb_lbist_regs;
     tap_req = reg_req_t'(40'(rand64()));
     if (tap_gap > 0) tap_gap--;
     if (tap_random && tap_queue.size() == 0 && chance(150)) begin
-      tap_queue.push_back('{req: random_tap(), meet: chance(500)});
+      tap_queue.push_back('{req: random_tap(), timing: chance(500) ? TAP_AT_ACCESS : TAP_ANY});
     end
-    // A request waiting for an access phase that no queued transfer brings goes alone
-    if (tap_queue.size() > 0 && tap_queue[0].meet && apb_phase == APB_IDLE &&
+    // A request waiting for an APB phase that no queued transfer brings goes alone
+    if (tap_queue.size() > 0 && tap_queue[0].timing != TAP_ANY && apb_phase == APB_IDLE &&
         apb_queue.size() == 0 && !apb_random) begin
-      tap_queue[0].meet = 1'b0;
+      tap_queue[0].timing = TAP_ANY;
     end
     if (rst_n && reset_left == 0 && !tap_outstanding && tap_gap == 0 && tap_queue.size() > 0 &&
-        (!tap_queue[0].meet || apb_phase == APB_ACCESS)) begin
+        (tap_queue[0].timing == TAP_ANY ||
+         (tap_queue[0].timing == TAP_AT_ACCESS && apb_phase == APB_ACCESS) ||
+         (tap_queue[0].timing == TAP_AT_SETUP && apb_phase == APB_SETUP))) begin
       tap_transfer_t t;
       t = tap_queue.pop_front();
       tap_req_valid = 1'b1;
@@ -1010,7 +1034,13 @@ module tb_lbist_regs;
 
   task automatic tap_access(word_t word, bit write, data_t data, bit meet);
     tap_queue.push_back('{req: '{target: TARGET_LBIST, write: write, addr: word, wdata: data},
-                        meet: meet});
+                        timing: meet ? TAP_AT_ACCESS : TAP_ANY});
+  endtask
+
+  // Send a TAP request in the setup phase of the next APB transfer
+  task automatic tap_access_at_setup(word_t word, bit write, data_t data);
+    tap_queue.push_back('{req: '{target: TARGET_LBIST, write: write, addr: word, wdata: data},
+                        timing: TAP_AT_SETUP});
   endtask
 
   // Reset for a few cycles from wherever the traffic is
@@ -1057,6 +1087,7 @@ module tb_lbist_regs;
     apb_phase = APB_IDLE;
     apb_gap = 0;
     apb_random = 1'b0;
+    apb_back_to_back = 1'b0;
     tap_random = 1'b0;
     seq_random = 1'b0;
     seq_start_delay = -1;
@@ -1267,6 +1298,9 @@ module tb_lbist_regs;
     end
     drain();
 
+    $display("tb_lbist_regs: table reads in the cycle after index and entry changes");
+    table_reads_after_changes();
+
     $display("tb_lbist_regs: refusals while busy, STOP and IRQ_EN accepted");
     seq_manual = 1'b1;
     busy = 1'b1;
@@ -1473,6 +1507,88 @@ module tb_lbist_regs;
     busy = 1'b0;
     drain();
     seq_manual = 1'b0;
+  endtask
+
+  // Read TABLE_DATA from both ports as early as each port can after a change
+  // of TABLE_INDEX or of an entry, and in runs while the sequencer reads the
+  // table
+  task automatic table_reads_after_changes();
+    int unsigned next_cycle_start;
+    int unsigned setup_start;
+    int unsigned seq_reading_start;
+
+    next_cycle_start  = table_reads_next_cycle;
+    setup_start       = tap_changes_in_setup;
+    seq_reading_start = table_reads_seq_reading;
+    apb_back_to_back  = 1'b1;
+
+    for (int n = 0; n < 600; n++) begin
+      word_t word;
+      word_t change;
+      data_t value;
+      word = chance(500) ? W_DATA_LO : W_DATA_HI;
+      change = chance(500) ? W_INDEX : W_DATA_HI;
+      value = change == W_INDEX ? 32'(pick(0, 255)) : rand32();
+      tap_gap = 0;
+      unique case (n % 5)
+        // APB change, then APB reads in the next access phases
+        0: begin
+          if (change == W_DATA_HI && chance(500)) apb_write(W_DATA_LO, rand32());
+          apb_write(change, value);
+          apb_read(word);
+          apb_read(word == W_DATA_LO ? W_DATA_HI : W_DATA_LO);
+        end
+        // TAP read held behind the APB access phase of a change
+        1: begin
+          apb_write(change, value);
+          tap_access(word, 1'b0, '0, 1'b1);
+        end
+        // TAP read in the setup phase right after an APB change
+        2: begin
+          apb_write(change, value);
+          apb_read(chance(500) ? word : W_VERSION);
+          wait_access_phase();
+          tap_access_at_setup(word, 1'b0, '0);
+        end
+        // TAP change in the setup phase of an APB read
+        3: begin
+          if (change == W_DATA_HI && chance(500)) tap_access(W_DATA_LO, 1'b1, rand32(), 1'b0);
+          drain();
+          tap_gap = 0;
+          tap_access_at_setup(change, 1'b1, value);
+          apb_read(word);
+          apb_read(word == W_DATA_LO ? W_DATA_HI : W_DATA_LO);
+        end
+        // Change, start a run, and read while the sequencer uses the table
+        default: begin
+          apb_write(change, value);
+          apb_write(W_CTRL, 32'h0000_0001);
+          apb_read(word);
+          for (int wait_cycles = 0; !busy; wait_cycles++) begin
+            if (wait_cycles > 100) fail_test("run did not start");
+            step();
+          end
+          while (busy) begin
+            if (apb_queue.size() == 0) apb_read(chance(500) ? W_DATA_LO : W_DATA_HI);
+            if (tap_queue.size() == 0 && !tap_outstanding) begin
+              tap_access(chance(500) ? W_DATA_LO : W_DATA_HI, 1'b0, '0, chance(500));
+            end
+            step();
+          end
+        end
+      endcase
+      drain();
+    end
+    apb_back_to_back = 1'b0;
+
+    $display(
+        "tb_lbist_regs: %0d table reads in the cycle after a change, %0d TAP changes in the setup phase of a table read, %0d table reads while the sequencer reads",
+        table_reads_next_cycle - next_cycle_start, tap_changes_in_setup - setup_start,
+        table_reads_seq_reading - seq_reading_start);
+    if (table_reads_next_cycle - next_cycle_start < 200 || tap_changes_in_setup - setup_start < 80 ||
+        table_reads_seq_reading - seq_reading_start < 50) begin
+      fail_test("too few table reads right after changes or during sequencer reads");
+    end
   endtask
 
   // Reset with table work in flight, then read TABLE_DATA in the first cycle
