@@ -189,7 +189,8 @@ Top-level ports
      - out
      - 1, 32, 1
      - ``i_clk``
-     - APB4 completer signals
+     - APB4 completer signals. ``o_pready`` is low only in the wait state of
+       a TABLE_DATA read (section "Register file").
    * - ``o_fault``
      - out
      - 1
@@ -1164,10 +1165,21 @@ Register file
 ~~~~~~~~~~~~~
 
 The register file has 64 words of 32 bits. APB4 reaches word ``a`` at byte
-address ``4a``, and the LBIST instruction at register address ``a``. The APB
-completer has no wait states (``o_pready`` is always 1). A read returns the
-value in the cycle of its access phase and a write takes effect at the end of
-that cycle. ``i_pprot`` is ignored.
+address ``4a``, and the LBIST instruction at register address ``a``.
+``i_pprot`` is ignored.
+
+An APB read of TABLE_DATA_LO or TABLE_DATA_HI, at byte address ``12'h020``
+or ``12'h024``, takes exactly one wait state. ``o_pready`` is low in the first
+cycle of its access phase and high in the second. Every other APB transfer
+takes no wait state, and ``o_pready`` is high in every cycle except the first
+access cycle of a TABLE_DATA read. While the core is in reset, every transfer
+ends in its first access cycle and is refused, so a TABLE_DATA read waits only
+when the core is out of reset in that cycle.
+
+An APB read returns the value that the register holds in the first cycle of
+its access phase, and a write takes effect at the end of its access phase.
+``o_prdata`` and ``o_pslverr`` are valid in the cycle in which ``o_pready`` is
+high.
 
 An access is refused (``o_pslverr`` high on APB, the error bit on the TAP) and
 has no effect when:
@@ -1182,11 +1194,20 @@ has no effect when:
 - a field value is out of range;
 - the core is in reset (APB only; the TAP reports the core as not ready).
 
-The register file takes one access per cycle. When an APB access phase and a
-TAP access meet in one cycle, the APB access is executed in that cycle and the
-TAP access in the next. A TAP read then returns the value that the APB write
-left, and a TAP write to the same register overwrites it. A write in the cycle
-of a start (by CTRL.START or ``i_lbist_start``) is accepted and used by the run.
+The register file takes one access per cycle. A TAP access is executed in the
+cycle in which it arrives unless that cycle is part of an APB access phase. In
+that case the APB access is executed first and the TAP access in the cycle
+after the access phase ends, so a TAP access that arrives in the first access
+cycle of a TABLE_DATA read waits two cycles. A TAP read then returns the value
+that the APB write left, and a TAP write to the same register overwrites it. A
+TAP access in the setup phase of an APB transfer is executed before that
+transfer. A TAP write of TABLE_INDEX or TABLE_DATA_HI in the setup phase of a
+TABLE_DATA read therefore changes the entry that the read returns, and one in
+its access phase waits until the read has ended. The entry that a TABLE_DATA
+read returns is the one that TABLE_INDEX names in the first access cycle, and
+because no access runs during the wait, it is also the one named when
+``o_pready`` rises. A write in the cycle of a start (by CTRL.START or
+``i_lbist_start``) is accepted and used by the run.
 
 .. list-table::
    :header-rows: 1
@@ -1756,7 +1777,8 @@ Concurrent requests
      - each side resets, and both realign when both indications are released
    * - APB access phase and a TAP access to the LBIST register file in one
        cycle
-     - the APB access first, the TAP access in the next cycle
+     - the APB access first, the TAP access in the cycle after the access
+       phase ends
    * - a write to a session descriptor in the cycle of a start
      - accepted, and used by the run
    * - wake request, watchdog or stop between launch and capture

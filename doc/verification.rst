@@ -122,7 +122,8 @@ one checks against reference code in the testbench.
        TAP accesses in the same cycle, the checkpoint table from both ports,
        TABLE_DATA reads in the first cycle after each kind of index or entry
        change (a TAP change in the setup phase of an APB read among them) and
-       during runs while the sequencer reads the table,
+       during runs while the sequencer reads the table, the wait state of
+       every TABLE_DATA read with TAP changes held through it,
        run ends against IRQ clears, CLEAR and starts in the same cycle,
        parity errors, and 400,000 cycles of random APB, TAP and sequencer
        traffic
@@ -322,8 +323,9 @@ in every session.
 
 The testbench contains:
 
-- an APB4 requester with setup and access phases, which fails a test on a
-  wait state and returns ``PSLVERR`` to the test;
+- an APB4 requester with setup and access phases, which waits for
+  ``o_pready``, fails a test whose wait states differ from the rule of the
+  register file and returns ``PSLVERR`` to the test;
 - the TAP bus-functional model of dv/tb for LBIST, CONFIG and STATUS scans;
 - a functional side that acknowledges the quiesce request after a
   programmable delay, in the cycle the request rises, or never, and drivers

@@ -184,6 +184,10 @@ module sc_lbist_regs
     return word == LB_TABLE_DATA_LO || word == LB_TABLE_DATA_HI;
   endfunction
 
+  function automatic data_t entry_half(entry_t entry, word_t word);
+    return word == LB_TABLE_DATA_HI ? entry[MISR_WIDTH-1:HALF_WIDTH] : entry[HALF_WIDTH-1:0];
+  endfunction
+
   // Control and configuration
   logic                                    irq_en_r;
   logic                                    diag_en_r;
@@ -252,6 +256,7 @@ module sc_lbist_regs
   data_t                                   apb_wdata_r;
   logic                                    apb_refuse_r;
   logic                                    apb_guarded_r;
+  logic                                    apb_table_read_r;
   word_t                                   setup_word;
   logic                                    setup_aligned;
 
@@ -268,6 +273,7 @@ module sc_lbist_regs
   logic                                    tap_refuse;
   logic                                    tap_held;
   logic                                    tap_late;
+  data_t                                   tap_read_data;
 
   // Access executed in this cycle
   logic                                    apb_access;
@@ -324,6 +330,11 @@ module sc_lbist_regs
   window_t                                 index_plus;
   logic                                    table_hi_commit;
   logic                                    table_index_commit;
+  logic                                    apb_wait;
+  data_t                                   table_rdata_r;
+  data_t                                   table_rdata_nxt;
+  logic                                    table_answer_r;
+  logic                                    table_answer_nxt;
   logic                                    read_due_next;
   logic                                    port_free;
   entry_t                                  entry_written;
@@ -350,6 +361,7 @@ module sc_lbist_regs
         setup_word, i_pwdata
     )));
     apb_guarded_r <= i_pwrite & is_run_guarded(setup_word, i_pwdata);
+    apb_table_read_r <= ~i_pwrite & setup_aligned & is_table_data(setup_word);
   end
 
   assign unused_pprot = i_pprot;
@@ -764,6 +776,7 @@ module sc_lbist_regs
     end
   end
 
+  // Read every word but TABLE_DATA
   always_comb begin
     read_data = '0;
     if (is_descriptor(read_word)) begin
@@ -815,8 +828,6 @@ module sc_lbist_regs
           read_data[LB_TAG_VALID]                        = tag_valid_r;
         end
         LB_TABLE_INDEX:     read_data[TABLE_ADDR_WIDTH-1:0] = index_r;
-        LB_TABLE_DATA_LO:   read_data = current_value[HALF_WIDTH-1:0];
-        LB_TABLE_DATA_HI:   read_data = current_value[MISR_WIDTH-1:HALF_WIDTH];
         LB_CHECKPOINT_LO:   read_data = i_checkpoint[HALF_WIDTH-1:0];
         LB_CHECKPOINT_HI:   read_data = i_checkpoint[MISR_WIDTH-1:HALF_WIDTH];
         LB_SIGNATURE_LO:    read_data = i_misr_signature[HALF_WIDTH-1:0];
@@ -831,9 +842,38 @@ module sc_lbist_regs
     end
   end
 
-  // Answer the APB access in its access phase
-  assign o_pready = 1'b1;
-  assign o_prdata = (i_rst_n && setup_r && !apb_write_r) ? read_data : '0;
+  // Let the TAP read the table entry directly
+  always_comb begin
+    tap_read_data = read_data;
+    if (is_table_data(read_word)) begin
+      tap_read_data = entry_half(current_value, read_word);
+    end
+  end
+
+  // Hold a TABLE_DATA read for one wait state: the first access cycle takes
+  // the word into table_rdata_r and the second answers from it. The RAM
+  // output cannot meet the output delay of o_prdata in the same cycle.
+  assign apb_wait = i_rst_n & setup_r & apb_table_read_r;
+  assign table_rdata_nxt = apb_wait ? entry_half(current_value, apb_word_r) : table_rdata_r;
+  assign table_answer_nxt = apb_wait & apb_access;
+
+  always_ff @(posedge i_clk) begin
+    table_rdata_r <= table_rdata_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_answer_r <= 1'b0;
+    end else begin
+      table_answer_r <= table_answer_nxt;
+    end
+  end
+
+  // Answer the APB access when o_pready is high
+  assign o_pready = ~apb_wait;
+  assign o_prdata = !i_rst_n ? '0 :
+                    table_answer_r ? table_rdata_r :
+                    (setup_r && !apb_write_r) ? read_data : '0;
   assign o_pslverr = ~i_rst_n | (setup_r & (apb_refuse_r | (apb_guarded_r & i_busy)));
 
   // Answer the TAP access in the next cycle, or one cycle later when the
@@ -864,7 +904,7 @@ module sc_lbist_regs
         tap_late_high_r <= tap_req.addr == LB_TABLE_DATA_HI;
       end else if (tap_exec) begin
         tap_rsp_valid_r <= 1'b1;
-        tap_rsp_r       <= '{error: tap_refuse, rdata: (tap_req.write ? '0 : read_data)};
+        tap_rsp_r       <= '{error: tap_refuse, rdata: (tap_req.write ? '0 : tap_read_data)};
       end
       if (tap_late_r) begin
         tap_rsp_valid_r <= 1'b1;
@@ -968,15 +1008,19 @@ module sc_lbist_regs
   endclocking
 
   // Check the APB protocol: an access phase follows its setup phase, lasts
-  // one cycle and keeps the address and controls of the setup phase
+  // until o_pready is high and keeps the address and controls of the setup
+  // phase
   a_apb_enable_with_select :
   assert property (i_penable |-> i_psel);
 
   a_apb_setup_first :
-  assert property (i_psel && i_penable |-> setup_r);
+  assert property (i_psel && i_penable |-> setup_r || table_answer_r);
 
-  a_apb_single_access :
-  assert property (i_psel && i_penable |=> !i_penable);
+  a_apb_access_held :
+  assert property (i_psel && i_penable && !o_pready |=> i_psel && i_penable);
+
+  a_apb_access_ends :
+  assert property (i_psel && i_penable && o_pready |=> !i_penable);
 
   a_apb_stable :
   assert property (i_psel && i_penable |-> $stable(
@@ -1005,25 +1049,50 @@ module sc_lbist_regs
   a_post_single :
   assert property (table_op == OP_READ_POST |-> !post_valid_r);
 
-  // An APB read of TABLE_DATA finds the entry ready, so it never waits
+  // Check the wait state: o_pready is low exactly in the first access cycle
+  // of a TABLE_DATA read outside reset, for one cycle
+  localparam logic [LB_APB_ADDR_WIDTH-1:0] DATA_LO_ADDRESS = LB_APB_ADDR_WIDTH'(LB_TABLE_DATA_LO) <<
+      WORD_LSB;
+  localparam logic [LB_APB_ADDR_WIDTH-1:0] DATA_HI_ADDRESS = LB_APB_ADDR_WIDTH'(LB_TABLE_DATA_HI) <<
+      WORD_LSB;
+
+  a_ready_table_wait :
+  assert property (!o_pready == (i_rst_n && i_psel && i_penable && setup_r && !i_pwrite &&
+      (i_paddr == DATA_LO_ADDRESS || i_paddr == DATA_HI_ADDRESS)));
+
+  a_ready_one_wait :
+  assert property (!o_pready |=> o_pready && table_answer_r);
+
+  // An APB read of TABLE_DATA finds the entry ready in its first access
+  // cycle, where table_rdata_r takes it
   a_table_read_ready :
-  assert property (disable iff (!i_rst_n) setup_r && !apb_write_r && is_table_data(
-      apb_word_r
-  ) |-> current_ready);
+  assert property (disable iff (!i_rst_n) apb_wait |-> current_ready);
+
+  // The answer is still the entry that TABLE_INDEX names when o_pready rises
+  a_table_answer_current :
+  assert property (disable iff (!i_rst_n) table_answer_r |-> $stable(
+      index_r
+  ) && current_valid_r && table_rdata_r == entry_half(
+      current_r, apb_word_r
+  ));
 
   // Check the TAP handshake: one request at a time, answered exactly once
-  // within two cycles
+  // within two cycles, or three when it arrives in the wait state of an APB
+  // read and waits through both access cycles
   logic tap_outstanding_r;
   logic [1:0] tap_age_r;
+  logic [1:0] tap_limit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tap_outstanding_r <= 1'b0;
       tap_age_r         <= '0;
+      tap_limit_r       <= 2'd1;
     end else begin
       if (i_tap_req_valid) begin
         tap_outstanding_r <= 1'b1;
         tap_age_r         <= '0;
+        tap_limit_r       <= apb_wait ? 2'd2 : 2'd1;
       end else if (tap_outstanding_r) begin
         tap_age_r <= tap_age_r + 1'b1;
       end
@@ -1040,7 +1109,8 @@ module sc_lbist_regs
   assert property (disable iff (!i_rst_n) o_tap_rsp_valid |-> tap_outstanding_r);
 
   a_tap_response_in_time :
-  assert property (disable iff (!i_rst_n) tap_outstanding_r && tap_age_r == 2'd1 |-> o_tap_rsp_valid);
+  assert property (disable iff (!i_rst_n) tap_outstanding_r && tap_age_r == tap_limit_r |->
+      o_tap_rsp_valid);
 
   // A refused access changes no register, starts and stops nothing and
   // writes no entry

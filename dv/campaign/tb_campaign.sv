@@ -18,6 +18,9 @@ module tb_campaign
   localparam logic [31:0] CTRL_DIAG_EN = 32'h08;
   localparam int STATUS_BUSY = 0;
   localparam int STATUS_ALARM = 4;
+  localparam int unsigned READY_LIMIT = 16;
+  localparam logic [REG_ADDR_WIDTH-1:0] WORD_TABLE_DATA_LO = 6'h08;
+  localparam logic [REG_ADDR_WIDTH-1:0] WORD_TABLE_DATA_HI = 6'h09;
 
   // Unequal short chains, the longest three at 12 cells
   typedef len_t lengths_t[NUM_CHAINS];
@@ -168,10 +171,14 @@ module tb_campaign
     #1ns;
   endtask
 
-  // One transfer from just after an edge to just after the edge that ends it
+  // One transfer from just after an edge to just after the edge that ends it.
+  // Transfers run only with the core out of reset, where a TABLE_DATA read
+  // takes one wait state and every other transfer none.
   task automatic apb_transfer(input bit write, input logic [REG_ADDR_WIDTH-1:0] word,
                               input logic [31:0] wdata, output logic [31:0] rdata,
                               output bit error);
+    int unsigned waits;
+    int unsigned expected_waits;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -182,7 +189,16 @@ module tb_campaign
     align();
     penable = 1'b1;
     @(negedge clk);
-    if (pready !== 1'b1) $fatal(1, "campaign: PREADY low at word %h", word);
+    expected_waits = (!write && (word == WORD_TABLE_DATA_LO || word == WORD_TABLE_DATA_HI)) ? 1 : 0;
+    waits = 0;
+    while (pready !== 1'b1) begin
+      if (waits == READY_LIMIT)
+        $fatal(1, "campaign: PREADY low for %0d cycles at word %h", waits, word);
+      waits++;
+      @(negedge clk);
+    end
+    if (waits != expected_waits)
+      $fatal(1, "campaign: %0d wait states at word %h, expected %0d", waits, word, expected_waits);
     rdata = prdata;
     error = pslverr;
     align();

@@ -27,6 +27,9 @@ module tb_cut_session
   localparam logic [5:0] WORD_SIGNATURE_HI = 6'h0d;
   localparam logic [5:0] WORD_PROGRESS = 6'h0e;
   localparam logic [5:0] WORD_VERSION = 6'h0f;
+  localparam int unsigned READY_LIMIT = 16;
+  localparam logic [5:0] WORD_TABLE_DATA_LO = 6'h08;
+  localparam logic [5:0] WORD_TABLE_DATA_HI = 6'h09;
   localparam logic [5:0] WORD_SEED_LO = 6'h10;
   localparam logic [5:0] WORD_SEED_HI = 6'h11;
   localparam logic [5:0] WORD_PATTERNS = 6'h12;
@@ -249,9 +252,12 @@ module tb_cut_session
     held_so        = chain_so;
   end
 
-  // APB transfer without wait states, starting just after a rising edge
+  // APB transfer starting just after a rising edge. With the core out of
+  // reset a TABLE_DATA read takes one wait state and every other transfer none.
   task automatic apb_transfer(input bit write, input logic [5:0] word, input logic [31:0] wdata,
                               output logic [31:0] rdata);
+    int unsigned waits;
+    int unsigned expected_waits;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -262,7 +268,15 @@ module tb_cut_session
     #1ns;
     penable = 1'b1;
     @(negedge clk);
-    if (pready !== 1'b1) error($sformatf("PREADY low at word %h", word));
+    expected_waits = (!write && (word == WORD_TABLE_DATA_LO || word == WORD_TABLE_DATA_HI)) ? 1 : 0;
+    waits = 0;
+    while (pready !== 1'b1 && waits < READY_LIMIT) begin
+      waits++;
+      @(negedge clk);
+    end
+    if (pready !== 1'b1) error($sformatf("PREADY low for %0d cycles at word %h", waits, word));
+    if (waits != expected_waits)
+      error($sformatf("%0d wait states at word %h, expected %0d", waits, word, expected_waits));
     if (pslverr !== 1'b0) error($sformatf("PSLVERR at word %h", word));
     rdata = prdata;
     @(posedge clk);

@@ -271,7 +271,15 @@ package sc_tb_lbist_regs_pkg;
       if (refused) refusals++;
     endfunction
 
-    // APB4 access phase in this cycle
+    // Wait states of an APB4 transfer, known in its first access cycle: one
+    // for a TABLE_DATA read with the core out of reset, none for the others
+    function int unsigned apb_waits(input bit write, input logic [11:0] address, input logic rst_n);
+      if (write || core_in_reset(rst_n) || address[1:0] != 2'b00 || address[11:8] != 4'h0) return 0;
+      return (int'(address[7:2]) == WORD_TABLE_DATA_LO || int'(address[7:2]) == WORD_TABLE_DATA_HI) ?
+          1 : 0;
+    endfunction
+
+    // APB4 access phase that ends in this cycle
     function void apb_access(input bit write, input logic [11:0] address, input logic [31:0] wdata,
                              input logic [3:0] strobe, input logic rst_n, output bit refused,
                              output logic [31:0] rdata, output bit known);

@@ -65,9 +65,12 @@ package sc_tb_tests_pkg;
     // One APB4 transfer, checked against the register file model
     task apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                     input logic [3:0] strobe = 4'hf);
+      localparam int unsigned READY_LIMIT = 16;
       bit refused;
       bit known;
       logic [31:0] expected;
+      int unsigned waits;
+      int unsigned expected_waits;
       string kind;
       string wanted;
       string outcome;
@@ -83,26 +86,35 @@ package sc_tb_tests_pkg;
       #1ns;
       vif.penable = 1'b1;
 
-      // Sample in the middle of the access phase, where the read value is valid
+      // Sample in the middle of each access cycle until PREADY is high, where
+      // the read value is valid
       @(negedge vif.clk);
+      expected_waits = regs.apb_waits(write, addr, vif.rst_n);
+      waits = 0;
+      while (vif.pready !== 1'b1 && waits < READY_LIMIT) begin
+        waits++;
+        @(negedge vif.clk);
+      end
       regs.apb_access(write, addr, wdata, vif.pstrb, vif.rst_n, refused, expected, known);
       kind = write ? "write" : "read";
       if (write || refused) wanted = "-";
       else if (known) wanted = $sformatf("%h", expected);
       else wanted = "any";
-      if (vif.pready !== 1'b1 || vif.pslverr !== refused ||
+      if (vif.pready !== 1'b1 || waits != expected_waits || vif.pslverr !== refused ||
           (!write && !refused && known && vif.prdata !== expected))
         $fatal(
             1,
-            "%s: APB %s %h (data %h, strobe %h) gave PREADY %b PSLVERR %b PRDATA %h, expected 1 %b %s",
+            "%s: APB %s %h (data %h, strobe %h) gave %0d wait states PREADY %b PSLVERR %b PRDATA %h, expected %0d 1 %b %s",
             test_name,
             kind,
             addr,
             wdata,
             vif.pstrb,
+            waits,
             vif.pready,
             vif.pslverr,
             vif.prdata,
+            expected_waits,
             refused,
             wanted
         );

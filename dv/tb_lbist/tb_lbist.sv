@@ -130,10 +130,14 @@ module tb_lbist
     for (int c = 0; c < NUM_CHAINS; c++) cut.len[c] = lengths[c];
     tap  = new(tb_if, TCK_HALF);
     test = new(tb_if, func_if, tap, lengths);
+    fork
+      test.apb.track_reset();
+    join_none
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no test selected, give +test=<name>");
     test.run(name);
-    $display("%s: %0d loads checked against the model, %0d APB transfers, %0d TAP accesses", name,
-             cut.checked_loads, test.apb.transfers, tap.access_count);
+    $display(
+        "%s: %0d loads checked against the model, %0d APB transfers (%0d wait states), %0d TAP accesses",
+        name, cut.checked_loads, test.apb.transfers, test.apb.wait_states, tap.access_count);
     $display("TEST PASSED");
     $finish;
   end

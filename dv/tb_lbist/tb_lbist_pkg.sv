@@ -437,13 +437,19 @@ package tb_lbist_pkg;
   // the edge that completes their access phase
   class apb_requester;
     localparam int unsigned READY_LIMIT = 16;
+    localparam logic [11:0] TABLE_DATA_LO_ADDRESS = 12'h020;
+    localparam logic [11:0] TABLE_DATA_HI_ADDRESS = 12'h024;
 
     virtual sc_tb_if vif;
     int unsigned     transfers;
+    int unsigned     wait_states;
+    int unsigned     high_edges;
 
     function new(virtual sc_tb_if vif);
       this.vif    = vif;
       transfers   = 0;
+      wait_states = 0;
+      high_edges  = 0;
       vif.psel    = 1'b0;
       vif.penable = 1'b0;
       vif.pwrite  = 1'b0;
@@ -459,9 +465,31 @@ package tb_lbist_pkg;
       #1ns;
     endtask
 
+    // Count the edges with i_rst_n sampled high. The core is out of reset
+    // from the second one on, as the reset synchronizer releases it.
+    task automatic track_reset();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n !== 1'b1) high_edges = 0;
+        else if (high_edges < 2) high_edges++;
+      end
+    endtask
+
+    function automatic bit core_in_reset();
+      return vif.rst_n !== 1'b1 || high_edges < 2;
+    endfunction
+
+    // A TABLE_DATA read takes one wait state when the core is out of reset
+    // in its first access cycle, every other transfer none
+    function automatic int unsigned expected_waits(bit write, logic [11:0] addr);
+      if (write || core_in_reset()) return 0;
+      return (addr == TABLE_DATA_LO_ADDRESS || addr == TABLE_DATA_HI_ADDRESS) ? 1 : 0;
+    endfunction
+
     task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit error);
       int unsigned waits;
+      int unsigned expected;
 
       // Setup phase
       vif.psel    = 1'b1;
@@ -474,18 +502,27 @@ package tb_lbist_pkg;
       @(posedge vif.clk);
       #1ns;
 
-      // Access phase, sampled in the middle of the cycle
+      // Access phase, sampled in the middle of each cycle until PREADY is high
       vif.penable = 1'b1;
       waits = 0;
       @(negedge vif.clk);
+      expected = expected_waits(write, addr);
       while (vif.pready !== 1'b1) begin
         if (waits == READY_LIMIT)
           $fatal(1, "apb: PREADY low for %0d cycles at address %h", READY_LIMIT, addr);
         waits++;
         @(negedge vif.clk);
       end
-      if (waits != 0)
-        $fatal(1, "apb: %0d wait states at address %h, the completer has none", waits, addr);
+      if (waits != expected)
+        $fatal(
+            1,
+            "apb: %0d wait states at address %h (PWRITE %b), expected %0d",
+            waits,
+            addr,
+            write,
+            expected
+        );
+      wait_states += waits;
       if (vif.pslverr !== 1'b0 && vif.pslverr !== 1'b1)
         $fatal(1, "apb: PSLVERR unknown at address %h", addr);
       rdata = vif.prdata;

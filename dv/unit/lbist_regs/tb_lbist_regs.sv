@@ -40,6 +40,8 @@ module tb_lbist_regs;
   localparam word_t W_VERSION = 6'h0f;
   localparam word_t W_SESSION0 = 6'h10;
   localparam word_t W_LAST = 6'h2f;
+  localparam logic [11:0] A_DATA_LO = {4'd0, W_DATA_LO, 2'd0};
+  localparam logic [11:0] A_DATA_HI = {4'd0, W_DATA_HI, 2'd0};
   localparam data_t VERSION = 32'h0001_0000;
   localparam logic [3:0] R_NONE = 4'b0000;
   localparam logic [3:0] R_RUNNING = 4'b0011;
@@ -471,6 +473,8 @@ module tb_lbist_regs;
   int unsigned table_reads_next_cycle = 0;
   int unsigned tap_changes_in_setup = 0;
   int unsigned table_reads_seq_reading = 0;
+  int unsigned table_read_waits = 0;
+  int unsigned tap_waits_through_read = 0;
 
   task automatic fail_test(string message);
     $display("tb_lbist_regs: FAIL at %0t: %s", $time, message);
@@ -494,6 +498,10 @@ module tb_lbist_regs;
   apb_transfer_t apb_queue         [$];
   apb_transfer_t apb_current;
   apb_phase_e    apb_phase;
+  int unsigned   apb_access_cycle;
+  bit            apb_completed;
+  data_t         apb_table_data;
+  bit            apb_table_known;
   int unsigned   apb_gap;
   bit            apb_random;
   bit            apb_back_to_back;
@@ -518,6 +526,7 @@ module tb_lbist_regs;
   int unsigned   tap_request_cycle;
   bit            tap_executed;
   bit            tap_held;
+  int unsigned   tap_held_cycles;
   reg_req_t      tap_held_req;
   bit            tap_expect_error;
   data_t         tap_expect_data;
@@ -542,7 +551,6 @@ module tb_lbist_regs;
 
   // Compare the registered outputs with the model after each edge
   task automatic check_outputs();
-    if (pready !== 1'b1) fail_test("PREADY low");
     if (start !== m_start_pulse)
       fail_test($sformatf("o_start %b, expected %b", start, m_start_pulse));
     if (stop !== m_stop_pulse) fail_test($sformatf("o_stop %b, expected %b", stop, m_stop_pulse));
@@ -576,14 +584,31 @@ module tb_lbist_regs;
   // that the next edge makes
   task automatic evaluate_cycle();
     bit apb_access;
+    bit apb_wait;
     bit tap_now;
     reg_req_t tap_exec_req;
 
     m_start_pulse = 1'b0;
-    m_stop_pulse  = 1'b0;
-    apb_access    = psel && penable;
+    m_stop_pulse = 1'b0;
+    apb_access = psel && penable;
 
-    if (pready !== 1'b1) fail_test("PREADY low");
+    // Expect one wait state in the first access cycle of a TABLE_DATA read
+    // outside reset, and PREADY high in every other cycle
+    apb_wait = apb_access && apb_access_cycle == 0 && rst_n && !pwrite &&
+        (paddr == A_DATA_LO || paddr == A_DATA_HI);
+    if (pready !== !apb_wait) begin
+      fail_test($sformatf(
+                "PREADY %b, expected %b (PSEL %b PENABLE %b PWRITE %b PADDR %h, access cycle %0d)",
+                pready,
+                !apb_wait,
+                psel,
+                penable,
+                pwrite,
+                paddr,
+                apb_access_cycle
+                ));
+    end
+    apb_completed = apb_access && !apb_wait;
 
     // Table port: the register file only while idle or early in a run, and
     // never together with the sequencer
@@ -600,14 +625,27 @@ module tb_lbist_regs;
     end
 
     if (!rst_n) begin
-      if (apb_access && pslverr !== 1'b1) fail_test("access in reset not refused");
+      if (apb_completed && pslverr !== 1'b1) fail_test("access in reset not refused");
       model_reset();
       tap_held = 1'b0;
       return;
     end
 
-    // APB access phase
-    if (apb_access) begin
+    // The wait state takes the entry that TABLE_INDEX names in it
+    if (apb_wait) begin
+      apb_table_data = model_read(paddr[7:2], apb_table_known);
+      table_read_waits++;
+      table_reads++;
+      if (!apb_table_known) table_reads_unknown++;
+      if (cycle - last_change_cycle <= 2) table_read_after_change++;
+      if (cycle - last_change_cycle == 1) table_reads_next_cycle++;
+      if (busy && seq_ram_en) table_reads_seq_reading++;
+      if (busy && busy_age < REGS_TABLE_CYCLES) run_start_table_reads++;
+      if (cycle == reset_done_cycle) first_cycle_table_reads++;
+    end
+
+    // APB access phase, checked in the cycle that ends it
+    if (apb_completed) begin
       bit refused;
       bit known;
       data_t expected;
@@ -629,17 +667,13 @@ module tb_lbist_regs;
       if (refused && !model_refused(paddr, 1'b1, pwrite, pwdata, pstrb, 1'b0)) busy_refusals++;
       if (cycle == reset_done_cycle) first_cycle_accesses++;
       if (!pwrite && !refused) begin
-        expected = model_read(word, known);
-        apb_reads++;
-        if (word inside {W_DATA_LO, W_DATA_HI}) begin
-          table_reads++;
-          if (!known) table_reads_unknown++;
-          if (cycle - last_change_cycle <= 2) table_read_after_change++;
-          if (cycle - last_change_cycle == 1) table_reads_next_cycle++;
-          if (busy && seq_ram_en) table_reads_seq_reading++;
-          if (busy && busy_age < REGS_TABLE_CYCLES) run_start_table_reads++;
-          if (cycle == reset_done_cycle) first_cycle_table_reads++;
+        if (apb_access_cycle == 0) begin
+          expected = model_read(word, known);
+        end else begin
+          expected = apb_table_data;
+          known    = apb_table_known;
         end
+        apb_reads++;
         if (is_session_word(word) && offset_of(word) == 7 && alarm) alarm_reads++;
         if (known && prdata !== expected) begin
           fail_test($sformatf("APB read of word %h gives %h, expected %h", word, prdata, expected));
@@ -654,20 +688,26 @@ module tb_lbist_regs;
       end
     end
 
-    // TAP access: a request that meets an APB access phase runs in the next cycle
+    // TAP access: a request that meets an APB access phase waits until the
+    // access phase has ended, through both cycles of a TABLE_DATA read
     tap_now = 1'b0;
-    if (tap_held) begin
+    if (tap_held && !apb_access) begin
       tap_now      = 1'b1;
       tap_exec_req = tap_held_req;
       tap_held     = 1'b0;
+    end else if (tap_held) begin
+      tap_held_cycles++;
     end else if (tap_req_valid) begin
       if (apb_access) begin
-        tap_held     = 1'b1;
-        tap_held_req = tap_req;
+        tap_held        = 1'b1;
+        tap_held_cycles = 1;
+        tap_held_req    = tap_req;
         tap_meetings++;
+        if (apb_wait) tap_waits_through_read++;
       end else begin
-        tap_now      = 1'b1;
-        tap_exec_req = tap_req;
+        tap_now         = 1'b1;
+        tap_held_cycles = 0;
+        tap_exec_req    = tap_req;
       end
     end
     if (tap_now) begin
@@ -733,6 +773,12 @@ module tb_lbist_regs;
     end
   endtask
 
+  // Latest response: one cycle after the access ran, or two for a read that
+  // ran at once and found its entry still on the way from the RAM
+  function automatic int unsigned tap_age_limit();
+    return tap_held_cycles == 0 ? 2 : tap_held_cycles + 1;
+  endfunction
+
   // Check a TAP response after the edge
   task automatic check_tap_response();
     if (!rst_n) return;
@@ -740,8 +786,10 @@ module tb_lbist_regs;
       int unsigned age;
       if (!tap_outstanding) fail_test("TAP response without a request");
       age = cycle - tap_request_cycle;
-      if (age < 1 || age > 2)
-        fail_test($sformatf("TAP response %0d cycles after the request", age));
+      if (age < tap_held_cycles + 1 || age > tap_age_limit()) begin
+        fail_test($sformatf(
+                  "TAP response %0d cycles after the request, held for %0d", age, tap_held_cycles));
+      end
       if (!tap_executed) fail_test("TAP response before the access ran");
       if (tap_rsp.error !== tap_expect_error) begin
         fail_test($sformatf("TAP error %b, expected %b", tap_rsp.error, tap_expect_error));
@@ -753,7 +801,7 @@ module tb_lbist_regs;
       tap_outstanding = 1'b0;
       tap_executed = 1'b0;
       tap_gap = pick(2, 6);
-    end else if (tap_outstanding && cycle - tap_request_cycle >= 2) begin
+    end else if (tap_outstanding && cycle - tap_request_cycle >= tap_age_limit()) begin
       fail_test("TAP response missing");
     end
   endtask
@@ -819,26 +867,28 @@ module tb_lbist_regs;
 
   // Drive the inputs of the next cycle, right after the edge
   task automatic drive_next();
-    // APB phases
-    unique case (apb_phase)
-      APB_SETUP: apb_phase = APB_ACCESS;
-      default: begin
-        if (apb_random && apb_queue.size() == 0 && chance(600)) apb_queue.push_back(random_apb());
-        if (apb_phase == APB_ACCESS) begin
-          apb_gap = chance(400) ? 0 : pick(1, 3);
-          if (apb_back_to_back) apb_gap = 0;
-        end
-        if (apb_gap > 0) begin
-          apb_gap--;
-          apb_phase = APB_IDLE;
-        end else if (apb_queue.size() > 0) begin
-          apb_current = apb_queue.pop_front();
-          apb_phase   = APB_SETUP;
-        end else begin
-          apb_phase = APB_IDLE;
-        end
+    // APB phases, with the access phase held while PREADY is low
+    if (apb_phase == APB_SETUP) begin
+      apb_phase        = APB_ACCESS;
+      apb_access_cycle = 0;
+    end else if (apb_phase == APB_ACCESS && !apb_completed) begin
+      apb_access_cycle++;
+    end else begin
+      if (apb_random && apb_queue.size() == 0 && chance(600)) apb_queue.push_back(random_apb());
+      if (apb_phase == APB_ACCESS) begin
+        apb_gap = chance(400) ? 0 : pick(1, 3);
+        if (apb_back_to_back) apb_gap = 0;
       end
-    endcase
+      if (apb_gap > 0) begin
+        apb_gap--;
+        apb_phase = APB_IDLE;
+      end else if (apb_queue.size() > 0) begin
+        apb_current = apb_queue.pop_front();
+        apb_phase   = APB_SETUP;
+      end else begin
+        apb_phase = APB_IDLE;
+      end
+    end
     psel    = apb_phase != APB_IDLE;
     penable = apb_phase == APB_ACCESS;
     if (apb_phase == APB_IDLE) begin
@@ -1085,6 +1135,8 @@ module tb_lbist_regs;
     seq_ram_en = 1'b0;
     seq_ram_addr = '0;
     apb_phase = APB_IDLE;
+    apb_access_cycle = 0;
+    apb_completed = 1'b0;
     apb_gap = 0;
     apb_random = 1'b0;
     apb_back_to_back = 1'b0;
@@ -1096,6 +1148,7 @@ module tb_lbist_regs;
     tap_outstanding = 1'b0;
     tap_executed = 1'b0;
     tap_held = 1'b0;
+    tap_held_cycles = 0;
     tap_gap = 0;
     alarm_left = 0;
     parity_injected = 1'b0;
@@ -1167,6 +1220,8 @@ module tb_lbist_regs;
     $display(
         "tb_lbist_regs: %0d sequencer table reads, %0d table reads in the first cycle after a reset",
         seq_reads, first_cycle_table_reads);
+    $display("tb_lbist_regs: %0d APB wait states, %0d TAP accesses held through both access cycles",
+             table_read_waits, tap_waits_through_read);
     if (apb_reads < 10000 || apb_writes < 5000 || apb_refusals < 2000)
       fail_test("too few APB accesses");
     if (tap_accesses < 3000 || tap_meetings < 500 || tap_refusals < 300)
@@ -1187,6 +1242,9 @@ module tb_lbist_regs;
     end
     if (seq_reads < 1000 || first_cycle_table_reads < 20) begin
       fail_test("too few sequencer reads or table reads after a reset");
+    end
+    if (table_read_waits < 3000 || tap_waits_through_read < 300) begin
+      fail_test("too few APB wait states or TAP accesses held through them");
     end
   endtask
 
@@ -1510,19 +1568,21 @@ module tb_lbist_regs;
   endtask
 
   // Read TABLE_DATA from both ports as early as each port can after a change
-  // of TABLE_INDEX or of an entry, and in runs while the sequencer reads the
-  // table
+  // of TABLE_INDEX or of an entry, with a TAP change held through the wait
+  // state of an APB read, and in runs while the sequencer reads the table
   task automatic table_reads_after_changes();
     int unsigned next_cycle_start;
     int unsigned setup_start;
     int unsigned seq_reading_start;
+    int unsigned held_start;
 
     next_cycle_start  = table_reads_next_cycle;
     setup_start       = tap_changes_in_setup;
     seq_reading_start = table_reads_seq_reading;
+    held_start        = tap_waits_through_read;
     apb_back_to_back  = 1'b1;
 
-    for (int n = 0; n < 600; n++) begin
+    for (int n = 0; n < 720; n++) begin
       word_t word;
       word_t change;
       data_t value;
@@ -1530,7 +1590,7 @@ module tb_lbist_regs;
       change = chance(500) ? W_INDEX : W_DATA_HI;
       value = change == W_INDEX ? 32'(pick(0, 255)) : rand32();
       tap_gap = 0;
-      unique case (n % 5)
+      unique case (n % 6)
         // APB change, then APB reads in the next access phases
         0: begin
           if (change == W_DATA_HI && chance(500)) apb_write(W_DATA_LO, rand32());
@@ -1559,6 +1619,16 @@ module tb_lbist_regs;
           apb_read(word);
           apb_read(word == W_DATA_LO ? W_DATA_HI : W_DATA_LO);
         end
+        // TAP change in the wait state of an APB read, run in the setup
+        // phase of the next read
+        4: begin
+          if (change == W_DATA_HI && chance(500)) tap_access(W_DATA_LO, 1'b1, rand32(), 1'b0);
+          drain();
+          tap_gap = 0;
+          apb_read(word);
+          tap_access(change, 1'b1, value, 1'b1);
+          apb_read(word == W_DATA_LO ? W_DATA_HI : W_DATA_LO);
+        end
         // Change, start a run, and read while the sequencer uses the table
         default: begin
           apb_write(change, value);
@@ -1585,9 +1655,14 @@ module tb_lbist_regs;
         "tb_lbist_regs: %0d table reads in the cycle after a change, %0d TAP changes in the setup phase of a table read, %0d table reads while the sequencer reads",
         table_reads_next_cycle - next_cycle_start, tap_changes_in_setup - setup_start,
         table_reads_seq_reading - seq_reading_start);
+    $display("tb_lbist_regs: %0d TAP accesses held through the wait state of an APB read",
+             tap_waits_through_read - held_start);
     if (table_reads_next_cycle - next_cycle_start < 200 || tap_changes_in_setup - setup_start < 80 ||
         table_reads_seq_reading - seq_reading_start < 50) begin
       fail_test("too few table reads right after changes or during sequencer reads");
+    end
+    if (tap_waits_through_read - held_start < 100) begin
+      fail_test("too few TAP accesses held through the wait state");
     end
   endtask
 
