@@ -1610,8 +1610,9 @@ Partitions
      - 48
    * - LB_TAP
      - ``sc_lbist_regs``
-     - ``tap_pending_r``, ``tap_rsp_valid_r``, ``tap_late_r``, ``tap_late_high_r``
-     - 4
+     - ``tap_pending_r``, ``tap_rsp_valid_r``, ``tap_late_r``, ``tap_late_high_r``,
+       ``table_answer_r``
+     - 5
      - 10
    * - LB_PREFETCH
      - ``sc_lbist_regs``
@@ -1632,7 +1633,7 @@ Partitions
 The flops are listed from the most significant bit of the partition value,
 which is the order of the fields of the partition types in ``sc_fdm_pkg``,
 with multi-bit registers in their own bit order. Each unit shows its
-partitions on an output port ``o_fdm_state``. The 21 partitions hold 183
+partitions on an output port ``o_fdm_state``. The 21 partitions hold 184
 flops. A RESULT partition holds the codes of two sessions, the higher session
 first. The register file stores a report whose RESULT code is not one of the
 five codes as FAIL, so the stored codes keep their distance whatever the

@@ -961,7 +961,8 @@ module sc_lbist_regs
           tap_pending: tap_pending_r,
           tap_rsp_valid: tap_rsp_valid_r,
           tap_late: tap_late_r,
-          tap_late_high: tap_late_high_r
+          tap_late_high: tap_late_high_r,
+          table_answer: table_answer_r
       };
   assign o_fdm_state.prefetch = '{
           current_valid: current_valid_r,
