@@ -8,7 +8,9 @@ fix now in the design, or the reason there is none, and the test or run that
 covers it. A finding on a unit that is not built yet names the rule that the
 specification already carries and the test planned for it in the verification
 plan. The protocol models of the retry exchange found further cases, which are
-listed in their own document with their tests.
+listed in their own document with their tests. A code review of the LBIST
+manager, the results of the fault-injection campaign and the layout found the
+cases from DR-17 on.
 
 .. list-table::
    :header-rows: 1
@@ -172,3 +174,95 @@ listed in their own document with their tests.
        flops, because every one of them is reset while it lasts and none
        keeps running on a half-reset state.
      - ``make unit-afifo``, ``make unit-xhs``, ``make unit-sync``
+   * - DR-17
+     - A wake request or CTRL.STOP in the first cycle of a quiesce request,
+       with ``i_quiesce_ack`` at the first or second edge of
+       ``o_quiesce_req``, lets ``o_scan_en`` rise, and the controlled reset
+       sequence then resets a CUT that never left functional mode.
+     - high
+     - The sequencer withdraws its request in the cycle of the abort once the
+       clock controller holds it, so an abort taken at or before the edge of
+       the acknowledge wins. The rule is given in cycles in the specification.
+     - ``make lbist-abort_before_ack`` (50 pairings at the pins),
+       ``make unit-lbist_seq``
+   * - DR-18
+     - With QUIESCE_TIMEOUT = 1, a run whose request meets the tester's in
+       the same cycle ends with cause QUIESCE instead of REFUSED.
+     - medium
+     - The quiesce timeout counts only edges at which the clock controller
+       holds the request for the run.
+     - ``make lbist-timeout_one_meets_tester``, ``make unit-lbist_seq``
+   * - DR-19
+     - A run times out three cycles before the tester asks for the path. The
+       tester takes the path after the run's release, and the run stays busy
+       until the tester gives the path back.
+     - medium
+     - The run also ends when the clock controller has given the path to the
+       tester. The holder codes of the two owners differ in two bits, so one
+       flip cannot end a run early.
+     - ``make lbist-timeout_one_meets_tester``
+   * - DR-20
+     - The tester writes CTRL.CLEAR through CONFIG during an LBIST session.
+       The clear resets the session's MISR, so a good die fails. A MASK write
+       or a leftover CONTROL effect can reach the LBIST path the same way.
+     - high
+     - While the LBIST manager holds the path, CTRL.CLEAR and MASK writes are
+       refused with the error bit, channel data and pending CONTROL effects
+       are dropped, and each refusal sets the refused flag of STATUS.
+     - ``make lbist-tester_blocked``, ``make lbist-tester_clear_during_run``,
+       ``make unit-lpct``
+   * - DR-21
+     - A flip of ``second_pulse_r`` in the clock controller or of the
+       sequencer's ``capture_start_r`` drops or adds a capture pulse, which no
+       stuck-at signature shows, so the session reports PASS.
+     - high
+     - ``sc_fdm_capture`` counts the pulses of the CUT clock gate in every
+       capture window against the holder's configuration and requires a whole
+       load before an LBIST capture. A difference sets the alarm.
+     - ``make unit-fdm_capture``, ``make lbist-fdm_second_pulse``,
+       ``make lbist-fdm_capture_start``, ``make fault-campaign``
+   * - DR-22
+     - A flip of ``lbist_blocked_r`` or ``refused_seen_r`` reports the run done
+       about 36 cycles before the CUT reset sequence ends, and a flip of
+       ``cut_rst_n_r`` releases the CUT early.
+     - high
+     - Two counters time the CUT reset and ``o_cut_rst_n`` rises only when both
+       have ended. A refusal ends the run only when the holder confirms it.
+       A disagreement of the counters sets the alarm.
+     - ``make unit-lbist_seq``, ``make unit-occ``, ``make unit-fdm``,
+       ``make formal`` (clock controller), ``make fault-campaign``
+   * - DR-23
+     - ``chain_last_r`` and ``chain_response_r`` of the sequencer are in no
+       partition, because the proof of LB_LOAD with them does not finish, so
+       their flips are never checked.
+     - low
+     - A new partition LB_CAPTURE holds them with the capture request flags,
+       and its proof takes seconds.
+     - ``make fdm-table``, ``make jtag-fdm_lb_capture``
+   * - DR-24
+     - The hold, settle and blocked logic of a crossing side is written twice,
+       in ``sc_xhs`` and ``sc_afifo``, so a change to one copy can make the
+       FIFO and the handshakes realign at different times after one reset.
+     - low
+     - One unit, ``sc_xside``, serves every crossing side, and the register
+       that was always 0 in one direction is gone.
+     - ``make formal`` (FIFO and handshakes), ``make unit-afifo``,
+       ``make unit-xhs``
+   * - DR-25
+     - The input FIFO overflows inside a CONTROL payload. Nothing showed that
+       the frame then commits nothing and leaves the next unload as it was.
+     - medium
+     - The overflow is a load error that commits nothing and leaves the next
+       unload as it was, and the receiver waits for RESUME, as specified.
+     - ``make top-short-overflow_in_control``, ``make model-test``
+   * - DR-26
+     - A TAP write of TABLE_INDEX in the setup phase of an APB read of
+       TABLE_DATA makes ``o_prdata`` come from the RAM output in the same
+       cycle. Clock latency, the RAM's 5.1 ns access and the read mux miss
+       the output budget by 1.6 ns at the slow corner after routing.
+     - high
+     - A read of TABLE_DATA takes one wait state. Its first access cycle
+       captures the entry into a register, which drives ``o_prdata`` in the
+       second, so no RAM output reaches a port.
+     - ``make unit-lbist_regs``, ``make lbist-regs_table``, ``make synth``,
+       ``make pnr``
