@@ -1582,7 +1582,7 @@ Partitions
      - ``sc_lbist_seq``
      - ``state_r`` (5), ``busy_r``, ``started_r``, ``done_r``, ``request_r``, ``requested_r``, ``refused_seen_r``, ``owned_r``, ``abort_pending_r``, ``ack_seen_r``, ``request_age_r`` (2)
      - 16
-     - 142
+     - 167
    * - LB_SESSION
      - ``sc_lbist_seq``
      - ``session_started_r``, ``rerun_r``, ``session_failed_r``, ``session_ended_r``, ``report_write_r``, ``report_r.result`` (4), ``seed_load_r``, ``mask_write_r``, ``clear_signature_r``
@@ -1613,7 +1613,7 @@ Partitions
      - ``tap_pending_r``, ``tap_rsp_valid_r``, ``tap_late_r``, ``tap_late_high_r``,
        ``table_answer_r``
      - 5
-     - 10
+     - 18
    * - LB_PREFETCH
      - ``sc_lbist_regs``
      - ``current_valid_r``, ``next_valid_r``, ``read_current_r``, ``read_next_r``, ``post_valid_r``

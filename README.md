@@ -49,7 +49,7 @@ flops against their reachable values and raises the fault line.
 | Codeword decoder (reloadable dictionary with parity, literal, run-length and control codewords, one codeword per cycle) | built |
 | CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
-| Fault detection over 21 partitions of 183 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, and a count of the CUT clock pulses of every capture window | built |
+| Fault detection over 21 partitions of 184 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, and a count of the CUT clock pulses of every capture window | built |
 
 ## Documents
 
