@@ -28,13 +28,14 @@ proc slack_text {value} {
 }
 
 set summary [open $out_dir/slack.rpt w]
-foreach group {core_clk cut_clk tck asynchronous} {
+foreach group {core_clk cut_clk tck asynchronous {path delay}} {
+  set name [string map {{ } _} $group]
   foreach {kind delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -path_group $group -group_path_count 1]
+    set paths [find_timing_paths -path_delay $delay -path_group [list $group] -group_path_count 1]
     if {[llength $paths] == 0} {
-      puts $summary "SLACK $kind $group none"
+      puts $summary "SLACK $kind $name none"
     } else {
-      puts $summary "SLACK $kind $group [slack_text [get_property [lindex $paths 0] slack]]"
+      puts $summary "SLACK $kind $name [slack_text [get_property [lindex $paths 0] slack]]"
     }
   }
 }
