@@ -1105,13 +1105,15 @@ Flips
 ~~~~~
 
 A flip chooses a register with equal weight among the targets below, then one
-of its bits, then a cycle from the CTRL.START write to the rise of ``o_irq``
-in the golden run. At the falling edge of that cycle the testbench writes the
+of its bits, then a cycle from the CTRL.START write to the rise of ``o_irq`` in
+the golden run. At the falling edge of that cycle the testbench writes the
 register with that bit inverted, and the register keeps the value until its
-next update. The testbench reads the register back and stops if it does not
-hold the inverted value. Before the first configuration, a flipped seed bit of
-an idle session and a flipped sequencer state must each set the alarm, and a
-core reset must clear it.
+next update. The APB requester samples ``PREADY``, ``PRDATA`` and ``PSLVERR``
+1 ns after the falling edge, so a flip at that edge acts on a transfer as it
+would at the next rising edge. The testbench reads the register back and stops
+if it does not hold the inverted value. Before the first configuration, a
+flipped seed bit of an idle session and a flipped sequencer state must each set
+the alarm, and a core reset must clear it.
 
 .. list-table::
    :header-rows: 1
@@ -1119,7 +1121,7 @@ core reset must clear it.
    * - Targets
      - Registers
    * - every flop of the 21 fault detection partitions of ``sc_fdm_pkg``
-     - 140 registers of ``sc_lpct_rx``, ``sc_lpct_seq``, ``sc_lpct_ctl``,
+     - 141 registers of ``sc_lpct_rx``, ``sc_lpct_seq``, ``sc_lpct_ctl``,
        ``sc_lpct_regs``, ``sc_lpct_src``, ``sc_lpct_slice``, ``sc_occ``,
        ``sc_cwdec``, ``sc_lbist_seq`` and ``sc_lbist_regs``. Of the RESULT
        registers only the 4-bit result codes, which form the partitions
@@ -1129,6 +1131,13 @@ core reset must clear it.
        with their parity bits (44 registers)
    * - the flops of the capture pulse check
      - ``sc_fdm_capture``, among them its shift count (8 registers)
+   * - the second CUT reset timer of the clock controller, whose
+       disagreement with the first sets the alarm
+     - ``cut_hold_count_r``, ``cut_hold_r`` and ``cut_hold_lbist_r`` of
+       ``sc_occ`` (3 registers)
+   * - the flag that gives an APB read of TABLE_DATA its wait state
+     - ``apb_table_read_r`` of ``sc_lbist_regs``, which no check watches (1
+       register)
 
 Outcomes
 ~~~~~~~~
@@ -1138,7 +1147,8 @@ differs from the golden run. The values are the four RESULT words, STATUS,
 SIGNATURE, ``o_fault``, ``o_quiesce_req``, ``o_scan_en`` and ``o_cut_rst_n``
 after the run, the numbers of CUT shift pulses and of capture pulses in test
 mode, the cycles with ``o_cut_rst_n`` low, the cycles with ``o_scan_en`` high
-and ``i_quiesce_ack`` low, and a ``PSLVERR`` during the readout.
+and ``i_quiesce_ack`` low, and a ``PSLVERR`` or a wait state count other than
+the rule of the interface specification in an APB transfer after the flip.
 
 .. list-table::
    :header-rows: 1
@@ -1189,12 +1199,47 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign`` measured 14 misses in 6,516 outcome-changing flips of
-10,000, which is 0.21% against the target of at most 1%. None of the misses
-is on a defective CUT, so no flip turned a detected defect into a pass. The
-alarm decided 6,091 of the 6,502 detections. Counted over the 425
-outcome-changing flips that did not set the alarm, the 14 misses are 3.3%.
-The results page lists every miss and the counts by partition and register.
+``make fault-campaign`` measured 12 misses in 6,096 outcome-changing flips of
+10,000, which is 0.20% against the target of at most 1%. The alarm decided
+5,761 of the 6,084 detections. Counted over the 335 outcome-changing flips
+that did not set the alarm, the 12 misses are 3.6%. Eight of the misses are on
+a defective CUT, so a single flip can turn a detected defect into a reported
+pass. The results page lists every miss and the counts by partition and
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Targets
+     - Flips
+     - Outcome changed
+     - Detected by the alarm
+     - Misses
+   * - fault detection partitions
+     - 7,202
+     - 3,757
+     - 3,424
+     - 10
+   * - parity-protected registers of the LBIST register file
+     - 2,224
+     - 2,224
+     - 2,224
+     - 0
+   * - capture pulse check
+     - 367
+     - 67
+     - 67
+     - 0
+   * - second CUT reset timer
+     - 148
+     - 46
+     - 46
+     - 0
+   * - wait-state flag of TABLE_DATA reads
+     - 59
+     - 2
+     - 0
+     - 2
 
 .. list-table::
    :header-rows: 1
@@ -1202,35 +1247,39 @@ The results page lists every miss and the counts by partition and register.
    * - Register
      - Misses
      - What changed
-   * - ``u_occ.lbist_blocked_r``, ``u_lbist.u_seq.refused_seen_r``
-     - 10
-     - STATUS.DONE and PASS are reported while ``o_cut_rst_n`` is still low
-       and ``o_quiesce_req`` still high, about 36 cycles before the golden
-       run ends. The controlled reset sequence then completes.
-   * - ``u_occ.cut_rst_n_r``
+   * - ``u_lbist.u_seq.final_equal_valid_r``
+     - 8, all on a defective CUT
+     - A flip during a session holds the flag until the compare state, where
+       the session is decided at once from the final compare register. That
+       register still holds the previous compare, all ones after the core
+       reset, because the session's own signature has not been compared yet.
+       The session reads PASS with the failing signature in SIGNATURE. The
+       LB_COMPARE partition lists the flag on its own and no other partition
+       sees the early decision, so the alarm stays low.
+   * - ``u_lbist.u_regs.apb_table_read_r``
+     - 2
+     - A flip in the access phase of a STATUS poll adds a wait state and
+       answers the poll from the TABLE_DATA read register. The run and its
+       report are those of the golden run.
+   * - ``u_lbist.u_regs.done_r``
      - 1
-     - a flip during the controlled reset sequence releases the CUT reset
-       after 1 of 14 cycles
-   * - ``u_occ.second_pulse_r``
-     - 1
-     - a capture window of a double-pulse session gets one pulse
-   * - ``u_lbist.u_seq.capture_start_r``
-     - 1
-     - a capture window of a single-pulse session gets two pulses
+     - A flip in the cycle that ends the run clears STATUS.DONE. The RESULT
+       words read PASS as in the golden run.
    * - ``u_lpct.u_regs.clear_r``
      - 1
-     - the configuration register clear, flipped after the compare, sets the
-       MISR and SIGNATURE to 0 while the LBIST manager owns the path
+     - The configuration register clear, flipped after the compare, sets the
+       MISR and SIGNATURE to 0 while the LBIST manager owns the path. The
+       sessions had already passed.
 
 The CUT captures once per capture window whatever the number of pulses, as the
 LBIST session model does, so the pulse count is the only trace of a split or
-an extra pulse. The two capture pulse misses were measured before the capture
-pulse check was added, which reports both (``lbist-fdm_second_pulse`` and
-``lbist-fdm_capture_start``). The campaign flips only the registers in the
-table. Counters other than the shift count of the capture pulse check,
-datapath registers, the checkpoint table and the other flops outside the
-partitions are not flipped, and each flip is a single inversion, never a
-stuck flop.
+an extra pulse. Every flip of ``u_occ.second_pulse_r`` and every flip of the
+sequencer's ``capture_start_r`` that changed the outcome set the alarm, as did
+every flip of ``u_occ.cut_rst_n_r``. The campaign flips only the registers in
+the table. Counters other than the shift count of the capture pulse check and
+the count of the second CUT reset timer, datapath registers, the checkpoint
+table and the other flops outside the partitions are not flipped, and each
+flip is a single inversion, never a stuck flop.
 
 Not run yet
 -----------

@@ -12,7 +12,7 @@ OUTCOME_HEADERS = ["No effect", "Detected", "No verdict", "Never ended", "Miss"]
 PARTITIONS = ("RX_FRAME", "RX_DECODE", "SEQ_LOAD", "SEQ_CAPTURE", "CTL", "REGS", "SRC", "SLICE",
               "OCC_OWNER", "OCC_PULSE", "CWDEC", "LB_RUN", "LB_SESSION", "LB_CAPTURE", "LB_LOAD",
               "LB_COMPARE", "LB_CONTROL", "LB_TAP", "LB_PREFETCH", "LB_RESULT_HI", "LB_RESULT_LO",
-              "LB_CONFIG", "LB_DESCRIPTOR", "CAPTURE_CHECK")
+              "LB_CONFIG", "LB_DESCRIPTOR", "CAPTURE_CHECK", "CUT_RESET_TIMER", "LB_APB")
 COLUMNS = ("flip", "group", "golden", "partition", "register", "bit", "cycle", "cycles",
            "outcome", "changes", "report")
 
@@ -142,7 +142,10 @@ def results_page(rows, seed):
         "LB_CONFIG holds the parity-protected CTRL, TIMING, QUIESCE_TIMEOUT, WATCHDOG and "
         "TABLE_TAG fields of the LBIST register file and LB_DESCRIPTOR the session "
         "descriptors, each with its parity bits. CAPTURE_CHECK holds the flops of the capture "
-        "pulse check. The other rows are the fault detection partitions.", 79))
+        "pulse check and CUT_RESET_TIMER the second CUT reset timer of the clock controller, "
+        "whose disagreement with the first sets the alarm. LB_APB holds the flag that gives "
+        "an APB read of TABLE_DATA its wait state, which no check watches. The other rows are "
+        "the fault detection partitions.", 79))
     lines.append("")
     lines.append(table(["Partition", "Flips"] + OUTCOME_HEADERS, counts_by(rows, "partition")))
     lines.append("Misses")

@@ -188,7 +188,11 @@ module tb_campaign
     pprot   = 3'h0;
     align();
     penable = 1'b1;
+
+    // Sample 1 ns after the falling edge, where a flip of the same edge is
+    // already visible, as it is to a requester at the next rising edge
     @(negedge clk);
+    #1ns;
     expected_waits = (!write && (word == WORD_TABLE_DATA_LO || word == WORD_TABLE_DATA_HI)) ? 1 : 0;
     waits = 0;
     while (pready !== 1'b1) begin
@@ -196,9 +200,16 @@ module tb_campaign
         $fatal(1, "campaign: PREADY low for %0d cycles at word %h", waits, word);
       waits++;
       @(negedge clk);
+      #1ns;
     end
-    if (waits != expected_waits)
-      $fatal(1, "campaign: %0d wait states at word %h, expected %0d", waits, word, expected_waits);
+    // Record a wrong wait count after a flip as a changed outcome
+    if (waits != expected_waits) begin
+      if (!flipped)
+        $fatal(
+            1, "campaign: %0d wait states at word %h, expected %0d", waits, word, expected_waits
+        );
+      wrong_waits = 1'b1;
+    end
     rdata = prdata;
     error = pslverr;
     align();
@@ -229,6 +240,8 @@ module tb_campaign
 
   string  seed_name;
   bit     injected;
+  bit     flipped;
+  bit     wrong_waits;
   bit     verbose;
   longint run_start;
 
@@ -296,10 +309,12 @@ module tb_campaign
     irq_cycle = -1;
     u_cut.counting = 1'b1;
     apb_write(LB_CTRL, CTRL_IRQ_EN | (config_run.diag_en ? CTRL_DIAG_EN : 32'h0) | CTRL_START);
-    run_start = cycle;
+    run_start   = cycle;
 
     // Flip at the falling edge of the chosen cycle
-    injected  = !inject;
+    injected    = !inject;
+    flipped     = 1'b0;
+    wrong_waits = 1'b0;
     if (inject) begin
       fork
         begin
@@ -308,6 +323,7 @@ module tb_campaign
           $assertoff;
           u_dut.u_fault_check.fault_injected = 1'b1;
           u_flip.flip(target_index, bit_index);
+          flipped  = 1'b1;
           injected = 1'b1;
         end
       join_none
@@ -344,6 +360,7 @@ module tb_campaign
     seen.signature = {high, word};
     seen.fault = fault;
     seen.pins = {quiesce_req, scan_en, cut_rst_n};
+    seen.apb_waits = wrong_waits;
     u_cut.counting = 1'b0;
   endtask
 
@@ -370,6 +387,7 @@ module tb_campaign
     if (seen.trace.unacked_scan_cycles != expected.trace.unacked_scan_cycles)
       list = {list, ",unacked-scan"};
     if (seen.apb_error) list = {list, ",pslverr"};
+    if (seen.apb_waits) list = {list, ",pready"};
     return list.len() == 0 ? "" : list.substr(1, list.len() - 1);
   endfunction
 

@@ -163,6 +163,7 @@ package tb_campaign_pkg;
     logic            fault;
     logic     [ 2:0] pins;
     bit              apb_error;
+    bit              apb_waits;
     pin_trace        trace;
 
     function new();
@@ -173,6 +174,7 @@ package tb_campaign_pkg;
       fault     = 1'b0;
       pins      = '0;
       apb_error = 1'b0;
+      apb_waits = 1'b0;
       foreach (result[s]) result[s] = '0;
       trace = new();
     endfunction
