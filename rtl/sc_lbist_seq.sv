@@ -828,7 +828,7 @@ module sc_lbist_seq
       table_read_r        <= 1'b0;
       table_equal_valid_r <= 1'b0;
       table_equal_r       <= '1;
-      final_equal_r       <= '1;
+      final_equal_r       <= '0;
     end else begin
       window_r            <= window_nxt;
       ram_en_r            <= ram_en_nxt;
@@ -838,8 +838,12 @@ module sc_lbist_seq
       if (table_read_r) begin
         table_equal_r <= compare_slices(i_checkpoint, i_ram_rdata);
       end
+      // Clear the final compare at every seed load, so that a compare flag
+      // raised too early finds a mismatch and never a stale match
       if (final_sample_r) begin
         final_equal_r <= compare_slices(i_misr_signature, session.expected);
+      end else if (seed_enter) begin
+        final_equal_r <= '0;
       end
     end
   end
