@@ -266,3 +266,14 @@ cases from DR-17 on.
        second, so no RAM output reaches a port.
      - ``make unit-lbist_regs``, ``make lbist-regs_table``, ``make synth``,
        ``make pnr``
+   * - DR-27
+     - On a CUT with a defect, a flip of the sequencer's
+       ``final_equal_valid_r`` before the final compare lets the session be
+       decided from the compare of the previous session, or from the reset
+       value, so the detected defect reads PASS. The split of LB_CAPTURE
+       from LB_SESSION had removed the partition value that caught it.
+     - high
+     - The final compare reads "not equal" after a core reset and at every
+       seed load, so a compare flag raised too early gives FAIL.
+     - ``make fault-campaign`` (replay of the flips with
+       ``make fault-campaign-replay``)
