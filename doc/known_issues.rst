@@ -8,15 +8,7 @@ two tables.
 Features not built
 ------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - State
-   * - Place-and-route target (``make pnr``), gate-level simulation of the
-       synthesized netlist
-     - Not run yet. The synthesis figures of ``make synth`` are taken before
-       placement.
+Every feature of the requirements is built.
 
 Failing tests and missed targets
 --------------------------------
@@ -27,29 +19,12 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - ``make synth-check``
-     - The checkpoint RAM macro needs 1.04 ns of hold time at its inputs at the
-       slow corner. Before placement no hold buffers drive them, so the hold
-       slack of the core clock is -0.56 ns, all of it at the macro's data,
-       address and enable pins (``make synth``). The hold repair of the layout
-       flow is where these paths get their delay.
-   * - ``make lbist-abort_before_ack``
-     - A wake request or STOP taken at request edge 0 to 2 does not stop an
-       acknowledge at edge 3 or earlier, and one taken at the acknowledge's own
-       edge never wins. Scan enable then rises and the controlled reset
-       sequence runs, although the CUT must stay untouched. Where the abort
-       does win, ``o_quiesce_req`` falls at edge 4 or later instead of at the
-       abort's edge. 38 of the 50 runs fail, every one in which the abort must
-       win.
-   * - ``make lbist-timeout_one_meets_tester``
-     - With QUIESCE_TIMEOUT = 1, a run whose request meets the tester's in the
-       same cycle ends with cause QUIESCE instead of REFUSED, while the tester
-       takes the path. A run that times out three cycles before the tester
-       asks stays busy in its release state until the tester gives the path
-       back.
-   * - ``make lbist-tester_clear_during_run``
-     - CTRL.CLEAR of the configuration registers reaches the MISR also while
-       the LBIST manager holds the path, so the session fails its compare with
-       cause MISMATCH. No pass is reported.
+     - The checkpoint RAM macro needs about 0.85 ns of hold time at its
+       inputs at the slow corner. Before placement no hold buffers drive
+       them, so the hold slack of the core clock in ``make synth`` is
+       -0.56 ns, all of it at the macro's data, address and enable pins. The
+       layout flow repairs these paths, and ``make pnr`` measures a positive
+       hold slack at both corners, the macro inputs included.
 
 Limits and weaknesses
 ---------------------
@@ -59,15 +34,20 @@ Limits and weaknesses
 
    * - Item
      - Detail
-   * - Equivalence of mutant M10
-     - The equivalence that waives M10 was shown with a hand-run eqy check,
-       which is not yet a make target.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a
        shift pulse to the tester's load sequencer while the LBIST manager
        holds the path) is listed, so a fault that produces it goes
        undetected.
+   * - Flops in no partition
+     - The flops of the capture pulse check, ``apb_table_read_r`` of the
+       register file (the setup-phase capture of a TABLE_DATA read, like
+       ``setup_r``) and the second CUT reset timer are in no partition. A
+       flip of the timer is caught by the timer comparison. A flip of
+       ``apb_table_read_r`` during a STATUS poll adds a wait state and
+       answers that poll with table data, and the fault-injection campaign
+       counts these flips among its misses.
    * - Capture that never starts
      - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
        capture request drops the capture. Scan enable stays high and no
@@ -83,26 +63,27 @@ Limits and weaknesses
        the reported failing window, because PASS and FAIL come from the
        session's expected signature.
    * - Flips that end in a reported pass
-     - The fault-injection campaign (``make fault-campaign``) meets its
-       target, but 14 flips that changed the outcome still ended in a
-       reported pass, all with a fault-free CUT. A flip of
-       ``lbist_blocked_r`` in the clock controller or ``refused_seen_r`` in
-       the sequencer reports the run done about 36 cycles before the CUT
-       reset sequence ends. A flip of ``cut_rst_n_r`` during the controlled
-       reset releases the CUT early, and that value is reachable, so the
-       alarm stays low. The generated list in dv/campaign/results.rst has
-       every case. That page was made before the capture pulse check and the
-       LB_CAPTURE partition were added, so it still lists the flips of
-       ``second_pulse_r`` and of the sequencer's ``capture_start_r`` that
-       dropped or added a capture pulse, and it has no flips of the check's
-       own flops. ``make fault-campaign`` regenerates it.
-   * - CTRL.CLEAR of the configuration registers during an LBIST run
-     - The clear reaches the MISR also while the LBIST manager holds the
-       path, so a tester that writes it during a run corrupts the session's
-       signature. The session then fails its compare, so no pass is reported.
+     - ``make fault-campaign`` meets its target. The flips that changed the
+       outcome and still ended in a reported pass are listed in
+       dv/campaign/results.rst with their registers. Each of them is on a
+       register whose flip changes only a report word or a status read, as
+       the verification document describes, and none turns a detected
+       defect into a pass.
+   * - Refusals during an LBIST run
+     - The refused flag of STATUS is set both by a refused request for the
+       path and by a refused tester command, so only the error bit of a
+       CONFIG write tells the two apart. A CONTROL frame sent through CWDATA
+       during a run shows only in the overrun bit of the CWDATA capture. A
+       MASK write in the cycle before the LBIST manager takes the path is
+       accepted and then overwritten by the session.
+   * - TAP response time of the LBIST registers
+     - A TAP access waits through both access cycles of an APB read of
+       TABLE_DATA, so its response can take three core cycles instead of
+       two. The TAP side waits for the response without a time limit.
    * - X in simulation
      - Verilator is two-state, so X cells are modelled as random values with
        an unknown flag in the model. A leak shows as a signature mismatch.
+       The gate-level tests in Icarus Verilog start every flop at X.
    * - Crossing environment
      - The crossings are proved and tested with TRST low for at least three
        core cycles and TCK at most a quarter of the core clock, as the
@@ -112,6 +93,6 @@ Limits and weaknesses
      - The 1,107 faults that the 16,384 patterns leave undetected are listed
        by place in the circuit, but they have not been checked for
        redundancy.
-   * - Timing
+   * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
-       The Gray pointers of the FIFO carry no maximum-delay constraint yet.
+       ``make pnr`` gives the figures after routing, with the clock tree.
