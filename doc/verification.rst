@@ -1199,11 +1199,11 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign`` measured 12 misses in 6,096 outcome-changing flips of
-10,000, which is 0.20% against the target of at most 1%. The alarm decided
-5,761 of the 6,084 detections. Counted over the 335 outcome-changing flips
-that did not set the alarm, the 12 misses are 3.6%. Eight of the misses are on
-a defective CUT, so a single flip can turn a detected defect into a reported
+``make fault-campaign`` measured 4 misses in 6,104 outcome-changing flips of
+10,000, which is 0.07% against the target of at most 1%. The alarm decided
+5,761 of the 6,100 detections. Counted over the 343 outcome-changing flips
+that did not set the alarm, the 4 misses are 1.17%. Every miss is on a
+fault-free CUT, so no single flip turned a detected defect into a reported
 pass. The results page lists every miss and the counts by partition and
 register.
 
@@ -1213,32 +1213,26 @@ register.
    * - Targets
      - Flips
      - Outcome changed
-     - Detected by the alarm
      - Misses
    * - fault detection partitions
      - 7,202
-     - 3,757
-     - 3,424
-     - 10
+     - 3,765
+     - 2
    * - parity-protected registers of the LBIST register file
-     - 2,224
      - 2,224
      - 2,224
      - 0
    * - capture pulse check
      - 367
      - 67
-     - 67
      - 0
    * - second CUT reset timer
      - 148
-     - 46
      - 46
      - 0
    * - wait-state flag of TABLE_DATA reads
      - 59
      - 2
-     - 0
      - 2
 
 .. list-table::
@@ -1247,15 +1241,6 @@ register.
    * - Register
      - Misses
      - What changed
-   * - ``u_lbist.u_seq.final_equal_valid_r``
-     - 8, all on a defective CUT
-     - A flip during a session holds the flag until the compare state, where
-       the session is decided at once from the final compare register. That
-       register still holds the previous compare, all ones after the core
-       reset, because the session's own signature has not been compared yet.
-       The session reads PASS with the failing signature in SIGNATURE. The
-       LB_COMPARE partition lists the flag on its own and no other partition
-       sees the early decision, so the alarm stays low.
    * - ``u_lbist.u_regs.apb_table_read_r``
      - 2
      - A flip in the access phase of a STATUS poll adds a wait state and
@@ -1270,6 +1255,12 @@ register.
      - The configuration register clear, flipped after the compare, sets the
        MISR and SIGNATURE to 0 while the LBIST manager owns the path. The
        sessions had already passed.
+
+A run of the same campaign before the final compare of the sequencer was
+cleared at every seed load had 8 further misses, all on a defective CUT: a
+flip of ``final_equal_valid_r`` decided the session from the compare of the
+previous session. The sequencer now reads "not equal" until the session's own
+compare, so such a flip reports FAIL.
 
 The CUT captures once per capture window whatever the number of pulses, as the
 LBIST session model does, so the pulse count is the only trace of a split or
