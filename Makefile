@@ -40,6 +40,7 @@ include mk/codecov.mk
 include mk/lbist.mk
 include mk/formal.mk
 include mk/campaign.mk
+include mk/gls.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"

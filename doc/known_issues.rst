@@ -14,7 +14,7 @@ Features not built
    * - Feature
      - State
    * - Place-and-route target (``make pnr``), gate-level simulation of the
-       synthesized netlist
+       routed netlist
      - Not run yet. The synthesis figures of ``make synth`` are taken before
        placement.
 

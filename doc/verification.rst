@@ -1135,7 +1135,182 @@ an extra pulse. The campaign flips only the registers in the table. Counters,
 datapath registers, the checkpoint table and flops outside the partitions are
 not flipped, and each flip is a single inversion, never a stuck flop.
 
+Gate-level simulation
+---------------------
+
+The netlists of ``sc_top`` are simulated in Icarus Verilog 13, four-state and
+without delays, with the SG13G2 cell models of the PDK
+(``$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog``, sg13g2_stdcell.v
+and sg13g2_udp.v) read where they lie, and ``-gno-specify``. Nothing is given
+an initial value and no X-initialization option is used, so every flop, every
+RAM word and every CUT cell starts at X. The testbench is in dv/gls and is
+built once per netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Netlist
+     - Written by
+   * - ``gls-synth-<test>``, ``gls-synth``
+     - ``build/syn/sc_top.v``, rebuilt by ``make synth`` when the RTL is newer
+     - Yosys, syn/synth.tcl
+   * - ``gls-<test>``, ``gls``
+     - ``1_synth.v`` of the layout flow, which newer versions of the flow
+       name ``1_2_yosys.v``, then ``6_final.v`` if the route has written it
+     - OpenROAD flow scripts
+   * - ``gls-final-<test>``, ``gls-final``
+     - ``6_final.v``
+     - OpenROAD flow scripts
+
+The layout netlists are taken from ``results/ihp-sg13g2/sc_top/base`` under
+``build/pnr``. Give ``GLS_PNR_RESULTS=<folder>`` to simulate a layout run
+elsewhere. A missing netlist fails the target with the path it looked for.
+``make gls`` prints a note when ``6_final.v`` does not exist yet, and ``make
+gls-final`` fails in that case.
+
+Checkpoint RAM model
+~~~~~~~~~~~~~~~~~~~~
+
+The netlists keep the RAM macro ``RM_IHPSG13_1P_256x64_c2_bm_bist`` as a black
+box. dv/gls/RM_IHPSG13_1P_256x64_c2_bm_bist.sv models it with the macro's
+ports and the operations of its datasheet: read, write under the bit mask
+``A_BM`` and write-through, with ``A_DOUT`` registered at the rising clock edge
+and held when there is no read. ``A_BIST_EN`` selects the BIST port, and
+``A_DLY`` only changes internal timing. Unknown values are handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case at a clock edge
+     - Result
+   * - read of a word never written
+     - ``A_DOUT`` is X
+   * - read enable, memory enable or address unknown on a possible read
+     - ``A_DOUT`` is X
+   * - write or memory enable unknown on a possible write
+     - the bits under the mask of the addressed word become X, or of every
+       word when the address is also unknown
+   * - write with an unknown address
+     - every word becomes X
+   * - ``A_BIST_EN`` unknown
+     - every word and ``A_DOUT`` become X
+
+The model samples its inputs at the falling clock edge. Without cell delays
+the netlist flops change the macro inputs in the same time step as the rising
+edge, so a sample there would race with them. An input change in the low
+clock phase, which the sample would miss, stops the simulation.
+
+Testbench
+~~~~~~~~~
+
+The testbench (dv/gls/tb_gls.sv) drives the pins of ``sc_top`` with its own
+TAP, channel and APB4 tasks, written from the interface specification. The CUT
+(dv/gls/tb_gls_cut.sv) has 128 chains of L = 4 cells between ``o_chain_si``
+and ``i_chain_so``, clocked by ``o_cut_clk``. It captures through the
+reference model's capture function once per capture window, and it compares
+every loaded cell with the model's load at the first pulse of each window.
+A CUT pulse outside test mode, in functional mode or with ``o_cut_rst_n``
+low, sets every cell to X, as the session model assumes. The netlists keep
+``CHAIN_LENGTHS`` at 1,200, so the per-chain cut-off is not exercised. The
+functional side acknowledges ``o_quiesce_req`` after 3 cycles.
+
+Every test starts with the same reset sequence. ``i_rst_n`` and ``i_trst_n``
+are low from time 0. TRST is released after four TCK cycles, five TCK cycles
+with TMS high and one with TMS low follow, and then ``i_rst_n`` rises. The
+testbench requires ``o_cut_rst_n`` low up to edge 17 and high from edge 18,
+with the CUT clock pulsing from edge 2. From the end of the sequence to the
+end of the test every output, ``o_prdata`` and ``o_tdo`` included, is checked
+for X at every falling clock edge, and ``o_scan_en`` may only be high with
+``o_quiesce_req``. A watchdog fails a test after 40,000 core cycles
+(``+cycles=<n>`` changes the limit), and ``GLS_TIMEOUT`` (1,800 s) bounds each
+run.
+
+Expected values
+~~~~~~~~~~~~~~~
+
+A C program (dv/gls/gls_vectors.c) links the reference model, the LBIST
+session model and the TAP model and writes the stimulus and the expected
+values of each test to ``build/gls/vectors/<test>``: stream nibbles, STATUS
+words with the bits to compare, ``o_resp``, the number of captures, every
+loaded chain image, the LBIST descriptor, signature, checkpoint and RESULT
+words, and the TAP outputs of every TCK cycle. The testbench reads these
+files with ``$readmemh``. Result codes, STATUS flags and the IDCODE default
+are taken from the interface specification. The program fails when the
+model does not predict a passing compare, when a CODEWORD frame neither reads
+nor writes the dictionary, or when an unknown bit reaches the model's MISR.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``tap``
+     - 188 TCK cycles against the model's TAP controller, TDO and the
+       boundary-scan controls after every falling edge: IDCODE after TRST
+       (``32'h1a5c_c54b``), BYPASS, IDCODE after five TMS-high clocks, and
+       TRST in Shift-DR
+   * - ``linear``
+     - CONFIG writes (CHAIN_LEN 4, WARMUP 8, CAPTURE ``12'h144``), the path
+       taken, two LINEAR patterns from the channels with matching CRC, a
+       compare, a third pattern and a second compare. STATUS (counters, compare
+       done, no fail, signature) and ``o_resp`` equal the model.
+   * - ``codeword``
+     - one CODEWORD frame to the chains, compressed by the model with
+       dictionary entries and DICT_WRITE codewords, then a LINEAR pattern that
+       unloads its response and a passing compare
+   * - ``crc_resume``
+     - a LINEAR pattern with a CRC error and a pattern in flight. The capture
+       is suppressed (one capture at the CUT), load error and resume wait are
+       in STATUS and on ``o_resp[0]``. IDLE nibbles, a RESUME and the resent
+       patterns then give the error-free signature and a passing compare.
+   * - ``lbist``
+     - session 0 over APB4 with 264 patterns of L = 4 (two windows), the
+       checkpoint table entry 0 written and read back through the RAM model,
+       a run that must PASS with SIGNATURE, CHECKPOINT and PROGRESS from the
+       session model and ``o_fault`` low, and a run with one EXPECT bit
+       flipped that must FAIL with cause MISMATCH, the diagnosis re-run
+       finding window 1, and ``o_fault`` high. Each run ends with a CUT reset
+       of exactly RESET_CYCLES (16) cycles and ``o_irq``.
+
+Results
+~~~~~~~
+
+Every test passes on the ``make synth`` netlist and on the ``1_2_yosys.v``
+netlist of the layout flow. The run times below were measured on the
+eight-core machine while other jobs shared it, with the netlists already
+built. Compiling a netlist takes about 15 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - ``make synth`` netlist
+     - ``1_2_yosys.v``
+   * - ``tap``
+     - 7 s
+     - 10 s
+   * - ``linear``
+     - 30 s
+     - 21 s
+   * - ``codeword``
+     - 23 s
+     - 20 s
+   * - ``crc_resume``
+     - 42 s
+     - 36 s
+   * - ``lbist``
+     - 92 s
+     - 86 s
+   * - all five (``make gls-synth``, ``make gls``)
+     - 3 min 25 s
+     - 3 min 4 s
+
 Not run yet
 -----------
 
-The place-and-route flow and gate-level simulation are not run yet.
+The place-and-route flow has not finished, so ``6_final.v`` has not been
+simulated.

@@ -80,6 +80,8 @@ make -j8 lint elab test coverage formal mutants
 | `make mutants` | the committed mutant table, each mutant on a copy of rtl/ against its catching test |
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
+| `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME and an LBIST session, against the reference model |
+| `make gls` | the same tests on the synthesized and routed netlists of `make pnr` |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
 | `make lbist-coverage` | kyupy stuck-at fault simulation of the range-FFT butterfly and decimation filter under 16,384 LBIST loads, writing dv/coverage/results.rst |
