@@ -7,6 +7,7 @@ GLS_DIR := $(BUILD)/gls
 GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_CELL_FILES := $(GLS_CELLS)/sg13g2_stdcell.v $(GLS_CELLS)/sg13g2_udp.v
 GLS_TB := dv/gls/RM_IHPSG13_1P_256x64_c2_bm_bist.sv dv/gls/tb_gls_cut.sv dv/gls/tb_gls.sv
+GLS_FLOP_MODELS := dv/gls/gls_sg13g2_dfrbpq_1.sv
 GLS_CHAIN_LEN := 4
 GLS_TIMEOUT ?= 1800
 GLS_TESTS := tap linear codeword crc_resume lbist
@@ -45,10 +46,10 @@ $(GLS_SYNTH_NETLIST): $(RTL_FILES) $(shell cat $(SYN_F)) syn/synth.tcl
 
 # Compile the testbench with one netlist, $(1) the build folder and $(2) the netlist
 define gls_compile
-	@test -n "$(2)" -a -f "$(2)" || { echo "gls: netlist $(2) not found"; exit 1; }
+	@test -n "$(2)" -a -f "$(firstword $(2))" || { echo "gls: netlist $(2) not found"; exit 1; }
 	@test -f $(GLS_CELLS)/sg13g2_stdcell.v || { echo "gls: cell models not found in $(GLS_CELLS)"; exit 1; }
 	@mkdir -p $(1)
-	@echo "== gls: compile $(2)"
+	@echo "== gls: compile $(firstword $(2))"
 	$(IVERILOG) -g2012 -gno-specify -Ptb_gls.CHAIN_LEN=$(GLS_CHAIN_LEN) -s tb_gls -o $(1)/sim.vvp \
 		$(GLS_TB) $(GLS_CELL_FILES) $(2) > $(1)/build.log 2>&1 || \
 		{ grep -v "sorry: ifnone" $(1)/build.log | tail -30; exit 1; }
@@ -62,8 +63,19 @@ $(GLS_DIR)/layout/sim.vvp: $(GLS_TB) $(GLS_LAYOUT_NETLIST)
 		{ echo "gls: no 1_synth.v or 1_2_yosys.v in $(GLS_PNR_RESULTS), run make pnr"; exit 1; }
 	$(call gls_compile,$(GLS_DIR)/layout,$(GLS_LAYOUT_NETLIST))
 
-$(GLS_DIR)/final/sim.vvp: $(GLS_TB) $(wildcard $(GLS_FINAL_NETLIST))
-	$(call gls_compile,$(GLS_DIR)/final,$(GLS_FINAL_NETLIST))
+# Give the flops of the routed netlist a clock-to-output delay, see
+# dv/gls/gls_sg13g2_dfrbpq_1.sv, and fail on a flop or latch without one
+$(GLS_DIR)/final/netlist.v: $(wildcard $(GLS_FINAL_NETLIST))
+	@test -f $(GLS_FINAL_NETLIST) || { echo "gls: netlist $(GLS_FINAL_NETLIST) not found"; exit 1; }
+	@mkdir -p $(dir $@)
+	sed -E 's/^( *)(sg13g2_dfrbpq_1) /\1gls_\2 /' $(GLS_FINAL_NETLIST) > $@
+	@if grep -qE '^ *sg13g2_(df|dl[hl]|sdf)' $@; then \
+		grep -oE '^ *sg13g2_(df|dl[hl]|sdf)[a-z0-9_]*' $@ | sort | uniq -c; \
+		echo "gls: flops of the routed netlist without a delayed model"; rm -f $@; exit 1; \
+	fi
+
+$(GLS_DIR)/final/sim.vvp: $(GLS_TB) $(GLS_FLOP_MODELS) $(GLS_DIR)/final/netlist.v
+	$(call gls_compile,$(GLS_DIR)/final,$(GLS_DIR)/final/netlist.v $(GLS_FLOP_MODELS))
 
 # Run one test, $(1) the build folder and $(2) the test; it passes on exit 0 with "TEST PASSED"
 define gls_run
