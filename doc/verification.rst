@@ -1169,6 +1169,15 @@ elsewhere. A missing netlist fails the target with the path it looked for.
 ``make gls`` prints a note when ``6_final.v`` does not exist yet, and ``make
 gls-final`` fails in that case.
 
+The clock tree of the routed netlist reaches some flops through more buffers
+than others. Without delays a flop late in the tree would already take the
+new output of a flop early in the tree, so the routed netlist is copied to
+``build/gls/final/netlist.v`` with every ``sg13g2_dfrbpq_1`` replaced by
+``gls_sg13g2_dfrbpq_1`` (dv/gls), which delays the output of the PDK cell by
+100 ps. The copy fails on any other flop or latch cell. The filler, decap
+and antenna cells of the route have modules in the PDK Verilog, so the
+testbench adds no cell of its own.
+
 Checkpoint RAM model
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -30,6 +30,31 @@
 #define RESULT_FAIL 0x9
 #define CAUSE_MISMATCH 1
 #define DIAG_FOUND 1
+#define MODE_ENABLE 0x80000000u
+
+/* Words of lbist.hex, in the order the testbench reads them */
+enum lbist_word {
+  LV_SEED_LO,
+  LV_SEED_HI,
+  LV_PATTERNS,
+  LV_MODE,
+  LV_MASK,
+  LV_EXPECT_LO,
+  LV_EXPECT_HI,
+  LV_WRONG_LO,
+  LV_WRONG_HI,
+  LV_TABLE_LO,
+  LV_TABLE_HI,
+  LV_RESULT_PASS,
+  LV_RESULT_FAIL,
+  LV_PROGRESS,
+  LV_CAPTURES,
+  LV_STATUS_PASS,
+  LV_STATUS_FAIL,
+  LV_TIMING,
+  LV_RESET_CYCLES,
+  LV_WORDS
+};
 
 static int chain_len;
 static const char *out_dir;
@@ -298,7 +323,7 @@ static void test_crc_resume(void) {
 
 /* LBIST session with one checkpoint, run with the right and a wrong EXPECT */
 static void test_lbist(void) {
-  uint32_t words[19];
+  uint32_t words[LV_WORDS];
   long long table[SC_LBIST_MAX_WINDOWS];
   long long signature;
   long long wrong;
@@ -325,26 +350,27 @@ static void test_lbist(void) {
     fail("the re-run against the table does not find the wrong EXPECT");
   }
 
-  words[0] = (uint32_t)LBIST_SEED;
-  words[1] = (uint32_t)((uint64_t)LBIST_SEED >> 32);
-  words[2] = LBIST_PATTERNS - 1;
-  words[3] = (uint32_t)chain_len | 0x80000000u;
-  words[4] = 0;
-  words[5] = (uint32_t)signature;
-  words[6] = (uint32_t)((uint64_t)signature >> 32);
-  words[7] = (uint32_t)wrong;
-  words[8] = (uint32_t)((uint64_t)wrong >> 32);
-  words[9] = (uint32_t)table[0];
-  words[10] = (uint32_t)((uint64_t)table[0] >> 32);
-  words[11] = RESULT_PASS;
-  words[12] = RESULT_FAIL | (CAUSE_MISMATCH << 4) | (DIAG_FOUND << 8) | ((uint32_t)window << 16);
-  words[13] = ((uint32_t)(windows - 1) << 16) | (LBIST_PATTERNS & 0xffff);
-  words[14] = LBIST_PATTERNS;
-  words[15] = STATUS_DONE;
-  words[16] = STATUS_DONE | STATUS_FAIL;
-  words[17] = LBIST_TIMING;
-  words[18] = LBIST_RESET_CYCLES;
-  write_words("lbist.hex", words, 19);
+  words[LV_SEED_LO] = (uint32_t)LBIST_SEED;
+  words[LV_SEED_HI] = (uint32_t)((uint64_t)LBIST_SEED >> 32);
+  words[LV_PATTERNS] = LBIST_PATTERNS - 1;
+  words[LV_MODE] = (uint32_t)chain_len | MODE_ENABLE;
+  words[LV_MASK] = 0;
+  words[LV_EXPECT_LO] = (uint32_t)signature;
+  words[LV_EXPECT_HI] = (uint32_t)((uint64_t)signature >> 32);
+  words[LV_WRONG_LO] = (uint32_t)wrong;
+  words[LV_WRONG_HI] = (uint32_t)((uint64_t)wrong >> 32);
+  words[LV_TABLE_LO] = (uint32_t)table[0];
+  words[LV_TABLE_HI] = (uint32_t)((uint64_t)table[0] >> 32);
+  words[LV_RESULT_PASS] = RESULT_PASS;
+  words[LV_RESULT_FAIL] =
+      RESULT_FAIL | (CAUSE_MISMATCH << 4) | (DIAG_FOUND << 8) | ((uint32_t)window << 16);
+  words[LV_PROGRESS] = ((uint32_t)(windows - 1) << 16) | (LBIST_PATTERNS & 0xffff);
+  words[LV_CAPTURES] = LBIST_PATTERNS;
+  words[LV_STATUS_PASS] = STATUS_DONE;
+  words[LV_STATUS_FAIL] = STATUS_DONE | STATUS_FAIL;
+  words[LV_TIMING] = LBIST_TIMING;
+  words[LV_RESET_CYCLES] = LBIST_RESET_CYCLES;
+  write_words("lbist.hex", words, LV_WORDS);
   printf("gls_vectors: %d patterns, L = %d, signature %016llx, checkpoint 0 %016llx, wrong EXPECT "
          "fails in window %d\n",
          LBIST_PATTERNS, chain_len, (unsigned long long)signature, (unsigned long long)table[0],
