@@ -1290,8 +1290,10 @@ Results
 
 Every test passes on the ``make synth`` netlist and on the ``1_2_yosys.v``
 netlist of the layout flow. The run times below were measured on the
-eight-core machine while other jobs shared it, with the netlists already
-built. Compiling a netlist takes about 15 seconds.
+eight-core machine while a layout run and other jobs shared it. ``make
+gls-synth`` took 3 min 57 s from a clean build folder, synthesis and timing
+included, so it is part of ``make test``. Compiling a netlist takes about 15
+seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1303,19 +1305,19 @@ built. Compiling a netlist takes about 15 seconds.
      - 7 s
      - 10 s
    * - ``linear``
-     - 30 s
+     - 18 s
      - 21 s
    * - ``codeword``
-     - 23 s
+     - 18 s
      - 20 s
    * - ``crc_resume``
-     - 42 s
+     - 28 s
      - 36 s
    * - ``lbist``
-     - 92 s
+     - 74 s
      - 86 s
-   * - all five (``make gls-synth``, ``make gls``)
-     - 3 min 25 s
+   * - all five with the build (``make gls-synth``, ``make gls``)
+     - 3 min 57 s, synthesis included
      - 3 min 4 s
 
 Not run yet

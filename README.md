@@ -74,7 +74,7 @@ make -j8 lint elab test coverage formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, with the waivers in rtl/lint |
 | `make elab` | Yosys reads the whole design and fails on any unintended latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test and a short sample of its kyupy coverage flow |
+| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the gate-level tests of the `make synth` netlist, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test and a short sample of its kyupy coverage flow |
 | `make coverage` | every testbench rebuilt with Verilator line and branch coverage, merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases; fails below 90% or on an unhit cover point |
 | `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller and the nibble source, and the same properties as SVA in Verilator |
 | `make mutants` | the committed mutant table, each mutant on a copy of rtl/ against its catching test |
@@ -88,9 +88,10 @@ make -j8 lint elab test coverage formal mutants
 | `make fault-campaign` | 10,000 single flips in the control flops during LBIST sessions, writing dv/campaign/results.rst |
 | `make lbist-signature` | the expected MISR signature of an LBIST session on that circuit (`LBIST_SEED`, `LBIST_PATTERNS`, `LBIST_GROUP_MASK`) |
 
-Verilator 5.052, slang, Yosys 0.69, Icarus Verilog, OpenOCD, Python 3 with
-`galois`, `kyupy` 0.0.5 and `numba`, and the IHP SG13G2 PDK under `$PDK_ROOT`
-(for `make synth` and the cell models of the coverage flow) are expected.
+Verilator 5.052, slang, Yosys 0.69, OpenSTA, Icarus Verilog 13, OpenOCD,
+Python 3 with `galois`, `kyupy` 0.0.5 and `numba`, and the IHP SG13G2 PDK
+under `$PDK_ROOT` (for `make synth`, the cell models of the coverage flow and
+the gate-level simulation) are expected.
 
 ## Measured results
 
