@@ -24,11 +24,11 @@ GLS_VECTORS_C := dv/gls/gls_vectors.c $(MODEL_SRCS) $(MODEL_DIR)/sc_lbist_model.
 GLS_SVDPI := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
 GLS_SYNTH_TARGETS := $(addprefix gls-synth-,$(GLS_TESTS))
+GLS_LAYOUT_TARGETS := $(addprefix gls-,$(GLS_TESTS))
+GLS_FINAL_TARGETS := $(addprefix gls-final-,$(GLS_TESTS))
 
 # The make synth netlist in CI, about four minutes with its synthesis
 TEST_TARGETS += gls-synth
-GLS_LAYOUT_TARGETS := $(addprefix gls-,$(GLS_TESTS))
-GLS_FINAL_TARGETS := $(addprefix gls-final-,$(GLS_TESTS))
 
 .PHONY: gls gls-synth gls-final $(GLS_SYNTH_TARGETS) $(GLS_LAYOUT_TARGETS) $(GLS_FINAL_TARGETS)
 
