@@ -3,7 +3,7 @@
 `timescale 1ns / 10ps
 
 module tb_gls #(
-    parameter int CHAIN_LEN = 8
+    parameter int CHAIN_LEN = 4
 );
 
   localparam realtime CLK_HALF = 6.25;
@@ -13,7 +13,6 @@ module tb_gls #(
   localparam int MAX_TAP_CYCLES = 4096;
 
   // TAP instructions and register addresses
-  localparam logic [7:0] IR_IDCODE = 8'h02;
   localparam logic [7:0] IR_CONFIG = 8'h11;
   localparam logic [7:0] IR_STATUS = 8'h13;
   localparam int ACCESS_WIDTH = 40;

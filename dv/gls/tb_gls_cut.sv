@@ -3,7 +3,7 @@
 `timescale 1ns / 10ps
 
 module tb_gls_cut #(
-    parameter int CHAIN_LEN  = 8,
+    parameter int CHAIN_LEN  = 4,
     parameter int MAX_IMAGES = 1024
 ) (
     input  logic         i_clk,
