@@ -7,7 +7,7 @@ GLS_DIR := $(BUILD)/gls
 GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_CELL_FILES := $(GLS_CELLS)/sg13g2_stdcell.v $(GLS_CELLS)/sg13g2_udp.v
 GLS_TB := dv/gls/RM_IHPSG13_1P_256x64_c2_bm_bist.sv dv/gls/tb_gls_cut.sv dv/gls/tb_gls.sv
-GLS_FLOP_MODELS := dv/gls/gls_sg13g2_dfrbpq_1.sv
+GLS_FLOP_MODELS := dv/gls/gls_sg13g2_dfrbpq_1.sv dv/gls/gls_sg13g2_dfrbpq_2.sv
 GLS_CHAIN_LEN := 4
 GLS_TIMEOUT ?= 1800
 GLS_TESTS := tap linear codeword crc_resume lbist
@@ -71,7 +71,7 @@ $(GLS_DIR)/layout/sim.vvp: $(GLS_TB) $(GLS_LAYOUT_NETLIST)
 $(GLS_DIR)/final/netlist.v: $(wildcard $(GLS_FINAL_NETLIST))
 	@test -f $(GLS_FINAL_NETLIST) || { echo "gls: netlist $(GLS_FINAL_NETLIST) not found"; exit 1; }
 	@mkdir -p $(dir $@)
-	sed -E 's/^( *)(sg13g2_dfrbpq_1) /\1gls_\2 /' $(GLS_FINAL_NETLIST) > $@
+	sed -E 's/^( *)(sg13g2_dfrbpq_[12]) /\1gls_\2 /' $(GLS_FINAL_NETLIST) > $@
 	@if grep -qE '^ *sg13g2_(df|dl[hl]|sdf)' $@; then \
 		grep -oE '^ *sg13g2_(df|dl[hl]|sdf)[a-z0-9_]*' $@ | sort | uniq -c; \
 		echo "gls: flops of the routed netlist without a delayed model"; rm -f $@; exit 1; \
