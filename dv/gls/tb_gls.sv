@@ -19,6 +19,7 @@ module tb_gls #(
   localparam int STATUS_WIDTH = 192;
   localparam int POLL_LIMIT = 50;
   localparam int STATUS_REFRESH_TCK = 16;
+  localparam int APB_WAIT_LIMIT = 4;
   localparam logic [5:0] CFG_CTRL = 6'h00;
   localparam logic [5:0] CFG_CHAIN_LEN = 6'h01;
   localparam logic [5:0] CFG_WARMUP = 6'h02;
@@ -367,6 +368,7 @@ module tb_gls #(
   // APB4 transfers, inputs changed 1 ns after the edge and outputs sampled in the access phase
   task automatic apb_transfer(input bit write, input logic [5:0] word, input logic [31:0] data,
                               output logic [31:0] read_data);
+    int wait_states;
     @(posedge clk);
     #1;
     psel = 1'b1;
@@ -378,15 +380,31 @@ module tb_gls #(
     @(posedge clk);
     #1;
     penable = 1'b1;
+
+    // Wait for PREADY, the completer may insert wait states
+    wait_states = 0;
     @(negedge clk);
-    if (pready !== 1'b1 || pslverr !== 1'b0 || (!write && $isunknown(prdata)))
+    while (pready !== 1'b1) begin
+      if (pready !== 1'b0 || wait_states == APB_WAIT_LIMIT)
+        $fatal(
+            1,
+            "%s: APB %s of word %h: PREADY %b after %0d wait states",
+            test_name,
+            write ? "write" : "read",
+            word,
+            pready,
+            wait_states
+        );
+      wait_states++;
+      @(negedge clk);
+    end
+    if (pslverr !== 1'b0 || (!write && $isunknown(prdata)))
       $fatal(
           1,
-          "%s: APB %s of word %h gave PREADY %b PSLVERR %b PRDATA %h",
+          "%s: APB %s of word %h gave PSLVERR %b PRDATA %h",
           test_name,
           write ? "write" : "read",
           word,
-          pready,
           pslverr,
           prdata
       );
