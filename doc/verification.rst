@@ -1172,9 +1172,10 @@ gls-final`` fails in that case.
 The clock tree of the routed netlist reaches some flops through more buffers
 than others. Without delays a flop late in the tree would already take the
 new output of a flop early in the tree, so the routed netlist is copied to
-``build/gls/final/netlist.v`` with every ``sg13g2_dfrbpq_1`` replaced by
-``gls_sg13g2_dfrbpq_1`` (dv/gls), which delays the output of the PDK cell by
-100 ps. The copy fails on any other flop or latch cell. The filler, decap
+``build/gls/final/netlist.v`` with every ``sg13g2_dfrbpq_1`` and
+``sg13g2_dfrbpq_2`` replaced by a wrapper in dv/gls (``gls_sg13g2_dfrbpq_1``,
+``gls_sg13g2_dfrbpq_2``), which delays the output of the PDK cell by 100 ps.
+Without it the LINEAR test fails on the netlist after clock tree synthesis. The copy fails on any other flop or latch cell. The filler, decap
 and antenna cells of the route have modules in the PDK Verilog, so the
 testbench adds no cell of its own.
 
@@ -1214,7 +1215,8 @@ Testbench
 ~~~~~~~~~
 
 The testbench (dv/gls/tb_gls.sv) drives the pins of ``sc_top`` with its own
-TAP, channel and APB4 tasks, written from the interface specification. The CUT
+TAP, channel and APB4 tasks, written from the interface specification. The
+APB4 requester waits for ``o_pready`` and fails after four wait states. The CUT
 (dv/gls/tb_gls_cut.sv) has 128 chains of L = 4 cells between ``o_chain_si``
 and ``i_chain_so``, clocked by ``o_cut_clk``. It captures through the
 reference model's capture function once per capture window, and it compares
@@ -1324,4 +1326,6 @@ Not run yet
 -----------
 
 The place-and-route flow has not finished, so ``6_final.v`` has not been
-simulated.
+simulated. The netlist after global routing, written from ``5_1_grt.odb``
+with the OpenROAD command ``write_verilog``, passes all five tests with
+``make gls-final GLS_FINAL_NETLIST=<file>``.
