@@ -1175,9 +1175,10 @@ new output of a flop early in the tree, so the routed netlist is copied to
 ``build/gls/final/netlist.v`` with every ``sg13g2_dfrbpq_1`` and
 ``sg13g2_dfrbpq_2`` replaced by a wrapper in dv/gls (``gls_sg13g2_dfrbpq_1``,
 ``gls_sg13g2_dfrbpq_2``), which delays the output of the PDK cell by 100 ps.
-Without it the LINEAR test fails on the netlist after clock tree synthesis. The copy fails on any other flop or latch cell. The filler, decap
-and antenna cells of the route have modules in the PDK Verilog, so the
-testbench adds no cell of its own.
+Without it the LINEAR test fails on the netlist after clock tree synthesis.
+The copy fails on any other flop or latch cell. The filler, decap and antenna
+cells of the route have modules in the PDK Verilog, so the testbench adds no
+cell of its own.
 
 Checkpoint RAM model
 ~~~~~~~~~~~~~~~~~~~~
