@@ -31,7 +31,6 @@ include mk/top.mk
 include mk/lint.mk
 include mk/syn.mk
 include mk/pnr.mk
-include mk/mutants.mk
 include mk/jtag.mk
 include mk/protocol.mk
 include mk/fdm.mk
@@ -40,6 +39,8 @@ include mk/codecov.mk
 include mk/lbist.mk
 include mk/formal.mk
 include mk/campaign.mk
+# Last, because its catching targets name the tests of the others
+include mk/mutants.mk
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) targets passed"

@@ -8,6 +8,16 @@ MUTANT_DIR := $(BUILD)/mutants
 MUTANT_TIMEOUT := 900
 # Catching test of units without a testbench of their own
 MUTANT_TOP_TEST := mutants-top-short
+MUTANT_LBIST_TEST := mutants-lbist
+
+# Second draw, over the LBIST manager, the capture check, the crossing sides and
+# the lines of the clock controller and MISR that came after the first draw
+MUTANT_SECOND_SEED := dv/mutants/draw_seed_second.txt
+MUTANT_SECOND_FILES := rtl/sc_lbist.sv rtl/sc_lbist_seq.sv rtl/sc_lbist_regs.sv rtl/sc_fdm.sv \
+	rtl/sc_fdm_capture.sv rtl/sc_xside.sv rtl/sc_occ.sv rtl/sc_misr.sv
+MUTANT_SECOND_SINCE := e9cc14a
+MUTANT_SECOND_SINCE_FILES := rtl/sc_occ.sv rtl/sc_misr.sv
+MUTANT_LINES_PER_ROW := 150
 
 # Units whose rows run, each added in the landing where its own tests first pass
 MUTANT_UNITS :=
@@ -24,13 +34,18 @@ MUTANT_UNITS += afifo  # unit-afifo passes
 MUTANT_UNITS += xhs  # unit-xhs passes
 MUTANT_UNITS += crc16  # unit-crc16 passes
 MUTANT_UNITS += fdm  # unit-fdm passes
+MUTANT_UNITS += lbist_seq  # unit-lbist_seq passes
+MUTANT_UNITS += lbist_regs  # unit-lbist_regs passes
+MUTANT_UNITS += fdm_capture  # unit-fdm_capture passes
+MUTANT_UNITS += xside  # unit-afifo and unit-xhs pass
+MUTANT_UNITS += lbist  # the LBIST testbench passes
 
 # Catching tests of the enabled rows, run first so that a kill means a failing mutant
 MUTANT_TESTS = $(sort $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" \
 	'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) on[list[i]] = 1 } \
 	!/^\#/ && $$1 != "id" && ($$2 in on) { print $$9 }' $(wildcard $(MUTANT_TABLE)) /dev/null))
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutants-draw-second
 
 mutants: $(MUTANT_TESTS)
 	@echo "== mutants: units $(MUTANT_UNITS)"
@@ -44,6 +59,17 @@ mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --seed $(MUTANT_SEED) \
 		--count $(MUTANT_COUNT) --top-test $(MUTANT_TOP_TEST)
 
+# Add the second draw to the table; it stops when its rows are already there
+mutants-draw-second:
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --seed $(MUTANT_SECOND_SEED) \
+		--lines-per-row $(MUTANT_LINES_PER_ROW) --top-test $(MUTANT_LBIST_TEST) \
+		--files $(MUTANT_SECOND_FILES) --since $(MUTANT_SECOND_SINCE) \
+		--since-files $(MUTANT_SECOND_SINCE_FILES)
+
 # Short-chain top-level tests as one catching target
 .PHONY: mutants-top-short
 mutants-top-short: $(addprefix top-short-,$(TOP_SHORT_TESTS))
+
+# LBIST testbench tests as one catching target
+.PHONY: mutants-lbist
+mutants-lbist: $(LBIST_TARGETS)

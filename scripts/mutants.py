@@ -27,11 +27,15 @@ UNITS = [
     "misr",
     "occ",
     "lbist",
+    "lbist_seq",
+    "lbist_regs",
     "fdm",
+    "fdm_capture",
     "sync",
     "sync_rst",
     "afifo",
     "xhs",
+    "xside",
     "crc16",
     "clkgate",
     "ram_1p",
@@ -371,10 +375,11 @@ def shuffled(items, seed_file):
     return result.stdout.split()
 
 
-def shares(sizes, total):
-    """Split total across units in proportion to size, largest remainder first."""
+def shares(sizes, total, floor=0):
+    """Give every unit floor rows, then split the rest in proportion to size, largest remainder first."""
     grand = sum(sizes.values())
-    exact = {unit: total * size / grand for unit, size in sizes.items()}
+    rest = total - floor * len(sizes)
+    exact = {unit: floor + rest * size / grand for unit, size in sizes.items()}
     result = {unit: int(value) for unit, value in exact.items()}
     for unit in sorted(exact, key=lambda name: (result[name] - exact[name], name))[: total - sum(result.values())]:
         result[unit] += 1
@@ -382,15 +387,19 @@ def shares(sizes, total):
 
 
 def catching_test(unit, path, top_test):
-    """Prefer the unit's own testbench, then one that compiles the file, then the top level."""
+    """Prefer the file's or the unit's own testbench, then those that compile the file, then the top level."""
     if unit in UNIT_TESTS:
         return UNIT_TESTS[unit]
-    if (ROOT / "dv" / "unit" / unit / "files.f").is_file():
-        return f"unit-{unit}"
-    for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
-        if path in files.read_text(encoding="utf-8").split():
-            return f"unit-{files.parent.name}"
-    return top_test
+    for name in (Path(path).stem.removeprefix("sc_"), unit):
+        files = ROOT / "dv" / "unit" / name / "files.f"
+        if files.is_file() and (name == unit or path in files.read_text(encoding="utf-8").split()):
+            return f"unit-{name}"
+    tests = [
+        f"unit-{files.parent.name}"
+        for files in sorted((ROOT / "dv" / "unit").glob("*/files.f"))
+        if path in files.read_text(encoding="utf-8").split()
+    ]
+    return " ".join(tests) or top_test
 
 
 def read_table(path):
@@ -409,9 +418,22 @@ def read_table(path):
     return rows
 
 
+def table_header(path):
+    """Return the comment lines above the column line, or HEADER for a new table."""
+    if not path.exists():
+        return HEADER
+    lines = []
+    for line in path.read_text(encoding="utf-8").splitlines():
+        if not line.startswith("#"):
+            break
+        lines.append(line + "\n")
+    return "".join(lines) or HEADER
+
+
 def write_table(path, rows):
+    header = table_header(path)
     with open(path, "w", encoding="utf-8") as handle:
-        handle.write(HEADER)
+        handle.write(header)
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
@@ -448,27 +470,82 @@ def builds(row):
         return result.returncode == 0
 
 
+def added_lines(path, since):
+    """Return the numbers of the lines that git blame puts in a commit after since."""
+    result = subprocess.run(
+        ["git", "blame", "--porcelain", f"{since}..HEAD", "--", path],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    numbers = set()
+    boundary = set()
+    commit = None
+    for line in result.stdout.splitlines():
+        header = re.match(r"^([0-9a-f]{40}) \d+ (\d+)", line)
+        if header:
+            commit = header.group(1)
+            number = int(header.group(2))
+            numbers.add((commit, number))
+        elif line == "boundary" and commit:
+            boundary.add(commit)
+    return {number for commit, number in numbers if commit not in boundary}
+
+
+def draw_files(args):
+    """Return the files of the draw, each with its drawn line numbers (None for all)."""
+    if not args.files:
+        return {path: None for path in rtl_files()}
+    since_files = set(args.since_files or [])
+    if since_files and not args.since:
+        sys.exit("mutants: --since-files needs --since")
+    files = {}
+    for path in args.files:
+        if path not in rtl_files():
+            sys.exit(f"mutants: {path} is not in {FILE_LIST} or is never drawn")
+        files[path] = added_lines(path, args.since) if path in since_files else None
+    for path in since_files - set(files):
+        sys.exit(f"mutants: {path} is in --since-files but not in --files")
+    return files
+
+
 def draw(args):
     table = Path(args.table)
     rows = read_table(table)
     drawn_units = {row["unit"] for row in rows}
 
+    # Count the drawn lines and set the number of rows
+    files = draw_files(args)
+    if args.lines_per_row:
+        total = 0
+        for path, numbers in files.items():
+            count = len((ROOT / path).read_text(encoding="utf-8").splitlines()) if numbers is None else len(numbers)
+            print(f"draw: {path} {count} lines" + ("" if numbers is None else f" added since {args.since}"))
+            total += count
+        args.count = -(-total // args.lines_per_row)
+        print(f"draw: {total} lines, one row per {args.lines_per_row}, {args.count} rows")
+
     # Collect candidate lines per unit and class
     candidates = {}
     sizes = {}
-    for path in rtl_files():
+    for path, numbers in files.items():
         unit = unit_of(path)
         if args.units and unit not in args.units:
             continue
-        if unit in drawn_units:
+        # A first draw takes units without rows, a draw over named files takes them all
+        if not args.files and unit in drawn_units:
             continue
         for number, code in candidate_lines(path):
+            if numbers is not None and number not in numbers:
+                continue
             kind = line_class(code)
             candidates[f"{path}:{number}"] = (unit, kind, path, number, code)
             sizes[unit] = sizes.get(unit, 0) + 1
     if not candidates:
         sys.exit("mutants: no unit left to draw")
-    quota = shares(sizes, args.count)
+    # A draw over named files gives each of their units at least one row
+    quota = shares(sizes, args.count, 1 if args.files else 0)
     print(f"draw: {len(candidates)} candidate lines in {len(sizes)} units")
     for unit in sorted(quota):
         print(f"draw: {unit:10} {sizes[unit]:5} lines, {quota[unit]} mutants")
@@ -499,6 +576,12 @@ def draw(args):
                 want[unit][kind] += 1
                 want[unit][other] -= 1
                 deficit -= 1
+
+    # Stop when this draw has been made, which leaves rows on its lines
+    if args.files:
+        for row in rows:
+            if f"{row['file']}:{row['line']}" in candidates:
+                sys.exit(f"mutants: {row['id']} already lies on a line of this draw")
 
     # Walk the shuffled lines and take each unit's share
     order = shuffled(sorted(candidates), args.seed)
@@ -658,6 +741,10 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--top-test", required=True)
     draw_parser.add_argument("--units", nargs="*")
+    draw_parser.add_argument("--files", nargs="+", help="draw only from these files")
+    draw_parser.add_argument("--since", help="commit of the earlier draw, for --since-files")
+    draw_parser.add_argument("--since-files", nargs="+", help="files drawn only on lines added after --since")
+    draw_parser.add_argument("--lines-per-row", type=int, help="one row per this many drawn lines, instead of --count")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--work", required=True)
