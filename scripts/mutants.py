@@ -670,7 +670,8 @@ def run_row(row, args, log_dir):
     output = log_path.read_text(encoding="utf-8", errors="replace")
     # Verilator ends a failed build with this line, the C++ compiler with file:line: error
     built = not re.search(r"^%Error: Exiting due to|^\S+\.(cpp|h):\d+:\d+: error:", output, re.MULTILINE)
-    if status is None:
+    # The LBIST tests run under timeout(1), which exits with 124
+    if status is None or re.search(r"^lbist: \S+ FAILED \(exit 124\)$", output, re.MULTILINE):
         outcome = "timeout"
     elif not built:
         outcome = "build error"
@@ -685,6 +686,8 @@ def run_row(row, args, log_dir):
 
 def run(args):
     rows = [row for row in read_table(Path(args.table)) if row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no rows for the enabled units")
     log_dir = Path(args.work) / "logs"
@@ -714,6 +717,23 @@ def run(args):
         failures += 1
         print(f"mutants: {row['id']} {outcome}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}' ({row['test']})")
     return 1 if failures else 0
+
+
+def apply(args):
+    """Write a gold copy of rtl/ and a gate copy with one row applied, and print the row's module."""
+    rows = [row for row in read_table(Path(args.table)) if row["id"] == args.id]
+    if not rows:
+        sys.exit(f"mutants: no row {args.id} in {args.table}")
+    work = Path(args.work)
+    if work.exists():
+        shutil.rmtree(work)
+    for side in ("gold", "gate"):
+        shutil.copytree(ROOT / "rtl", work / side / "rtl", copy_function=shutil.copyfile)
+    error = apply_row(work / "gate", rows[0])
+    if error:
+        sys.exit(f"mutants: {args.id}: {error}")
+    print(Path(rows[0]["file"]).stem)
+    return 0
 
 
 def read_waivers(path):
@@ -750,7 +770,14 @@ def main():
     run_parser.add_argument("--work", required=True)
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--units", nargs="+", required=True)
+    run_parser.add_argument("--ids", nargs="+", help="run only these rows")
+    apply_parser = commands.add_parser("apply")
+    apply_parser.add_argument("--table", required=True)
+    apply_parser.add_argument("--id", required=True)
+    apply_parser.add_argument("--work", required=True)
     args = parser.parse_args()
+    if args.command == "apply":
+        return apply(args)
     if args.command == "draw":
         draw(args)
         return 0

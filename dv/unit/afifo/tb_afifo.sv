@@ -104,6 +104,14 @@ module tb_afifo;
       .i_rready     (rready)
   );
 
+  // Check that the write side, which has no blocked flag, never raises one
+  always @(posedge wclk) begin
+    if (u_dut.u_write_side.o_flag !== 1'b0) begin
+      $fatal(1, "afifo: write side flag is %b at %0t, expected 0", u_dut.u_write_side.o_flag,
+             $realtime);
+    end
+  end
+
   // Mark every owed entry as one that a reset may discard
   function automatic void reset_begins();
     foreach (outstanding[i]) begin

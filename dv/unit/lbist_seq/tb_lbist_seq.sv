@@ -31,6 +31,13 @@ module tb_lbist_seq;
   logic rst_n = 1'b1;
   always #5 clk = ~clk;
 
+  // Stop a hung test. A passing test takes about 640,000 cycles.
+  localparam int unsigned CYCLE_LIMIT = 2000000;
+  initial begin
+    repeat (CYCLE_LIMIT) @(posedge clk);
+    $fatal(1, "TEST FAILED: cycle watchdog, no end after %0d cycles", CYCLE_LIMIT);
+  end
+
   // Register file side
   logic                                start = 1'b0;
   logic                                stop = 1'b0;
@@ -784,6 +791,7 @@ module tb_lbist_seq;
     FLIP_REFUSED_SEEN,
     FLIP_CUT_RST_N,
     FLIP_CUT_RESET_COUNT,
+    FLIP_HOLDER,
     FLIP_COUNT
   } flip_e;
 
@@ -798,12 +806,14 @@ module tb_lbist_seq;
       FLIP_LBIST_BLOCKED: original = 8'(u_occ.lbist_blocked_r);
       FLIP_REFUSED_SEEN: original = 8'(u_dut.refused_seen_r);
       FLIP_CUT_RST_N: original = 8'(u_occ.cut_rst_n_r);
+      FLIP_HOLDER: original = 8'(u_occ.holder_r);
       default: original = u_occ.cut_reset_count_r;
     endcase
     case (which)
       FLIP_LBIST_BLOCKED: force u_occ.lbist_blocked_r = ~u_occ.lbist_blocked_r;
       FLIP_REFUSED_SEEN: force u_dut.refused_seen_r = ~u_dut.refused_seen_r;
       FLIP_CUT_RST_N: force u_occ.cut_rst_n_r = ~u_occ.cut_rst_n_r;
+      FLIP_HOLDER: force u_occ.holder_r = owner_e'(u_occ.holder_r ^ 2'b10);
       default: force u_occ.cut_reset_count_r = u_occ.cut_reset_count_r ^ 8'h80;
     endcase
     #7;
@@ -811,12 +821,14 @@ module tb_lbist_seq;
       FLIP_LBIST_BLOCKED: release u_occ.lbist_blocked_r;
       FLIP_REFUSED_SEEN: release u_dut.refused_seen_r;
       FLIP_CUT_RST_N: release u_occ.cut_rst_n_r;
+      FLIP_HOLDER: release u_occ.holder_r;
       default: release u_occ.cut_reset_count_r;
     endcase
     case (which)
       FLIP_LBIST_BLOCKED: flipped = 8'(u_occ.lbist_blocked_r);
       FLIP_REFUSED_SEEN: flipped = 8'(u_dut.refused_seen_r);
       FLIP_CUT_RST_N: flipped = 8'(u_occ.cut_rst_n_r);
+      FLIP_HOLDER: flipped = 8'(u_occ.holder_r);
       default: flipped = u_occ.cut_reset_count_r;
     endcase
     checks++;
@@ -1388,8 +1400,13 @@ module tb_lbist_seq;
         start_run();
         while (cut_rst_n) @(posedge clk);
         repeat (3) @(posedge clk);
+
+        // Turn the assertions off for a flipped holder, because the clock
+        // controller asserts that its holder is the LBIST manager in the reset
+        if (which == FLIP_HOLDER) $assertoff;
         flip_flop(which);
         wait_done();
+        $asserton;
         check_results();
         checks++;
         if (cut_fall_cycle != reference_fall || cut_rise_cycle != reference_rise ||

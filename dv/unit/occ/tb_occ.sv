@@ -873,6 +873,36 @@ module tb_occ;
     if (errors != errors_before) fail($sformatf("flip of %s changed the CUT reset", names[which]));
   endtask
 
+  // Flip cut_hold_r high outside a reset sequence, once the power-on sequence
+  // has ended. The second timer restarts with its count at the power-on
+  // length, which it has already reached, so it ends at the next edge and the
+  // model still expects o_cut_rst_n high at every edge. The check error must
+  // flag the flip before that edge.
+  task automatic flipped_hold_outside_sequence();
+    int unsigned errors_before;
+    $display("flip of cut_hold_r outside a CUT reset sequence");
+    errors_before = errors;
+    rst_n <= 1'b0;
+    repeat (2) next_cycle();
+    rst_n <= 1'b1;
+    next_cycle();
+    while (!cut_rst_n || !idle) next_cycle();
+    repeat (3) next_cycle();
+
+    // Hold the flipped value to just before the edge and look at the check
+    #1;
+    force u_dut.cut_hold_r = 1'b1;
+    #5;
+    if (!check_error) fail("no check error for cut_hold_r outside a sequence");
+    release u_dut.cut_hold_r;
+
+    // Leave time for a reset that would run too long
+    repeat (CUT_RESET_LOW_CYCLES + 60) next_cycle();
+    if (!cut_rst_n) fail("CUT still in reset after a flip outside a sequence");
+    if (errors != errors_before)
+      fail("flip of cut_hold_r outside a sequence changed the CUT reset");
+  endtask
+
   initial begin
     bit     ok;
     class_e where;
@@ -929,6 +959,7 @@ module tb_occ;
     session_reset_cycles = 40;
     flip_window = 1'b1;
     for (int which = 0; which < 5; which++) flipped_cut_reset(which);
+    flipped_hold_outside_sequence();
     flip_window = 1'b0;
 
     $display("shift edges %0d, capture edges %0d, taken %0d, skipped %0d, refusals %0d",

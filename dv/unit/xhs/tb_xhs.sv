@@ -161,6 +161,15 @@ module tb_xhs;
       .o_dst_data      (dst_data[1])
   );
 
+  // Check that the TAP source side of the request direction, which has no
+  // blocked flag, never raises one
+  always @(posedge tck) begin
+    if (u_to_core.u_src_side.o_flag !== 1'b0) begin
+      $fatal(1, "xhs: request source side flag is %b at %0t, expected 0",
+             u_to_core.u_src_side.o_flag, $realtime);
+    end
+  end
+
   // Mark every owed transfer as one that a reset may discard
   function automatic void reset_begins();
     for (int unsigned c = 0; c < CHANNELS; c++) begin
