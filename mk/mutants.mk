@@ -40,14 +40,20 @@ MUTANT_UNITS += fdm_capture  # unit-fdm_capture passes
 MUTANT_UNITS += xside  # unit-afifo and unit-xhs pass
 MUTANT_UNITS += lbist  # the LBIST testbench passes
 
+# Waived rows, each proved equivalent by the eqy file of its module
+EQY ?= eqy
+MUTANT_WAIVERS := dv/mutants/waivers.tsv
+MUTANT_WAIVED := $(shell awk -F'\t' '!/^\#/ && NF == 2 { print $$1 }' $(wildcard $(MUTANT_WAIVERS)) /dev/null)
+MUTANT_EQY_TARGETS := $(addprefix mutants-eqy-,$(MUTANT_WAIVED))
+
 # Catching tests of the enabled rows, run first so that a kill means a failing mutant
 MUTANT_TESTS = $(sort $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" \
 	'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) on[list[i]] = 1 } \
 	!/^\#/ && $$1 != "id" && ($$2 in on) { print $$9 }' $(wildcard $(MUTANT_TABLE)) /dev/null))
 
-.PHONY: mutants mutants-draw mutants-draw-second
+.PHONY: mutants mutants-draw mutants-draw-second mutants-eqy
 
-mutants: $(MUTANT_TESTS)
+mutants: $(MUTANT_TESTS) $(MUTANT_EQY_TARGETS)
 	@echo "== mutants: units $(MUTANT_UNITS)"
 	@test -f $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
 	@test -n "$(strip $(MUTANT_UNITS))" || { echo "mutants: no unit enabled"; exit 1; }
@@ -73,3 +79,21 @@ mutants-top-short: $(addprefix top-short-,$(TOP_SHORT_TESTS))
 # LBIST testbench tests as one catching target
 .PHONY: mutants-lbist
 mutants-lbist: $(LBIST_TARGETS)
+
+# Equivalence proofs of the waived rows
+mutants-eqy: $(MUTANT_EQY_TARGETS)
+
+# Prove one row equivalent. Gold is a copy of rtl/ and gate the copy with the
+# row applied by the mutant flow. Anything but a PASS from eqy fails, and the
+# pattern rule also serves rows that are not waived.
+mutants-eqy-%:
+	@echo "== mutants: eqy $*"
+	@mkdir -p $(MUTANT_DIR)/eqy
+	@module=$$($(PYTHON) scripts/mutants.py apply --table $(MUTANT_TABLE) --id $* --work $(MUTANT_DIR)/eqy/$*); \
+	config=$(CURDIR)/dv/mutants/$$module.eqy; \
+	test -f $$config || { echo "mutants: $* needs dv/mutants/$$module.eqy"; exit 1; }; \
+	cd $(MUTANT_DIR)/eqy/$* && TMPDIR=/tmp TERM=xterm $(EQY) -f -d eqy $$config > eqy.log 2>&1 || \
+		{ tail -20 eqy.log; echo "mutants: eqy did not prove $* equivalent"; exit 1; }
+	@test -f $(MUTANT_DIR)/eqy/$*/eqy/PASS || { echo "mutants: eqy gave no PASS for $*"; exit 1; }
+	@grep -h "Elapsed clock time" $(MUTANT_DIR)/eqy/$*/eqy/PASS
+	@echo "mutants: $* proved equivalent"
