@@ -59,9 +59,13 @@ Limits and weaknesses
 
    * - Item
      - Detail
-   * - Equivalence of mutant M10
-     - The equivalence that waives M10 was shown with a hand-run eqy check,
-       which is not yet a make target.
+   * - Mutant M35
+     - The row survives, so ``make mutants`` fails. It removes the wait of
+       three request cycles after an abort taken before the clock controller
+       has taken the LBIST request. The interface allows the request to end
+       either way, and the waiver limit of two is used by M10 and M46. The
+       wait needs a requirement that a test can check, or a review that finds
+       it redundant.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a

@@ -87,7 +87,9 @@ further testbench (cwframe) sends CODEWORD frames through the receiver, and
 one more (fdm_capture) runs the capture pulse check on its own and behind the
 clock controller. Each one checks against reference code in the testbench. The
 hold and realignment logic that both crossings share (``sc_xside``) is tested
-through the afifo and xhs testbenches.
+through the afifo and xhs testbenches, which also require the flag output of
+a side without a blocked flag (the FIFO's write side and the TAP source of
+the request handshake) to stay low.
 
 .. list-table::
    :header-rows: 1
@@ -122,6 +124,10 @@ through the afifo and xhs testbenches.
        the two CUT reset timers is flipped once in a reset sequence, and
        ``o_cut_rst_n`` must still follow the model while ``o_check_error``
        flags the disagreement, which it must never do without a flip.
+       Last, ``cut_hold_r`` is flipped high outside a reset sequence, after
+       the power-on one. Its timer has already counted the power-on length, so
+       ``o_cut_rst_n`` must be high at every edge, and ``o_check_error`` must
+       be high before the next edge.
    * - ``unit-lbist_regs``
      - the LBIST register file against a model of the register map: reset
        values, every stored word, range checks, refusals while busy, APB and
@@ -144,9 +150,12 @@ through the afifo and xhs testbenches.
        3, against a first acknowledge at edges 1 to 3. A tester request one
        cycle before, in and after the run's first request cycle meets a
        quiesce timeout of 1. ``lbist_blocked_r``, ``refused_seen_r``,
-       ``cut_rst_n_r`` and the top bit of the CUT reset counter are each
-       flipped early in the CUT reset sequence, and the reset length and the
-       cycle of done must equal those of the same run without the flip.
+       ``cut_rst_n_r``, the top bit of the CUT reset counter and the clock
+       controller's ``holder_r`` (to OWNER_NONE, with the assertions off) are
+       each flipped early in the CUT reset sequence, and the reset length and
+       the cycle of done must equal those of the same run without the flip. A
+       cycle watchdog fails the test after 2,000,000 cycles, about three times
+       its length.
 
 Top-level testbench
 -------------------
@@ -1026,12 +1035,81 @@ files it was made from.
 Mutants
 -------
 
-The mutant table holds deliberate design faults: one-line faults drawn with
-``shuf`` across the units, half in control logic, each applied to a copy of
-the RTL and run against its catching unit test by ``make mutants``. Of the 31
-rows, 30 are killed. M10 survives and is waived as equivalent, because the
-changed comparison gives the same segment length at the only value where the
-two differ.
+The mutant table (dv/mutants/mutants.tsv) holds deliberate design faults.
+Each row is a one-line change of the RTL that ``make mutants`` applies to a
+copy of rtl/ and runs against the row's catching test. A row is killed when
+that test fails, and the cycle watchdog of a testbench counts as a failure. A
+build error or a run longer than MUTANT_TIMEOUT (900 s, build included) is no
+kill. ``make mutants`` fails on every row that is neither killed nor waived.
+
+The lines were drawn with ``shuf`` in two draws, each from a seed file of
+SHA-256 digests, and half of the rows of each draw are control logic. The
+first draw (M01 to M33) covers the units that existed before the LBIST
+manager. The second draw (M34 to M57, ``make mutants-draw-second``) covers
+sc_lbist, sc_lbist_seq, sc_lbist_regs, sc_fdm, sc_fdm_capture and sc_xside,
+and those lines of sc_occ and sc_misr that git blame places after the commit
+that added the table. It takes one row per 150 lines of that code (3,460
+lines, so 24 rows) and at least one row per unit. Rows of sc_lbist run against
+the whole LBIST testbench (``make mutants-lbist``), and rows of sc_xside
+against the afifo and xhs testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draw
+     - Rows
+     - Killed
+     - Waived as equivalent
+     - Surviving
+   * - first, M01 to M33
+     - 31
+     - 30
+     - M10
+     - none
+   * - second, M34 to M57
+     - 24
+     - 22
+     - M46
+     - M35
+
+A waived row must be proved equivalent. ``make mutants-eqy-<id>`` copies
+rtl/ as gold, applies the row to a second copy as gate and runs eqy with the
+file dv/mutants/<module>.eqy of the row's module, SAT induction first and
+smtbmc with yices where it gives no proof. The target fails unless eqy reports
+PASS, so a missing tool or an undecided partition fails as well. ``make
+mutants`` runs the proof of every row listed in dv/mutants/waivers.tsv. You
+can run the target on any row, and a row that is not equivalent fails (M21
+fails after 84 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Why it is equivalent
+     - Proof time
+   * - M10
+     - SEG_FULL equals the segment width, so at ``run_left_r`` = 64 both arms
+       of the changed comparison give a 64-bit segment
+     - 73 s
+   * - M46
+     - the seed reset value is 1, so the upper half whose reset parity is
+       changed is zero and gives 0 with XOR and with OR
+     - 175 s
+
+Five survivors of the second draw were killed by stronger tests. The clock
+controller's holder is flipped in the CUT reset sequence of ``unit-lbist_seq``
+(M36), ``cut_hold_r`` is flipped outside a reset sequence in ``unit-occ``
+(M38), the afifo and xhs testbenches check the flag of a crossing side that
+has none (M41), and a cycle watchdog ends a hung ``unit-lbist_seq`` (M52,
+M53).
+
+M35 survives. It drops the three request cycles that the sequencer waits
+after an abort taken before the clock controller has taken its request. The
+interface allows both behaviours, since the request then either never reaches
+``o_quiesce_req`` or raises it only in the cycle before edge 1, so no test
+written from the interface can tell them apart. eqy cannot prove the row
+equivalent either, because the request falls earlier. The row is listed in
+the known issues.
 
 Protocol models
 ---------------

@@ -77,7 +77,7 @@ make -j8 lint elab test coverage formal mutants
 | `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test and a short sample of its kyupy coverage flow |
 | `make coverage` | every testbench rebuilt with Verilator line and branch coverage, merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases; fails below 90% or on an unhit cover point |
 | `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller and the nibble source, and the same properties as SVA in Verilator |
-| `make mutants` | the committed mutant table, each mutant on a copy of rtl/ against its catching test |
+| `make mutants` | the committed mutant table, each mutant on a copy of rtl/ against its catching test, and the eqy proofs of the waived rows |
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
@@ -104,7 +104,7 @@ Verilator 5.052, slang, Yosys 0.69, Icarus Verilog, OpenOCD, Python 3 with
 | Line and branch coverage of rtl/sc_top.f over every testbench, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines, 98.0% branches, 13 of 13 cover points | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) | all pass | 12 of 12 proofs and 5 of 5 cover tasks | `make formal` |
 | `.ci/run` on a clean clone, `make -j8 lint elab test coverage formal mutants` on an eight-core machine | half an hour for the six targets | 13 min 31 s (lint, elab and test were not timed on their own) | `.ci/run` |
-| Mutants of the committed table killed by their catching tests | all, at most two waived | 30 of 31, one waived as equivalent (M10) | `make mutants` |
+| Mutants of the committed table, two draws, killed by their catching tests | all, at most two waived | 52 of 55 killed, M10 and M46 waived as equivalent by eqy, M35 survives (known issue) | `make mutants` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +0.93 ns (RAM output to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.04 ns, hold +0.27 ns | `make synth` |
 | Cells after synthesis (flops), with the 256 x 64 RAM macro | | 38,574 (6,415), 741,510 um2 | `make synth` |
