@@ -18,13 +18,25 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
+   * - ``make pnr``, core clock at the slow corner
+     - The second layout run reached global routing with a worst setup slack
+       of -0.135 ns (79.1 MHz against 80 MHz), on the path from
+       ``tap_pending_r`` of the LBIST register file through the APB read mux
+       to ``o_prdata``, which has 5.0 ns of output delay. The first run
+       missed by 1.6 ns on the RAM output path, which the TABLE_DATA wait
+       state removed. The read mux must be made independent of the TAP
+       access state. Hold met at both corners (+0.200 ns).
+   * - ``make pnr``, detailed route, ``make gls-final``
+     - The detailed route of the second run had not finished, so the routed
+       timing, the DRC count and the simulation of ``6_final.v`` are not
+       measured.
    * - ``make synth-check``
      - The checkpoint RAM macro needs about 0.85 ns of hold time at its
        inputs at the slow corner. Before placement no hold buffers drive
        them, so the hold slack of the core clock in ``make synth`` is
        -0.56 ns, all of it at the macro's data, address and enable pins. The
-       layout flow repairs these paths, and ``make pnr`` measures a positive
-       hold slack at both corners, the macro inputs included.
+       layout flow repairs these paths: after its global routing the worst
+       hold slack is +0.200 ns, the macro inputs included.
    * - ``make mutants``, row M35
      - The mutant survives its catching test. It removes the wait of three
        request cycles after an abort taken before the clock controller has

@@ -1539,10 +1539,48 @@ seconds.
      - 3 min 57 s, synthesis included
      - 3 min 4 s
 
+Layout
+------
+
+``make pnr`` takes ``sc_top`` through the stock OpenROAD flow for IHP SG13G2
+(``$FLOW_HOME``, platform ``ihp-sg13g2``) from one configuration in syn/pnr:
+config.mk, the SDC syn/sc_top.sdc that ``make synth`` also reads, a macro
+placement and a power grid script for the checkpoint RAM, and a report script
+that the flow runs after its final report. The flow reads the RTL with the
+slang frontend, maps for area with FSM recoding off, drops the mapper's
+buffers before placement and times the slow (1.08 V, 125 C) and fast
+(1.32 V, -40 C) corners with a hold margin of 0.2 ns. The RAM macro
+``RM_IHPSG13_1P_256x64_c2_bm_bist`` sits at the bottom of a 1,320 um square
+die, mirrored so that its pins face the core, and Metal5 stripes join its
+VDD!, VDDARRAY! and VSS! pins on Metal4 to the TopMetal1 grid.
+
+The SDC bounds every path between the core and TAP clocks by 12.5 ns, one
+period of the faster clock, without clock latency, and gives their hold check
+a bound of zero. Each such path starts or ends in a crossing structure whose
+data stay stable for at least two cycles of the receiving clock, as the
+comments of the SDC give. It has no false path.
+
+``make pnr-check`` (run by ``make pnr``) reads the flow's reports with
+syn/pnr/summary.py and fails on a missing report or section, an unparsed line,
+negative setup or hold slack in any path group at either corner, a DRC marker
+or detailed-route violation, an unrouted net, an unplaced macro, or a TDO path
+that does not start at the falling edge of TCK.
+
+Two runs were made. The first, with the RAM output feeding ``o_prdata`` in the
+cycle of the read, missed setup by 1.6 ns on all 32 bits of ``o_prdata`` after
+global routing and was stopped there. After the wait state of TABLE_DATA
+reads, the second run met setup and hold after clock tree synthesis and
+reached global routing with a worst setup slack of -0.135 ns at the slow
+corner (79.1 MHz), on the path from ``tap_pending_r`` of the LBIST register
+file through the read mux to ``o_prdata``, and a worst hold slack of +0.200 ns
+with 61,972 instances at 59% utilization. Its detailed route had not finished
+when these figures were taken, so the routed figures, the DRC count and the
+simulation of ``6_final.v`` are not available. The known issues list the miss.
+
 Not run yet
 -----------
 
 The place-and-route flow has not finished, so ``6_final.v`` has not been
-simulated. The netlist after global routing, written from ``5_1_grt.odb``
-with the OpenROAD command ``write_verilog``, passes all five tests with
+simulated. A netlist after global routing, written from ``5_1_grt.odb`` with
+the OpenROAD command ``write_verilog``, passed all five gate-level tests with
 ``make gls-final GLS_FINAL_NETLIST=<file>``.

@@ -82,6 +82,8 @@ make -j8 lint elab test coverage formal mutants
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
 | `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME and an LBIST session, against the reference model |
 | `make gls` | the same tests on the synthesized and routed netlists of `make pnr` |
+| `make pnr` | the OpenROAD flow for IHP SG13G2 with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` |
+| `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, a DRC marker, an unrouted net or an unplaced macro |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
 | `make lbist-coverage` | kyupy stuck-at fault simulation of the range-FFT butterfly and decimation filter under 16,384 LBIST loads, writing dv/coverage/results.rst |
@@ -108,6 +110,9 @@ the gate-level simulation) are expected.
 | SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) | all pass | 12 of 12 proofs and 5 of 5 cover tasks | `make formal` |
 | `.ci/run` on a clean clone, `make -j8 lint elab test coverage formal mutants` on an eight-core machine | half an hour for the six targets | 13 min 31 s (lint, elab and test were not timed on their own) | `.ci/run` |
 | Mutants of the committed table, two draws, killed by their catching tests | all, at most two waived | 52 of 55 killed, M10 and M46 waived as equivalent by eqy, M35 survives (known issue) | `make mutants` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +0.93 ns (RAM output to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +3.04 ns, hold +0.27 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro | | 38,574 (6,415), 741,510 um2 | `make synth` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +1.96 ns (LBIST session register to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.99 ns, hold +0.27 ns | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns | no negative slack | +6.50 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro | | 38,620 (6,480), 743,870 um2 | `make synth` |
+| Core clock at the slow corner after global routing, second layout run (detailed route not finished) | 80 MHz, no negative setup or hold slack | worst setup slack -0.135 ns (79.1 MHz), `tap_pending_r` to `o_prdata` (known issue); worst hold slack +0.200 ns; 61,972 instances, 59% utilization | `make pnr` |
+| Gate-level tests of the `make synth` netlist from X in Icarus Verilog | all pass, every control output known after reset | 5 of 5 | `make gls-synth` |
