@@ -758,7 +758,9 @@ Formal
 ``make formal`` proves the clock-domain crossings, the clock controller and
 the stream nibble source with SymbiYosys at small sizes, and then runs the
 same properties as concurrent SVA in Verilator. It fails on any failed,
-undecided or timed-out proof (``FORMAL_TIMEOUT``, 900 s per task). The proofs
+undecided or timed-out proof (``FORMAL_TIMEOUT``, 1,800 s per task, because
+the progress proof of the FIFO took 572 s and then more than 900 s on a loaded
+machine after the crossing sides were shared). The proofs
 run in parallel under ``make -j``.
 
 Each unit has a proof harness, ``formal/<unit>_props.sv``, which instantiates
