@@ -115,6 +115,11 @@ Limits and weaknesses
      - The 1,107 faults that the 16,384 patterns leave undetected are listed
        by place in the circuit, but they have not been checked for
        redundancy.
+   * - Proof time of the FIFO progress property
+     - The unbounded proof of the FIFO's progress bound took 572 s on a loaded
+       machine and ran past 900 s in a ``.ci/run`` that shared the machine
+       with a layout run. Each proof is allowed 1,800 s, so a slower machine
+       can still time it out, which fails ``make formal``.
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.
