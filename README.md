@@ -108,7 +108,7 @@ the gate-level simulation) are expected.
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 4 of 6,104 (0.07%), none on a defective CUT, listed in *Fault-injection campaign results* | `make fault-campaign` |
 | Line and branch coverage of rtl/sc_top.f over every testbench, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines, 98.0% branches, 13 of 13 cover points | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) | all pass | 12 of 12 proofs and 5 of 5 cover tasks | `make formal` |
-| `.ci/run` on a clean clone, `make -j8 lint elab test coverage formal mutants` on an eight-core machine | half an hour for the six targets | 13 min 31 s (lint, elab and test were not timed on their own) | `.ci/run` |
+| `.ci/run` on a clean clone, `make -j8 lint elab test coverage formal mutants` on an eight-core machine | half an hour for the six targets | not measured to the end on this version, whose mutant table has 55 rows and whose `make test` adds `make synth` and the gate-level tests (13 min 31 s on the version before) | `.ci/run` |
 | Mutants of the committed table, two draws, killed by their catching tests | all, at most two waived | 52 of 55 killed, M10 and M46 waived as equivalent by eqy, M35 survives (known issue) | `make mutants` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +1.96 ns (LBIST session register to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.99 ns, hold +0.27 ns | `make synth` |
