@@ -106,8 +106,8 @@ the gate-level simulation) are expected.
 | Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) | | 4.66 and 1.36 | `make compress-sample` |
 | LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in dv/coverage/results.rst) | `make lbist-coverage` |
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 4 of 6,104 (0.07%), none on a defective CUT, listed in *Fault-injection campaign results* | `make fault-campaign` |
-| Line and branch coverage of rtl/sc_top.f over every testbench, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines, 98.0% branches, 13 of 13 cover points | `make coverage` |
-| SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) | all pass | 12 of 12 proofs and 5 of 5 cover tasks | `make formal` |
+| Line and branch coverage of rtl/sc_top.f over every testbench, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines, 98.0% branches, 13 of 13 cover points on the version before; not re-measured on this one, where `make coverage` in CI enforces the target | `make coverage` |
+| SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) | all pass | 12 of 12 proofs and 5 of 5 cover tasks on the version before; the FIFO, handshake and clock controller proofs were rerun and pass on this one | `make formal` |
 | `.ci/run` on a clean clone, `make -j8 lint elab test coverage formal mutants` on an eight-core machine | half an hour for the six targets | not measured to the end on this version, whose mutant table has 55 rows and whose `make test` adds `make synth` and the gate-level tests (13 min 31 s on the version before) | `.ci/run` |
 | Mutants of the committed table, two draws, killed by their catching tests | all, at most two waived | 52 of 55 killed, M10 and M46 waived as equivalent by eqy, M35 survives (known issue) | `make mutants` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +1.96 ns (LBIST session register to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
