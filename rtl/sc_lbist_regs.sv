@@ -289,58 +289,59 @@ module sc_lbist_regs
   logic                                    clear_commit;
   logic                                    irq_commit;
 
-  // Read side
-  word_t                                   read_word;
-  data_t                                   read_data;
-  session_index_t                          read_session;
-  offset_t                                 read_offset;
-  lbist_report_t                           read_report;
+  // Read side: one port for the APB access, one for the TAP access, so that
+  // the APB read data never passes the TAP request selection
+  localparam int unsigned READ_PORTS = 2;
+  localparam int unsigned READ_APB = 0;
+  localparam int unsigned READ_TAP = 1;
+  word_t                           read_word          [READ_PORTS];
+  data_t                           read_data          [READ_PORTS];
 
   // Checkpoint table: the entry TABLE_INDEX names (current), the one after it
   // (next), and one write that waits for the port
-  window_t                                 index_r;
-  window_t                                 index_nxt;
-  data_t                                   staged_r;
-  data_t                                   staged_nxt;
-  entry_t                                  current_r;
-  entry_t                                  current_nxt;
-  logic                                    current_valid_r;
-  logic                                    current_valid_nxt;
-  entry_t                                  next_r;
-  entry_t                                  next_nxt;
-  logic                                    next_valid_r;
-  logic                                    next_valid_nxt;
-  logic                                    read_current_r;
-  logic                                    read_current_nxt;
-  logic                                    read_next_r;
-  logic                                    read_next_nxt;
-  logic                                    post_valid_r;
-  logic                                    post_valid_nxt;
-  window_t                                 post_addr_r;
-  window_t                                 post_addr_nxt;
-  entry_t                                  post_data_r;
-  entry_t                                  post_data_nxt;
-  table_op_e                               table_op;
-  window_t                                 table_op_addr;
-  entry_t                                  table_op_data;
-  logic                                    current_ready;
-  entry_t                                  current_value;
-  logic                                    next_ready;
-  entry_t                                  next_value;
-  window_t                                 index_plus;
-  logic                                    table_hi_commit;
-  logic                                    table_index_commit;
-  logic                                    apb_wait;
-  data_t                                   table_rdata_r;
-  data_t                                   table_rdata_nxt;
-  logic                                    table_answer_r;
-  logic                                    table_answer_nxt;
-  logic                                    read_due_next;
-  logic                                    port_free;
-  entry_t                                  entry_written;
+  window_t                         index_r;
+  window_t                         index_nxt;
+  data_t                           staged_r;
+  data_t                           staged_nxt;
+  entry_t                          current_r;
+  entry_t                          current_nxt;
+  logic                            current_valid_r;
+  logic                            current_valid_nxt;
+  entry_t                          next_r;
+  entry_t                          next_nxt;
+  logic                            next_valid_r;
+  logic                            next_valid_nxt;
+  logic                            read_current_r;
+  logic                            read_current_nxt;
+  logic                            read_next_r;
+  logic                            read_next_nxt;
+  logic                            post_valid_r;
+  logic                            post_valid_nxt;
+  window_t                         post_addr_r;
+  window_t                         post_addr_nxt;
+  entry_t                          post_data_r;
+  entry_t                          post_data_nxt;
+  table_op_e                       table_op;
+  window_t                         table_op_addr;
+  entry_t                          table_op_data;
+  logic                            current_ready;
+  entry_t                          current_value;
+  logic                            next_ready;
+  entry_t                          next_value;
+  window_t                         index_plus;
+  logic                            table_hi_commit;
+  logic                            table_index_commit;
+  logic                            apb_wait;
+  data_t                           table_rdata_r;
+  data_t                           table_rdata_nxt;
+  logic                            table_answer_r;
+  logic                            table_answer_nxt;
+  logic                            read_due_next;
+  logic                            port_free;
+  entry_t                          entry_written;
 
-  logic               [ LB_PROT_WIDTH-1:0] unused_pprot;
-  reg_target_e                             unused_target;
+  logic        [LB_PROT_WIDTH-1:0] unused_pprot;
+  reg_target_e                     unused_target;
 
   // Capture the APB setup phase. These flops have no reset because an access
   // in the first cycle after reset uses the setup phase seen during reset.
@@ -763,90 +764,101 @@ module sc_lbist_regs
   assign o_ram_wdata = table_op_data;
 
   // Read the register that the APB setup phase or the TAP access names
-  assign read_word = setup_r ? apb_word_r : tap_req.addr;
-  assign read_session = word_session(read_word);
-  assign read_offset = word_offset(read_word);
+  assign read_word[READ_APB] = apb_word_r;
+  assign read_word[READ_TAP] = tap_req.addr;
 
-  // The alarm makes every RESULT read FAIL with cause ALARM
-  always_comb begin
-    read_report = result_r[read_session];
-    if (i_alarm) begin
-      read_report.result = RES_FAIL;
-      read_report.cause  = CAUSE_ALARM;
-    end
-  end
+  for (genvar p = 0; p < READ_PORTS; p++) begin : g_read
+    session_index_t session;
+    offset_t        offset;
+    lbist_report_t  report;
+    data_t          data;
 
-  // Read every word but TABLE_DATA
-  always_comb begin
-    read_data = '0;
-    if (is_descriptor(read_word)) begin
-      unique case (read_offset)
-        LB_SEED_LO:   read_data = seed_r[read_session][HALF_WIDTH-1:0];
-        LB_SEED_HI:   read_data = seed_r[read_session][SEED_WIDTH-1:HALF_WIDTH];
-        LB_PATTERNS:  read_data[PATTERN_WIDTH-1:0] = patterns_r[read_session];
-        LB_MODE: begin
-          read_data[LB_MODE_LEN+:LEN_WIDTH] = length_r[read_session];
-          read_data[LB_MODE_DOUBLE]         = double_r[read_session];
-          read_data[LB_MODE_ENABLE]         = enable_r[read_session];
-        end
-        LB_MASK:      read_data[MASK_WIDTH-1:0] = mask_r[read_session];
-        LB_EXPECT_LO: read_data = expect_r[read_session][HALF_WIDTH-1:0];
-        LB_EXPECT_HI: read_data = expect_r[read_session][MISR_WIDTH-1:HALF_WIDTH];
-        LB_RESULT: begin
-          read_data[LB_RESULT_RESULT+:RESULT_WIDTH]     = read_report.result;
-          read_data[LB_RESULT_CAUSE+:CAUSE_WIDTH]       = read_report.cause;
-          read_data[LB_RESULT_DIAG+:DIAG_WIDTH]         = read_report.diag;
-          read_data[LB_RESULT_WINDOW+:TABLE_ADDR_WIDTH] = read_report.window;
-        end
-      endcase
-    end else begin
-      unique case (read_word)
-        LB_CTRL: begin
-          read_data[LB_CTRL_IRQ_EN]  = irq_en_r;
-          read_data[LB_CTRL_DIAG_EN] = diag_en_r;
-        end
-        LB_STATUS: begin
-          read_data[LB_STATUS_BUSY]                         = i_busy;
-          read_data[LB_STATUS_DONE]                         = done_r;
-          read_data[LB_STATUS_FAIL]                         = stored_fail | i_alarm;
-          read_data[LB_STATUS_ABORTED]                      = stored_aborted;
-          read_data[LB_STATUS_ALARM]                        = i_alarm;
-          read_data[LB_STATUS_RERUN]                        = i_rerun;
-          read_data[LB_STATUS_SESSION+:SESSION_INDEX_WIDTH] = i_session;
-          read_data[LB_STATUS_STATE+:STATE_WIDTH]           = i_state;
-        end
-        LB_IRQ:             read_data[LB_IRQ_DONE] = irq_done_r;
-        LB_TIMING: begin
-          read_data[LB_TIMING_FALL+:LB_SETTLE_WIDTH]            = timing_r.fall_settle;
-          read_data[LB_TIMING_RISE+:LB_SETTLE_WIDTH]            = timing_r.rise_settle;
-          read_data[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] = timing_r.reset_cycles;
-        end
-        LB_QUIESCE_TIMEOUT: read_data[TIMEOUT_WIDTH-1:0] = quiesce_timeout_r;
-        LB_WATCHDOG:        read_data[WATCHDOG_WIDTH-1:0] = watchdog_r;
-        LB_TABLE_TAG: begin
-          read_data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = tag_session_r;
-          read_data[LB_TAG_VALID]                        = tag_valid_r;
-        end
-        LB_TABLE_INDEX:     read_data[TABLE_ADDR_WIDTH-1:0] = index_r;
-        LB_CHECKPOINT_LO:   read_data = i_checkpoint[HALF_WIDTH-1:0];
-        LB_CHECKPOINT_HI:   read_data = i_checkpoint[MISR_WIDTH-1:HALF_WIDTH];
-        LB_SIGNATURE_LO:    read_data = i_misr_signature[HALF_WIDTH-1:0];
-        LB_SIGNATURE_HI:    read_data = i_misr_signature[MISR_WIDTH-1:HALF_WIDTH];
-        LB_PROGRESS: begin
-          read_data[LB_PROGRESS_PATTERNS+:PATTERN_WIDTH]  = i_progress_patterns;
-          read_data[LB_PROGRESS_WINDOW+:TABLE_ADDR_WIDTH] = i_progress_window;
-        end
-        LB_VERSION:         read_data = LB_VERSION_VALUE;
-        default:            ;
-      endcase
+    assign session = word_session(read_word[p]);
+    assign offset  = word_offset(read_word[p]);
+
+    // The alarm makes every RESULT read FAIL with cause ALARM
+    always_comb begin
+      report = result_r[session];
+      if (i_alarm) begin
+        report.result = RES_FAIL;
+        report.cause  = CAUSE_ALARM;
+      end
     end
+
+    // Read every word but TABLE_DATA
+    always_comb begin
+      data = '0;
+      if (is_descriptor(read_word[p])) begin
+        unique case (offset)
+          LB_SEED_LO:   data = seed_r[session][HALF_WIDTH-1:0];
+          LB_SEED_HI:   data = seed_r[session][SEED_WIDTH-1:HALF_WIDTH];
+          LB_PATTERNS:  data[PATTERN_WIDTH-1:0] = patterns_r[session];
+          LB_MODE: begin
+            data[LB_MODE_LEN+:LEN_WIDTH] = length_r[session];
+            data[LB_MODE_DOUBLE]         = double_r[session];
+            data[LB_MODE_ENABLE]         = enable_r[session];
+          end
+          LB_MASK:      data[MASK_WIDTH-1:0] = mask_r[session];
+          LB_EXPECT_LO: data = expect_r[session][HALF_WIDTH-1:0];
+          LB_EXPECT_HI: data = expect_r[session][MISR_WIDTH-1:HALF_WIDTH];
+          LB_RESULT: begin
+            data[LB_RESULT_RESULT+:RESULT_WIDTH]     = report.result;
+            data[LB_RESULT_CAUSE+:CAUSE_WIDTH]       = report.cause;
+            data[LB_RESULT_DIAG+:DIAG_WIDTH]         = report.diag;
+            data[LB_RESULT_WINDOW+:TABLE_ADDR_WIDTH] = report.window;
+          end
+        endcase
+      end else begin
+        unique case (read_word[p])
+          LB_CTRL: begin
+            data[LB_CTRL_IRQ_EN]  = irq_en_r;
+            data[LB_CTRL_DIAG_EN] = diag_en_r;
+          end
+          LB_STATUS: begin
+            data[LB_STATUS_BUSY]                         = i_busy;
+            data[LB_STATUS_DONE]                         = done_r;
+            data[LB_STATUS_FAIL]                         = stored_fail | i_alarm;
+            data[LB_STATUS_ABORTED]                      = stored_aborted;
+            data[LB_STATUS_ALARM]                        = i_alarm;
+            data[LB_STATUS_RERUN]                        = i_rerun;
+            data[LB_STATUS_SESSION+:SESSION_INDEX_WIDTH] = i_session;
+            data[LB_STATUS_STATE+:STATE_WIDTH]           = i_state;
+          end
+          LB_IRQ:             data[LB_IRQ_DONE] = irq_done_r;
+          LB_TIMING: begin
+            data[LB_TIMING_FALL+:LB_SETTLE_WIDTH]            = timing_r.fall_settle;
+            data[LB_TIMING_RISE+:LB_SETTLE_WIDTH]            = timing_r.rise_settle;
+            data[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] = timing_r.reset_cycles;
+          end
+          LB_QUIESCE_TIMEOUT: data[TIMEOUT_WIDTH-1:0] = quiesce_timeout_r;
+          LB_WATCHDOG:        data[WATCHDOG_WIDTH-1:0] = watchdog_r;
+          LB_TABLE_TAG: begin
+            data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = tag_session_r;
+            data[LB_TAG_VALID]                        = tag_valid_r;
+          end
+          LB_TABLE_INDEX:     data[TABLE_ADDR_WIDTH-1:0] = index_r;
+          LB_CHECKPOINT_LO:   data = i_checkpoint[HALF_WIDTH-1:0];
+          LB_CHECKPOINT_HI:   data = i_checkpoint[MISR_WIDTH-1:HALF_WIDTH];
+          LB_SIGNATURE_LO:    data = i_misr_signature[HALF_WIDTH-1:0];
+          LB_SIGNATURE_HI:    data = i_misr_signature[MISR_WIDTH-1:HALF_WIDTH];
+          LB_PROGRESS: begin
+            data[LB_PROGRESS_PATTERNS+:PATTERN_WIDTH]  = i_progress_patterns;
+            data[LB_PROGRESS_WINDOW+:TABLE_ADDR_WIDTH] = i_progress_window;
+          end
+          LB_VERSION:         data = LB_VERSION_VALUE;
+          default:            ;
+        endcase
+      end
+    end
+
+    assign read_data[p] = data;
   end
 
   // Let the TAP read the table entry directly
   always_comb begin
-    tap_read_data = read_data;
-    if (is_table_data(read_word)) begin
-      tap_read_data = entry_half(current_value, read_word);
+    tap_read_data = read_data[READ_TAP];
+    if (is_table_data(read_word[READ_TAP])) begin
+      tap_read_data = entry_half(current_value, read_word[READ_TAP]);
     end
   end
 
@@ -873,7 +885,7 @@ module sc_lbist_regs
   assign o_pready = ~apb_wait;
   assign o_prdata = !i_rst_n ? '0 :
                     table_answer_r ? table_rdata_r :
-                    (setup_r && !apb_write_r) ? read_data : '0;
+                    (setup_r && !apb_write_r) ? read_data[READ_APB] : '0;
   assign o_pslverr = ~i_rst_n | (setup_r & (apb_refuse_r | (apb_guarded_r & i_busy)));
 
   // Answer the TAP access in the next cycle, or one cycle later when the
@@ -1137,14 +1149,18 @@ module sc_lbist_regs
   assert property (disable iff (!i_rst_n) access_valid && access_refused |-> table_op != OP_WRITE);
 
   // The alarm never lets a RESULT or STATUS read show a pass
-  a_alarm_result :
-  assert property (disable iff (!i_rst_n) i_alarm && is_descriptor(
-      read_word
-  ) && read_offset == LB_RESULT |-> read_data[LB_RESULT_RESULT+:RESULT_WIDTH] == RES_FAIL);
+  for (genvar p = 0; p < READ_PORTS; p++) begin : g_read_check
+    a_alarm_result :
+    assert property (disable iff (!i_rst_n) i_alarm && is_descriptor(
+        read_word[p]
+    ) && word_offset(
+        read_word[p]
+    ) == LB_RESULT |-> read_data[p][LB_RESULT_RESULT+:RESULT_WIDTH] == RES_FAIL);
 
-  a_alarm_status :
-  assert property (disable iff (!i_rst_n) i_alarm && read_word == LB_STATUS |->
-      read_data[LB_STATUS_FAIL] && read_data[LB_STATUS_ALARM]);
+    a_alarm_status :
+    assert property (disable iff (!i_rst_n) i_alarm && read_word[p] == LB_STATUS |->
+        read_data[p][LB_STATUS_FAIL] && read_data[p][LB_STATUS_ALARM]);
+  end
 
   // Pulses last one cycle
   a_start_pulse :

@@ -35,10 +35,15 @@ export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.1
 export TNS_END_PERCENT = 100
 
-# Floorplan with the macro at the bottom edge, pins facing the core
-export DIE_AREA = 0 0 1320 1320
-export CORE_AREA = 20 20 1300 1300
-export PLACE_DENSITY = 0.62
+# Floorplan with the macro at the bottom edge, pins facing the core. One
+# empty site on each side of every cell leaves room for the Metal2 pin
+# access: without it the detailed router starts from about 45,000 Metal2
+# shorts and spacing violations at 59% utilization.
+export DIE_AREA = 0 0 1500 1500
+export CORE_AREA = 20 20 1480 1480
+export PLACE_DENSITY = 0.60
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
