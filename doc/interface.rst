@@ -500,10 +500,12 @@ tester therefore holds each nibble for two cycles and changes it after the
 even edges. The channels are read only while CTRL.CHAN_EN is set and the tester
 owns the path. Otherwise they are ignored. Sampled nibbles wait in a 16-nibble
 input FIFO, sized in the section "Buffers" of the CODEWORD frame. An overflow
-inside a LINEAR load is a load error, an overflow elsewhere in a frame is a
-load error that leaves the next unload as it was (a CODEWORD frame follows the
-section "Errors in a CODEWORD frame"), and an overflow between frames, in
-resume wait included, sets the overrun flag.
+inside a LINEAR frame, from its first warm-up nibble to its last CRC nibble,
+is a load error that finishes the load with zero slices and masks the next
+unload, as the section "Error behavior" gives. An overflow inside a CONTROL or
+RESUME frame is a load error that leaves the next unload as it was, and a
+CODEWORD frame follows the section "Errors in a CODEWORD frame". An overflow
+between frames, in resume wait included, sets the overrun flag.
 
 Stream format
 -------------
@@ -1769,7 +1771,7 @@ Error behavior
        LINEAR frame (in the warm-up included), the remaining shifts of the load
        are run with zero slices, so the previous response is still unloaded in
        full, and the next unload is fully masked with the MISR holding through
-       it. An overflow outside a LINEAR load shifts nothing and leaves the next
+       it. An overflow outside a LINEAR frame shifts nothing and leaves the next
        unload as it was. A CODEWORD frame follows the section "Errors in a
        CODEWORD frame"
    * - CONTROL frame CRC mismatch, illegal or incomplete codeword, a TAP

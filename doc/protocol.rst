@@ -232,8 +232,8 @@ thread schedule, so only the failing property is given.
 Decisions
 ---------
 
-The specification is silent or open to more than one reading on the points
-below. The models use the reading given here.
+On each point below the models had to fill a gap in the specification or
+choose between two readings of it. The models use the reading given here.
 
 #. The capture decision of a pattern, and with it the capture count, is final
    at its last CRC nibble, before any nibble of the next frame is taken.
@@ -247,15 +247,15 @@ below. The models use the reading given here.
 #. A load error masks the next unload only when the failing frame has shifted
    a load, in full or finished with zero slices. A FIFO overflow inside a
    CONTROL or RESUME frame, and an error between two loads of a CODEWORD
-   frame, leave the next unload as it was, as the section "Channels" says
-   for an overflow outside a load. The error table says that every load error
-   masks the next unload. Read that way, the response of the last captured
-   pattern is never compacted (``mask_after_outside_error``).
+   frame, leave the next unload as it was, as the sections "Channels",
+   "Errors in a CODEWORD frame" and "Error behavior" give. If every load
+   error masked the next unload, the response of the last captured pattern
+   would never be compacted (``mask_after_outside_error``).
 #. A FIFO overflow in the warm-up of a LINEAR frame is finished with zero
-   slices, as the error table gives for an error before the last load shift.
-   The section "Channels" can be read as leaving the chains alone instead.
-   Both readings keep the MISR correct, but the testbench must know which one
-   to expect.
+   slices, as the error table gives for an error before the last load shift
+   and the section "Channels" gives for an overflow anywhere in a LINEAR
+   frame. Leaving the chains alone would also keep the MISR correct, but the
+   testbench must know which of the two to expect.
 #. A TAP reset puts the receiver in resume wait only when a TAP-sourced frame
    is in progress. Between frames the receiver stays in header hunt. Because
    the tester cannot tell the two apart, it reads the counts and sends IDLE
