@@ -4,12 +4,9 @@ Interface specification
 Sciacca-LBIST connects the chip's test pins (an IEEE 1149.1 TAP, four
 low-pin-count channels and two response pins) to the 128 scan chains of the
 circuit under test (CUT) and to the functional side (APB4 host, quiesce
-handshake, safety controller). This document defines everything that is seen
-at the ports of ``sc_top``: timing, the TAP instructions and data registers,
-the configuration and status registers, the stream and codeword formats, the
-arithmetic of the ring generator, phase shifter, CRC, compactor and MISR, and
-the behavior under errors and resets. It is written so that a testbench and a
-reference model can be built from it without the RTL.
+handshake, safety controller). The behavior seen at the ports of ``sc_top``
+is specified here fully enough that you can build a testbench and a reference
+model without reading the RTL.
 
 Sizes used throughout: 128 chains in 16 groups of 8, 4 channels, a 64-bit ring
 generator, 8 compactor outputs, a 64-bit MISR, chains of at most 1,200 cells.
@@ -27,13 +24,13 @@ Clocks and resets
      - Contents
    * - core
      - ``i_clk``, 80 MHz
-     - ``i_rst_n``, active low, synchronous; passed through a two-flop
+     - ``i_rst_n``, active low, synchronous, passed through a two-flop
        synchronizer in the top
      - every unit except the TAP controller
    * - TAP
      - ``i_tck``, up to 20 MHz, asynchronous to ``i_clk``
-     - ``i_trst_n``, asynchronous assertion, released synchronously to TCK;
-       the Test-Logic-Reset state also counts as a TAP reset
+     - ``i_trst_n``, asynchronous assertion, released synchronously to TCK.
+       The Test-Logic-Reset state also counts as a TAP reset.
      - TAP controller, IR, BYPASS, IDCODE, boundary-scan control, DR shift
        registers
 
@@ -88,7 +85,7 @@ Top-level ports
      - in
      - 1
      - ``i_tck`` rising
-     - test data in; also feeds the boundary-scan register
+     - test data in, also to the boundary-scan register
    * - ``o_tdo``
      - out
      - 1
@@ -168,7 +165,7 @@ Top-level ports
      - in
      - 1
      - ``i_clk``
-     - functional side is quiet; held while the request is held
+     - functional side is quiet, held while the request is held
    * - ``i_wake_req``
      - in
      - 1
@@ -319,9 +316,10 @@ result of the last access.
      - read data of the last completed access
    * - 37:32
      - register address
-     - bit 32: done, the last access completed; bit 33: error, the last
-       access was refused; bit 34: core ready; bit 35: dropped, an access was
-       dropped since the last capture; bits 37:36 zero
+     - Bit 32 is done, set when the last access completed. Bit 33 is error,
+       set when the last access was refused. Bit 34 is core ready. Bit 35 is
+       dropped, set when an access was dropped since the last capture. Bits
+       37:36 are zero.
    * - 38
      - 1 write, 0 read
      - 0
@@ -417,10 +415,10 @@ access. Bits not listed read as 0 and ignore writes.
    * - ``6'h00``
      - CTRL
      - 0 ATE_EN: the tester requests the scan path.
-       1 CHAN_EN: frames come from the channels; 0 selects the CWDATA FIFO.
+       1 CHAN_EN: frames come from the channels (1) or the CWDATA FIFO (0).
        2 DIAG_EN: ``o_resp`` carries two compactor outputs.
        3 CLEAR: writing 1 clears the sticky flags, every counter (the
-       control commit count included), the MISR and the first failing index;
+       control commit count included), the MISR and the first failing index,
        reads 0
      - 0
    * - ``6'h01``
@@ -909,11 +907,12 @@ codeword is 49 bits (DICT_WRITE with 32 data bits) and the shortest 4 bits.
 Ring generator and phase shifter
 --------------------------------
 
-The ring state ``R`` has 64 bits. One step computes ``R'`` as follows: bit
-``i`` of ``R'`` is bit ``i - 1`` of ``R`` (bit 0 takes bit 63); then for every
-feedback tap, bit ``dst`` of ``R'`` is XORed with bit ``src`` of ``R``; then
-channel bit ``k`` is XORed into the four ring bits of its injector mask. The
-constant table package ``sc_tables_pkg`` holds the values, which are:
+The ring state ``R`` has 64 bits. One step rotates ``R`` by one place into
+``R'``, so bit ``i`` of ``R'`` is bit ``i - 1`` of ``R`` and bit 0 takes bit
+63. For every feedback tap, bit ``dst`` of ``R'`` is then XORed with bit
+``src`` of ``R``. Finally channel bit ``k`` is XORed into the four ring bits
+of its injector mask. The constant table package ``sc_tables_pkg`` holds the
+values, which are:
 
 .. list-table::
    :header-rows: 1
@@ -1357,7 +1356,7 @@ because no access runs during the wait, it is also the one named when
      - read only. 3:0 RESULT, 6:4 CAUSE, 9:8 DIAG, 23:16 WINDOW
      - 0
 
-Bits not listed read as 0 and ignore writes; a range check applies after the
+Bits not listed read as 0 and ignore writes. A range check applies after the
 unlisted bits are dropped. The table entries have no reset value. The staged
 low word of TABLE_DATA resets to 0, so a TABLE_DATA_HI write with no
 TABLE_DATA_LO write since the reset stores 0 in bits 31:0. A read of TABLE_DATA
@@ -1401,7 +1400,7 @@ the re-run. PROGRESS.WINDOW counts the checkpoints taken in the current run of
 the session, so it stops at ``W - 1``. Both keep their values after the run.
 
 ``o_fault`` is high while the alarm is set or while a session of the last run
-has RESULT FAIL; CLEAR and the next start clear the second part. ``o_irq`` is
+has RESULT FAIL. CLEAR and the next start clear the second part. ``o_irq`` is
 IRQ.DONE and CTRL.IRQ_EN. Every stored field of CTRL, TIMING,
 QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the session descriptors carries an
 even parity bit per register, checked every cycle by the fault detection
@@ -1883,12 +1882,13 @@ Concurrent requests
      - the stream's update wins
    * - CTRL.CLEAR and a counter increment, a sticky flag being set, a MISR
        step or a compare in one cycle
-     - the clear wins; the increment, flag, step or compare result is lost
+     - the clear wins, and the increment, flag, step or compare result is
+       lost
    * - CONFIG write to CHAIN_LEN, WARMUP or CAPTURE while ATE_EN is set
      - refused
    * - ATE_EN cleared while a frame is in progress
-     - the frame is aborted without further shifts; a launch-capture pair in
-       progress completes first
+     - the frame is aborted without further shifts, after a launch-capture
+       pair in progress has completed
    * - Update-DR of CONFIG or LBIST while an access is in flight
      - the new access is dropped and flagged
    * - TAP reset and core reset at once
