@@ -30,7 +30,7 @@ flops against their reachable values and raises the fault line.
  o_tdo ◄┴─── STATUS ◄──── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off) ◄──────┘
                                         └──► o_resp[1:0] (diagnostic mode)
 
- sc_fdm: 21 control-flop partitions, parity of sc_lpct, sc_occ, sc_cwdec, sc_xmask, sc_lbist, capture pulse count ──► o_fault, STATUS, RESULT
+ sc_fdm: 21 control-flop partitions, parity of sc_lpct, sc_cwdec, sc_xmask, sc_lbist, sc_occ reset timers, capture pulse count ──► o_fault, STATUS, RESULT
 ```
 
 ## Features
@@ -49,7 +49,7 @@ flops against their reachable values and raises the fault line.
 | Codeword decoder (reloadable dictionary with parity, literal, run-length and control codewords, one codeword per cycle) | built |
 | CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
-| Fault detection over 21 partitions of 184 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, and a count of the CUT clock pulses of every capture window | built |
+| Fault detection over 21 partitions of 184 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
 ## Documents
 
@@ -74,15 +74,15 @@ make -j8 lint elab test coverage formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, with the waivers in rtl/lint |
 | `make elab` | Yosys reads the whole design and fails on any unintended latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the gate-level tests of the `make synth` netlist, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test and a short sample of its kyupy coverage flow |
-| `make coverage` | every testbench rebuilt with Verilator line and branch coverage, merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases; fails below 90% or on an unhit cover point |
+| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the gate-level tests of the `make synth` netlist, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test, a short sample of its kyupy coverage flow, an LBIST session through `sc_top` on its netlist and a 200-flip sample of the fault-injection campaign |
+| `make coverage` | the unit, top-level, TAP-level and LBIST testbenches rebuilt with Verilator line and branch coverage and merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases. It fails below 90% or on an unhit cover point |
 | `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller and the nibble source, and the same properties as SVA in Verilator |
 | `make mutants` | the committed mutant table, each mutant on a copy of rtl/ against its catching test, and the eqy proofs of the waived rows |
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
 | `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME and an LBIST session, against the reference model |
 | `make gls` | the same tests on the synthesized and routed netlists of `make pnr` |
-| `make pnr` | the OpenROAD flow for IHP SG13G2 with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` |
+| `make pnr` | the OpenROAD flow for IHP SG13G2 on the whole `sc_top` at full size with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` |
 | `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, a DRC marker, an unrouted net or an unplaced macro |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
@@ -90,10 +90,11 @@ make -j8 lint elab test coverage formal mutants
 | `make fault-campaign` | 10,000 single flips in the control flops during LBIST sessions, writing dv/campaign/results.rst |
 | `make lbist-signature` | the expected MISR signature of an LBIST session on that circuit (`LBIST_SEED`, `LBIST_PATTERNS`, `LBIST_GROUP_MASK`) |
 
-Verilator 5.052, slang, Yosys 0.69, OpenSTA, Icarus Verilog 13, OpenOCD,
-Python 3 with `galois`, `kyupy` 0.0.5 and `numba`, and the IHP SG13G2 PDK
-under `$PDK_ROOT` (for `make synth`, the cell models of the coverage flow and
-the gate-level simulation) are expected.
+Verilator 5.052, slang, Yosys 0.69 with SymbiYosys and eqy, OpenSTA, Icarus
+Verilog 13, OpenOCD, GCC, Python 3 with `galois`, `kyupy` 0.0.5 and `numba`,
+and the IHP SG13G2 PDK under `$PDK_ROOT` (for `make synth`, the cell models of
+the coverage flow and the gate-level simulation) are expected. `make model`
+also needs Rumur, and `make pnr` the OpenROAD flow under `$FLOW_HOME`.
 
 ## Measured results
 
