@@ -24,8 +24,10 @@ Failing tests and missed targets
        ``tap_pending_r`` of the LBIST register file through the APB read mux
        to ``o_prdata``, which has 5.0 ns of output delay. The first run
        missed by 1.6 ns on the RAM output path, which the TABLE_DATA wait
-       state removed. The read mux must be made independent of the TAP
-       access state. Hold met at both corners (+0.200 ns).
+       state removed. Hold was met at both corners (+0.200 ns). The APB read
+       data has since been given its own read port, which does not depend on
+       the TAP access state, and the layout has not been rerun on that
+       version.
    * - ``make pnr``, detailed route, ``make gls-final``
      - The detailed route of the second run had not finished, so the routed
        timing, the DRC count and the simulation of ``6_final.v`` are not
@@ -35,8 +37,8 @@ Failing tests and missed targets
        inputs at the slow corner. Before placement no hold buffers drive
        them, so the hold slack of the core clock in ``make synth`` is
        -0.56 ns, all of it at the macro's data, address and enable pins. The
-       layout flow repairs these paths: after its global routing the worst
-       hold slack is +0.200 ns, the macro inputs included.
+       layout flow repairs these paths, and after its global routing the
+       worst hold slack is +0.200 ns, the macro inputs included.
    * - ``make mutants``, row M35
      - The mutant survives its catching test. It removes the wait of three
        request cycles after an abort taken before the clock controller has
@@ -86,11 +88,11 @@ Limits and weaknesses
        session's expected signature.
    * - Flips that end in a reported pass
      - ``make fault-campaign`` meets its target. The flips that changed the
-       outcome and still ended in a reported pass are listed in
-       dv/campaign/results.rst with their registers. Each of them is on a
+       outcome and still ended in a reported pass are listed with their
+       registers in *Fault-injection campaign results*. Each of them is on a
        register whose flip changes only a report word or a status read, as
-       the verification document describes, and none turns a detected
-       defect into a pass.
+       the section "Fault-injection campaign" of *Verification* describes,
+       and none turns a detected defect into a pass.
    * - Refusals during an LBIST run
      - The refused flag of STATUS is set both by a refused request for the
        path and by a refused tester command, so only the error bit of a
