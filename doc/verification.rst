@@ -8,9 +8,9 @@ nibble that the design receives to the model in the same order, and compare
 chain contents, status and signatures with it. Where the model and the RTL
 disagree, the interface specification decides which one is fixed. Unit
 testbenches check each unit against reference code that is written in the
-testbench from the specification. Every simulation runs in Verilator with
-concurrent assertions on and from random initial state
-(``+verilator+rand+reset+2``, fixed seed 1 unless stated).
+testbench from the specification. Every simulation except the gate-level
+ones runs in Verilator with concurrent assertions on and from random initial
+state (``+verilator+rand+reset+2``, fixed seed 1 unless stated).
 
 ``make test`` runs every test target of this document that is part of CI.
 Tests that fail at present are listed with their reasons in *Known issues*.
@@ -656,6 +656,11 @@ An exclusion that matches no point also fails the target.
 Results
 ~~~~~~~
 
+The figures below were measured on an earlier version of the RTL, before the
+crossing sides were shared in ``sc_xside``, and have not been measured again
+on the current one. ``make coverage`` fails below its targets, so a passing
+run on the current RTL confirms them.
+
 .. list-table::
    :header-rows: 1
 
@@ -680,9 +685,9 @@ Results
      - 3 min 14 s with ``-j6`` on a shared 8-core machine, most of it in the
        Verilator builds
 
-Most of the missed lines and arms are in the LBIST register file
-(sc_lbist_regs, 39 lines and 16 arms) and the LBIST sequencer (5 arms); the
-report lists each one.
+The missed lines and arms were in the LBIST register file (sc_lbist_regs,
+39 lines and 16 arms) and the LBIST sequencer (5 arms), and the report lists
+each one.
 
 Cover points
 ~~~~~~~~~~~~
@@ -849,20 +854,25 @@ launch-capture pair (also one with the LBIST request withdrawn between launch
 and capture), a CUT reset sequence of three cycles followed by the drop of
 ``o_quiesce_req``, and an LBIST release without a rise of scan enable.
 
-All 17 tasks pass, the 12 proofs below and the five cover tasks. The times
-were measured by ``make -j3 formal`` on a shared 8-core machine, where the
-whole target took 7 min 12 s. The cover tasks took 6 s and 22 s for the two
-directions of ``sc_xhs``, 4 s for ``sc_afifo``, 9 s for ``sc_occ`` and at
-most 27 s for ``sc_lpct_src``. As a hand-run check, a copy of the FIFO without
-the read pointer realignment fails ``entries`` and ``formal-sva-afifo``, and a
-copy of the clock controller that raises scan enable without the acknowledge
-fails ``ownership`` and the simulation. Eight further copies of the clock
-controller, each with one fault in the LBIST release, each fail their task and
-``formal-sva-occ``: a CUT reset after a tester release, one after an LBIST
-release without a rise of scan enable, a sequence one cycle short, the request
-dropped during the CUT reset, no FALL_SETTLE wait before it, the CUT clock
-stopped in it, a pair split by a withdrawn request and a release that waits
-for a tester request before it ends.
+On an earlier version of the RTL, before the crossing sides were shared in
+``sc_xside``, all 17 tasks passed, the 12 proofs below and the five cover
+tasks. The times were measured then by ``make -j3 formal`` on a shared 8-core
+machine, where the whole target took 7 min 12 s. The cover tasks took 6 s
+and 22 s for the two directions of ``sc_xhs``, 4 s for ``sc_afifo``, 9 s for
+``sc_occ`` and at most 27 s for ``sc_lpct_src``. On the current RTL the proofs
+of the FIFO, the handshakes and the clock controller were run again and pass.
+The nibble source proofs and the cover tasks were not run again.
+
+As a hand-run check, a copy of the FIFO without the read pointer realignment
+fails ``entries`` and ``formal-sva-afifo``, and a copy of the clock controller
+that raises scan enable without the acknowledge fails ``ownership`` and the
+simulation. Eight further copies of the clock controller, each with one fault
+in the LBIST release, each fail their task and ``formal-sva-occ``: a CUT reset
+after a tester release, one after an LBIST release without a rise of scan
+enable, a sequence one cycle short, the request dropped during the CUT reset,
+no FALL_SETTLE wait before it, the CUT clock stopped in it, a pair split by a
+withdrawn request and a release that waits for a tester request before it
+ends.
 
 .. list-table::
    :header-rows: 1
@@ -976,7 +986,8 @@ resets and TCK between 20 MHz and about 8 MHz. The handshake testbenches run
 for 200,000 core cycles and the others for about 40,000. The FIFO and
 handshake assertions compare every delivery with the accepted stream by
 sequence number, as the ghost state of the proofs does. Each testbench fails
-if any property was never exercised.
+if any property was never exercised. The counts below were taken on the same
+earlier version as the proof times.
 
 .. list-table::
    :header-rows: 1
@@ -1578,11 +1589,21 @@ file through the read mux to ``o_prdata``, and a worst hold slack of +0.200 ns
 with 61,972 instances at 59% utilization. Its detailed route had not finished
 when these figures were taken, so the routed figures, the DRC count and the
 simulation of ``6_final.v`` are not available. The known issues list the miss.
+Both runs were made before the APB read data of the LBIST register file was
+given its own read port, which removes the TAP access state from the path to
+``o_prdata``.
 
 Not run yet
 -----------
 
-The place-and-route flow has not finished, so ``6_final.v`` has not been
-simulated. A netlist after global routing, written from ``5_1_grt.odb`` with
-the OpenROAD command ``write_verilog``, passed all five gate-level tests with
-``make gls-final GLS_FINAL_NETLIST=<file>``.
+The place-and-route flow has not finished, so ``make pnr-check`` has not
+passed and ``6_final.v`` has not been simulated. A netlist after global
+routing, written from ``5_1_grt.odb`` with the OpenROAD command
+``write_verilog``, passed all five gate-level tests with ``make gls-final
+GLS_FINAL_NETLIST=<file>``.
+
+The following have not been run on the current RTL:
+
+- ``make coverage``, whose figures above come from an earlier version;
+- the nibble source proofs and the five cover tasks of ``make formal``;
+- ``.ci/run`` to its end, so its run time on this version is not known.
