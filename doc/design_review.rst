@@ -5,12 +5,10 @@ The architecture was reviewed before design work by reviewers who saw only the
 requirements and the plan, and a second time when the plan had been fixed.
 Each finding below was shown with a concrete failing case. The table gives the
 fix now in the design, or the reason there is none, and the test or run that
-covers it. A finding on a unit that is not built yet names the rule that the
-specification already carries and the test planned for it in the verification
-plan. The protocol models of the retry exchange found further cases, which are
-listed in their own document with their tests. A code review of the LBIST
-manager, the results of the fault-injection campaign and the layout found the
-cases from DR-17 on.
+covers it. The protocol models of the retry exchange found further cases,
+which are listed in their own document with their tests. A code review of the
+LBIST manager, the results of the fault-injection campaign and the layout
+found the cases from DR-17 on.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +124,9 @@ cases from DR-17 on.
        with zero slices, so the previous response is unloaded in full. Only
        the capture is suppressed and only the next unload is masked.
      - ``make top-short-tap_abort`` (TAP reset in mid-load of a LINEAR
-       frame), ``make model`` (variant without the zero-slice finish fails)
+       frame), ``make top-short-cw_trst`` (TRST in the second load of a
+       CODEWORD frame), ``make model`` (variant without the zero-slice
+       finish fails)
    * - DR-12
      - Load 10 fails its CRC while a CONTROL frame with an expected signature
        is in flight, so the compare runs on a MISR without response 10. A bad
