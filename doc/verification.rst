@@ -1520,8 +1520,9 @@ Tests
 Results
 ~~~~~~~
 
-Every test passes on the ``make synth`` netlist and on the ``1_2_yosys.v``
-netlist of the layout flow. The run times below were measured on the
+Every test passed on the ``make synth`` netlist and on the ``1_2_yosys.v``
+netlist of the layout flow, both made before the APB read port change of the
+LBIST register file. The run times below were measured on the
 eight-core machine while a layout run and other jobs shared it. ``make
 gls-synth`` took 3 min 57 s from a clean build folder, synthesis and timing
 included, so it is part of ``make test``. Compiling a netlist takes about 15
