@@ -38,6 +38,35 @@ module tb_lbist_fdm (
     end
   end
 
+  // Force the sequencer's final compare flag high for one edge between the
+  // seed load and the final compare. The flag then holds itself until the
+  // compare state takes it, so the decision comes before the session's own
+  // signature is compared.
+  always @(negedge i_clk) begin
+    if (tb_lbist_pkg::compare_force_request && !tb_lbist_pkg::compare_force_done) begin
+      if (!(tb_lbist.u_dut.u_lbist.u_seq.state_r inside {sc_lbist_pkg::LB_ST_SHIFT,
+          sc_lbist_pkg::LB_ST_CAPTURE, sc_lbist_pkg::LB_ST_FLUSH}))
+        $fatal(1, "fdm: final compare flag forced outside a load, capture or flush");
+      if (tb_lbist.u_dut.u_lbist.u_seq.final_equal_valid_r)
+        $fatal(1, "fdm: final compare flag already high before the force");
+      tb_lbist_pkg::alarm_injected = 1'b1;
+      tb_lbist.u_dut.u_fault_check.fault_injected = 1'b1;
+      $display("fdm: forcing the final compare flag high for one edge at cycle %0d",
+               tb_lbist_pkg::pins.cycle);
+      $assertoff;
+      force tb_lbist.u_dut.u_lbist.u_seq.final_equal_valid_r = 1'b1;
+      @(negedge i_clk);
+      release tb_lbist.u_dut.u_lbist.u_seq.final_equal_valid_r;
+      @(negedge i_clk);
+      $asserton;
+
+      // Require the flag to hold itself after the release
+      if (!tb_lbist.u_dut.u_lbist.u_seq.final_equal_valid_r)
+        $fatal(1, "fdm: final compare flag fell again after the force");
+      tb_lbist_pkg::compare_force_done = 1'b1;
+    end
+  end
+
   // Upset one capture flop by a write that it keeps until its next update:
   // flip the second-pulse flop at the first pulse of a window, raise the
   // sequencer's capture start in the cycle a capture completes, or clear it

@@ -590,4 +590,8 @@ package tb_lbist_pkg;
   bit upset_done;
   longint upset_alarm_cycle;
 
+  // Final compare flag of the sequencer, forced high by the forced-fault module
+  bit compare_force_request;
+  bit compare_force_done;
+
 endpackage

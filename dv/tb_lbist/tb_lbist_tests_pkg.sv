@@ -1948,6 +1948,114 @@ package tb_lbist_tests_pkg;
                test_name);
     endtask
 
+    // Raise the sequencer's final compare flag in the load of pattern p of
+    // plan entry e, after the given number of its shifts
+    task force_final_compare(input int e, input int p, input int shifts);
+      wait_load(e, p, shifts);
+      compare_force_done    = 1'b0;
+      compare_force_request = 1'b1;
+      while (!compare_force_done) @(posedge vif.clk);
+      compare_force_request = 1'b0;
+      $display("%s: final compare flag raised in pattern %0d of %s", test_name, p,
+               cut.plan[e].describe());
+    endtask
+
+    // A compare flag raised too early may end in a mismatch or in the alarm,
+    // never in a pass of the defective session
+    task check_early_compare(input int s);
+      logic [31:0] status;
+      logic [31:0] value;
+      wait_run_end();
+      apb_read(LB_STATUS, status);
+      if (status[STATUS_ALARM]) begin
+        $display("%s: the alarm is set, every session reads FAIL with cause ALARM", test_name);
+        expect_alarm();
+      end else begin
+        $display("%s: no alarm, session %0d must read FAIL with cause MISMATCH", test_name, s);
+      end
+      signature_known  = 1'b0;
+      checkpoint_known = 1'b0;
+      apb_read(session_word(s, LB_RESULT), value);
+      if (value[3:0] == RES_PASS)
+        $fatal(
+            1,
+            "%s: session %0d on a defective CUT reads PASS after the early compare flag",
+            test_name,
+            s
+        );
+      check_end();
+    endtask
+
+    // Clear the injection state after a core reset
+    task restart_clean();
+      start_test();
+      alarm_injected = 1'b0;
+      compare_force_done = 1'b0;
+    endtask
+
+    // The final compare flag raised between the seed load and the final
+    // compare of a session on a defective CUT: first session after a core
+    // reset, second session of a run after a passing one, and a run after a
+    // passing run
+    task test_stale_final_compare();
+      // First session after the core reset
+      place_x_cells();
+      set_session(0, 12, 32, 1'b0, 16'h0000);
+      compute_good();
+      add_visible_defect(0, 0, 11, 1, 0);
+      ctrl_bits = CTRL_IRQ_EN;
+      program_all();
+      predict_run();
+      if (expected[0].result != RES_FAIL)
+        $fatal(1, "%s: the defect does not fail session 0 in the model", test_name);
+      run_over = 1'b0;
+      start_by_ctrl();
+      force_final_compare(0, 5, 10);
+      expected_session = 0;
+      check_early_compare(0);
+
+      // A passing session, then a failing one in the same run
+      restart_clean();
+      place_x_cells();
+      set_session(0, 10, 30, 1'b1, 16'h0000);
+      set_session(1, 12, 32, 1'b0, 16'h0010);
+      compute_good();
+      add_isolated_defect(1, 0, 11, 1, 0);
+      ctrl_bits = CTRL_IRQ_EN;
+      program_all();
+      predict_run();
+      if (expected[0].result != RES_PASS || expected[1].result != RES_FAIL)
+        $fatal(1, "%s: the defect does not give pass, fail in the model", test_name);
+      run_over = 1'b0;
+      start_by_ctrl();
+      force_final_compare(1, 12, 6);
+      expected_session = 1;
+      check_early_compare(1);
+
+      // A passing run, then the CUT gets a defect and the same session runs again
+      restart_clean();
+      place_x_cells();
+      set_session(2, 12, 28, 1'b1, 16'h0000);
+      compute_good();
+      ctrl_bits = CTRL_IRQ_EN;
+      program_all();
+      predict_run();
+      if (expected[2].result != RES_PASS)
+        $fatal(1, "%s: session 2 fails in the model without a defect", test_name);
+      run_and_watch(1'b0);
+      check_end();
+      $display("%s: session 2 passed, adding a defect", test_name);
+      add_visible_defect(2, 0, 11, 1, 0);
+      predict_run();
+      if (expected[2].result != RES_FAIL)
+        $fatal(1, "%s: the defect does not fail session 2 in the model", test_name);
+      run_over = 1'b0;
+      start_by_ctrl();
+      force_final_compare(0, 0, 3);
+      expected_session = 2;
+      check_early_compare(2);
+    endtask
+
     // Take the path as the tester and wait until it is owned
     task tester_take();
       logic [STATUS_DR_WIDTH-1:0] status;
@@ -3636,6 +3744,7 @@ package tb_lbist_tests_pkg;
         "alarm_at_start": test_alarm_at_start();
         "fdm_second_pulse": test_fdm_second_pulse();
         "fdm_capture_start": test_fdm_capture_start();
+        "stale_final_compare": test_stale_final_compare();
         "refused": test_refused();
         "ate_en_during_run": test_ate_en_during_run();
         "tester_blocked": test_tester_blocked();
