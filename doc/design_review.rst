@@ -275,5 +275,5 @@ found the cases from DR-17 on.
      - high
      - The final compare reads "not equal" after a core reset and at every
        seed load, so a compare flag raised too early gives FAIL.
-     - ``make fault-campaign`` (replay of the flips with
-       ``make fault-campaign-replay``)
+     - ``make lbist-stale_final_compare``, ``make fault-campaign``
+       (replay of the flips with ``make fault-campaign-replay``)

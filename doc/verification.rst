@@ -338,7 +338,7 @@ LBIST testbench
 The LBIST manager is verified at the pins of ``sc_top`` by its own testbench
 in dv/tb_lbist, built once with Verilator (``make lbist-build``) and run once
 per test with ``+test=<name>``. Every test is a make target ``lbist-<name>``,
-and ``make lbist`` runs all 43 of them and prints the number passed and
+and ``make lbist`` runs all 44 of them and prints the number passed and
 failed. The build uses 128 unequal chains of 16 to 28 cells, and sessions load
 them with L from 28 to 32, so the per-chain cut-off of the unload is exercised
 in every session.
@@ -420,7 +420,7 @@ Tests
 ~~~~~
 
 The ``lbist-dr5_*`` and ``lbist-dr6_*`` tests cover the findings DR-5 and DR-6
-of *Design review*.
+of *Design review*, and ``lbist-stale_final_compare`` covers DR-27.
 
 .. list-table::
    :header-rows: 1
@@ -495,6 +495,15 @@ of *Design review*.
        the window closes, and the run aborts with cause ALARM. The capture
        start cleared in the cycle of its request stops the session until the
        watchdog aborts it, with the alarm low.
+   * - ``lbist-stale_final_compare``
+     - the sequencer's ``final_equal_valid_r`` forced high for one edge
+       between the seed load and the final compare of a session that the
+       model fails: the first session after a core reset (in a load), the
+       second session of a run whose first session passes (in the flush),
+       and a session run again after a passing run, with a defect added
+       (in its first load). The session must never read PASS. It reads FAIL
+       with cause MISMATCH, or FAIL with cause ALARM if the alarm is set,
+       and ``o_fault`` is high.
    * - ``lbist-refused``, ``lbist-ate_en_during_run``
      - a start while the tester owns the path, and CTRL.ATE_EN written during
        a run (refused flag, no ownership until the request is withdrawn)
@@ -1352,7 +1361,10 @@ A run of the same campaign before the final compare of the sequencer was
 cleared at every seed load had 8 further misses, all on a defective CUT: a
 flip of ``final_equal_valid_r`` decided the session from the compare of the
 previous session. The sequencer now reads "not equal" until the session's own
-compare, so such a flip reports FAIL.
+compare, so such a flip reports FAIL. ``lbist-stale_final_compare`` forces
+the flag in three fixed places of such runs. On a copy of the RTL without the
+clearing at the seed load, its second case reads PASS and the test fails. When
+the reset value also reads "equal", as it did before, its first case fails.
 
 The CUT captures once per capture window whatever the number of pulses, as the
 LBIST session model does, so the pulse count is the only trace of a split or
