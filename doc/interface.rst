@@ -135,7 +135,7 @@ Top-level ports
      - out
      - 128
      - ``i_clk``
-     - scan-in of chain ``c`` on bit ``c``, registered
+     - scan-in of chain ``c`` on bit ``c``, selected between two registered slices by the owner register
    * - ``i_chain_so``
      - in
      - 128
