@@ -50,7 +50,7 @@ tables-check:
 	$(PYTHON) scripts/gen_tables.py --check
 
 regs-check:
-	$(PYTHON) scripts/check_regs.py
+	$(PYTHON) scripts/check_regs.py --slang $(SLANG)
 
 clean:
 	rm -rf $(BUILD)

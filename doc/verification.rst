@@ -74,8 +74,13 @@ a re-run against a checkpoint table.
      - the compressor on ATPG-like sets, with an independent check of the
        rate rule on every stream and the decoded loads read back
    * - ``tables-check``, ``regs-check``
-     - the constant tables match their generator, and the register header
-       matches the package
+     - the constant tables match their generator. Every define of the
+       register header matches the RTL as slang elaborates it (package
+       constants and codes, the STATUS layout, and the fields of the TAP data
+       registers, the CONFIG registers and the LBIST register file as each
+       module slices its write data and builds its read data). A define
+       without an RTL value fails the check unless the script lists it as an
+       exception with its reason.
 
 Unit testbenches
 ----------------

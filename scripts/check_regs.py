@@ -1,20 +1,23 @@
 #!/usr/bin/env python3
-# Register header against the package
-"""Checks that include/sc_regs.h agrees with the packages and the specification.
+# Register header against the RTL
 
-Every constant that the header and rtl/sc_pkg.sv both define (instruction
-codes, register addresses, register lengths, stream nibbles, control opcodes,
-reset and version values) must have the same value. The LBIST register map of
-the header is compared with rtl/sc_lbist_pkg.sv (word addresses, descriptor
-layout, field positions, codes, reset values) and with the register file and
-code tables of doc/interface.rst (word addresses and field positions by name,
-code values). A constant that one side lists and the other lacks is reported
-too. Exits 1 on any difference.
-"""
-
+import argparse
+import json
 import re
+import subprocess
 import sys
 from pathlib import Path
+
+RTL_LIST = "rtl/sc_top.f"
+PACKAGES = ("sc_pkg", "sc_lbist_pkg")
+
+# Register modules with their write data and the data they build for a read
+# or a capture
+MODULES = {
+    "sc_tap": ("dr_r", "dr_nxt"),
+    "sc_lpct_regs": ("i_req.wdata", "read_data"),
+    "sc_lbist_regs": ("access_wdata", "data"),
+}
 
 # Header name, package name
 PAIRS = {
@@ -81,7 +84,60 @@ STATUS_FIELDS = {
     "SC_ST_SIGNATURE": "signature",
 }
 
-WIDTHS = {"count_t": 16, "logic": 1}
+# Register fields: header name, what the define gives, module, local
+# constant, the signal that the module's write data feeds and the one that it
+# places in its read data. A shift is the lowest bit of the field, a width its
+# right-aligned mask, a mask the mask in place and a bit the position of a
+# one-bit field.
+FIELDS = [
+    ("SC_DR_IDCODE_BITS", "value", "sc_tap", "IDCODE_DR_WIDTH", None, None),
+    ("SC_ACC_WDATA_SHIFT", "shift", "sc_tap", None, "o_req.wdata", None),
+    ("SC_ACC_ADDR_SHIFT", "shift", "sc_tap", "ACCESS_ADDR_LSB", "o_req.addr", None),
+    ("SC_ACC_ADDR_MASK", "width", "sc_tap", None, "o_req.addr", None),
+    ("SC_ACC_WRITE_BIT", "bit", "sc_tap", "ACCESS_WRITE_BIT", "o_req.write", None),
+    ("SC_ACC_NOP_BIT", "bit", "sc_tap", "ACCESS_SKIP_BIT", "access_wanted", None),
+    ("SC_ACC_RDATA_SHIFT", "shift", "sc_tap", None, None, "rdata_r"),
+    ("SC_ACC_DONE_BIT", "bit", "sc_tap", None, None, "access_flags.done"),
+    ("SC_ACC_ERROR_BIT", "bit", "sc_tap", None, None, "access_flags.error"),
+    ("SC_ACC_READY_BIT", "bit", "sc_tap", None, None, "access_flags.core_ready"),
+    ("SC_ACC_DROPPED_BIT", "bit", "sc_tap", None, None, "access_flags.dropped"),
+    ("SC_CW_READY_BIT", "bit", "sc_tap", None, None, "cwdata_flags.core_ready"),
+    ("SC_CW_OWNED_BIT", "bit", "sc_tap", None, None, "cwdata_flags.owned"),
+    ("SC_CW_OVERRUN_BIT", "bit", "sc_tap", None, None, "cwdata_flags.overrun"),
+    ("SC_CW_FULL_BIT", "bit", "sc_tap", None, None, "cwdata_flags.fifo_full"),
+    ("SC_CTRL_ATE_EN", "bit", "sc_lpct_regs", "CTRL_ATE_EN", "ate_en_r", "ate_en_r"),
+    ("SC_CTRL_CHAN_EN", "bit", "sc_lpct_regs", "CTRL_CHAN_EN", "chan_en_r", "chan_en_r"),
+    ("SC_CTRL_DIAG_EN", "bit", "sc_lpct_regs", "CTRL_DIAG_EN", "diag_en_r", "diag_en_r"),
+    ("SC_CTRL_CLEAR", "bit", "sc_lpct_regs", "CTRL_CLEAR", "clear_r", None),
+    ("SC_CHAIN_LEN_MASK", "mask", "sc_lpct_regs", None, "new_chain_len", "chain_len_r"),
+    ("SC_WARMUP_MASK", "mask", "sc_lpct_regs", None, "new_warmup", "warmup_r"),
+    ("SC_CAPTURE_FALL_SHIFT", "shift", "sc_lpct_regs", None, "new_capture.fall_settle",
+     "capture_r.fall_settle"),
+    ("SC_CAPTURE_FALL_MASK", "width", "sc_lpct_regs", None, "new_capture.fall_settle",
+     "capture_r.fall_settle"),
+    ("SC_CAPTURE_RISE_SHIFT", "shift", "sc_lpct_regs", None, "new_capture.rise_settle",
+     "capture_r.rise_settle"),
+    ("SC_CAPTURE_RISE_MASK", "width", "sc_lpct_regs", None, "new_capture.rise_settle",
+     "capture_r.rise_settle"),
+    ("SC_CAPTURE_DOUBLE", "bit", "sc_lpct_regs", None, "new_capture.double_pulse",
+     "capture_r.double_pulse"),
+    ("SC_DIAG_SEL0_SHIFT", "shift", "sc_lpct_regs", None, "sel0_r", "sel0_r"),
+    ("SC_DIAG_SEL1_SHIFT", "shift", "sc_lpct_regs", None, "sel1_r", "sel1_r"),
+    ("SC_DIAG_SEL_MASK", "width", "sc_lpct_regs", None, "sel0_r", "sel0_r"),
+    ("SC_DIAG_SEL_MASK", "width", "sc_lpct_regs", None, "sel1_r", "sel1_r"),
+    ("SC_LB_QUIESCE_TIMEOUT_MASK", "mask", "sc_lbist_regs", None, "quiesce_timeout_nxt",
+     "quiesce_timeout_r"),
+    ("SC_LB_TABLE_INDEX_MASK", "mask", "sc_lbist_regs", None, "index_nxt", "index_r"),
+    ("SC_LB_PATTERNS_MASK", "mask", "sc_lbist_regs", None, "patterns_nxt", "patterns_r"),
+    ("SC_LB_MASK_MASK", "mask", "sc_lbist_regs", None, "mask_nxt", "mask_r"),
+]
+
+# Defines that have no value in the RTL, each with its reason
+UNCOMPARED = {
+    "SC_REGS_H": "include guard",
+    "SC_LB_SESSION_WORD": "function-like macro over SC_LB_SESSION_BASE and SC_LB_SESSION_STRIDE",
+    "SC_LB_SESSION_OFFSET": "function-like macro, 4 x SC_LB_SESSION_WORD",
+}
 
 # LBIST registers: header name, package name, name in the specification
 LB_WORDS = [
@@ -116,37 +172,43 @@ LB_DESCRIPTOR = [
 ]
 
 # Fields: header name (a bit, or the stem of _SHIFT and _MASK), package
-# position, register and field in the specification (None where the
-# specification names no field)
+# position, register and field in the specification, then the signals of
+# sc_lbist_regs that the write data feeds and that the read data carries
 LB_FIELDS = [
-    ("SC_LB_CTRL_START", "LB_CTRL_START", "CTRL", "START"),
-    ("SC_LB_CTRL_STOP", "LB_CTRL_STOP", "CTRL", "STOP"),
-    ("SC_LB_CTRL_IRQ_EN", "LB_CTRL_IRQ_EN", "CTRL", "IRQ_EN"),
-    ("SC_LB_CTRL_DIAG_EN", "LB_CTRL_DIAG_EN", "CTRL", "DIAG_EN"),
-    ("SC_LB_CTRL_CLEAR", "LB_CTRL_CLEAR", "CTRL", "CLEAR"),
-    ("SC_LB_STATUS_BUSY", "LB_STATUS_BUSY", "STATUS", "BUSY"),
-    ("SC_LB_STATUS_DONE", "LB_STATUS_DONE", "STATUS", "DONE"),
-    ("SC_LB_STATUS_FAIL", "LB_STATUS_FAIL", "STATUS", "FAIL"),
-    ("SC_LB_STATUS_ABORTED", "LB_STATUS_ABORTED", "STATUS", "ABORTED"),
-    ("SC_LB_STATUS_ALARM", "LB_STATUS_ALARM", "STATUS", "ALARM"),
-    ("SC_LB_STATUS_RERUN", "LB_STATUS_RERUN", "STATUS", "RERUN"),
-    ("SC_LB_STATUS_SESSION", "LB_STATUS_SESSION", "STATUS", "SESSION"),
-    ("SC_LB_STATUS_STATE", "LB_STATUS_STATE", "STATUS", "STATE"),
-    ("SC_LB_IRQ_DONE", "LB_IRQ_DONE", "IRQ", "DONE"),
-    ("SC_LB_TIMING_FALL", "LB_TIMING_FALL", "TIMING", "FALL_SETTLE"),
-    ("SC_LB_TIMING_RISE", "LB_TIMING_RISE", "TIMING", "RISE_SETTLE"),
-    ("SC_LB_TIMING_RESET", "LB_TIMING_RESET_CYCLES", "TIMING", "RESET_CYCLES"),
-    ("SC_LB_TAG_SESSION", "LB_TAG_SESSION", "TABLE_TAG", "SESSION"),
-    ("SC_LB_TAG_VALID", "LB_TAG_VALID", "TABLE_TAG", "VALID"),
-    ("SC_LB_PROGRESS_PATTERNS", "LB_PROGRESS_PATTERNS", "PROGRESS", "PATTERNS"),
-    ("SC_LB_PROGRESS_WINDOW", "LB_PROGRESS_WINDOW", "PROGRESS", "WINDOW"),
-    ("SC_LB_MODE_LEN", "LB_MODE_LEN", "MODE", "L"),
-    ("SC_LB_MODE_DOUBLE", "LB_MODE_DOUBLE", "MODE", "DOUBLE"),
-    ("SC_LB_MODE_ENABLE", "LB_MODE_ENABLE", "MODE", "ENABLE"),
-    ("SC_LB_RESULT_RESULT", "LB_RESULT_RESULT", "RESULT", "RESULT"),
-    ("SC_LB_RESULT_CAUSE", "LB_RESULT_CAUSE", "RESULT", "CAUSE"),
-    ("SC_LB_RESULT_DIAG", "LB_RESULT_DIAG", "RESULT", "DIAG"),
-    ("SC_LB_RESULT_WINDOW", "LB_RESULT_WINDOW", "RESULT", "WINDOW"),
+    ("SC_LB_CTRL_START", "LB_CTRL_START", "CTRL", "START", "start_nxt", None),
+    ("SC_LB_CTRL_STOP", "LB_CTRL_STOP", "CTRL", "STOP", "stop_nxt", None),
+    ("SC_LB_CTRL_IRQ_EN", "LB_CTRL_IRQ_EN", "CTRL", "IRQ_EN", "irq_en_nxt", "irq_en_r"),
+    ("SC_LB_CTRL_DIAG_EN", "LB_CTRL_DIAG_EN", "CTRL", "DIAG_EN", "diag_en_nxt", "diag_en_r"),
+    ("SC_LB_CTRL_CLEAR", "LB_CTRL_CLEAR", "CTRL", "CLEAR", "clear_commit", None),
+    ("SC_LB_STATUS_BUSY", "LB_STATUS_BUSY", "STATUS", "BUSY", None, "i_busy"),
+    ("SC_LB_STATUS_DONE", "LB_STATUS_DONE", "STATUS", "DONE", None, "done_r"),
+    ("SC_LB_STATUS_FAIL", "LB_STATUS_FAIL", "STATUS", "FAIL", None, None),
+    ("SC_LB_STATUS_ABORTED", "LB_STATUS_ABORTED", "STATUS", "ABORTED", None, "stored_aborted"),
+    ("SC_LB_STATUS_ALARM", "LB_STATUS_ALARM", "STATUS", "ALARM", None, "i_alarm"),
+    ("SC_LB_STATUS_RERUN", "LB_STATUS_RERUN", "STATUS", "RERUN", None, "i_rerun"),
+    ("SC_LB_STATUS_SESSION", "LB_STATUS_SESSION", "STATUS", "SESSION", None, "i_session"),
+    ("SC_LB_STATUS_STATE", "LB_STATUS_STATE", "STATUS", "STATE", None, "i_state"),
+    ("SC_LB_IRQ_DONE", "LB_IRQ_DONE", "IRQ", "DONE", None, "irq_done_r"),
+    ("SC_LB_TIMING_FALL", "LB_TIMING_FALL", "TIMING", "FALL_SETTLE", "timing_nxt.fall_settle",
+     "timing_r.fall_settle"),
+    ("SC_LB_TIMING_RISE", "LB_TIMING_RISE", "TIMING", "RISE_SETTLE", "timing_nxt.rise_settle",
+     "timing_r.rise_settle"),
+    ("SC_LB_TIMING_RESET", "LB_TIMING_RESET_CYCLES", "TIMING", "RESET_CYCLES",
+     "timing_nxt.reset_cycles", "timing_r.reset_cycles"),
+    ("SC_LB_TAG_SESSION", "LB_TAG_SESSION", "TABLE_TAG", "SESSION", "tag_session_nxt",
+     "tag_session_r"),
+    ("SC_LB_TAG_VALID", "LB_TAG_VALID", "TABLE_TAG", "VALID", "tag_valid_nxt", "tag_valid_r"),
+    ("SC_LB_PROGRESS_PATTERNS", "LB_PROGRESS_PATTERNS", "PROGRESS", "PATTERNS", None,
+     "i_progress_patterns"),
+    ("SC_LB_PROGRESS_WINDOW", "LB_PROGRESS_WINDOW", "PROGRESS", "WINDOW", None,
+     "i_progress_window"),
+    ("SC_LB_MODE_LEN", "LB_MODE_LEN", "MODE", "L", "length_nxt", "length_r"),
+    ("SC_LB_MODE_DOUBLE", "LB_MODE_DOUBLE", "MODE", "DOUBLE", "double_nxt", "double_r"),
+    ("SC_LB_MODE_ENABLE", "LB_MODE_ENABLE", "MODE", "ENABLE", "enable_nxt", "enable_r"),
+    ("SC_LB_RESULT_RESULT", "LB_RESULT_RESULT", "RESULT", "RESULT", None, "report.result"),
+    ("SC_LB_RESULT_CAUSE", "LB_RESULT_CAUSE", "RESULT", "CAUSE", None, "report.cause"),
+    ("SC_LB_RESULT_DIAG", "LB_RESULT_DIAG", "RESULT", "DIAG", None, "report.diag"),
+    ("SC_LB_RESULT_WINDOW", "LB_RESULT_WINDOW", "RESULT", "WINDOW", None, "report.window"),
 ]
 
 # Other LBIST constants: header name, package name
@@ -166,65 +228,370 @@ LB_PAIRS = {
 LB_CODES = [("SC_LB_RES_", "RES_", "RESULT"), ("SC_LB_CAUSE_", "CAUSE_", "CAUSE"),
             ("SC_LB_DIAG_", "DIAG_", "DIAG"), ("SC_LB_ST_", "LB_ST_", None)]
 
+INTEGER_WIDTHS = {"byte": 8, "shortint": 16, "int": 32, "integer": 32, "longint": 64}
+
 
 def sv_number(text):
     text = text.strip().replace("_", "")
-    match = re.fullmatch(r"(\d+)?'([hdb])([0-9a-fA-F]+)", text)
+    match = re.fullmatch(r"(\d+)?'s?([hdbo])([0-9a-fA-F]+)", text)
     if match:
-        return int(match.group(3), {"h": 16, "d": 10, "b": 2}[match.group(2)])
+        return int(match.group(3), {"h": 16, "d": 10, "b": 2, "o": 8}[match.group(2)])
     return int(text, 0)
 
 
-def package_constants(text):
-    values = {}
-    for match in re.finditer(r"localparam\s+[^=;]*?\b(\w+)\s*=\s*([^;]+);", text):
-        try:
-            values[match.group(1)] = sv_number(match.group(2))
-        except ValueError:
-            pass
-    for match in re.finditer(r"(\w+)\s*=\s*(\d+'[hdb][0-9a-fA-F_]+)\s*[,}]", text):
-        values.setdefault(match.group(1), sv_number(match.group(2)))
-    return values
-
-
-def status_offsets(text):
-    end = text.find("} status_t;")
-    start = text.rfind("typedef struct packed {", 0, end)
-    body = re.search(r"\{(.*)", text[start:end], re.S) if end > 0 and start >= 0 else None
-    if not body:
-        sys.exit("FAIL: status_t not found in the package")
-    fields = []
-    for line in body.group(1).splitlines():
-        line = line.strip().rstrip(";")
-        if not line:
-            continue
-        match = re.fullmatch(r"(\w+)(?:\s*\[([^:]+):0\])?\s+(\w+)", line)
+def parse_header(text):
+    """Every define of the header, the values of the constant ones, and the
+    positions of those written as (1u << n)."""
+    names, values, positions, errors = [], {}, {}, []
+    for line in text.splitlines():
+        match = re.match(r"\s*#\s*define\s+(\w+)(\([^)]*\))?(.*)$", line)
         if not match:
-            sys.exit(f"FAIL: unparsed status field '{line}'")
-        kind, msb, name = match.groups()
-        if msb is not None:
-            msb = msb.replace("MISR_WIDTH-1", "63")
-            width = int(eval(msb, {}, {})) + 1
+            continue
+        name, arguments, body = match.groups()
+        if name in names:
+            errors.append(f"  differ  {name} is defined twice in the header")
+        names.append(name)
+        body = re.sub(r"/\*.*?\*/|//.*", "", body).strip()
+        if arguments or not body:
+            continue
+        number = re.fullmatch(r"\(?\s*(0[xX][0-9a-fA-F]+|\d+)[uU]?\s*\)?", body)
+        shift = re.fullmatch(r"\(\s*1[uU]?\s*<<\s*(\d+)\s*\)", body)
+        if number:
+            values[name] = int(number.group(1), 0)
+        elif shift:
+            positions[name] = int(shift.group(1))
+            values[name] = 1 << positions[name]
         else:
-            width = WIDTHS.get(kind)
-            if width is None:
-                sys.exit(f"FAIL: unknown width of status field type {kind}")
-        fields.append((name, width))
-    offsets = {}
-    position = 0
-    for name, width in reversed(fields):
-        offsets[name] = position
-        position += width
-    return offsets, position
+            errors.append(f"  unparsed define {name} {body}")
+    return names, values, positions, errors
 
 
-def header_constants(text):
-    values = {}
-    for match in re.finditer(r"#define\s+(\w+)\s+\(?([0-9xXa-fA-F]+)u?\)?", text):
-        values[match.group(1)] = int(match.group(2).rstrip("uU"), 0)
-    for match in re.finditer(r"#define\s+(\w+)\s+\(\s*1u\s*<<\s*(\d+)\s*\)", text):
-        values[match.group(1)] = 1 << int(match.group(2))
-    return values
+def run_slang(slang):
+    """Elaborate the register modules and return slang's AST."""
+    command = [slang, "-q", "--ast-json", "-", "--ast-json-detailed-types", "-f", RTL_LIST]
+    for module in MODULES:
+        command += ["--top", module]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=300)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        sys.exit(f"FAIL: slang did not run: {error}")
+    if result.returncode != 0:
+        sys.exit(f"FAIL: slang failed on the RTL\n{result.stderr}{result.stdout}")
+    return json.loads(result.stdout)
+
+
+def nodes(tree):
+    if isinstance(tree, dict):
+        yield tree
+        for value in tree.values():
+            yield from nodes(value)
+    elif isinstance(tree, list):
+        for value in tree:
+            yield from nodes(value)
+
+
+def symbol_name(reference):
+    # References carry the symbol's address before its name
+    return reference.split(" ", 1)[-1].split("::")[-1]
+
+
+class Design:
+    """Constants, struct layouts and register slices of the elaborated RTL."""
+
+    def __init__(self, ast):
+        self.by_address = {node["addr"]: node for node in nodes(ast) if "addr" in node}
+        self.constants = {}
+        self.types = {}
+        self.writes = {}
+        self.reads = {}
+        found = set()
+        for member in nodes(ast["design"]):
+            kind = member.get("kind")
+            if kind == "Package" and member["name"] in PACKAGES:
+                self.collect_package(member)
+                found.add(member["name"])
+            elif kind == "Instance" and member["name"] in MODULES:
+                self.collect_module(member["name"], member["body"])
+                found.add(member["name"])
+        for name in list(PACKAGES) + list(MODULES):
+            if name not in found:
+                sys.exit(f"FAIL: {name} not found in the AST")
+
+    def collect_package(self, package):
+        for node in nodes(package["members"]):
+            if node.get("kind") in ("Parameter", "EnumValue") and "value" in node:
+                value = self.value(node["value"])
+                if self.constants.get(node["name"], value) != value:
+                    sys.exit(f"FAIL: {node['name']} has two values in the packages")
+                self.constants[node["name"]] = value
+            elif node.get("kind") == "TypeAlias":
+                self.types[node["name"]] = node["target"]
+
+    def collect_module(self, module, body):
+        for node in body["members"]:
+            if node.get("kind") == "Parameter" and "value" in node:
+                self.constants[f"{module}.{node['name']}"] = self.value(node["value"])
+            elif node.get("kind") == "TypeAlias":
+                self.types[f"{module}.{node['name']}"] = node["target"]
+        write_bus, read_bus = MODULES[module]
+        writes, reads = {}, {}
+        for node in nodes(body):
+            if node.get("kind") != "Assignment":
+                continue
+            self.collect_write(node, write_bus, writes)
+            self.collect_read(node, read_bus, reads)
+        self.writes[module] = writes
+        self.reads[module] = reads
+
+    @staticmethod
+    def value(text):
+        try:
+            return sv_number(text)
+        except ValueError:
+            return None
+
+    def width(self, kind):
+        """Width in bits of a type from the detailed AST."""
+        if isinstance(kind, str):
+            if kind in INTEGER_WIDTHS or kind in ("logic", "bit", "reg"):
+                return INTEGER_WIDTHS.get(kind, 1)
+            address = kind.split(" ", 1)[0]
+            if address.isdigit() and int(address) in self.by_address:
+                return self.width(self.by_address[int(address)])
+            sys.exit(f"FAIL: unknown type {kind}")
+        name = kind.get("kind")
+        if name == "ScalarType":
+            return 1
+        if name == "PredefinedIntegerType":
+            return INTEGER_WIDTHS[kind["name"]]
+        if name == "PackedArrayType":
+            high, low = (int(bound) for bound in kind["range"].strip("[]").split(":"))
+            return (abs(high - low) + 1) * self.width(kind["elementType"])
+        if name in ("PackedStructType", "PackedUnionType"):
+            widths = [self.width(field["type"]) for field in kind["members"]]
+            return sum(widths) if name == "PackedStructType" else max(widths)
+        if name == "EnumType":
+            return self.width(kind["baseType"])
+        if name == "TypeAlias":
+            return self.width(kind["target"])
+        sys.exit(f"FAIL: no width for type {name}")
+
+    def struct_fields(self, kind):
+        """Fields of a packed struct type as (name, lowest bit, width, type)."""
+        while True:
+            if isinstance(kind, str):
+                address = kind.split(" ", 1)[0]
+                if not (address.isdigit() and int(address) in self.by_address):
+                    return []
+                kind = self.by_address[int(address)]
+            elif kind.get("kind") == "TypeAlias":
+                kind = kind["target"]
+            else:
+                break
+        if kind.get("kind") != "PackedStructType":
+            return []
+        return [(field["name"], field["bitOffset"], self.width(field["type"]), field["type"])
+                for field in kind["members"]]
+
+    def layout(self, type_name):
+        """Field positions and total width of a named packed struct."""
+        kind = self.types.get(type_name)
+        if kind is None:
+            sys.exit(f"FAIL: type {type_name} not found in the AST")
+        fields = {name: (low, width) for name, low, width, _ in self.struct_fields(kind)}
+        return fields, self.width(kind)
+
+    def render(self, expr):
+        """Name of a signal, struct member or array element, or None."""
+        kind = expr.get("kind")
+        if kind == "NamedValue":
+            return symbol_name(expr["symbol"])
+        if kind == "Conversion":
+            return self.render(expr["operand"])
+        if kind == "MemberAccess":
+            base = self.render(expr["value"])
+            return base and f"{base}.{symbol_name(expr['member'])}"
+        if kind == "ElementSelect":
+            # Arrays of registers, one element a session, go by the array's name
+            base = self.render(expr["value"])
+            index = self.constant(expr["selector"])
+            return base if index is None or base is None else f"{base}[{index}]"
+        return None
+
+    def constant(self, expr):
+        text = expr.get("constant")
+        return None if text is None else self.value(text)
+
+    def select(self, expr, bus):
+        """Bits (lowest, width) that expr takes of bus: None if expr does not
+        read bus, 'unknown' where the select is not constant."""
+        kind = expr.get("kind")
+        if kind in ("ElementSelect", "RangeSelect") and self.render(expr["value"]) == bus:
+            if kind == "ElementSelect":
+                index = self.constant(expr["selector"])
+                return "unknown" if index is None else (index, 1)
+            left, right = self.constant(expr["left"]), self.constant(expr["right"])
+            if left is None or right is None:
+                return "unknown"
+            mode = expr["selectionKind"]
+            if mode == "IndexedUp":
+                return (left, right)
+            if mode == "IndexedDown":
+                return (left - right + 1, right)
+            return (min(left, right), abs(left - right) + 1)
+        if kind in ("NamedValue", "MemberAccess") and self.render(expr) == bus:
+            return (0, self.width(expr["type"]))
+        return None
+
+    def bus_reads(self, expr, bus):
+        """Every select of bus inside expr."""
+        found = self.select(expr, bus)
+        if found is not None:
+            return [found]
+        selects = []
+        for key, value in expr.items():
+            if key == "type":
+                continue
+            for child in value if isinstance(value, list) else [value]:
+                if isinstance(child, dict):
+                    selects += self.bus_reads(child, bus)
+        return selects
+
+    def collect_write(self, node, bus, writes):
+        target = self.render(node["left"])
+        if target is None:
+            return
+        right = node["right"]
+        if right.get("kind") == "StructuredAssignmentPattern":
+            sources = [(f"{target}.{symbol_name(setter['member'])}", setter["expr"])
+                       for setter in right.get("memberSetters", [])]
+        else:
+            sources = [(target, right)]
+        for name, expr in sources:
+            selects = self.bus_reads(expr, bus)
+            if selects:
+                writes.setdefault(name, set()).update(selects)
+
+    def collect_read(self, node, bus, reads):
+        place = self.select(node["left"], bus)
+        if place is None:
+            return
+        if place == "unknown":
+            reads.setdefault("?", set()).add("unknown")
+            return
+        self.place(node["right"], place[0], place[1], reads)
+
+    def place(self, expr, low, width, reads):
+        """Record where expr and its struct fields land in the read data."""
+        while expr.get("kind") == "Conversion":
+            expr = expr["operand"]
+        if expr.get("kind") == "Concatenation":
+            position = low
+            for operand in reversed(expr["operands"]):
+                operand_width = self.width(operand["type"])
+                self.place(operand, position, operand_width, reads)
+                position += operand_width
+            return
+        name = self.render(expr)
+        if name is None:
+            return
+        self.place_named(name, expr["type"], low, min(width, self.width(expr["type"])), reads)
+
+    def place_named(self, name, kind, low, width, reads):
+        reads.setdefault(name, set()).add((low, width))
+        for field, offset, field_width, field_type in self.struct_fields(kind):
+            if offset < width:
+                self.place_named(f"{name}.{field}", field_type, low + offset,
+                                 min(field_width, width - offset), reads)
+
+
+class Checker:
+    def __init__(self, names, values, positions):
+        self.names = names
+        self.values = values
+        self.positions = positions
+        self.compared = set()
+        self.errors = 0
+
+    def fail(self, text):
+        print(text)
+        self.errors += 1
+
+    def compare(self, name, value, rtl, spec=(), label=""):
+        """Compare a header value with its RTL sources, and with the
+        specification where it names the value."""
+        self.compared.add(name)
+        if value is None:
+            self.fail(f"  missing {name} in the header")
+            return
+        good = True
+        for source, expected in list(rtl) + list(spec):
+            if expected is None:
+                self.fail(f"  missing {name} in the {source}")
+                good = False
+            elif isinstance(expected, str):
+                self.fail(f"  differ  {name}: {expected}")
+                good = False
+            elif expected != value:
+                self.fail(f"  differ  {name} = {value:#x}, {source} {expected:#x}")
+                good = False
+        if good:
+            sources = ", ".join(source for source, _ in list(rtl) + list(spec))
+            print(f"  ok      {name} = {value:#x} ({label or sources})")
+
+    def field_value(self, name, kind):
+        """What the header says, in the terms of the given kind of define."""
+        if kind == "bit":
+            return self.positions.get(name, self.values.get(name))
+        return self.values.get(name)
+
+
+def slice_of(design, module, path, signal):
+    """The one (lowest bit, width) of signal in a register path, or a reason."""
+    table = (design.writes if path == "write" else design.reads)[module]
+    found = table.get(signal)
+    if not found:
+        return f"no {path} slice of {signal} found in {module}"
+    if "unknown" in found or "unknown" in table.get("?", ()):
+        return f"{module} selects {signal} in its {path} data at a non-constant position"
+    if len(found) != 1:
+        return f"{signal} takes several slices of the {path} data in {module}: {sorted(found)}"
+    return next(iter(found))
+
+
+def expect(kind, field):
+    """What a define of the given kind must be for a field (lowest bit, width)."""
+    if isinstance(field, str):
+        return field
+    low, width = field
+    if kind == "shift":
+        return low
+    if kind == "width":
+        return (1 << width) - 1
+    if kind == "mask":
+        return ((1 << width) - 1) << low
+    if width != 1:
+        return f"one-bit field is {width} bits wide in the RTL"
+    return low
+
+
+def slice_sources(design, module, kind, write, read):
+    sources = []
+    for path, signal in (("write", write), ("read", read)):
+        if signal is not None:
+            field = slice_of(design, module, path, signal)
+            sources.append((f"{module} {path} {signal}", expect(kind, field)))
+    return sources
+
+
+def check_fields(check, design):
+    print("check_regs: TAP data register, CONFIG and LBIST word fields")
+    for name, kind, module, constant, write, read in FIELDS:
+        rtl = []
+        if constant is not None:
+            rtl.append((f"{module}.{constant}", design.constants.get(f"{module}.{constant}")))
+        rtl += slice_sources(design, module, kind, write, read)
+        check.compare(name, check.field_value(name, kind), rtl)
 
 
 def spec_section(text, title):
@@ -286,143 +653,130 @@ def spec_codes(text):
     return codes
 
 
-def check_lbist(hdr, shared, lbist_text, spec_text):
-    """LBIST register map against sc_lbist_pkg.sv and the specification."""
-    errors = 0
-    pkg = dict(shared)
-    pkg.update(package_constants(lbist_text))
-    for match in re.finditer(r"localparam\s+logic\s*\[(\w+)-1:0\]\s*(\w+)\s*=\s*'1;", lbist_text):
-        if match.group(1) in pkg:
-            pkg[match.group(2)] = (1 << pkg[match.group(1)]) - 1
+def check_lbist(check, design, spec_text):
+    """LBIST register map against the RTL and the specification."""
+    hdr = check.values
+    pkg = design.constants
     words, descriptor, base, fields = spec_register_map(spec_text)
     codes = spec_codes(spec_text)
-
-    def compare(label, name, value, sources):
-        nonlocal errors
-        if value is None:
-            print(f"  missing {name} in the header")
-            errors += 1
-            return
-        for source, expected in sources:
-            if expected is None:
-                print(f"  missing {name} in the {source}")
-                errors += 1
-            elif expected != value:
-                print(f"  differ  {name} = {value:#x}, {source} {expected:#x}")
-                errors += 1
-        if all(expected == value for _, expected in sources):
-            print(f"  ok      {name} = {value:#x} ({label})")
+    word_lsb = pkg.get("sc_lbist_regs.WORD_LSB")
 
     print("check_regs: LBIST word addresses and byte offsets")
     for hname, pname, sname in LB_WORDS:
-        compare("package, specification", hname, hdr.get(hname),
-                [("package", pkg.get(pname)), ("specification", words.get(sname))])
-        offset = hdr.get(hname + "_OFFSET")
-        word = hdr.get(hname)
-        compare("4 x word", hname + "_OFFSET", offset,
-                [("word address x 4", None if word is None else 4 * word)])
+        check.compare(hname, hdr.get(hname), [("package", pkg.get(pname))],
+                      [("specification", words.get(sname))])
+        offset = None
+        if pkg.get(pname) is not None and word_lsb is not None:
+            offset = pkg[pname] << word_lsb
+        check.compare(hname + "_OFFSET", hdr.get(hname + "_OFFSET"),
+                      [("package word << sc_lbist_regs.WORD_LSB", offset)])
 
     print("check_regs: LBIST session descriptors")
-    compare("package, specification", "SC_LB_SESSION_BASE", hdr.get("SC_LB_SESSION_BASE"),
-            [("package", pkg.get("LB_SESSION_BASE")), ("specification", base)])
+    check.compare("SC_LB_SESSION_BASE", hdr.get("SC_LB_SESSION_BASE"),
+                  [("package", pkg.get("LB_SESSION_BASE"))], [("specification", base)])
     for hname, pname, sname in LB_DESCRIPTOR:
-        compare("package, specification", hname, hdr.get(hname),
-                [("package", pkg.get(pname)), ("specification", descriptor.get(sname))])
+        check.compare(hname, hdr.get(hname), [("package", pkg.get(pname))],
+                      [("specification", descriptor.get(sname))])
     for hname, pname in LB_PAIRS.items():
-        compare("package", hname, hdr.get(hname), [("package", pkg.get(pname))])
+        check.compare(hname, hdr.get(hname), [("package", pkg.get(pname))])
     timing = None
-    if all(name in pkg for name in ("LB_SETTLE_RESET", "RESET_CYCLES_RESET", "LB_TIMING_FALL",
-                                    "LB_TIMING_RISE", "LB_TIMING_RESET_CYCLES")):
+    if all(pkg.get(name) is not None for name in ("LB_SETTLE_RESET", "RESET_CYCLES_RESET",
+                                                  "LB_TIMING_FALL", "LB_TIMING_RISE",
+                                                  "LB_TIMING_RESET_CYCLES")):
         timing = (pkg["LB_SETTLE_RESET"] << pkg["LB_TIMING_FALL"]
                   | pkg["LB_SETTLE_RESET"] << pkg["LB_TIMING_RISE"]
                   | pkg["RESET_CYCLES_RESET"] << pkg["LB_TIMING_RESET_CYCLES"])
-    compare("package", "SC_LB_TIMING_RESET_VALUE", hdr.get("SC_LB_TIMING_RESET_VALUE"),
-            [("package reset fields", timing)])
+    check.compare("SC_LB_TIMING_RESET_VALUE", hdr.get("SC_LB_TIMING_RESET_VALUE"),
+                  [("package reset fields", timing)])
 
     print("check_regs: LBIST register fields")
-    for hname, pname, register, field in LB_FIELDS:
+    for hname, pname, register, field, write, read in LB_FIELDS:
         spec_field = fields.get(register, {}).get(field)
         if hname in hdr:
-            value = hdr[hname]
-            position = value.bit_length() - 1 if value and value & (value - 1) == 0 else None
-            sources = [("package", pkg.get(pname))]
-            if spec_field is None or spec_field[1] != 1:
-                print(f"  differ  {hname} is one bit, the specification gives {spec_field}")
-                errors += 1
+            if spec_field is not None and spec_field[1] != 1:
+                check.fail(f"  differ  {hname} is one bit, the specification gives {spec_field}")
                 continue
-            sources.append(("specification", spec_field[0]))
-            compare("bit position", hname, position, sources)
+            rtl = [("package", pkg.get(pname))]
+            rtl += slice_sources(design, "sc_lbist_regs", "bit", write, read)
+            check.compare(hname, check.field_value(hname, "bit"), rtl,
+                          [("specification", spec_field and spec_field[0])])
         else:
-            shift = hdr.get(hname + "_SHIFT")
-            mask = hdr.get(hname + "_MASK")
-            if spec_field is None:
-                print(f"  missing {register}.{field} in the specification")
-                errors += 1
-                continue
-            compare("shift", hname + "_SHIFT", shift,
-                    [("package", pkg.get(pname)), ("specification", spec_field[0])])
-            compare("mask", hname + "_MASK", mask, [("specification", (1 << spec_field[1]) - 1)])
+            rtl = [("package", pkg.get(pname))]
+            rtl += slice_sources(design, "sc_lbist_regs", "shift", write, read)
+            check.compare(hname + "_SHIFT", hdr.get(hname + "_SHIFT"), rtl,
+                          [("specification", spec_field and spec_field[0])])
+            rtl = slice_sources(design, "sc_lbist_regs", "width", write, read)
+            check.compare(hname + "_MASK", hdr.get(hname + "_MASK"), rtl,
+                          [("specification", spec_field and (1 << spec_field[1]) - 1)])
 
     print("check_regs: LBIST codes")
     for hprefix, pprefix, row in LB_CODES:
         names = [name for name in hdr if name.startswith(hprefix)]
         if not names:
-            print(f"  missing {hprefix}* in the header")
-            errors += 1
+            check.fail(f"  missing {hprefix}* in the header")
         for hname in names:
             code = hname[len(hprefix):]
-            sources = [("package", pkg.get(pprefix + code))]
+            spec = []
             if row is not None:
-                sources.append(("specification", codes.get(row, {}).get(code)))
-            compare("code", hname, hdr[hname], sources)
+                spec.append(("specification", codes.get(row, {}).get(code)))
+            check.compare(hname, hdr[hname], [("package", pkg.get(pprefix + code))], spec)
         listed = {name[len(pprefix):] for name in pkg if name.startswith(pprefix)}
         for code in sorted(listed - {name[len(hprefix):] for name in names}):
-            print(f"  missing {hprefix}{code} in the header")
-            errors += 1
-    return errors
+            check.fail(f"  missing {hprefix}{code} in the header")
+
+
+def check_coverage(check):
+    """Every define must have been compared with the RTL or be excepted."""
+    print("check_regs: defines without an RTL value")
+    for name in check.names:
+        if name in check.compared:
+            continue
+        if name in UNCOMPARED:
+            print(f"  excepted {name}: {UNCOMPARED[name]}")
+        else:
+            check.fail(f"  missing {name} is compared with nothing in the RTL")
+    for name, reason in UNCOMPARED.items():
+        if name not in check.names or name in check.compared:
+            check.fail(f"  stale   exception {name} ({reason})")
 
 
 def main():
-    package = Path("rtl/sc_pkg.sv").read_text()
-    lbist_package = Path("rtl/sc_lbist_pkg.sv").read_text()
-    spec = Path("doc/interface.rst").read_text()
-    header = Path("include/sc_regs.h").read_text()
-    pkg = package_constants(package)
-    hdr = header_constants(header)
-    errors = 0
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--header", default="include/sc_regs.h")
+    parser.add_argument("--spec", default="doc/interface.rst")
+    parser.add_argument("--slang", default="slang")
+    args = parser.parse_args()
+
+    print(f"check_regs: elaborating {', '.join(MODULES)} with {args.slang}")
+    design = Design(run_slang(args.slang))
+    names, values, positions, parse_errors = parse_header(Path(args.header).read_text())
+    check = Checker(names, values, positions)
+    print(f"check_regs: {len(names)} defines in {args.header}")
+    for line in parse_errors:
+        check.fail(line)
+    pkg = design.constants
 
     print("check_regs: constants")
     for hname, pname in PAIRS.items():
-        if hname not in hdr or pname not in pkg:
-            print(f"  missing {hname if hname not in hdr else pname}")
-            errors += 1
-        elif hdr[hname] != pkg[pname]:
-            print(f"  differ  {hname} = {hdr[hname]:#x}, {pname} = {pkg[pname]:#x}")
-            errors += 1
-        else:
-            print(f"  ok      {hname} = {hdr[hname]:#x}")
+        check.compare(hname, values.get(hname), [("package", pkg.get(pname))])
 
     print("check_regs: STATUS bit positions")
-    offsets, total = status_offsets(package)
-    if total != hdr.get("SC_DR_STATUS_BITS"):
-        print(f"  differ  status_t is {total} bits")
-        errors += 1
+    offsets, total = design.layout("status_t")
+    check.compare("SC_DR_STATUS_BITS", values.get("SC_DR_STATUS_BITS"),
+                  [("package", pkg.get("STATUS_DR_WIDTH")), ("status_t width", total)])
     for hname, field in STATUS_FIELDS.items():
-        if hname not in hdr or field not in offsets:
-            print(f"  missing {hname} or {field}")
-            errors += 1
-        elif hdr[hname] != offsets[field]:
-            print(f"  differ  {hname} = {hdr[hname]}, {field} at {offsets[field]}")
-            errors += 1
-        else:
-            print(f"  ok      {hname} = {hdr[hname]}")
+        position = offsets[field][0] if field in offsets else None
+        check.compare(hname, values.get(hname), [(f"status_t.{field}", position)])
 
-    errors += check_lbist(hdr, pkg, lbist_package, spec)
+    check_fields(check, design)
+    check_lbist(check, design, Path(args.spec).read_text())
+    check_coverage(check)
 
-    if errors:
-        print(f"check_regs: {errors} differences")
+    if check.errors:
+        print(f"check_regs: {check.errors} differences")
         return 1
-    print("check_regs: header matches the packages and the specification")
+    print(f"check_regs: all {len(check.compared)} compared defines match the RTL, "
+          f"{len(UNCOMPARED)} excepted")
     return 0
 
 
