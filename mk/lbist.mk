@@ -3,7 +3,7 @@
 
 LBIST_DIR := $(BUILD)/lbist
 LBIST_TB_F := dv/tb_lbist/files.f
-LBIST_TB_SRC := $(shell cat $(LBIST_TB_F))
+LBIST_TB_SRC := $(shell cat $(LBIST_TB_F)) $(TB_TOP_HEADERS)
 LBIST_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
 	dv/model/sc_compress.c dv/model/sc_rate_check.c dv/model/sc_lbist_model.c
 LBIST_TEST_TIMEOUT ?= 600
@@ -29,7 +29,7 @@ lbist-build: $(LBIST_DIR)/sim
 $(LBIST_DIR)/sim: $(RTL_FILES) $(LBIST_TB_SRC) $(TOP_BINDS) $(LBIST_MODEL_C) $(wildcard dv/model/*.h)
 	@echo "== lbist: build testbench"
 	@mkdir -p $(LBIST_DIR)
-	$(VERILATOR) $(SIM_FLAGS) -Irtl -Idv/tb -Idv/model -f $(RTL_F) -f $(LBIST_TB_F) \
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -Idv/tb -Idv/common -Idv/model -f $(RTL_F) -f $(LBIST_TB_F) \
 		$(TOP_BINDS) $(LBIST_MODEL_C) -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
 		--top-module tb_lbist -Mdir $(LBIST_DIR) -o sim > $(LBIST_DIR)/build.log 2>&1 || \
 		{ tail -40 $(LBIST_DIR)/build.log; exit 1; }

@@ -6,7 +6,7 @@ TOP_DIR := $(BUILD)/top
 TOP_TB_F := dv/tb/files.f
 TOP_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
 	dv/model/sc_compress.c dv/model/sc_rate_check.c
-TOP_TB_SRC := $(shell cat $(TOP_TB_F))
+TOP_TB_SRC := $(shell cat $(TOP_TB_F)) $(TB_TOP_HEADERS)
 # Bind modules added to every build of sc_top, empty except in coverage builds
 TOP_BINDS ?=
 
@@ -31,7 +31,7 @@ define TOP_BUILD
 $(TOP_DIR)/$(1)/sim: $(RTL_FILES) $(TOP_TB_SRC) $(TOP_BINDS) $(TOP_MODEL_C) $(wildcard dv/model/*.h)
 	@echo "== top build $(1)"
 	@mkdir -p $(TOP_DIR)/$(1)
-	$(VERILATOR) $(SIM_FLAGS) -Irtl -Idv/tb -Idv/model -f $(RTL_F) -f $(TOP_TB_F) \
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -Idv/tb -Idv/common -Idv/model -f $(RTL_F) -f $(TOP_TB_F) \
 		$(TOP_BINDS) $(TOP_MODEL_C) -CFLAGS "-O2 -I$(CURDIR)/dv/model" -GLONG_CHAINS=$(2) \
 		--top-module tb_top -Mdir $(TOP_DIR)/$(1) -o sim > $(TOP_DIR)/$(1)/build.log 2>&1 || \
 		{ tail -40 $(TOP_DIR)/$(1)/build.log; exit 1; }

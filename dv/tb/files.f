@@ -1,5 +1,5 @@
 dv/model/sc_model_pkg.sv
-dv/tb/sc_tb_if.sv
+dv/common/sc_top_if.sv
 dv/tb/sc_tb_pkg.sv
 dv/tb/sc_tb_lbist_regs_pkg.sv
 dv/tb/sc_tap_bfm_pkg.sv

@@ -7,12 +7,12 @@ package sc_tap_bfm_pkg;
     localparam int unsigned POLL_LIMIT = 200;
     localparam int unsigned STATUS_REFRESH_TCK = 16;
 
-    virtual sc_tb_if vif;
+    virtual sc_top_if vif;
     realtime tck_half;
     logic [IR_WIDTH-1:0] current_ir;
     int unsigned access_count;
 
-    function new(virtual sc_tb_if vif, realtime tck_half);
+    function new(virtual sc_top_if vif, realtime tck_half);
       this.vif      = vif;
       this.tck_half = tck_half;
       current_ir    = IR_IDCODE;

@@ -34,7 +34,7 @@ package sc_tb_cw_tests_pkg;
     bit frame_bits[$];
     bit load_bits [$];
 
-    function new(virtual sc_tb_if vif, tap_bfm tap, bit long_chains, int lengths[NUM_CHAINS]);
+    function new(virtual sc_top_if vif, tap_bfm tap, bit long_chains, int lengths[NUM_CHAINS]);
       super.new(vif, tap, long_chains, lengths);
     endfunction
 

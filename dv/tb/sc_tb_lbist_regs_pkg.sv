@@ -110,7 +110,7 @@ package sc_tb_lbist_regs_pkg;
     // Follow the reset synchronizer of the core: every edge with i_rst_n low
     // resets the registers, and the core leaves reset at the second edge
     // after the first one with i_rst_n sampled high.
-    task watch_reset(virtual sc_tb_if vif);
+    task watch_reset(virtual sc_top_if vif);
       forever begin
         @(posedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
@@ -124,7 +124,7 @@ package sc_tb_lbist_regs_pkg;
     endtask
 
     // Start the reset watcher once
-    task start(virtual sc_tb_if vif);
+    task start(virtual sc_top_if vif);
       if (watching) return;
       watching = 1'b1;
       fork

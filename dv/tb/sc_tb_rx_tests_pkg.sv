@@ -29,7 +29,7 @@ package sc_tb_rx_tests_pkg;
     int diag_latency;
     bit diag_candidate[DIAG_LATENCY_MAX+1];
 
-    function new(virtual sc_tb_if vif, tap_bfm tap, bit long_chains, int lengths[NUM_CHAINS]);
+    function new(virtual sc_top_if vif, tap_bfm tap, bit long_chains, int lengths[NUM_CHAINS]);
       super.new(vif, tap, long_chains, lengths);
       diag_latency = -1;
     endfunction

@@ -20,7 +20,7 @@ package sc_tb_tests_pkg;
     localparam int unsigned DONE_CYCLES = 200;
     localparam int RESUME_IDLES = RESUME_PREAMBLE;
 
-    virtual sc_tb_if vif;
+    virtual sc_top_if vif;
     tap_bfm tap;
     lbist_regs_model regs;
     bit long_chains;
@@ -33,7 +33,7 @@ package sc_tb_tests_pkg;
     logic [31:0] capture_config;
     int unsigned seed_base;
 
-    function new(virtual sc_tb_if vif, tap_bfm tap, bit long_chains, int lengths[NUM_CHAINS]);
+    function new(virtual sc_top_if vif, tap_bfm tap, bit long_chains, int lengths[NUM_CHAINS]);
       this.vif = vif;
       this.tap = tap;
       this.long_chains = long_chains;

@@ -34,96 +34,48 @@ module tb_top
   localparam lengths_t CHAIN_LENGTHS = chain_lengths();
 
   // Clock and pins
-  logic                    clk;
-  logic                    tdo_en;
-  logic                    bsr_capture;
-  logic                    bsr_shift;
-  logic                    bsr_update;
-  logic                    bsr_extest;
-  logic [NUM_CHANNELS-1:0] channels;
-  logic [  NUM_CHAINS-1:0] chain_si;
-  logic [  NUM_CHAINS-1:0] chain_so;
-  logic                    scan_en;
-  logic                    cut_clk;
-  logic                    cut_rst_n;
-  logic                    quiesce_req;
-  logic                    quiesce_ack;
-  logic                    wake_req;
-  logic                    lbist_start;
-  logic                    fault;
-  logic                    irq;
+  logic clk;
 
   initial clk = 1'b0;
   always #(CLK_HALF) clk = ~clk;
 
-  sc_tb_if tb_if (.clk(clk));
+  sc_top_if tb_if (.clk(clk));
 
   sc_top #(
       .CHAIN_LENGTHS(CHAIN_LENGTHS)
   ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (tb_if.rst_n),
-      .i_tck        (tb_if.tck),
-      .i_trst_n     (tb_if.trst_n),
-      .i_tms        (tb_if.tms),
-      .i_tdi        (tb_if.tdi),
-      .o_tdo        (tb_if.tdo),
-      .o_tdo_en     (tdo_en),
-      .o_bsr_capture(bsr_capture),
-      .o_bsr_shift  (bsr_shift),
-      .o_bsr_update (bsr_update),
-      .o_bsr_extest (bsr_extest),
-      .i_bsr_tdo    (1'b0),
-      .i_chan       (channels),
-      .o_resp       (tb_if.resp),
-      .o_chain_si   (chain_si),
-      .i_chain_so   (chain_so),
-      .o_scan_en    (scan_en),
-      .o_cut_clk    (cut_clk),
-      .o_cut_rst_n  (cut_rst_n),
-      .o_quiesce_req(quiesce_req),
-      .i_quiesce_ack(quiesce_ack),
-      .i_wake_req   (wake_req),
-      .i_lbist_start(lbist_start),
-      .i_psel       (tb_if.psel),
-      .i_penable    (tb_if.penable),
-      .i_pwrite     (tb_if.pwrite),
-      .i_paddr      (tb_if.paddr),
-      .i_pwdata     (tb_if.pwdata),
-      .i_pstrb      (tb_if.pstrb),
-      .i_pprot      (tb_if.pprot),
-      .o_pready     (tb_if.pready),
-      .o_prdata     (tb_if.prdata),
-      .o_pslverr    (tb_if.pslverr),
-      .o_fault      (fault),
-      .o_irq        (irq)
+      .i_clk(clk),
+      `include "sc_top_ports.svh"
   );
+
+  // No boundary-scan register
+  assign tb_if.bsr_tdo = 1'b0;
 
   sc_chan_bfm u_chan (
       .i_clk  (clk),
       .i_rst_n(tb_if.rst_n),
-      .o_chan (channels),
+      .o_chan (tb_if.chan),
       .i_resp (tb_if.resp)
   );
 
   sc_cut_model u_cut (
       .i_clk        (clk),
-      .i_cut_clk    (cut_clk),
-      .i_scan_en    (scan_en),
-      .i_chain_si   (chain_si),
-      .o_chain_so   (chain_so),
-      .i_quiesce_req(quiesce_req)
+      .i_cut_clk    (tb_if.cut_clk),
+      .i_scan_en    (tb_if.scan_en),
+      .i_chain_si   (tb_if.chain_si),
+      .o_chain_so   (tb_if.chain_so),
+      .i_quiesce_req(tb_if.quiesce_req)
   );
 
   sc_func_model u_func (
       .i_clk        (clk),
       .i_rst_n      (tb_if.rst_n),
-      .i_quiesce_req(quiesce_req),
-      .o_quiesce_ack(quiesce_ack),
-      .o_wake_req   (wake_req),
-      .o_lbist_start(lbist_start),
-      .i_fault      (fault),
-      .i_irq        (irq)
+      .i_quiesce_req(tb_if.quiesce_req),
+      .o_quiesce_ack(tb_if.quiesce_ack),
+      .o_wake_req   (tb_if.wake_req),
+      .o_lbist_start(tb_if.lbist_start),
+      .i_fault      (tb_if.fault),
+      .i_irq        (tb_if.irq)
   );
 
   sc_tb_stall u_stall (.i_clk(clk));
@@ -131,12 +83,12 @@ module tb_top
   sc_tb_checks u_checks (
       .i_clk        (clk),
       .i_rst_n      (tb_if.rst_n),
-      .i_cut_clk    (cut_clk),
-      .i_scan_en    (scan_en),
-      .i_chain_si   (chain_si),
-      .i_cut_rst_n  (cut_rst_n),
-      .i_quiesce_req(quiesce_req),
-      .i_quiesce_ack(quiesce_ack)
+      .i_cut_clk    (tb_if.cut_clk),
+      .i_scan_en    (tb_if.scan_en),
+      .i_chain_si   (tb_if.chain_si),
+      .i_cut_rst_n  (tb_if.cut_rst_n),
+      .i_quiesce_req(tb_if.quiesce_req),
+      .i_quiesce_ack(tb_if.quiesce_ack)
   );
 
   // Build the testbench objects and run the selected test

@@ -1,8 +1,7 @@
 dv/model/sc_model_pkg.sv
 dv/model/sc_lbist_model_pkg.sv
-dv/tb/sc_tb_if.sv
+dv/common/sc_top_if.sv
 dv/tb/sc_tap_bfm_pkg.sv
-dv/tb_lbist/tb_lbist_if.sv
 dv/tb_lbist/tb_lbist_pkg.sv
 dv/tb_lbist/tb_lbist_tests_pkg.sv
 dv/tb_lbist/tb_lbist_cut.sv

@@ -25,88 +25,49 @@ module tb_lbist
 
   localparam lengths_t CHAIN_LENGTHS = chain_lengths();
 
-  logic                  clk;
-  logic                  tdo_en;
-  logic                  bsr_capture;
-  logic                  bsr_shift;
-  logic                  bsr_update;
-  logic                  bsr_extest;
-  logic [NUM_CHAINS-1:0] chain_si;
-  logic [NUM_CHAINS-1:0] chain_so;
+  logic clk;
 
   initial clk = 1'b0;
   always #(CLK_HALF) clk = ~clk;
 
-  sc_tb_if tb_if (.clk(clk));
-  tb_lbist_if func_if (.clk(clk));
+  sc_top_if tb_if (.clk(clk));
 
   sc_top #(
       .CHAIN_LENGTHS(CHAIN_LENGTHS)
   ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (tb_if.rst_n),
-      .i_tck        (tb_if.tck),
-      .i_trst_n     (tb_if.trst_n),
-      .i_tms        (tb_if.tms),
-      .i_tdi        (tb_if.tdi),
-      .o_tdo        (tb_if.tdo),
-      .o_tdo_en     (tdo_en),
-      .o_bsr_capture(bsr_capture),
-      .o_bsr_shift  (bsr_shift),
-      .o_bsr_update (bsr_update),
-      .o_bsr_extest (bsr_extest),
-      .i_bsr_tdo    (1'b0),
-      .i_chan       (func_if.chan),
-      .o_resp       (tb_if.resp),
-      .o_chain_si   (chain_si),
-      .i_chain_so   (chain_so),
-      .o_scan_en    (func_if.scan_en),
-      .o_cut_clk    (func_if.cut_clk),
-      .o_cut_rst_n  (func_if.cut_rst_n),
-      .o_quiesce_req(func_if.quiesce_req),
-      .i_quiesce_ack(func_if.quiesce_ack),
-      .i_wake_req   (func_if.wake_req),
-      .i_lbist_start(func_if.lbist_start),
-      .i_psel       (tb_if.psel),
-      .i_penable    (tb_if.penable),
-      .i_pwrite     (tb_if.pwrite),
-      .i_paddr      (tb_if.paddr),
-      .i_pwdata     (tb_if.pwdata),
-      .i_pstrb      (tb_if.pstrb),
-      .i_pprot      (tb_if.pprot),
-      .o_pready     (tb_if.pready),
-      .o_prdata     (tb_if.prdata),
-      .o_pslverr    (tb_if.pslverr),
-      .o_fault      (func_if.fault),
-      .o_irq        (func_if.irq)
+      .i_clk(clk),
+      `include "sc_top_ports.svh"
   );
+
+  // No boundary-scan register
+  assign tb_if.bsr_tdo = 1'b0;
 
   tb_lbist_cut u_cut (
       .i_clk        (clk),
       .i_rst_n      (tb_if.rst_n),
-      .i_cut_clk    (func_if.cut_clk),
-      .i_scan_en    (func_if.scan_en),
-      .i_cut_rst_n  (func_if.cut_rst_n),
-      .i_chain_si   (chain_si),
-      .o_chain_so   (chain_so),
-      .i_quiesce_req(func_if.quiesce_req)
+      .i_cut_clk    (tb_if.cut_clk),
+      .i_scan_en    (tb_if.scan_en),
+      .i_cut_rst_n  (tb_if.cut_rst_n),
+      .i_chain_si   (tb_if.chain_si),
+      .o_chain_so   (tb_if.chain_so),
+      .i_quiesce_req(tb_if.quiesce_req)
   );
 
   tb_lbist_func u_func (
       .i_clk        (clk),
-      .i_quiesce_req(func_if.quiesce_req),
-      .o_quiesce_ack(func_if.quiesce_ack)
+      .i_quiesce_req(tb_if.quiesce_req),
+      .o_quiesce_ack(tb_if.quiesce_ack)
   );
 
   tb_lbist_checks u_checks (
       .i_clk        (clk),
       .i_rst_n      (tb_if.rst_n),
-      .i_cut_clk    (func_if.cut_clk),
-      .i_scan_en    (func_if.scan_en),
-      .i_chain_si   (chain_si),
-      .i_cut_rst_n  (func_if.cut_rst_n),
-      .i_quiesce_req(func_if.quiesce_req),
-      .i_quiesce_ack(func_if.quiesce_ack)
+      .i_cut_clk    (tb_if.cut_clk),
+      .i_scan_en    (tb_if.scan_en),
+      .i_chain_si   (tb_if.chain_si),
+      .i_cut_rst_n  (tb_if.cut_rst_n),
+      .i_quiesce_req(tb_if.quiesce_req),
+      .i_quiesce_ack(tb_if.quiesce_ack)
   );
 
   tb_lbist_fdm u_fdm (.i_clk(clk));
@@ -129,7 +90,7 @@ module tb_lbist
     cut  = new();
     for (int c = 0; c < NUM_CHAINS; c++) cut.len[c] = lengths[c];
     tap  = new(tb_if, TCK_HALF);
-    test = new(tb_if, func_if, tap, lengths);
+    test = new(tb_if, tap, lengths);
     fork
       test.apb.track_reset();
     join_none

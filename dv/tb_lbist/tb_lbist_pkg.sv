@@ -457,12 +457,12 @@ package tb_lbist_pkg;
     localparam logic [11:0] TABLE_DATA_LO_ADDRESS = 12'h020;
     localparam logic [11:0] TABLE_DATA_HI_ADDRESS = 12'h024;
 
-    virtual sc_tb_if vif;
-    int unsigned     transfers;
-    int unsigned     wait_states;
-    int unsigned     high_edges;
+    virtual sc_top_if vif;
+    int unsigned      transfers;
+    int unsigned      wait_states;
+    int unsigned      high_edges;
 
-    function new(virtual sc_tb_if vif);
+    function new(virtual sc_top_if vif);
       this.vif    = vif;
       transfers   = 0;
       wait_states = 0;

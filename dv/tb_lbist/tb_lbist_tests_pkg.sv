@@ -86,53 +86,50 @@ package tb_lbist_tests_pkg;
   endclass
 
   class lbist_test;
-    virtual sc_tb_if           vif;
-    virtual tb_lbist_if        fif;
-    tap_bfm                    tap;
-    apb_requester              apb;
-    string                     test_name;
-    int unsigned               seed_base;
-    int unsigned               random_state;
-    int                        lengths                  [  NUM_CHAINS];
-    bit                        apb_locked;
+    virtual sc_top_if        vif;
+    tap_bfm                  tap;
+    apb_requester            apb;
+    string                   test_name;
+    int unsigned             seed_base;
+    int unsigned             random_state;
+    int                      lengths                  [  NUM_CHAINS];
+    bit                      apb_locked;
 
     // Register file contents the test programmed
-    session_desc               sessions                 [NUM_SESSIONS];
-    int                        fall_settle;
-    int                        rise_settle;
-    int                        reset_cycles;
-    int                        quiesce_timeout;
-    longint                    watchdog;
-    logic               [31:0] ctrl_bits;
-    longint                    table_entries            [ TABLE_DEPTH];
-    bit                        table_valid;
-    int                        table_session;
+    session_desc             sessions                 [NUM_SESSIONS];
+    int                      fall_settle;
+    int                      rise_settle;
+    int                      reset_cycles;
+    int                      quiesce_timeout;
+    longint                  watchdog;
+    logic             [31:0] ctrl_bits;
+    longint                  table_entries            [ TABLE_DEPTH];
+    bit                      table_valid;
+    int                      table_session;
 
     // Expectations of the run in progress
-    expected_report_t          expected                 [NUM_SESSIONS];
-    longint                    expected_signature;
-    bit                        signature_known;
-    longint                    expected_checkpoint;
-    int                        expected_progress_window;
-    bit                        checkpoint_known;
-    int                        expected_session;
-    bit                        alarm_set;
-    bit                        run_over;
-    bit                        run_complete;
-    int                        watch_checks;
+    expected_report_t        expected                 [NUM_SESSIONS];
+    longint                  expected_signature;
+    bit                      signature_known;
+    longint                  expected_checkpoint;
+    int                      expected_progress_window;
+    bit                      checkpoint_known;
+    int                      expected_session;
+    bit                      alarm_set;
+    bit                      run_over;
+    bit                      run_complete;
+    int                      watch_checks;
 
-    function new(virtual sc_tb_if vif, virtual tb_lbist_if fif, tap_bfm tap,
-                 int lengths[NUM_CHAINS]);
+    function new(virtual sc_top_if vif, tap_bfm tap, int lengths[NUM_CHAINS]);
       this.vif        = vif;
-      this.fif        = fif;
       this.tap        = tap;
       this.lengths    = lengths;
       apb             = new(vif);
       apb_locked      = 1'b0;
       vif.rst_n       = 1'b0;
-      fif.wake_req    = 1'b0;
-      fif.lbist_start = 1'b0;
-      fif.chan        = NIB_IDLE;
+      vif.wake_req    = 1'b0;
+      vif.lbist_start = 1'b0;
+      vif.chan        = NIB_IDLE;
       foreach (sessions[s]) sessions[s] = new(s);
     endfunction
 
@@ -606,11 +603,11 @@ package tb_lbist_tests_pkg;
       run_over = 1'b0;
       @(posedge vif.clk);
       #1ns;
-      fif.lbist_start = 1'b1;
+      vif.lbist_start = 1'b1;
       $display("%s: run started by i_lbist_start at cycle %0d", test_name, pins.cycle + 1);
       cycles(3);
       #1ns;
-      fif.lbist_start = 1'b0;
+      vif.lbist_start = 1'b0;
     endtask
 
     function int unsigned run_cycle_bound();
@@ -714,7 +711,7 @@ package tb_lbist_tests_pkg;
         $fatal(1, "%s: RESULT %h of a running session (%s)", test_name, result, r.describe());
       if (r.run == 1 && (result[3:0] != RES_FAIL || result[6:4] != CAUSE_MISMATCH))
         $fatal(1, "%s: RESULT %h during the re-run, the FAIL must stay latched", test_name, result);
-      if (r.run == 1 && fif.fault !== 1'b1)
+      if (r.run == 1 && vif.fault !== 1'b1)
         $fatal(1, "%s: o_fault low during the re-run of a failed session", test_name);
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         logic [31:0] other;
@@ -843,17 +840,17 @@ package tb_lbist_tests_pkg;
       apb_read(LB_IRQ, irq);
       if (irq !== 32'h1) $fatal(1, "%s: IRQ %h after the run", test_name, irq);
       cycles(1);
-      if (fif.irq !== ctrl_bits[2])
-        $fatal(1, "%s: o_irq %b with IRQ.DONE set and IRQ_EN %b", test_name, fif.irq, ctrl_bits[2]);
-      if (fif.fault !== fail) $fatal(1, "%s: o_fault %b, expected %b", test_name, fif.fault, fail);
-      if (fif.quiesce_req !== 1'b0 || fif.scan_en !== 1'b0 || fif.cut_rst_n !== 1'b1)
+      if (vif.irq !== ctrl_bits[2])
+        $fatal(1, "%s: o_irq %b with IRQ.DONE set and IRQ_EN %b", test_name, vif.irq, ctrl_bits[2]);
+      if (vif.fault !== fail) $fatal(1, "%s: o_fault %b, expected %b", test_name, vif.fault, fail);
+      if (vif.quiesce_req !== 1'b0 || vif.scan_en !== 1'b0 || vif.cut_rst_n !== 1'b1)
         $fatal(
             1,
             "%s: run done with o_quiesce_req %b o_scan_en %b o_cut_rst_n %b",
             test_name,
-            fif.quiesce_req,
-            fif.scan_en,
-            fif.cut_rst_n
+            vif.quiesce_req,
+            vif.scan_en,
+            vif.cut_rst_n
         );
 
       if (signature_known) begin
@@ -984,7 +981,7 @@ package tb_lbist_tests_pkg;
 
     task raise_wake(input string where);
       #1ns;
-      fif.wake_req = 1'b1;
+      vif.wake_req = 1'b1;
       $display("%s: i_wake_req raised %s at cycle %0d", test_name, where, pins.cycle);
     endtask
 
@@ -1013,7 +1010,7 @@ package tb_lbist_tests_pkg;
     task lower_wake();
       @(posedge vif.clk);
       #1ns;
-      fif.wake_req = 1'b0;
+      vif.wake_req = 1'b0;
     endtask
 
     // ------------------------------------------------------------------
@@ -1133,7 +1130,7 @@ package tb_lbist_tests_pkg;
       apb_write(LB_IRQ, 32'h1);
       apb_expect_value("IRQ after writing 1", LB_IRQ, 32'h0);
       cycles(1);
-      if (fif.irq !== 1'b0) $fatal(1, "%s: o_irq high after IRQ.DONE was cleared", test_name);
+      if (vif.irq !== 1'b0) $fatal(1, "%s: o_irq high after IRQ.DONE was cleared", test_name);
 
       // A passing and a failing session, IRQ_EN clear
       set_session(0, 12, 32, 1'b1, 16'h0000);
@@ -1156,7 +1153,7 @@ package tb_lbist_tests_pkg;
       apb_expect_value("IRQ after CLEAR", LB_IRQ, 32'h1);
       apb_expect_value("CTRL after CLEAR", LB_CTRL, 32'h0);
       cycles(1);
-      if (fif.fault !== 1'b0) $fatal(1, "%s: o_fault high after CLEAR", test_name);
+      if (vif.fault !== 1'b0) $fatal(1, "%s: o_fault high after CLEAR", test_name);
 
       // Fail again, then the next start clears o_fault before any session ends
       program_all();
@@ -1165,19 +1162,19 @@ package tb_lbist_tests_pkg;
       check_end();
       predict_run();
       start_by_ctrl();
-      while (fif.fault !== 1'b0 && cut.shifts == 0) @(posedge vif.clk);
-      if (fif.fault !== 1'b0)
+      while (vif.fault !== 1'b0 && cut.shifts == 0) @(posedge vif.clk);
+      if (vif.fault !== 1'b0)
         $fatal(1, "%s: o_fault still high at the first shift after the next start", test_name);
       $display("%s: o_fault low at cycle %0d, before the first shift", test_name, pins.cycle);
       wait_run_end();
-      if (fif.fault !== 1'b1) $fatal(1, "%s: o_fault low after a FAIL", test_name);
+      if (vif.fault !== 1'b1) $fatal(1, "%s: o_fault low after a FAIL", test_name);
       check_end();
 
       // IRQ_EN set late raises o_irq for the pending IRQ.DONE
       ctrl_bits = CTRL_IRQ_EN;
       apb_write(LB_CTRL, ctrl_bits);
       cycles(1);
-      if (fif.irq !== 1'b1) $fatal(1, "%s: o_irq low with IRQ.DONE and IRQ_EN set", test_name);
+      if (vif.irq !== 1'b1) $fatal(1, "%s: o_irq low with IRQ.DONE and IRQ_EN set", test_name);
     endtask
 
     task test_signature_checkpoint();
@@ -1383,7 +1380,7 @@ package tb_lbist_tests_pkg;
       quiesce_ack_delay = -1;
       setup_three(10, 10, 10, 1'b1);
       start_by_ctrl();
-      while (fif.quiesce_req !== 1'b1) @(posedge vif.clk);
+      while (vif.quiesce_req !== 1'b1) @(posedge vif.clk);
       cycles(30);
       expect_abort(0, CAUSE_WAKE);
       raise_wake("while waiting for the acknowledge");
@@ -1572,7 +1569,7 @@ package tb_lbist_tests_pkg;
       setup_three(10, 12, 14, 1'b1);
       run_over = 1'b0;
       start_by_ctrl();
-      while (fif.cut_rst_n !== 1'b0) @(posedge vif.clk);
+      while (vif.cut_rst_n !== 1'b0) @(posedge vif.clk);
       cycles(4);
       raise_wake("during the CUT reset");
       wait_run_end();
@@ -1588,7 +1585,7 @@ package tb_lbist_tests_pkg;
       run_over = 1'b0;
       start_by_ctrl();
       wait_load(2, 14, 28);
-      while (fif.scan_en !== 1'b0) @(posedge vif.clk);
+      while (vif.scan_en !== 1'b0) @(posedge vif.clk);
       cycles(3);
       raise_wake("in the fall settle of the release");
       wait_run_end();
@@ -1769,7 +1766,7 @@ package tb_lbist_tests_pkg;
       predict_run();
       run_over = 1'b0;
       start_by_ctrl();
-      while (fif.scan_en !== 1'b1) @(posedge vif.clk);
+      while (vif.scan_en !== 1'b1) @(posedge vif.clk);
       #1ns;
       quiesce_force_low = 1'b1;
       $display("%s: i_quiesce_ack withdrawn in the rise settle at cycle %0d", test_name,
@@ -1794,7 +1791,7 @@ package tb_lbist_tests_pkg;
       config_status(status);
       if (!status[CONFIG_STATUS_ALARM] || !status[CONFIG_STATUS_FAIL])
         $fatal(1, "%s: configuration STATUS %h without alarm and fail", test_name, status[15:0]);
-      if (fif.fault !== 1'b1) $fatal(1, "%s: o_fault low with the alarm set", test_name);
+      if (vif.fault !== 1'b1) $fatal(1, "%s: o_fault low with the alarm set", test_name);
     endtask
 
     task test_alarm_mid_session();
@@ -1837,7 +1834,7 @@ package tb_lbist_tests_pkg;
       check_alarm_visible();
       start_test();
       cycles(2);
-      if (fif.fault !== 1'b0) $fatal(1, "%s: o_fault high after the core reset", test_name);
+      if (vif.fault !== 1'b0) $fatal(1, "%s: o_fault high after the core reset", test_name);
       alarm_injected = 1'b0;
       alarm_done = 1'b0;
       setup_three(10, 10, 10, 1'b0);
@@ -1943,7 +1940,7 @@ package tb_lbist_tests_pkg;
       wait_run_end();
       expected_session = 1;
       check_end();
-      if (fif.fault !== 1'b0) $fatal(1, "%s: o_fault high after the dropped capture", test_name);
+      if (vif.fault !== 1'b0) $fatal(1, "%s: o_fault high after the dropped capture", test_name);
       $display("%s: the dropped capture ended in a watchdog abort, the alarm stayed low",
                test_name);
     endtask
@@ -1963,7 +1960,7 @@ package tb_lbist_tests_pkg;
 
     task tester_release();
       tap.config_write(CFG_CTRL, 32'h0);
-      while (fif.quiesce_req !== 1'b0) @(posedge vif.clk);
+      while (vif.quiesce_req !== 1'b0) @(posedge vif.clk);
       cycles(8);
       tester_path = 1'b0;
     endtask
@@ -2016,7 +2013,7 @@ package tb_lbist_tests_pkg;
       // The refused request stays refused after the run has released the path
       cycles(200);
       config_status(status);
-      if (status[CONFIG_STATUS_OWNED] || fif.quiesce_req !== 1'b0)
+      if (status[CONFIG_STATUS_OWNED] || vif.quiesce_req !== 1'b0)
         $fatal(1, "%s: the refused tester request took the path after the run", test_name);
 
       // Withdrawn and asked again, it is granted
@@ -2048,12 +2045,12 @@ package tb_lbist_tests_pkg;
       foreach (nibbles[i]) begin
         @(posedge vif.clk);
         #1ns;
-        fif.chan = nibbles[i];
+        vif.chan = nibbles[i];
         @(posedge vif.clk);
       end
       @(posedge vif.clk);
       #1ns;
-      fif.chan = NIB_IDLE;
+      vif.chan = NIB_IDLE;
     endtask
 
     task config_write_error(input string what, input logic [REG_ADDR_WIDTH-1:0] addr,
@@ -2091,7 +2088,7 @@ package tb_lbist_tests_pkg;
 
     // Fail unless the CUT is still being loaded by plan entry e
     task expect_in_entry(input int e, input string what);
-      if (cut.no_load_yet || cut.load_entry != e || fif.quiesce_req !== 1'b1)
+      if (cut.no_load_yet || cut.load_entry != e || vif.quiesce_req !== 1'b1)
         $fatal(1, "%s: %s did not fall in %s", test_name, what, cut.plan[e].describe());
     endtask
 
@@ -2213,14 +2210,14 @@ package tb_lbist_tests_pkg;
         @(negedge vif.clk);
         if (!sampling) continue;
         edge_index = pins.cycle + 1;
-        if (request_edge < 0 && fif.quiesce_req === 1'b1) request_edge = edge_index;
-        if (request_edge >= 0 && request_fall_edge < 0 && fif.quiesce_req !== 1'b1)
+        if (request_edge < 0 && vif.quiesce_req === 1'b1) request_edge = edge_index;
+        if (request_edge >= 0 && request_fall_edge < 0 && vif.quiesce_req !== 1'b1)
           request_fall_edge = edge_index;
-        if (request_edge >= 0 && request_fall_edge < 0 && ack_edge < 0 && fif.quiesce_ack === 1'b1)
+        if (request_edge >= 0 && request_fall_edge < 0 && ack_edge < 0 && vif.quiesce_ack === 1'b1)
           ack_edge = edge_index;
-        if (request_fall_edge >= 0 && second_request_edge < 0 && fif.quiesce_req === 1'b1)
+        if (request_fall_edge >= 0 && second_request_edge < 0 && vif.quiesce_req === 1'b1)
           second_request_edge = edge_index;
-        if (wake_edge < 0 && fif.wake_req === 1'b1) wake_edge = edge_index;
+        if (wake_edge < 0 && vif.wake_req === 1'b1) wake_edge = edge_index;
       end
     endtask
 
@@ -2261,12 +2258,12 @@ package tb_lbist_tests_pkg;
     // i_lbist_start rises after edge start_edge, so that the next edge samples it
     task start_pin_after(input longint start_edge);
       wait_cycle(start_edge);
-      fif.lbist_start = 1'b1;
+      vif.lbist_start = 1'b1;
       fork
         begin
           cycles(3);
           #1ns;
-          fif.lbist_start = 1'b0;
+          vif.lbist_start = 1'b0;
         end
       join_none
     endtask
@@ -2322,7 +2319,7 @@ package tb_lbist_tests_pkg;
         start_pin_after(start_edge);
         if (kind == ABORT_WAKE) begin
           wait_cycle(abort_edge - 1);
-          fif.wake_req = 1'b1;
+          vif.wake_req = 1'b1;
         end else begin
           apb_at(abort_edge, 1'b1, LB_CTRL, ctrl_bits | CTRL_STOP, value);
         end
@@ -2366,7 +2363,7 @@ package tb_lbist_tests_pkg;
       check_case(
           !value[STATUS_BUSY] && value[STATUS_DONE] && value[STATUS_ABORTED] && !value[STATUS_FAIL],
           $sformatf("STATUS %h, expected done and aborted", value));
-      check_case(fif.quiesce_req === 1'b0,
+      check_case(vif.quiesce_req === 1'b0,
                  "o_quiesce_req still high when the run was reported done");
       if (taken_at <= ack_at) begin
         // The abort wins: the request falls at the abort's edge, at edge 1 at the earliest
@@ -2489,7 +2486,7 @@ package tb_lbist_tests_pkg;
     // Take the tester's ATE_EN back and clear its sticky flags
     task withdraw_tester();
       tap.config_write(CFG_CTRL, CONFIG_CLEAR);
-      while (fif.quiesce_req !== 1'b0) @(posedge vif.clk);
+      while (vif.quiesce_req !== 1'b0) @(posedge vif.clk);
       cycles(8);
       tester_path = 1'b0;
     endtask
@@ -3364,7 +3361,7 @@ package tb_lbist_tests_pkg;
         begin
           @(posedge vif.clk);
           #1ns;
-          fif.lbist_start = 1'b1;
+          vif.lbist_start = 1'b1;
         end
       join
       apb_locked = 1'b0;
@@ -3372,7 +3369,7 @@ package tb_lbist_tests_pkg;
       if (error) $fatal(1, "%s: the write in the cycle of the start was refused", test_name);
       cycles(2);
       #1ns;
-      fif.lbist_start = 1'b0;
+      vif.lbist_start = 1'b0;
       wait_run_end();
       check_end();
       apb_expect_value("SEED_LO", session_word(0, LB_SEED_LO), second_seed[31:0]);
@@ -3383,11 +3380,11 @@ package tb_lbist_tests_pkg;
       run_over = 1'b0;
       @(posedge vif.clk);
       #1ns;
-      fif.lbist_start = 1'b1;
+      vif.lbist_start = 1'b1;
       start_cycle = pins.cycle;
       cycles(3);
       #1ns;
-      fif.lbist_start = 1'b0;
+      vif.lbist_start = 1'b0;
     endtask
 
     // One APB transfer whose access phase ends at edge T, counted as the pin monitor counts
@@ -3465,7 +3462,7 @@ package tb_lbist_tests_pkg;
               shift
           );
         cycles(1);
-        if (fif.irq !== irq[0]) $fatal(1, "%s: o_irq %b with IRQ %h", test_name, fif.irq, irq);
+        if (vif.irq !== irq[0]) $fatal(1, "%s: o_irq %b with IRQ %h", test_name, vif.irq, irq);
       end
       predict_run();
       run_and_watch(1'b1);
@@ -3526,10 +3523,10 @@ package tb_lbist_tests_pkg;
             test_name,
             cut.last_shift_cycle - reset_cycle
         );
-      if (fif.quiesce_req !== 1'b0 || fif.scan_en !== 1'b0)
+      if (vif.quiesce_req !== 1'b0 || vif.scan_en !== 1'b0)
         $fatal(1, "%s: the path is still owned after the core reset", test_name);
-      if (fif.fault !== 1'b0 || fif.irq !== 1'b0)
-        $fatal(1, "%s: o_fault %b o_irq %b after the core reset", test_name, fif.fault, fif.irq);
+      if (vif.fault !== 1'b0 || vif.irq !== 1'b0)
+        $fatal(1, "%s: o_fault %b o_irq %b after the core reset", test_name, vif.fault, vif.irq);
       apb_write(session_word(1, LB_SEED_HI), 32'h0);
       cycles(30);
       check_reset_values("APB");
@@ -3549,18 +3546,18 @@ package tb_lbist_tests_pkg;
       predict_run();
       @(posedge vif.clk);
       #1ns;
-      fif.lbist_start = 1'b1;
+      vif.lbist_start = 1'b1;
       cycles(40);
       core_reset(6);
       for (int i = 0; i < 300; i++) begin
         @(posedge vif.clk);
-        if (fif.quiesce_req !== 1'b0)
+        if (vif.quiesce_req !== 1'b0)
           $fatal(1, "%s: a run started after the core reset with i_lbist_start high", test_name);
       end
       apb_expect_value("STATUS after a reset with i_lbist_start high", LB_STATUS, 32'h0);
       apb_expect_value("IRQ after a reset with i_lbist_start high", LB_IRQ, 32'h0);
       #1ns;
-      fif.lbist_start = 1'b0;
+      vif.lbist_start = 1'b0;
       setup_three(12, 10, 10, 1'b0);
       run_and_watch(1'b1);
       check_end();
