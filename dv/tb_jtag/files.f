@@ -1,4 +1,5 @@
 +incdir+dv/tb_jtag
++incdir+dv/common
 dv/tb_jtag/tb_jtag_if.sv
 dv/tb_jtag/tb_jtag_pkg.sv
 dv/tb_jtag/tb_jtag_bsr.sv

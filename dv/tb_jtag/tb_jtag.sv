@@ -7,92 +7,65 @@ module tb_jtag;
 
   localparam realtime TIMEOUT = 10_000_000.0;
 
-  logic [NUM_CHAINS-1:0] chain_si;
-  logic pready;
-  logic [31:0] prdata;
-  logic pslverr;
-  logic irq;
-
-  tb_jtag_if #(.BSR_CELLS(BSR_CELLS)) vif ();
+  tb_jtag_if #(.BSR_CELLS(BSR_CELLS)) tb_if ();
 
   sc_top dut (
-      .i_clk        (vif.clk),
-      .i_rst_n      (vif.rst_n),
-      .i_tck        (vif.tck),
-      .i_trst_n     (vif.trst_n),
-      .i_tms        (vif.tms),
-      .i_tdi        (vif.tdi),
-      .o_tdo        (vif.tdo),
-      .o_tdo_en     (vif.tdo_en),
-      .o_bsr_capture(vif.bsr_capture),
-      .o_bsr_shift  (vif.bsr_shift),
-      .o_bsr_update (vif.bsr_update),
-      .o_bsr_extest (vif.bsr_extest),
-      .i_bsr_tdo    (vif.bsr_tdo),
-      .i_chan       ('0),
-      .o_resp       (vif.resp),
-      .o_chain_si   (chain_si),
-      .i_chain_so   ('0),
-      .o_scan_en    (vif.scan_en),
-      .o_cut_clk    (vif.cut_clk),
-      .o_cut_rst_n  (vif.cut_rst_n),
-      .o_quiesce_req(vif.quiesce_req),
-      .i_quiesce_ack(vif.quiesce_ack),
-      .i_wake_req   (1'b0),
-      .i_lbist_start(1'b0),
-      .i_psel       (1'b0),
-      .i_penable    (1'b0),
-      .i_pwrite     (1'b0),
-      .i_paddr      ('0),
-      .i_pwdata     ('0),
-      .i_pstrb      ('0),
-      .i_pprot      ('0),
-      .o_pready     (pready),
-      .o_prdata     (prdata),
-      .o_pslverr    (pslverr),
-      .o_fault      (vif.fault),
-      .o_irq        (irq)
+      .i_clk(tb_if.clk),
+      `include "sc_top_ports.svh"
   );
+
+  // Hold the channel, chain, functional and APB inputs idle
+  assign tb_if.chan        = '0;
+  assign tb_if.chain_so    = '0;
+  assign tb_if.wake_req    = 1'b0;
+  assign tb_if.lbist_start = 1'b0;
+  assign tb_if.psel        = 1'b0;
+  assign tb_if.penable     = 1'b0;
+  assign tb_if.pwrite      = 1'b0;
+  assign tb_if.paddr       = '0;
+  assign tb_if.pwdata      = '0;
+  assign tb_if.pstrb       = '0;
+  assign tb_if.pprot       = '0;
 
   tb_jtag_bsr #(
       .CELLS      (BSR_CELLS),
       .INPUT_CELLS(BSR_INPUT_CELLS)
   ) bsr (
-      .i_tck    (vif.tck),
-      .i_tdi    (vif.tdi),
-      .i_capture(vif.bsr_capture),
-      .i_shift  (vif.bsr_shift),
-      .i_update (vif.bsr_update),
-      .i_extest (vif.bsr_extest),
-      .i_pin    (vif.pin_in),
-      .i_core   (vif.core_out),
-      .o_tdo    (vif.bsr_tdo),
-      .o_pin    (vif.pin_out),
-      .o_update (vif.bsr_latch)
+      .i_tck    (tb_if.tck),
+      .i_tdi    (tb_if.tdi),
+      .i_capture(tb_if.bsr_capture),
+      .i_shift  (tb_if.bsr_shift),
+      .i_update (tb_if.bsr_update),
+      .i_extest (tb_if.bsr_extest),
+      .i_pin    (tb_if.pin_in),
+      .i_core   (tb_if.core_out),
+      .o_tdo    (tb_if.bsr_tdo),
+      .o_pin    (tb_if.pin_out),
+      .o_update (tb_if.bsr_latch)
   );
 
   tb_jtag_func func (
-      .i_clk          (vif.clk),
-      .i_enable       (vif.ack_enable),
-      .i_quiesce_req  (vif.quiesce_req),
-      .o_quiesce_ack  (vif.quiesce_ack),
-      .o_request_count(vif.request_count)
+      .i_clk          (tb_if.clk),
+      .i_enable       (tb_if.ack_enable),
+      .i_quiesce_req  (tb_if.quiesce_req),
+      .o_quiesce_ack  (tb_if.quiesce_ack),
+      .o_request_count(tb_if.request_count)
   );
 
   tb_jtag_fdm fdm (
-      .i_clk    (vif.clk),
-      .i_request(vif.fdm_request),
-      .o_done   (vif.fdm_done),
-      .o_found  (vif.fdm_found)
+      .i_clk    (tb_if.clk),
+      .i_request(tb_if.fdm_request),
+      .o_done   (tb_if.fdm_done),
+      .o_found  (tb_if.fdm_found)
   );
 
   // Generate the core clock, stopping it only when low
   initial begin
-    vif.clk = 1'b0;
-    vif.clk_run = 1'b1;
+    tb_if.clk = 1'b0;
+    tb_if.clk_run = 1'b1;
     forever begin
       #(CLK_PERIOD / 2);
-      if (vif.clk_run || vif.clk) vif.clk = ~vif.clk;
+      if (tb_if.clk_run || tb_if.clk) tb_if.clk = ~tb_if.clk;
     end
   end
 
@@ -101,7 +74,7 @@ module tb_jtag;
     tb_jtag_env env;
     string test;
     if (!$value$plusargs("TEST=%s", test)) test = "idcode";
-    env = new(vif);
+    env = new(tb_if);
     env.run(test);
     $display("TEST PASSED");
     $finish;

@@ -4,30 +4,11 @@ interface tb_jtag_if #(
     parameter int BSR_CELLS = 24
 );
 
-  // TAP pins
-  logic tck;
-  logic tms;
-  logic tdi;
-  logic trst_n;
-  logic tdo;
-  logic tdo_en;
-  logic bsr_capture;
-  logic bsr_shift;
-  logic bsr_update;
-  logic bsr_extest;
-  logic bsr_tdo;
+  `include "sc_top_pins.svh"
 
-  // Core side
+  // Core clock
   logic clk;
-  logic rst_n;
   bit clk_run;
-  logic quiesce_req;
-  logic quiesce_ack;
-  logic scan_en;
-  logic cut_clk;
-  logic cut_rst_n;
-  logic [1:0] resp;
-  logic fault;
 
   // Fault detection tests
   int fdm_request = -1;
