@@ -3,7 +3,7 @@
 
 CAMPAIGN_DIR := $(BUILD)/campaign
 CAMPAIGN_TB_F := dv/campaign/files.f
-CAMPAIGN_TB_SRC := $(shell cat $(CAMPAIGN_TB_F))
+CAMPAIGN_TB_SRC := $(shell cat $(CAMPAIGN_TB_F)) $(TB_TOP_HEADERS)
 CAMPAIGN_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
 	dv/model/sc_compress.c dv/model/sc_rate_check.c dv/model/sc_lbist_model.c
 CAMPAIGN_SEED ?= flips
@@ -26,8 +26,8 @@ fault-campaign-build: $(CAMPAIGN_DIR)/sim
 $(CAMPAIGN_DIR)/sim: $(RTL_FILES) $(CAMPAIGN_TB_SRC) $(CAMPAIGN_MODEL_C) $(wildcard dv/model/*.h)
 	@echo "== campaign: build testbench"
 	@mkdir -p $(CAMPAIGN_DIR)
-	$(VERILATOR) $(SIM_FLAGS) -Wno-MULTIDRIVEN -Irtl -Idv/model -f $(RTL_F) -f $(CAMPAIGN_TB_F) \
-		$(CAMPAIGN_MODEL_C) -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
+	$(VERILATOR) $(SIM_FLAGS) -Wno-MULTIDRIVEN -Irtl -Idv/common -Idv/model -f $(RTL_F) \
+		-f $(CAMPAIGN_TB_F) $(CAMPAIGN_MODEL_C) -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
 		--top-module tb_campaign -Mdir $(CAMPAIGN_DIR) -o sim > $(CAMPAIGN_DIR)/build.log 2>&1 || \
 		{ tail -40 $(CAMPAIGN_DIR)/build.log; exit 1; }
 

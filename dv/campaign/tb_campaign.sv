@@ -36,94 +36,33 @@ module tb_campaign
 
   localparam lengths_t CHAIN_LENGTHS = chain_lengths();
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  tck;
-  logic                  trst_n;
-  logic                  tms;
-  logic                  tdi;
-  logic                  tdo;
-  logic                  tdo_en;
-  logic                  bsr_capture;
-  logic                  bsr_shift;
-  logic                  bsr_update;
-  logic                  bsr_extest;
-  logic [           1:0] resp;
-  logic [NUM_CHAINS-1:0] chain_si;
-  logic [NUM_CHAINS-1:0] chain_so;
-  logic                  scan_en;
-  logic                  cut_clk;
-  logic                  cut_rst_n;
-  logic                  quiesce_req;
-  logic                  quiesce_ack;
-  logic                  wake_req;
-  logic                  lbist_start;
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [          11:0] paddr;
-  logic [          31:0] pwdata;
-  logic [           3:0] pstrb;
-  logic [           2:0] pprot;
-  logic                  pready;
-  logic [          31:0] prdata;
-  logic                  pslverr;
-  logic                  fault;
-  logic                  irq;
+  logic clk;
 
   initial clk = 1'b0;
   always #(CLK_HALF) clk = ~clk;
 
+  sc_top_if tb_if (.clk(clk));
+
   sc_top #(
       .CHAIN_LENGTHS(CHAIN_LENGTHS)
   ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_tck        (tck),
-      .i_trst_n     (trst_n),
-      .i_tms        (tms),
-      .i_tdi        (tdi),
-      .o_tdo        (tdo),
-      .o_tdo_en     (tdo_en),
-      .o_bsr_capture(bsr_capture),
-      .o_bsr_shift  (bsr_shift),
-      .o_bsr_update (bsr_update),
-      .o_bsr_extest (bsr_extest),
-      .i_bsr_tdo    (1'b0),
-      .i_chan       (4'h0),
-      .o_resp       (resp),
-      .o_chain_si   (chain_si),
-      .i_chain_so   (chain_so),
-      .o_scan_en    (scan_en),
-      .o_cut_clk    (cut_clk),
-      .o_cut_rst_n  (cut_rst_n),
-      .o_quiesce_req(quiesce_req),
-      .i_quiesce_ack(quiesce_ack),
-      .i_wake_req   (wake_req),
-      .i_lbist_start(lbist_start),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pwrite     (pwrite),
-      .i_paddr      (paddr),
-      .i_pwdata     (pwdata),
-      .i_pstrb      (pstrb),
-      .i_pprot      (pprot),
-      .o_pready     (pready),
-      .o_prdata     (prdata),
-      .o_pslverr    (pslverr),
-      .o_fault      (fault),
-      .o_irq        (irq)
+      .i_clk(clk),
+      `include "sc_top_ports.svh"
   );
+
+  // No boundary-scan register and no channel traffic
+  assign tb_if.bsr_tdo = 1'b0;
+  assign tb_if.chan    = 4'h0;
 
   tb_campaign_cut u_cut (
       .i_clk        (clk),
-      .i_cut_clk    (cut_clk),
-      .i_scan_en    (scan_en),
-      .i_cut_rst_n  (cut_rst_n),
-      .i_quiesce_req(quiesce_req),
-      .i_quiesce_ack(quiesce_ack),
-      .i_chain_si   (chain_si),
-      .o_chain_so   (chain_so)
+      .i_cut_clk    (tb_if.cut_clk),
+      .i_scan_en    (tb_if.scan_en),
+      .i_cut_rst_n  (tb_if.cut_rst_n),
+      .i_quiesce_req(tb_if.quiesce_req),
+      .i_quiesce_ack(tb_if.quiesce_ack),
+      .i_chain_si   (tb_if.chain_si),
+      .o_chain_so   (tb_if.chain_so)
   );
 
   tb_campaign_flip u_flip ();
@@ -139,7 +78,7 @@ module tb_campaign
 
   always @(posedge clk) begin
     cycle++;
-    if (u_cut.counting && irq && irq_cycle < 0) irq_cycle = cycle;
+    if (u_cut.counting && tb_if.irq && irq_cycle < 0) irq_cycle = cycle;
   end
 
   // Functional side: acknowledge the quiesce request after a delay
@@ -147,17 +86,17 @@ module tb_campaign
   int unsigned request_cycles;
 
   initial begin
-    ack_delay      = 6;
-    request_cycles = 0;
-    quiesce_ack    = 1'b0;
+    ack_delay         = 6;
+    request_cycles    = 0;
+    tb_if.quiesce_ack = 1'b0;
   end
 
   always @(posedge clk) begin
-    if (!quiesce_req) begin
+    if (!tb_if.quiesce_req) begin
       request_cycles = 0;
-      quiesce_ack <= #1ns 1'b0;
+      tb_if.quiesce_ack <= #1ns 1'b0;
     end else begin
-      if (request_cycles >= ack_delay) quiesce_ack <= #1ns 1'b1;
+      if (request_cycles >= ack_delay) tb_if.quiesce_ack <= #1ns 1'b1;
       request_cycles++;
     end
   end
@@ -179,15 +118,15 @@ module tb_campaign
                               output bit error);
     int unsigned waits;
     int unsigned expected_waits;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = {4'h0, word, 2'b00};
-    pwdata  = write ? wdata : 32'h0;
-    pstrb   = write ? 4'hf : 4'h0;
-    pprot   = 3'h0;
+    tb_if.psel    = 1'b1;
+    tb_if.penable = 1'b0;
+    tb_if.pwrite  = write;
+    tb_if.paddr   = {4'h0, word, 2'b00};
+    tb_if.pwdata  = write ? wdata : 32'h0;
+    tb_if.pstrb   = write ? 4'hf : 4'h0;
+    tb_if.pprot   = 3'h0;
     align();
-    penable = 1'b1;
+    tb_if.penable = 1'b1;
 
     // Sample 1 ns after the falling edge, where a flip of the same edge is
     // already visible, as it is to a requester at the next rising edge
@@ -195,7 +134,7 @@ module tb_campaign
     #1ns;
     expected_waits = (!write && (word == WORD_TABLE_DATA_LO || word == WORD_TABLE_DATA_HI)) ? 1 : 0;
     waits = 0;
-    while (pready !== 1'b1) begin
+    while (tb_if.pready !== 1'b1) begin
       if (waits == READY_LIMIT)
         $fatal(1, "campaign: PREADY low for %0d cycles at word %h", waits, word);
       waits++;
@@ -210,12 +149,12 @@ module tb_campaign
         );
       wrong_waits = 1'b1;
     end
-    rdata = prdata;
-    error = pslverr;
+    rdata = tb_if.prdata;
+    error = tb_if.pslverr;
     align();
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
+    tb_if.psel    = 1'b0;
+    tb_if.penable = 1'b0;
+    tb_if.pwrite  = 1'b0;
   endtask
 
   task automatic apb_write(input logic [REG_ADDR_WIDTH-1:0] word, input logic [31:0] data);
@@ -248,9 +187,9 @@ module tb_campaign
   // Core reset, out of the CUT reset, assertions back on
   task automatic core_reset();
     align();
-    rst_n = 1'b0;
+    tb_if.rst_n = 1'b0;
     repeat (4) align();
-    rst_n = 1'b1;
+    tb_if.rst_n = 1'b1;
     repeat (24) align();
     u_dut.u_fault_check.fault_injected = 1'b0;
     $asserton;
@@ -358,8 +297,8 @@ module tb_campaign
     apb_read(LB_SIGNATURE_HI, high, error);
     seen.apb_error |= error;
     seen.signature = {high, word};
-    seen.fault = fault;
-    seen.pins = {quiesce_req, scan_en, cut_rst_n};
+    seen.fault = tb_if.fault;
+    seen.pins = {tb_if.quiesce_req, tb_if.scan_en, tb_if.cut_rst_n};
     seen.apb_waits = wrong_waits;
     u_cut.counting = 1'b0;
   endtask
@@ -467,12 +406,17 @@ module tb_campaign
           1, "campaign: SEED_LO of session 3 reads %h after the flip of bit 5, expected 21", word
       );
     apb_read(LB_STATUS, word, error);
-    if (!word[STATUS_ALARM] || fault !== 1'b1)
-      $fatal(1, "campaign: no alarm after a flipped seed bit (STATUS %h, o_fault %b)", word, fault);
+    if (!word[STATUS_ALARM] || tb_if.fault !== 1'b1)
+      $fatal(
+          1,
+          "campaign: no alarm after a flipped seed bit (STATUS %h, o_fault %b)",
+          word,
+          tb_if.fault
+      );
 
     core_reset();
     apb_read(LB_STATUS, word, error);
-    if (word[STATUS_ALARM] || fault !== 1'b0)
+    if (word[STATUS_ALARM] || tb_if.fault !== 1'b0)
       $fatal(1, "campaign: alarm still set after the core reset (STATUS %h)", word);
     find_target("u_lbist.u_seq.state_r", index);
     @(negedge clk);
@@ -513,24 +457,24 @@ module tb_campaign
     int done;
 
     // Give i_rst_n a falling edge before the first clock edge, whatever its initial value
-    rst_n       = 1'b1;
-    trst_n      = 1'b0;
-    tck         = 1'b0;
-    tms         = 1'b1;
-    tdi         = 1'b0;
-    psel        = 1'b0;
-    penable     = 1'b0;
-    pwrite      = 1'b0;
-    paddr       = '0;
-    pwdata      = '0;
-    pstrb       = '0;
-    pprot       = '0;
-    wake_req    = 1'b0;
-    lbist_start = 1'b0;
+    tb_if.rst_n       = 1'b1;
+    tb_if.trst_n      = 1'b0;
+    tb_if.tck         = 1'b0;
+    tb_if.tms         = 1'b1;
+    tb_if.tdi         = 1'b0;
+    tb_if.psel        = 1'b0;
+    tb_if.penable     = 1'b0;
+    tb_if.pwrite      = 1'b0;
+    tb_if.paddr       = '0;
+    tb_if.pwdata      = '0;
+    tb_if.pstrb       = '0;
+    tb_if.pprot       = '0;
+    tb_if.wake_req    = 1'b0;
+    tb_if.lbist_start = 1'b0;
     #1ns;
-    rst_n = 1'b0;
+    tb_if.rst_n = 1'b0;
     #20ns;
-    trst_n = 1'b1;
+    tb_if.trst_n = 1'b1;
 
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "flips";
     if (!$value$plusargs("flips=%d", flips)) flips = 200;
@@ -656,7 +600,7 @@ module tb_campaign
           u_cut.counting = 1'b0;
           $display(
               "  2,000 cycles later: o_quiesce_req %b, o_scan_en %b, o_cut_rst_n %b, %0d CUT reset cycles in all",
-              quiesce_req, scan_en, cut_rst_n, seen.trace.reset_cycles);
+              tb_if.quiesce_req, tb_if.scan_en, tb_if.cut_rst_n, seen.trace.reset_cycles);
         end
         done++;
         if (done % PROGRESS_FLIPS == 0)
