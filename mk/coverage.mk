@@ -161,17 +161,19 @@ lbist-signature: $(COV_DIR)/sc_cut_scan.v $(COV_FULL_DIR)/loads.hex $(COV_DIR)/l
 CUT_SESSION_PATTERNS := 1024
 CUT_SESSION_DIR = $(COV_DIR)/session-$(LBIST_SEED)-$(CUT_SESSION_PATTERNS)
 CUT_SESSION_SIM_DIR := $(COV_DIR)/cut-session
-CUT_SESSION_TB := dv/cut/sc_cut_pkg.sv dv/cut/sc_cut_scan_wrap.sv dv/coverage/tb_cut_session.sv \
-	dv/common/tb_fault_check.sv
+CUT_SESSION_TB := dv/cut/sc_cut_pkg.sv dv/cut/sc_cut_scan_wrap.sv dv/common/sc_top_if.sv \
+	dv/coverage/tb_cut_session.sv dv/common/tb_fault_check.sv
 
 .PHONY: lbist-cut-session
 
-$(CUT_SESSION_SIM_DIR)/sim: $(RTL_FILES) $(CUT_SESSION_TB) $(COV_DIR)/sc_cut_scan_flat.v $(TOP_BINDS)
+$(CUT_SESSION_SIM_DIR)/sim: $(RTL_FILES) $(CUT_SESSION_TB) $(TB_TOP_HEADERS) \
+		$(COV_DIR)/sc_cut_scan_flat.v $(TOP_BINDS)
 	@echo "== lbist: verilator build of sc_top with the flattened CUT"
 	@mkdir -p $(CUT_SESSION_SIM_DIR)
-	$(VERILATOR) $(SIM_FLAGS) -Irtl -f $(RTL_F) $(CUT_SESSION_TB) $(COV_DIR)/sc_cut_scan_flat.v \
-		$(TOP_BINDS) --top-module tb_cut_session -Mdir $(CUT_SESSION_SIM_DIR) -o sim \
-		> $(CUT_SESSION_SIM_DIR)/build.log 2>&1 || { tail -40 $(CUT_SESSION_SIM_DIR)/build.log; exit 1; }
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -Idv/common -f $(RTL_F) $(CUT_SESSION_TB) \
+		$(COV_DIR)/sc_cut_scan_flat.v $(TOP_BINDS) --top-module tb_cut_session \
+		-Mdir $(CUT_SESSION_SIM_DIR) -o sim > $(CUT_SESSION_SIM_DIR)/build.log 2>&1 || \
+		{ tail -40 $(CUT_SESSION_SIM_DIR)/build.log; exit 1; }
 
 # Expected signature from the good-machine flow of lbist-signature, built
 # beside the testbench under make -j

@@ -67,119 +67,70 @@ module tb_cut_session
 
   localparam lengths_t CHAIN_LENGTHS = cut_lengths();
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         trst_n;
-  logic                         tdo;
-  logic                         tdo_en;
-  logic                         bsr_capture;
-  logic                         bsr_shift;
-  logic                         bsr_update;
-  logic                         bsr_extest;
-  logic        [           1:0] resp;
-  logic        [NUM_CHAINS-1:0] chain_si;
-  logic        [NUM_CHAINS-1:0] chain_so;
-  logic                         scan_en;
-  logic                         cut_clk;
-  logic                         cut_rst_n;
-  logic                         quiesce_req;
-  logic                         quiesce_ack;
-  logic                         psel;
-  logic                         penable;
-  logic                         pwrite;
-  logic        [          11:0] paddr;
-  logic        [          31:0] pwdata;
-  logic        [           3:0] pstrb;
-  logic                         pready;
-  logic        [          31:0] prdata;
-  logic                         pslverr;
-  logic                         fault;
-  logic                         irq;
+  logic               clk;
 
   // Session files and expected values
-  int unsigned                  patterns;
-  logic        [          63:0] seed;
-  logic        [          63:0] expected;
-  slice_t                       load_slices      [$];
-  slice_t                       unload_slices    [$];
+  int unsigned        patterns;
+  logic        [63:0] seed;
+  logic        [63:0] expected;
+  slice_t             load_slices      [$];
+  slice_t             unload_slices    [$];
 
   // Pin monitor of the run in progress
-  bit                           run_active;
-  int unsigned                  shifts;
-  int unsigned                  captures;
-  int unsigned                  capture_boundary;
-  int unsigned                  reset_cycles;
-  int unsigned                  load_errors;
-  int unsigned                  unload_errors;
-  int unsigned                  errors;
-  logic                         held_scan_en;
-  logic                         held_cut_rst_n;
-  slice_t                       held_si;
-  slice_t                       held_so;
+  bit                 run_active;
+  int unsigned        shifts;
+  int unsigned        captures;
+  int unsigned        capture_boundary;
+  int unsigned        reset_cycles;
+  int unsigned        load_errors;
+  int unsigned        unload_errors;
+  int unsigned        errors;
+  logic               held_scan_en;
+  logic               held_cut_rst_n;
+  slice_t             held_si;
+  slice_t             held_so;
 
   initial clk = 1'b0;
   always #(CLK_HALF) clk = ~clk;
 
+  sc_top_if tb_if (.clk(clk));
+
   sc_top #(
       .CHAIN_LENGTHS(CHAIN_LENGTHS)
   ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_tck        (1'b0),
-      .i_trst_n     (trst_n),
-      .i_tms        (1'b1),
-      .i_tdi        (1'b0),
-      .o_tdo        (tdo),
-      .o_tdo_en     (tdo_en),
-      .o_bsr_capture(bsr_capture),
-      .o_bsr_shift  (bsr_shift),
-      .o_bsr_update (bsr_update),
-      .o_bsr_extest (bsr_extest),
-      .i_bsr_tdo    (1'b0),
-      .i_chan       (4'h0),
-      .o_resp       (resp),
-      .o_chain_si   (chain_si),
-      .i_chain_so   (chain_so),
-      .o_scan_en    (scan_en),
-      .o_cut_clk    (cut_clk),
-      .o_cut_rst_n  (cut_rst_n),
-      .o_quiesce_req(quiesce_req),
-      .i_quiesce_ack(quiesce_ack),
-      .i_wake_req   (1'b0),
-      .i_lbist_start(1'b0),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pwrite     (pwrite),
-      .i_paddr      (paddr),
-      .i_pwdata     (pwdata),
-      .i_pstrb      (pstrb),
-      .i_pprot      (3'b000),
-      .o_pready     (pready),
-      .o_prdata     (prdata),
-      .o_pslverr    (pslverr),
-      .o_fault      (fault),
-      .o_irq        (irq)
+      .i_clk(clk),
+      `include "sc_top_ports.svh"
   );
+
+  // Hold the TAP, channel and functional inputs idle
+  assign tb_if.tck         = 1'b0;
+  assign tb_if.tms         = 1'b1;
+  assign tb_if.tdi         = 1'b0;
+  assign tb_if.bsr_tdo     = 1'b0;
+  assign tb_if.chan        = 4'h0;
+  assign tb_if.wake_req    = 1'b0;
+  assign tb_if.lbist_start = 1'b0;
+  assign tb_if.pprot       = 3'b000;
 
   // The wrapper holds the CUT reset inactive, as the expected signature assumes
   sc_cut_scan_wrap #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_cut (
-      .i_clk     (cut_clk),
-      .i_scan_en (scan_en),
-      .i_chain_si(chain_si),
-      .o_chain_so(chain_so)
+      .i_clk     (tb_if.cut_clk),
+      .i_scan_en (tb_if.scan_en),
+      .i_chain_si(tb_if.chain_si),
+      .o_chain_so(tb_if.chain_so)
   );
 
   // Acknowledge the quiesce request after a few cycles, drop it with the request
   int unsigned request_cycles;
 
   always @(posedge clk) begin
-    if (!quiesce_req) begin
+    if (!tb_if.quiesce_req) begin
       request_cycles = 0;
-      quiesce_ack <= #1ns 1'b0;
+      tb_if.quiesce_ack <= #1ns 1'b0;
     end else begin
-      if (request_cycles >= ACK_DELAY) quiesce_ack <= #1ns 1'b1;
+      if (request_cycles >= ACK_DELAY) tb_if.quiesce_ack <= #1ns 1'b1;
       request_cycles++;
     end
   end
@@ -196,7 +147,7 @@ module tb_cut_session
     int unsigned load;
     int unsigned position;
     #3ns;
-    if (run_active && cut_clk) begin
+    if (run_active && tb_if.cut_clk) begin
       if (held_scan_en) begin
         load     = shifts / SESSION_LENGTH;
         position = shifts % SESSION_LENGTH;
@@ -241,15 +192,15 @@ module tb_cut_session
     end
 
     // Controlled CUT reset after the flush
-    if (run_active && cut_rst_n !== 1'b1) begin
+    if (run_active && tb_if.cut_rst_n !== 1'b1) begin
       if (shifts < load_slices.size())
         error($sformatf("o_cut_rst_n low after %0d of %0d shifts", shifts, load_slices.size()));
       reset_cycles++;
     end
-    held_scan_en   = scan_en;
-    held_cut_rst_n = cut_rst_n;
-    held_si        = chain_si;
-    held_so        = chain_so;
+    held_scan_en   = tb_if.scan_en;
+    held_cut_rst_n = tb_if.cut_rst_n;
+    held_si        = tb_if.chain_si;
+    held_so        = tb_if.chain_so;
   end
 
   // APB transfer starting just after a rising edge. With the core out of
@@ -258,32 +209,33 @@ module tb_cut_session
                               output logic [31:0] rdata);
     int unsigned waits;
     int unsigned expected_waits;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = {4'h0, word, 2'b00};
-    pwdata  = write ? wdata : 32'h0;
-    pstrb   = write ? 4'hf : 4'h0;
+    tb_if.psel    = 1'b1;
+    tb_if.penable = 1'b0;
+    tb_if.pwrite  = write;
+    tb_if.paddr   = {4'h0, word, 2'b00};
+    tb_if.pwdata  = write ? wdata : 32'h0;
+    tb_if.pstrb   = write ? 4'hf : 4'h0;
     @(posedge clk);
     #1ns;
-    penable = 1'b1;
+    tb_if.penable = 1'b1;
     @(negedge clk);
     expected_waits = (!write && (word == WORD_TABLE_DATA_LO || word == WORD_TABLE_DATA_HI)) ? 1 : 0;
     waits = 0;
-    while (pready !== 1'b1 && waits < READY_LIMIT) begin
+    while (tb_if.pready !== 1'b1 && waits < READY_LIMIT) begin
       waits++;
       @(negedge clk);
     end
-    if (pready !== 1'b1) error($sformatf("PREADY low for %0d cycles at word %h", waits, word));
+    if (tb_if.pready !== 1'b1)
+      error($sformatf("PREADY low for %0d cycles at word %h", waits, word));
     if (waits != expected_waits)
       error($sformatf("%0d wait states at word %h, expected %0d", waits, word, expected_waits));
-    if (pslverr !== 1'b0) error($sformatf("PSLVERR at word %h", word));
-    rdata = prdata;
+    if (tb_if.pslverr !== 1'b0) error($sformatf("PSLVERR at word %h", word));
+    rdata = tb_if.prdata;
     @(posedge clk);
     #1ns;
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
+    tb_if.psel    = 1'b0;
+    tb_if.penable = 1'b0;
+    tb_if.pwrite  = 1'b0;
   endtask
 
   task automatic apb_write(input logic [5:0] word, input logic [31:0] data);
@@ -370,7 +322,7 @@ module tb_cut_session
     // Wait for the interrupt, within twice the longest session
     limit  = 2 * longint'(patterns + 1) * (2 * SESSION_LENGTH + 2 * 15 + 8) + 10_000;
     cycles = 0;
-    while (irq !== 1'b1) begin
+    while (tb_if.irq !== 1'b1) begin
       @(posedge clk);
       cycles++;
       if (cycles % 8192 == 0) $display("%s: cycle %0d, %0d shifts", name, cycles, shifts);
@@ -429,14 +381,14 @@ module tb_cut_session
             patterns,
             (patterns + 255) / 256 - 1
             ));
-    if (fault !== (expected_result == RESULT_FAIL))
-      error($sformatf("%s: o_fault is %b", name, fault));
+    if (tb_if.fault !== (expected_result == RESULT_FAIL))
+      error($sformatf("%s: o_fault is %b", name, tb_if.fault));
 
     // Clear the interrupt
     apb_write(WORD_IRQ, IRQ_DONE);
     @(posedge clk);
     #1ns;
-    if (irq !== 1'b0) error($sformatf("%s: o_irq still high after the IRQ write", name));
+    if (tb_if.irq !== 1'b0) error($sformatf("%s: o_irq still high after the IRQ write", name));
   endtask
 
   initial begin
@@ -447,18 +399,18 @@ module tb_cut_session
     logic  [63:0] flipped;
 
     // Give i_rst_n a falling edge before the first clock edge
-    rst_n      = 1'b1;
-    trst_n     = 1'b0;
-    psel       = 1'b0;
-    penable    = 1'b0;
-    pwrite     = 1'b0;
-    paddr      = '0;
-    pwdata     = '0;
-    pstrb      = '0;
-    run_active = 1'b0;
-    errors     = 0;
+    tb_if.rst_n   = 1'b1;
+    tb_if.trst_n  = 1'b0;
+    tb_if.psel    = 1'b0;
+    tb_if.penable = 1'b0;
+    tb_if.pwrite  = 1'b0;
+    tb_if.paddr   = '0;
+    tb_if.pwdata  = '0;
+    tb_if.pstrb   = '0;
+    run_active    = 1'b0;
+    errors        = 0;
     #1ns;
-    rst_n = 1'b0;
+    tb_if.rst_n = 1'b0;
 
     // Read the session files
     if (!$value$plusargs(
@@ -495,9 +447,9 @@ module tb_cut_session
     // Release the resets
     repeat (RESET_LOW_CYCLES) @(posedge clk);
     #1ns;
-    rst_n  = 1'b1;
-    trst_n = 1'b1;
-    while (cut_rst_n !== 1'b1) @(posedge clk);
+    tb_if.rst_n  = 1'b1;
+    tb_if.trst_n = 1'b1;
+    while (tb_if.cut_rst_n !== 1'b1) @(posedge clk);
     @(posedge clk);
     #1ns;
 
