@@ -6,7 +6,8 @@ VVP ?= vvp
 GLS_DIR := $(BUILD)/gls
 GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_CELL_FILES := $(GLS_CELLS)/sg13g2_stdcell.v $(GLS_CELLS)/sg13g2_udp.v
-GLS_TB := dv/gls/RM_IHPSG13_1P_256x64_c2_bm_bist.sv dv/gls/tb_gls_cut.sv dv/gls/tb_gls.sv
+GLS_TB := rtl/sc_pkg.sv dv/common/sc_top_if.sv dv/gls/RM_IHPSG13_1P_256x64_c2_bm_bist.sv \
+	dv/gls/tb_gls_cut.sv dv/gls/tb_gls.sv
 GLS_FLOP_MODELS := dv/gls/gls_sg13g2_dfrbpq_1.sv dv/gls/gls_sg13g2_dfrbpq_2.sv
 GLS_CHAIN_LEN := 4
 GLS_TIMEOUT ?= 1800
@@ -53,15 +54,15 @@ define gls_compile
 	@test -f $(GLS_CELLS)/sg13g2_stdcell.v || { echo "gls: cell models not found in $(GLS_CELLS)"; exit 1; }
 	@mkdir -p $(1)
 	@echo "== gls: compile $(firstword $(2))"
-	$(IVERILOG) -g2012 -gno-specify -Ptb_gls.CHAIN_LEN=$(GLS_CHAIN_LEN) -s tb_gls -o $(1)/sim.vvp \
-		$(GLS_TB) $(GLS_CELL_FILES) $(2) > $(1)/build.log 2>&1 || \
+	$(IVERILOG) -g2012 -gno-specify -Idv/common -Ptb_gls.CHAIN_LEN=$(GLS_CHAIN_LEN) -s tb_gls \
+		-o $(1)/sim.vvp $(GLS_TB) $(GLS_CELL_FILES) $(2) > $(1)/build.log 2>&1 || \
 		{ grep -v "sorry: ifnone" $(1)/build.log | tail -30; exit 1; }
 endef
 
-$(GLS_DIR)/synth/sim.vvp: $(GLS_TB) $(GLS_SYNTH_NETLIST)
+$(GLS_DIR)/synth/sim.vvp: $(GLS_TB) $(TB_TOP_HEADERS) $(GLS_SYNTH_NETLIST)
 	$(call gls_compile,$(GLS_DIR)/synth,$(GLS_SYNTH_NETLIST))
 
-$(GLS_DIR)/layout/sim.vvp: $(GLS_TB) $(GLS_LAYOUT_NETLIST)
+$(GLS_DIR)/layout/sim.vvp: $(GLS_TB) $(TB_TOP_HEADERS) $(GLS_LAYOUT_NETLIST)
 	@test -n "$(GLS_LAYOUT_NETLIST)" || \
 		{ echo "gls: no 1_synth.v or 1_2_yosys.v in $(GLS_PNR_RESULTS), run make pnr"; exit 1; }
 	$(call gls_compile,$(GLS_DIR)/layout,$(GLS_LAYOUT_NETLIST))
@@ -77,7 +78,7 @@ $(GLS_DIR)/final/netlist.v: $(wildcard $(GLS_FINAL_NETLIST))
 		echo "gls: flops of the routed netlist without a delayed model"; rm -f $@; exit 1; \
 	fi
 
-$(GLS_DIR)/final/sim.vvp: $(GLS_TB) $(GLS_FLOP_MODELS) $(GLS_DIR)/final/netlist.v
+$(GLS_DIR)/final/sim.vvp: $(GLS_TB) $(TB_TOP_HEADERS) $(GLS_FLOP_MODELS) $(GLS_DIR)/final/netlist.v
 	$(call gls_compile,$(GLS_DIR)/final,$(GLS_DIR)/final/netlist.v $(GLS_FLOP_MODELS))
 
 # Run one test, $(1) the build folder and $(2) the test; it passes on exit 0 with "TEST PASSED"

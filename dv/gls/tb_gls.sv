@@ -96,141 +96,80 @@ module tb_gls #(
   localparam int QUIESCE_ACK_DELAY = 3;
   localparam int DRAIN_CYCLES = 200;
 
-  // Pins
-  logic                clk;
-  logic                rst_n;
-  logic                tck;
-  logic                trst_n;
-  logic                tms;
-  logic                tdi;
-  logic                tdo;
-  logic                tdo_en;
-  logic                bsr_capture;
-  logic                bsr_shift;
-  logic                bsr_update;
-  logic                bsr_extest;
-  logic   [       3:0] chan;
-  logic   [       1:0] resp;
-  logic   [CHAINS-1:0] chain_si;
-  logic   [CHAINS-1:0] chain_so;
-  logic                scan_en;
-  logic                cut_clk;
-  logic                cut_rst_n;
-  logic                quiesce_req;
-  logic                quiesce_ack;
-  logic                wake_req;
-  logic                lbist_start;
-  logic                psel;
-  logic                penable;
-  logic                pwrite;
-  logic   [      11:0] paddr;
-  logic   [      31:0] pwdata;
-  logic   [       3:0] pstrb;
-  logic   [       2:0] pprot;
-  logic                pready;
-  logic   [      31:0] prdata;
-  logic                pslverr;
-  logic                fault;
-  logic                irq;
+  // Core clock
+  logic          clk;
 
   // Testbench state
-  string               test_name;
-  string               vector_dir;
-  int                  core_edge;
-  longint              cycle;
-  longint              cycle_limit;
-  bit                  known_check_on;
-  bit                  cut_reset_check_on;
-  int                  cut_reset_low_cycles;
-  logic   [      31:0] nibbles              [MAX_NIBBLES];
-  int                  nibble_count;
-  int                  nibble_next;
-  logic   [      31:0] config_words         [   CV_WORDS];
-  int                  quiesce_ack_count;
-  logic   [      31:0] lbist_words          [   LV_WORDS];
+  string         test_name;
+  string         vector_dir;
+  int            core_edge;
+  longint        cycle;
+  longint        cycle_limit;
+  bit            known_check_on;
+  bit            cut_reset_check_on;
+  int            cut_reset_low_cycles;
+  logic   [31:0] nibbles              [MAX_NIBBLES];
+  int            nibble_count;
+  int            nibble_next;
+  logic   [31:0] config_words         [   CV_WORDS];
+  int            quiesce_ack_count;
+  logic   [31:0] lbist_words          [   LV_WORDS];
 
   initial clk = 1'b0;
   always #(CLK_HALF) clk = ~clk;
 
+  sc_top_if tb_if (.clk(clk));
+
   sc_top u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_tck        (tck),
-      .i_trst_n     (trst_n),
-      .i_tms        (tms),
-      .i_tdi        (tdi),
-      .o_tdo        (tdo),
-      .o_tdo_en     (tdo_en),
-      .o_bsr_capture(bsr_capture),
-      .o_bsr_shift  (bsr_shift),
-      .o_bsr_update (bsr_update),
-      .o_bsr_extest (bsr_extest),
-      .i_bsr_tdo    (1'b0),
-      .i_chan       (chan),
-      .o_resp       (resp),
-      .o_chain_si   (chain_si),
-      .i_chain_so   (chain_so),
-      .o_scan_en    (scan_en),
-      .o_cut_clk    (cut_clk),
-      .o_cut_rst_n  (cut_rst_n),
-      .o_quiesce_req(quiesce_req),
-      .i_quiesce_ack(quiesce_ack),
-      .i_wake_req   (wake_req),
-      .i_lbist_start(lbist_start),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pwrite     (pwrite),
-      .i_paddr      (paddr),
-      .i_pwdata     (pwdata),
-      .i_pstrb      (pstrb),
-      .i_pprot      (pprot),
-      .o_pready     (pready),
-      .o_prdata     (prdata),
-      .o_pslverr    (pslverr),
-      .o_fault      (fault),
-      .o_irq        (irq)
+      .i_clk(clk),
+      `include "sc_top_ports.svh"
   );
+
+  // No boundary-scan register
+  assign tb_if.bsr_tdo = 1'b0;
 
   tb_gls_cut #(
       .CHAIN_LEN(CHAIN_LEN)
   ) u_cut (
       .i_clk        (clk),
-      .i_cut_clk    (cut_clk),
-      .i_scan_en    (scan_en),
-      .i_cut_rst_n  (cut_rst_n),
-      .i_quiesce_req(quiesce_req),
-      .i_chain_si   (chain_si),
-      .o_chain_so   (chain_so)
+      .i_cut_clk    (tb_if.cut_clk),
+      .i_scan_en    (tb_if.scan_en),
+      .i_cut_rst_n  (tb_if.cut_rst_n),
+      .i_quiesce_req(tb_if.quiesce_req),
+      .i_chain_si   (tb_if.chain_si),
+      .o_chain_so   (tb_if.chain_so)
   );
 
   // Every output, for the X check
   wire [CHAINS+47:0] all_outputs = {
-    tdo,
-    tdo_en,
-    bsr_capture,
-    bsr_shift,
-    bsr_update,
-    bsr_extest,
-    resp,
-    chain_si,
-    scan_en,
-    cut_clk,
-    cut_rst_n,
-    quiesce_req,
-    pready,
-    prdata,
-    pslverr,
-    fault,
-    irq
+    tb_if.tdo,
+    tb_if.tdo_en,
+    tb_if.bsr_capture,
+    tb_if.bsr_shift,
+    tb_if.bsr_update,
+    tb_if.bsr_extest,
+    tb_if.resp,
+    tb_if.chain_si,
+    tb_if.scan_en,
+    tb_if.cut_clk,
+    tb_if.cut_rst_n,
+    tb_if.quiesce_req,
+    tb_if.pready,
+    tb_if.prdata,
+    tb_if.pslverr,
+    tb_if.fault,
+    tb_if.irq
   };
 
   task automatic report_unknown_outputs(input string where);
     if (!$isunknown(all_outputs)) return;
-    $display("%s: %s: unknown outputs: tdo %b tdo_en %b bsr %b%b%b%b resp %b scan_en %b", test_name,
-             where, tdo, tdo_en, bsr_capture, bsr_shift, bsr_update, bsr_extest, resp, scan_en);
+    $display("%s: %s: unknown outputs: tdo %b tdo_en %b bsr %b%b%b%b resp %b scan_en %b",
+             test_name, where, tb_if.tdo, tb_if.tdo_en, tb_if.bsr_capture, tb_if.bsr_shift,
+             tb_if.bsr_update, tb_if.bsr_extest, tb_if.resp, tb_if.scan_en);
     $display("%s: %s: cut_clk %b cut_rst_n %b quiesce_req %b pready %b pslverr %b fault %b irq %b",
-             test_name, where, cut_clk, cut_rst_n, quiesce_req, pready, pslverr, fault, irq);
-    $display("%s: %s: prdata %h chain_si %h", test_name, where, prdata, chain_si);
+             test_name, where, tb_if.cut_clk, tb_if.cut_rst_n, tb_if.quiesce_req, tb_if.pready,
+             tb_if.pslverr, tb_if.fault, tb_if.irq);
+    $display("%s: %s: prdata %h chain_si %h", test_name, where, tb_if.prdata, tb_if.chain_si);
     $fatal(1, "%s: %s: an output is unknown", test_name, where);
   endtask
 
@@ -238,51 +177,52 @@ module tb_gls #(
   always @(posedge clk) begin
     cycle++;
     if (cycle > cycle_limit) $fatal(1, "%s: watchdog, no end after %0d cycles", test_name, cycle);
-    core_edge = rst_n === 1'b1 ? core_edge + 1 : -1;
+    core_edge = tb_if.rst_n === 1'b1 ? core_edge + 1 : -1;
     #1;
 
     if (cut_reset_check_on && core_edge >= 0) begin
-      if (core_edge < CUT_RESET_RISE_EDGE && cut_rst_n !== 1'b0)
-        $fatal(1, "%s: o_cut_rst_n is %b after edge %0d", test_name, cut_rst_n, core_edge);
-      if (core_edge >= CUT_RESET_RISE_EDGE && cut_rst_n !== 1'b1)
-        $fatal(1, "%s: o_cut_rst_n is %b after edge %0d", test_name, cut_rst_n, core_edge);
-      if (core_edge >= 2 && cut_clk !== 1'b1)
+      if (core_edge < CUT_RESET_RISE_EDGE && tb_if.cut_rst_n !== 1'b0)
+        $fatal(1, "%s: o_cut_rst_n is %b after edge %0d", test_name, tb_if.cut_rst_n, core_edge);
+      if (core_edge >= CUT_RESET_RISE_EDGE && tb_if.cut_rst_n !== 1'b1)
+        $fatal(1, "%s: o_cut_rst_n is %b after edge %0d", test_name, tb_if.cut_rst_n, core_edge);
+      if (core_edge >= 2 && tb_if.cut_clk !== 1'b1)
         $fatal(1, "%s: no CUT clock pulse at edge %0d of the CUT reset", test_name, core_edge);
     end
-    if (known_check_on && cut_rst_n === 1'b0) cut_reset_low_cycles++;
+    if (known_check_on && tb_if.cut_rst_n === 1'b0) cut_reset_low_cycles++;
 
     // Hold each nibble for two cycles and change it after the even edges
     if (core_edge >= 0 && core_edge % 2 == 0) begin
       if (nibble_next < nibble_count) begin
-        chan = nibbles[nibble_next][3:0];
+        tb_if.chan = nibbles[nibble_next][3:0];
         nibble_next++;
       end else begin
-        chan = 4'h0;
+        tb_if.chan = 4'h0;
       end
     end
 
     // Acknowledge the quiesce request after a few cycles
-    if (quiesce_req !== 1'b1) quiesce_ack_count = 0;
+    if (tb_if.quiesce_req !== 1'b1) quiesce_ack_count = 0;
     else if (quiesce_ack_count < QUIESCE_ACK_DELAY) quiesce_ack_count++;
-    quiesce_ack = quiesce_ack_count == QUIESCE_ACK_DELAY;
+    tb_if.quiesce_ack = quiesce_ack_count == QUIESCE_ACK_DELAY;
   end
 
   always @(negedge clk) begin
     if (known_check_on) begin
       report_unknown_outputs("after reset");
-      if (scan_en && !quiesce_req) $fatal(1, "%s: o_scan_en high without o_quiesce_req", test_name);
+      if (tb_if.scan_en && !tb_if.quiesce_req)
+        $fatal(1, "%s: o_scan_en high without o_quiesce_req", test_name);
     end
   end
 
   // TAP access
   task automatic tck_cycle(input logic tms_value, input logic tdi_value, output logic tdo_value);
-    tms = tms_value;
-    tdi = tdi_value;
+    tb_if.tms = tms_value;
+    tb_if.tdi = tdi_value;
     #(TCK_HALF);
-    tdo_value = tdo;
-    tck = 1'b1;
+    tdo_value = tb_if.tdo;
+    tb_if.tck = 1'b1;
     #(TCK_HALF);
-    tck = 1'b0;
+    tb_if.tck = 1'b0;
   endtask
 
   task automatic tck_idle(input int count);
@@ -371,49 +311,49 @@ module tb_gls #(
     int wait_states;
     @(posedge clk);
     #1;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = {4'h0, word, 2'b00};
-    pwdata = data;
-    pstrb = write ? 4'hf : 4'h0;
+    tb_if.psel = 1'b1;
+    tb_if.penable = 1'b0;
+    tb_if.pwrite = write;
+    tb_if.paddr = {4'h0, word, 2'b00};
+    tb_if.pwdata = data;
+    tb_if.pstrb = write ? 4'hf : 4'h0;
     @(posedge clk);
     #1;
-    penable = 1'b1;
+    tb_if.penable = 1'b1;
 
     // Wait for PREADY, the completer may insert wait states
-    wait_states = 0;
+    wait_states   = 0;
     @(negedge clk);
-    while (pready !== 1'b1) begin
-      if (pready !== 1'b0 || wait_states == APB_WAIT_LIMIT)
+    while (tb_if.pready !== 1'b1) begin
+      if (tb_if.pready !== 1'b0 || wait_states == APB_WAIT_LIMIT)
         $fatal(
             1,
             "%s: APB %s of word %h: PREADY %b after %0d wait states",
             test_name,
             write ? "write" : "read",
             word,
-            pready,
+            tb_if.pready,
             wait_states
         );
       wait_states++;
       @(negedge clk);
     end
-    if (pslverr !== 1'b0 || (!write && $isunknown(prdata)))
+    if (tb_if.pslverr !== 1'b0 || (!write && $isunknown(tb_if.prdata)))
       $fatal(
           1,
           "%s: APB %s of word %h gave PSLVERR %b PRDATA %h",
           test_name,
           write ? "write" : "read",
           word,
-          pslverr,
-          prdata
+          tb_if.pslverr,
+          tb_if.prdata
       );
-    read_data = prdata;
+    read_data = tb_if.prdata;
     @(posedge clk);
     #1;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
+    tb_if.psel = 1'b0;
+    tb_if.penable = 1'b0;
+    tb_if.pwrite = 1'b0;
   endtask
 
   task automatic apb_write(input logic [5:0] word, input logic [31:0] data);
@@ -435,14 +375,14 @@ module tb_gls #(
     logic unused;
     $display("%s: TRST and core reset from time 0", test_name);
     repeat (4) tck_cycle(1'b1, 1'b0, unused);
-    trst_n = 1'b1;
+    tb_if.trst_n = 1'b1;
     $display("%s: five TCK with TMS high, then Run-Test/Idle", test_name);
     repeat (5) tck_cycle(1'b1, 1'b0, unused);
     tck_cycle(1'b0, 1'b0, unused);
 
     @(posedge clk);
     #1;
-    rst_n = 1'b1;
+    tb_if.rst_n = 1'b1;
     cut_reset_check_on = 1'b1;
     wait (core_edge == CUT_RESET_RISE_EDGE + 4);
     cut_reset_check_on = 1'b0;
@@ -450,8 +390,9 @@ module tb_gls #(
     report_unknown_outputs("end of the reset sequence");
     known_check_on = 1'b1;
     u_cut.armed = 1'b1;
-    if (cut_rst_n !== 1'b1 || scan_en !== 1'b0 || quiesce_req !== 1'b0 || chain_si !== '0 ||
-        fault !== 1'b0 || irq !== 1'b0 || pready !== 1'b1 || resp !== 2'b00)
+    if (tb_if.cut_rst_n !== 1'b1 || tb_if.scan_en !== 1'b0 || tb_if.quiesce_req !== 1'b0 ||
+        tb_if.chain_si !== '0 || tb_if.fault !== 1'b0 || tb_if.irq !== 1'b0 ||
+        tb_if.pready !== 1'b1 || tb_if.resp !== 2'b00)
       $fatal(1, "%s: pins after reset differ from functional mode", test_name);
     $display("%s: CUT reset released at edge %0d, every output known", test_name,
              CUT_RESET_RISE_EDGE);
@@ -526,8 +467,15 @@ module tb_gls #(
           part,
           (status ^ expected) & care
       );
-    if (resp !== words[SV_RESP][1:0])
-      $fatal(1, "%s: part %0d: o_resp %b, expected %b", test_name, part, resp, words[SV_RESP][1:0]);
+    if (tb_if.resp !== words[SV_RESP][1:0])
+      $fatal(
+          1,
+          "%s: part %0d: o_resp %b, expected %b",
+          test_name,
+          part,
+          tb_if.resp,
+          words[SV_RESP][1:0]
+      );
     if (u_cut.captures != words[SV_CAPTURES])
       $fatal(
           1,
@@ -538,7 +486,7 @@ module tb_gls #(
           words[SV_CAPTURES]
       );
     $display("%s: part %0d: STATUS, o_resp %b and %0d checked captures equal the model", test_name,
-             part, resp, u_cut.captures);
+             part, tb_if.resp, u_cut.captures);
   endtask
 
   task automatic test_tester(input int parts);
@@ -565,24 +513,25 @@ module tb_gls #(
     shifted = '0;
     shifted_bits = 0;
     for (int i = 0; i < count[0]; i++) begin
-      trst_n = vectors[i][0];
+      tb_if.trst_n = vectors[i][0];
       tck_cycle(vectors[i][1], vectors[i][2], unused);
       #5;
       expected = vectors[i][15:8];
-      if (tdo_en !== expected[1] || (expected[1] && expected[2] && tdo !== expected[0]) ||
-          bsr_capture !== expected[3] || bsr_shift !== expected[4] ||
-          bsr_update !== expected[5] || bsr_extest !== expected[6])
+      if (tb_if.tdo_en !== expected[1] ||
+          (expected[1] && expected[2] && tb_if.tdo !== expected[0]) ||
+          tb_if.bsr_capture !== expected[3] || tb_if.bsr_shift !== expected[4] ||
+          tb_if.bsr_update !== expected[5] || tb_if.bsr_extest !== expected[6])
         $fatal(
             1,
             "%s: TCK cycle %0d: tdo %b tdo_en %b bsr %b%b%b%b, model tdo %b (known %b) tdo_en %b bsr %b",
             test_name,
             i,
-            tdo,
-            tdo_en,
-            bsr_capture,
-            bsr_shift,
-            bsr_update,
-            bsr_extest,
+            tb_if.tdo,
+            tb_if.tdo_en,
+            tb_if.bsr_capture,
+            tb_if.bsr_shift,
+            tb_if.bsr_update,
+            tb_if.bsr_extest,
             expected[0],
             expected[2],
             expected[1],
@@ -590,8 +539,8 @@ module tb_gls #(
         );
 
       // Collect what TDO shifts out, for the log
-      if (tdo_en) begin
-        shifted = {tdo, shifted[63:1]};
+      if (tb_if.tdo_en) begin
+        shifted = {tb_if.tdo, shifted[63:1]};
         shifted_bits++;
       end else if (shifted_bits > 0) begin
         $display("%s: %0d bits shifted out: %0h", test_name, shifted_bits,
@@ -611,7 +560,7 @@ module tb_gls #(
     start_cycle = cycle;
     apb_write(LB_CTRL, LB_CTRL_START | LB_CTRL_IRQ_EN | LB_CTRL_DIAG_EN);
     $display("%s: %s run started", test_name, what);
-    wait (irq === 1'b1);
+    wait (tb_if.irq === 1'b1);
     @(negedge clk);
     $display("%s: %s run done after %0d cycles, %0d shifts and %0d captures at the CUT", test_name,
              what, cycle - start_cycle, u_cut.shifts, u_cut.captures);
@@ -622,8 +571,10 @@ module tb_gls #(
     apb_expect(LB_CHECKPOINT_LO, '1, lbist_words[LV_TABLE_LO], "CHECKPOINT_LO");
     apb_expect(LB_CHECKPOINT_HI, '1, lbist_words[LV_TABLE_HI], "CHECKPOINT_HI");
     apb_expect(LB_PROGRESS, '1, lbist_words[LV_PROGRESS], "PROGRESS");
-    if (fault !== fault_expected)
-      $fatal(1, "%s: %s run: o_fault %b, expected %b", test_name, what, fault, fault_expected);
+    if (tb_if.fault !== fault_expected)
+      $fatal(
+          1, "%s: %s run: o_fault %b, expected %b", test_name, what, tb_if.fault, fault_expected
+      );
     if (cut_reset_low_cycles != lbist_words[LV_RESET_CYCLES])
       $fatal(
           1,
@@ -633,11 +584,11 @@ module tb_gls #(
           cut_reset_low_cycles,
           lbist_words[LV_RESET_CYCLES]
       );
-    $display("%s: %s run: o_fault %b, CUT reset of %0d cycles", test_name, what, fault,
+    $display("%s: %s run: o_fault %b, CUT reset of %0d cycles", test_name, what, tb_if.fault,
              cut_reset_low_cycles);
     apb_write(LB_IRQ, 32'h1);
     @(negedge clk);
-    if (irq !== 1'b0) $fatal(1, "%s: o_irq still high after the IRQ clear", test_name);
+    if (tb_if.irq !== 1'b0) $fatal(1, "%s: o_irq still high after the IRQ clear", test_name);
   endtask
 
   task automatic test_lbist();
@@ -696,23 +647,23 @@ module tb_gls #(
   endtask
 
   initial begin
-    rst_n = 1'b0;
-    trst_n = 1'b0;
-    tck = 1'b0;
-    tms = 1'b1;
-    tdi = 1'b0;
-    chan = 4'h0;
-    quiesce_ack = 1'b0;
+    tb_if.rst_n = 1'b0;
+    tb_if.trst_n = 1'b0;
+    tb_if.tck = 1'b0;
+    tb_if.tms = 1'b1;
+    tb_if.tdi = 1'b0;
+    tb_if.chan = 4'h0;
+    tb_if.quiesce_ack = 1'b0;
     quiesce_ack_count = 0;
-    wake_req = 1'b0;
-    lbist_start = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
+    tb_if.wake_req = 1'b0;
+    tb_if.lbist_start = 1'b0;
+    tb_if.psel = 1'b0;
+    tb_if.penable = 1'b0;
+    tb_if.pwrite = 1'b0;
+    tb_if.paddr = '0;
+    tb_if.pwdata = '0;
+    tb_if.pstrb = '0;
+    tb_if.pprot = '0;
     core_edge = -1;
     cycle = 0;
     known_check_on = 1'b0;
