@@ -157,6 +157,27 @@ the request handshake) to stay low.
        cycle watchdog fails the test after 2,000,000 cycles, about three times
        its length.
 
+Pins of sc_top
+--------------
+
+Every testbench of ``sc_top`` connects it in the same way. The interface
+``sc_top_if`` (dv/common/sc_top_if.sv) holds one signal for each port, named
+after the port without its ``i_`` or ``o_`` prefix, and
+dv/common/sc_top_ports.svh connects every port except ``i_clk`` to the signal
+of that name in the interface instance ``tb_if``. The testbench names the
+instance of ``sc_top``, sets its parameters and connects its own clock, so each
+testbench keeps its ``CHAIN_LENGTHS`` and its hierarchical paths into
+``u_dut`` (``dut`` in the TAP-level testbench). An input that a testbench
+does not drive is tied to a constant by an assignment to its signal. The
+TAP-level testbench includes the same declarations (dv/common/sc_top_pins.svh)
+in its own interface, which also holds its pin checkers. The gate-level
+testbench uses the same files in Icarus Verilog and compiles rtl/sc_pkg.sv for
+the widths.
+
+When you add a port to ``sc_top``, add its signal to dv/common/sc_top_pins.svh
+and its connection to dv/common/sc_top_ports.svh, and tie it off in each
+testbench that does not drive it.
+
 Top-level testbench
 -------------------
 
