@@ -1,5 +1,6 @@
 dv/model/sc_model_pkg.sv
 dv/model/sc_lbist_model_pkg.sv
+dv/common/sc_top_if.sv
 dv/campaign/tb_campaign_pkg.sv
 dv/campaign/tb_campaign_cut.sv
 dv/campaign/tb_campaign_flip.sv
