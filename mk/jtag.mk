@@ -2,7 +2,7 @@
 
 JTAG_DIR := $(BUILD)/jtag
 JTAG_TB_F := dv/tb_jtag/files.f
-JTAG_TB_FILES := $(filter-out +incdir%,$(shell cat $(JTAG_TB_F))) $(wildcard dv/tb_jtag/*.svh) \
+JTAG_TB_FILES := $(filter-out +incdir%,$(shell cat $(JTAG_TB_F))) $(JTAG_TB_F) $(wildcard dv/tb_jtag/*.svh) \
 	$(TB_TOP_HEADERS)
 JTAG_MODEL := dv/model/sc_tap_model.c
 JTAG_TESTS := idcode tlr_walk random_walk bsr config status cwdata \

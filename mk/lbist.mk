@@ -3,7 +3,7 @@
 
 LBIST_DIR := $(BUILD)/lbist
 LBIST_TB_F := dv/tb_lbist/files.f
-LBIST_TB_SRC := $(shell cat $(LBIST_TB_F)) $(TB_TOP_HEADERS)
+LBIST_TB_SRC := $(shell cat $(LBIST_TB_F)) $(LBIST_TB_F) $(TB_TOP_HEADERS)
 LBIST_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
 	dv/model/sc_compress.c dv/model/sc_rate_check.c dv/model/sc_lbist_model.c
 LBIST_TEST_TIMEOUT ?= 600
