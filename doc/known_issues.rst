@@ -2,8 +2,8 @@ Known issues
 ============
 
 This list holds every failing test, missed target and feature that is not
-built yet, with its reason. A release has none of the entries in the first
-two tables.
+built yet, with its reason, and the limits of the design that you should know
+before you use it.
 
 Features not built
 ------------------
@@ -122,6 +122,20 @@ Limits and weaknesses
        machine and ran past 900 s in a ``.ci/run`` that shared the machine
        with a layout run. Each proof is allowed 1,800 s, so a slower machine
        can still time it out, which fails ``make formal``.
+   * - Size of the LBIST register file and sequencer
+     - ``sc_lbist_regs`` has about 740 lines of logic and ``sc_lbist_seq``
+       about 670, past the split at about 600 lines that the house style
+       asks for. The checkpoint table port of the register file is the
+       natural unit to split off. The split moves flops that the fault
+       detection partitions, the mutant table and the coverage exclusions
+       name, so it needs a new reachable-value table, new mutant rows and a
+       new layout run.
+   * - Reset styles of the crossing units
+     - ``sc_xside``, ``sc_xhs`` and ``sc_afifo`` choose between an
+       asynchronous and a synchronous reset for each of their flop groups
+       with a generate branch and two ``always_ff`` blocks. One small
+       register unit with the reset style as a parameter would serve all of
+       them. The crossing proofs must be rerun after that change.
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.
