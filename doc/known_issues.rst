@@ -18,27 +18,14 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - ``make pnr``, core clock at the slow corner
-     - The second layout run reached global routing with a worst setup slack
-       of -0.135 ns (79.1 MHz against 80 MHz), on the path from
-       ``tap_pending_r`` of the LBIST register file through the APB read mux
-       to ``o_prdata``, which has 5.0 ns of output delay. The first run
-       missed by 1.6 ns on the RAM output path, which the TABLE_DATA wait
-       state removed. Hold was met at both corners (+0.200 ns). The APB read
-       data has since been given its own read port, which does not depend on
-       the TAP access state, and the layout has not been rerun on that
-       version.
-   * - ``make pnr``, detailed route, ``make gls-final``
-     - The detailed route of the second run had not finished, so the routed
-       timing, the DRC count and the simulation of ``6_final.v`` are not
-       measured.
    * - ``make synth-check``
      - The checkpoint RAM macro needs about 0.85 ns of hold time at its
        inputs at the slow corner. Before placement no hold buffers drive
        them, so the hold slack of the core clock in ``make synth`` is
        -0.56 ns, all of it at the macro's data, address and enable pins. The
-       layout flow repairs these paths, and after its global routing the
-       worst hold slack is +0.200 ns, the macro inputs included.
+       layout flow repairs these paths, and after the route of ``make pnr``
+       the worst hold slack at the macro inputs is +0.04 ns at the fast
+       corner.
    * - ``make mutants``, row M35
      - The mutant survives its catching test. It removes the wait of three
        request cycles after an abort taken before the clock controller has
@@ -118,10 +105,11 @@ Limits and weaknesses
        by place in the circuit, but they have not been checked for
        redundancy.
    * - Proof time of the FIFO progress property
-     - The unbounded proof of the FIFO's progress bound took 572 s on a loaded
-       machine and ran past 900 s in a ``.ci/run`` that shared the machine
-       with a layout run. Each proof is allowed 1,800 s, so a slower machine
-       can still time it out, which fails ``make formal``.
+     - The unbounded proof of the FIFO's progress bound took 889 s in the
+       ``.ci/run`` of this release, where the machine was shared with the
+       other targets and the end of a layout run, and ran past 900 s once
+       before. Each proof is allowed 1,800 s, so a slower machine can still
+       time it out, which fails ``make formal``.
    * - Size of the LBIST register file and sequencer
      - ``sc_lbist_regs`` has about 740 lines of logic and ``sc_lbist_seq``
        about 670, past the split at about 600 lines that the house style
@@ -136,6 +124,20 @@ Limits and weaknesses
        with a generate branch and two ``always_ff`` blocks. One small
        register unit with the reset style as a parameter would serve all of
        them. The crossing proofs must be rerun after that change.
+   * - Electrical rules of the layout
+     - The final report of ``make pnr`` lists one maximum capacitance
+       violation, at ``A_DOUT[21]`` of the RAM macro (0.067 pF against
+       0.064 pF), and 441 maximum fanout violations, mostly clock tree leaf
+       buffers with up to 21 loads against the library's limit of 8. There
+       is no maximum slew violation, and ``make pnr-check`` does not count
+       these rules.
+   * - Timing margin of the APB inputs
+     - The worst setup slack after routing, +0.345 ns, is on the path from
+       ``i_penable`` (5.0 ns of input delay) to the RESULT registers of the
+       LBIST register file. The hold repair of the flow puts delay cells on
+       the APB inputs, which take part of that path's budget. Registering
+       the decoded APB access before it reaches the register file would
+       give the path a whole cycle.
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.

@@ -691,10 +691,8 @@ An exclusion that matches no point also fails the target.
 Results
 ~~~~~~~
 
-The figures below were measured on an earlier version of the RTL, before the
-crossing sides were shared in ``sc_xside``, and have not been measured again
-on the current one. ``make coverage`` fails below its targets, so a passing
-run on the current RTL confirms them.
+The figures below were measured by ``make coverage`` inside the ``.ci/run``
+of this release.
 
 .. list-table::
    :header-rows: 1
@@ -704,21 +702,21 @@ run on the current RTL confirms them.
      - Measured by ``make coverage``
    * - Lines of rtl/sc_top.f
      - at least 90%
-     - 2,519 of 2,558 (98.5%)
+     - 2,578 of 2,617 (98.5%)
    * - Branches of rtl/sc_top.f
      - at least 90%
-     - 1,028 of 1,049 (98.0%)
+     - 1,062 of 1,083 (98.1%)
    * - Excluded points
      -
-     - 64 (assertion blocks, constant functions and four unreachable
+     - 72 (assertion blocks, constant functions and four unreachable
        default arms, each listed with its reason in dv/coverage_waivers.txt)
    * - Cover points hit
      - all
      - 13 of 13
    * - Run time from a clean build folder
      - ten minutes with ``-j8``
-     - 3 min 14 s with ``-j6`` on a shared 8-core machine, most of it in the
-       Verilator builds
+     - 20 min 34 s, inside ``.ci/run`` beside the other five targets with
+       ``-j8`` on an 8-core machine
 
 The missed lines and arms were in the LBIST register file (sc_lbist_regs,
 39 lines and 16 arms) and the LBIST sequencer (5 arms), and the report lists
@@ -799,9 +797,8 @@ Formal
 the stream nibble source with SymbiYosys at small sizes, and then runs the
 same properties as concurrent SVA in Verilator. It fails on any failed,
 undecided or timed-out proof (``FORMAL_TIMEOUT``, 1,800 s per task, because
-the progress proof of the FIFO took 572 s and then more than 900 s on a loaded
-machine after the crossing sides were shared). The proofs
-run in parallel under ``make -j``.
+the progress proof of the FIFO takes close to 900 s on a loaded machine). The
+proofs run in parallel under ``make -j``.
 
 Each unit has a proof harness, ``formal/<unit>_props.sv``, which instantiates
 the unit at reduced size, wires the reset indications as ``sc_top`` does,
@@ -889,14 +886,11 @@ launch-capture pair (also one with the LBIST request withdrawn between launch
 and capture), a CUT reset sequence of three cycles followed by the drop of
 ``o_quiesce_req``, and an LBIST release without a rise of scan enable.
 
-On an earlier version of the RTL, before the crossing sides were shared in
-``sc_xside``, all 17 tasks passed, the 12 proofs below and the five cover
-tasks. The times were measured then by ``make -j3 formal`` on a shared 8-core
-machine, where the whole target took 7 min 12 s. The cover tasks took 6 s
-and 22 s for the two directions of ``sc_xhs``, 4 s for ``sc_afifo``, 9 s for
-``sc_occ`` and at most 27 s for ``sc_lpct_src``. On the current RTL the proofs
-of the FIFO, the handshakes and the clock controller were run again and pass.
-The nibble source proofs and the cover tasks were not run again.
+All 17 tasks passed on this release, the 12 proofs below and the five cover
+tasks. The times were measured inside the ``.ci/run`` of the release, where
+``make formal`` shared the 8-core machine with the other five targets. The
+cover tasks took 93 s and 19 s for the two directions of ``sc_xhs``, 16 s for
+``sc_afifo``, 21 s for ``sc_occ`` and 2 s for ``sc_lpct_src``.
 
 As a hand-run check, a copy of the FIFO without the read pointer realignment
 fails ``entries`` and ``formal-sva-afifo``, and a copy of the clock controller
@@ -921,39 +915,39 @@ ends.
      - Each request is delivered once with its data, and never after a reset
        seen by the core dropped it. Order is kept, and nothing is lost except
        across a reset.
-     - 3 s
+     - 9 s
    * - ``sc_xhs req_progress``
      - as above
      - a live request is delivered within SYNC_STAGES + 1 = 4 core cycles
-     - 3 s
+     - 9 s
    * - ``sc_xhs rsp_transfers``
      - 2-bit data, core to TAP (the response and STATUS snapshot crossings)
      - as for the requests, with a TAP reset as the TAP-side drop
-     - 15 s
+     - 37 s
    * - ``sc_xhs rsp_progress``
      - as above
      - A live transfer is delivered within SYNC_STAGES + 3 = 6 TCK cycles
        (the hold after a core reset indication and the take). The core
        sending side is ready again within SYNC_STAGES + 4 = 7 TCK cycles once
        neither side sees a reset.
-     - 9 s
+     - 30 s
    * - ``sc_afifo entries``
      - 2-bit data, depth 4, three-stage synchronizers, reset styles of
        ``sc_top``
      - No phantom or repeated entry, and nothing read after a reset seen by
        the read side dropped it. Order is kept, and nothing is lost except
        across a reset.
-     - 120 s
+     - 268 s
    * - ``sc_afifo progress``
      - as above
      - a live entry is read within SYNC_STAGES + DEPTH - 1 = 6 read cycles
        with the reader ready
-     - 248 s
+     - 889 s
    * - ``sc_afifo level``
      - as above
      - no read from empty and no write into full, until the first reset after
        start-up
-     - 13 s
+     - 131 s
    * - ``sc_occ ownership``
      - package sizes, CUT reset of 1 to 255 cycles
      - At most one owner and one holder. The owner is the holder, and only
@@ -969,7 +963,7 @@ ends.
        ends before ``o_quiesce_req`` falls. Every such ownership ends with it.
        The two timers of the CUT reset never disagree (``o_check_error``
        stays low).
-     - 276 s
+     - 425 s
    * - ``sc_occ pulses``
      - as above
      - Shift pulses are at least two cycles apart. With scan enable high in a
@@ -980,26 +974,26 @@ ends.
        most one launch-capture pair comes per capture window, never split
        except by a core reset, also when the request is withdrawn between
        launch and capture.
-     - 4 s
+     - 11 s
    * - ``sc_occ progress``
      - as above
      - A slice on an owned path, with scan enable high for RISE_SETTLE cycles
        and no capture start, is shifted within SHIFT_BOUND = 2 cycles.
        ``o_quiesce_req`` falls within RELEASE_BOUND = 2 cycles of the end of
        the CUT reset sequence.
-     - 1 s
+     - 15 s
    * - ``sc_lpct_src nibbles``
      - channel FIFO depth 4
      - every channel nibble sampled every second cycle reaches the receiver
        once and in order, or is lost only with ``o_overflow`` after its sample
        or ``o_overrun`` while it waits, or is cleared by reset or loss of
        ownership and never delivered after that
-     - at most 27 s
+     - 84 s
    * - ``sc_lpct_src progress``
      - as above
      - a live nibble on the selected channel path reaches the receiver within
        CHAN_FIFO_DEPTH - 1 = 3 ready cycles
-     - at most 27 s
+     - 187 s
 
 The clock controller harness takes a CUT pulse with ``o_scan_en`` low under
 ``o_quiesce_req`` for a capture pulse only while ``o_cut_rst_n`` is high, and
@@ -1021,8 +1015,8 @@ resets and TCK between 20 MHz and about 8 MHz. The handshake testbenches run
 for 200,000 core cycles and the others for about 40,000. The FIFO and
 handshake assertions compare every delivery with the accepted stream by
 sequence number, as the ghost state of the proofs does. Each testbench fails
-if any property was never exercised. The counts below were taken on the same
-earlier version as the proof times.
+if any property was never exercised. The counts below come from the
+``.ci/run`` of this release.
 
 .. list-table::
    :header-rows: 1
@@ -1558,38 +1552,37 @@ Tests
 Results
 ~~~~~~~
 
-Every test passed on the ``make synth`` netlist and on the ``1_2_yosys.v``
-netlist of the layout flow, both made before the APB read port change of the
-LBIST register file. The run times below were measured on the
-eight-core machine while a layout run and other jobs shared it. ``make
-gls-synth`` took 3 min 57 s from a clean build folder, synthesis and timing
-included, so it is part of ``make test``. Compiling a netlist takes about 15
-seconds.
+Every test passed on all three netlists of this release: the ``make synth``
+netlist, the ``1_2_yosys.v`` netlist of the layout flow and the routed
+``6_final.v`` of ``make pnr`` (``make gls-synth``, ``make gls`` and ``make
+gls-final`` with ``GLS_PNR_RESULTS`` set to the layout run's results folder).
+The run times below were measured on the eight-core machine while other jobs
+shared it. ``make gls-synth`` takes about four minutes from a clean build
+folder, synthesis and timing included, so it is part of ``make test``.
+Compiling the routed netlist, which contains 321,404 filler cells, takes
+about ten seconds.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - ``make synth`` netlist
      - ``1_2_yosys.v``
+     - ``6_final.v``
    * - ``tap``
-     - 7 s
-     - 10 s
-   * - ``linear``
-     - 18 s
-     - 21 s
-   * - ``codeword``
-     - 18 s
+     - 67 s
      - 20 s
+   * - ``linear``
+     - 153 s
+     - 67 s
+   * - ``codeword``
+     - 79 s
+     - 73 s
    * - ``crc_resume``
-     - 28 s
-     - 36 s
+     - 61 s
+     - 87 s
    * - ``lbist``
-     - 74 s
-     - 86 s
-   * - all five with the build (``make gls-synth``, ``make gls``)
-     - 3 min 57 s, synthesis included
-     - 3 min 4 s
+     - 93 s
+     - 183 s
 
 Layout
 ------
@@ -1601,10 +1594,14 @@ placement and a power grid script for the checkpoint RAM, and a report script
 that the flow runs after its final report. The flow reads the RTL with the
 slang frontend, maps for area with FSM recoding off, drops the mapper's
 buffers before placement and times the slow (1.08 V, 125 C) and fast
-(1.32 V, -40 C) corners with a hold margin of 0.2 ns. The RAM macro
-``RM_IHPSG13_1P_256x64_c2_bm_bist`` sits at the bottom of a 1,320 um square
-die, mirrored so that its pins face the core, and Metal5 stripes join its
-VDD!, VDDARRAY! and VSS! pins on Metal4 to the TopMetal1 grid.
+(1.32 V, -40 C for the standard cells, -55 C for the RAM macro) corners with
+a hold margin of 0.2 ns. The RAM macro ``RM_IHPSG13_1P_256x64_c2_bm_bist``
+sits at the bottom of a 1,500 um square die, mirrored so that its pins face
+the core, and Metal5 stripes join its VDD!, VDDARRAY! and VSS! pins on Metal4
+to the TopMetal1 grid. Placement keeps one empty site on each side of every
+cell, which leaves room for the Metal2 pin access. Without it, at 59%
+utilization on a 1,320 um die, the detailed router started from about 45,000
+Metal2 shorts and spacing violations and did not finish within 90 minutes.
 
 The SDC bounds every path between the core and TAP clocks by 12.5 ns, one
 period of the faster clock, without clock latency, and gives their hold check
@@ -1618,31 +1615,128 @@ negative setup or hold slack in any path group at either corner, a DRC marker
 or detailed-route violation, an unrouted net, an unplaced macro, or a TDO path
 that does not start at the falling edge of TCK.
 
-Two runs were made. The first, with the RAM output feeding ``o_prdata`` in the
-cycle of the read, missed setup by 1.6 ns on all 32 bits of ``o_prdata`` after
-global routing and was stopped there. After the wait state of TABLE_DATA
-reads, the second run met setup and hold after clock tree synthesis and
-reached global routing with a worst setup slack of -0.135 ns at the slow
-corner (79.1 MHz), on the path from ``tap_pending_r`` of the LBIST register
-file through the read mux to ``o_prdata``, and a worst hold slack of +0.200 ns
-with 61,972 instances at 59% utilization. Its detailed route had not finished
-when these figures were taken, so the routed figures, the DRC count and the
-simulation of ``6_final.v`` are not available. The known issues list the miss.
-Both runs were made before the APB read data of the LBIST register file was
-given its own read port, which removes the TAP access state from the path to
-``o_prdata``.
+Results
+~~~~~~~
+
+The figures below come from ``make pnr`` on the RTL of this release, after
+detailed routing, with the parasitics that the flow extracts from the routed
+design. ``make pnr-check`` passed. The run took 130 min 52 s on the
+eight-core machine, with seven threads for the flow and other jobs beside
+it. The detailed route needed six iterations to reach zero violations, and
+two antenna repairs followed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Path group
+     - Setup WNS (ns)
+     - Setup TNS (ns)
+     - Hold WNS (ns)
+     - Hold TNS (ns)
+   * - slow
+     - ``core_clk`` (80 MHz)
+     - +0.345
+     - 0.000
+     - +0.149
+     - 0.000
+   * - slow
+     - ``cut_clk``
+     - +0.927
+     - 0.000
+     - +2.139
+     - 0.000
+   * - slow
+     - ``tck`` (20 MHz)
+     - +2.027
+     - 0.000
+     - +0.513
+     - 0.000
+   * - slow
+     - asynchronous (reset recovery and removal)
+     - +5.744
+     - 0.000
+     - +1.619
+     - 0.000
+   * - slow
+     - crossings (max and min delay)
+     - +4.667
+     - 0.000
+     - +0.465
+     - 0.000
+   * - fast
+     - ``core_clk``
+     - +4.419
+     - 0.000
+     - +0.044
+     - 0.000
+   * - fast
+     - ``cut_clk``
+     - +5.026
+     - 0.000
+     - +0.089
+     - 0.000
+   * - fast
+     - ``tck``
+     - +3.496
+     - 0.000
+     - +0.180
+     - 0.000
+   * - fast
+     - asynchronous
+     - +6.650
+     - 0.000
+     - +0.732
+     - 0.000
+   * - fast
+     - crossings
+     - +9.371
+     - 0.000
+     - +0.191
+     - 0.000
+
+The worst setup path of the core clock starts at ``i_penable``, which
+arrives 5.0 ns after the clock edge, and ends at a RESULT register of the
+LBIST register file after the access decode and two hold delay cells. The worst hold path at the fast corner ends at the
+data inputs of the RAM macro (+0.04 ns), so the macro's hold time is met
+after the flow's hold repair. The TDO path starts at the falling edge of TCK
+(launch at 25.905 ns).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - standard cells (without filler)
+     - 63,669
+   * - registers (flops and the RAM macro)
+     - 6,481
+   * - cell area, RAM macro included
+     - 985,602 um2
+   * - core area, utilization
+     - 2,124,272 um2, 46.4%
+   * - filler cells
+     - 321,404
+   * - detailed-route violations, DRC markers, unrouted nets
+     - 0, 0, 0
+   * - RAM macros placed
+     - 1 of 1
+
+The final report of the flow also lists electrical rule violations that
+``make pnr-check`` does not count: one maximum capacitance violation, at
+``A_DOUT[21]`` of the RAM macro (0.067 pF against 0.064 pF), and 441 maximum
+fanout violations, mostly leaf buffers of the clock trees with up to 21 loads
+against the library's limit of 8. There is no maximum slew violation. The
+known issues list them.
+
+Earlier runs, on versions before this release, missed the core clock on
+``o_prdata``: by 1.6 ns with the RAM output feeding it in the cycle of the
+read, which the wait state of TABLE_DATA reads removed, and by 0.135 ns after
+global routing on the path from the TAP request state of the register file,
+which the separate APB read port removed.
 
 Not run yet
 -----------
 
-The place-and-route flow has not finished, so ``make pnr-check`` has not
-passed and ``6_final.v`` has not been simulated. A netlist after global
-routing, written from ``5_1_grt.odb`` with the OpenROAD command
-``write_verilog``, passed all five gate-level tests with ``make gls-final
-GLS_FINAL_NETLIST=<file>``.
-
-The following have not been run on the current RTL:
-
-- ``make coverage``, whose figures above come from an earlier version;
-- the nibble source proofs and the five cover tasks of ``make formal``;
-- ``.ci/run`` to its end, so its run time on this version is not known.
+Every measuring target that the README names was run on the RTL of this
+release, and the README gives each figure with its make target.
