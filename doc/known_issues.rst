@@ -26,6 +26,14 @@ Failing tests and missed targets
        layout flow repairs these paths, and after the route of ``make pnr``
        the worst hold slack at the macro inputs is +0.04 ns at the fast
        corner.
+   * - ``.ci/run``, run time
+     - The six targets of the test command aim at half an hour on an
+       eight-core machine. The ``.ci/run`` of this release passed in 74 min
+       21 s, and the CI run of the version before took 52 min. ``make
+       mutants`` runs its 55 rows one at a time (49 minutes in that run,
+       where some rows wait for the testbench watchdog), ``make coverage`` takes about 20
+       minutes and ``make test`` includes ``make synth`` and the gate-level
+       tests. Running the mutant rows in parallel is the main remedy.
    * - ``make mutants``, row M35
      - The mutant survives its catching test. It removes the wait of three
        request cycles after an abort taken before the clock controller has

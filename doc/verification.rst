@@ -1620,7 +1620,9 @@ Results
 
 The figures below come from ``make pnr`` on the RTL of this release, after
 detailed routing, with the parasitics that the flow extracts from the routed
-design. ``make pnr-check`` passed. The run took 130 min 52 s on the
+design. ``make pnr-check`` passed. The run was started before the
+reachable-value table was regenerated for the last RTL change, so its RTL
+differs from the release only in the hash comment of that table. The run took 130 min 52 s on the
 eight-core machine, with seven threads for the flow and other jobs beside
 it. The detailed route needed six iterations to reach zero violations, and
 two antenna repairs followed.

@@ -51,6 +51,49 @@ flops against their reachable values and raises the fault line.
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
 | Fault detection over 21 partitions of 184 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
+## Release 1.0
+
+This is version 1.0 of Sciacca-LBIST, tagged `v1.0`. It contains the RTL of
+`sc_top` and its units, the verification environment and the synthesis and
+layout set-up listed below. Every unit of the requirements is built.
+
+| Unit | File | Function |
+| --- | --- | --- |
+| `sc_top` | rtl/sc_top.sv | top level, scan-path owner mux, response pins |
+| `sc_tap` | rtl/sc_tap.sv | IEEE 1149.1 TAP controller, instruction and data registers, boundary-scan control |
+| `sc_afifo` | rtl/sc_afifo.sv | Gray-pointer FIFO carrying CWDATA nibbles from TCK to the core clock |
+| `sc_xhs` | rtl/sc_xhs.sv | toggle handshake with held data for register access and status |
+| `sc_xside`, `sc_sync`, `sc_sync_rst` | rtl/sc_xside.sv, rtl/sc_sync.sv, rtl/sc_sync_rst.sv | crossing side reset and realignment, synchronizers, reset indications |
+| `sc_lpct` | rtl/sc_lpct.sv | low-pin-count port and hybrid controller |
+| `sc_lpct_src`, `sc_lpct_rx` | rtl/sc_lpct_src.sv, rtl/sc_lpct_rx.sv | stream nibble source, frame receiver with CRC-16 and resume wait |
+| `sc_lpct_slice`, `sc_lpct_seq`, `sc_lpct_ctl`, `sc_lpct_regs` | rtl/sc_lpct_slice.sv, rtl/sc_lpct_seq.sv, rtl/sc_lpct_ctl.sv, rtl/sc_lpct_regs.sv | CODEWORD payload path, load and capture sequencer, CONTROL staging, configuration registers and status |
+| `sc_crc16` | rtl/sc_crc16.sv | parallel CRC-16 update |
+| `sc_cwdec`, `sc_cwdec_dict` | rtl/sc_cwdec.sv, rtl/sc_cwdec_dict.sv | codeword decoder and its dictionary with parity |
+| `sc_ring` | rtl/sc_ring.sv | 64-bit ring generator and 144-output phase shifter |
+| `sc_xmask` | rtl/sc_xmask.sv | unload capture, per-chain length cut-off, X masking of 16 groups |
+| `sc_cmp` | rtl/sc_cmp.sv | XOR compactor, 128 chains to 8 outputs |
+| `sc_misr` | rtl/sc_misr.sv | 64-bit MISR with on-chip compare |
+| `sc_occ` | rtl/sc_occ.sv | clock controller, quiesce handshake, scan-path ownership, CUT reset timers |
+| `sc_lbist`, `sc_lbist_seq`, `sc_lbist_regs` | rtl/sc_lbist.sv, rtl/sc_lbist_seq.sv, rtl/sc_lbist_regs.sv | LBIST manager, session sequencer, APB4 and TAP register file with the checkpoint table |
+| `sc_fdm`, `sc_fdm_part`, `sc_fdm_capture` | rtl/sc_fdm.sv, rtl/sc_fdm_part.sv, rtl/sc_fdm_capture.sv | fault detection unit, partition check, capture pulse count |
+| `sc_ram_1p`, `sc_clkgate` | rtl/sc_ram_1p.sv, rtl/sc_clkgate.sv, syn/sc_ram_1p_sg13g2.sv, syn/sc_clkgate_sg13g2.sv | RAM and clock-gate wrappers, simulation models and SG13G2 mappings |
+| packages | rtl/sc_pkg.sv, rtl/sc_lbist_pkg.sv, rtl/sc_fdm_pkg.sv | shared types and encodings |
+| generated tables | rtl/sc_tables_pkg.sv, rtl/sc_fdm_table_pkg.sv | ring, phase shifter and compactor constants (scripts/gen_tables.py), reachable values of the fault detection partitions (scripts/fdm_reach.py) |
+
+| Verification and flow | Location |
+| --- | --- |
+| C reference model over DPI, encoder, compressor, LBIST and TAP models | dv/model |
+| 17 unit testbenches | dv/unit |
+| top-level, TAP-level and LBIST testbenches, shared `sc_top` pin interface | dv/tb, dv/tb_jtag, dv/tb_lbist, dv/common |
+| SymbiYosys proofs | formal |
+| mutant table, waivers and eqy proofs | dv/mutants |
+| fault-injection campaign | dv/campaign |
+| LBIST circuit under test and its kyupy coverage flow | dv/cut, dv/coverage |
+| gate-level testbench and RAM macro model | dv/gls |
+| Murphi models of the retry exchange | dv/protocol |
+| synthesis, SDC and layout set-up | syn, syn/pnr |
+| C register header | include/sc_regs.h |
+
 ## Documents
 
 - doc/interface.rst: ports, registers, stream and codeword formats, errors and resets
@@ -81,7 +124,8 @@ make -j8 lint elab test coverage formal mutants
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
 | `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME and an LBIST session, against the reference model |
-| `make gls` | the same tests on the synthesized and routed netlists of `make pnr` |
+| `make gls` | the same tests on the synthesized netlist of `make pnr`, and on its routed netlist if the route has written it (`GLS_PNR_RESULTS` names another layout run) |
+| `make gls-final` | the same tests on the routed netlist of `make pnr` alone, failing when it does not exist |
 | `make pnr` | the OpenROAD flow for IHP SG13G2 on the whole `sc_top` at full size with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` |
 | `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, a DRC marker, an unrouted net or an unplaced macro |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
@@ -98,22 +142,32 @@ also needs Rumur, and `make pnr` the OpenROAD flow under `$FLOW_HOME`.
 
 ## Measured results
 
+Every figure was measured on the RTL of this release with the make target in
+its row. The layout and gate-level details are in *Verification*, sections
+"Layout" and "Gate-level simulation".
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Patterns encoded at 2% care bits, L = 1,200, W = 8 | at least 95% | 500 of 500 (100.0%) | `make encoder-full` |
 | Patterns encoded at 3% care bits | at least 80% | 445 of 500 (89.0%) | `make encoder-full` |
 | Linear pattern period with continuous channels, L = 1,200, C = 5, W = 8 | at most L + C + 8 = 1,213 shift cycles | 1,213 shift cycles | `make top-long-period` |
 | Backpressure cycles of the decoder and the receiver on worst-case continuous CODEWORD streams | 0 | 0 (decoder), 0 (receiver) | `make unit-cwframe` |
-| Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) | | 4.66 and 1.36 | `make compress-sample` |
-| LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in dv/coverage/results.rst) | `make lbist-coverage` |
+| Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) |  | 4.66 and 1.36 | `make compress-sample` |
+| LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in *LBIST stuck-at coverage results*) | `make lbist-coverage` |
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 4 of 6,104 (0.07%), none on a defective CUT, listed in *Fault-injection campaign results* | `make fault-campaign` |
-| Line and branch coverage of rtl/sc_top.f over every testbench, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines, 98.0% branches, 13 of 13 cover points on the version before; not re-measured on this one, where `make coverage` in CI enforces the target | `make coverage` |
-| SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) | all pass | 12 of 12 proofs and 5 of 5 cover tasks on the version before; the FIFO, handshake and clock controller proofs were rerun and pass on this one | `make formal` |
-| `.ci/run` on a clean clone, `make -j8 lint elab test coverage formal mutants` on an eight-core machine | half an hour for the six targets | not measured to the end on this version, whose mutant table has 55 rows and whose `make test` adds `make synth` and the gate-level tests (13 min 31 s on the version before) | `.ci/run` |
+| Line and branch coverage of rtl/sc_top.f over the unit, top-level, TAP-level and LBIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines (2,578 of 2,617), 98.1% branches (1,062 of 1,083), 13 of 13 cover points | `make coverage` |
+| SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) and their SVA in simulation | all pass | 12 of 12 proofs, 5 of 5 cover tasks, 5 of 5 SVA testbenches | `make formal` |
 | Mutants of the committed table, two draws, killed by their catching tests | all, at most two waived | 52 of 55 killed, M10 and M46 waived as equivalent by eqy, M35 survives (known issue) | `make mutants` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +1.96 ns (LBIST session register to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.99 ns, hold +0.27 ns | `make synth` |
-| Crossings between the core and TAP clocks, bounded by 12.5 ns | no negative slack | +6.50 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro | | 38,620 (6,480), 743,870 um2 | `make synth` |
-| Core clock at the slow corner after global routing, second layout run (detailed route not finished) | 80 MHz, no negative setup or hold slack | worst setup slack -0.135 ns (79.1 MHz), `tap_pending_r` to `o_prdata` (known issue); worst hold slack +0.200 ns; 61,972 instances, 59% utilization | `make pnr` |
-| Gate-level tests of the `make synth` netlist from X in Icarus Verilog | all pass, every control output known after reset | 5 of 5 | `make gls-synth` |
+| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | equal (24 min 30 s with two jobs) | `make fdm-table-check` |
+| Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) | `make model` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +2.02 ns (LBIST session register to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.91 ns, hold +0.27 ns | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +6.67 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro |  | 39,603 (6,480), 758,003 um2 | `make synth` |
+| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group | `make pnr` |
+| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.419 ns, CUT clock +5.026 ns, TCK +3.496 ns, crossings +9.371 ns, reset recovery +6.650 ns; TNS 0 in every group | `make pnr` |
+| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 | `make pnr` |
+| Layout of the whole `sc_top` at full size, 1,500 um die | every net routed, no DRC violation, macro placed | 63,669 standard cells with 6,480 flops and the RAM macro, 985,602 um2 in 2,124,272 um2 of core (46.4%), 0 route violations, 0 unrouted nets, 1 of 1 macro placed; 130 min 52 s | `make pnr` |
+| Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 5 of 5 | `make gls-synth` |
+| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each | `make gls`, `make gls-final` |
+| .ci/run on a clean clone with an empty HOME, `make -j8 lint elab test coverage formal mutants` on an eight-core machine | half an hour for the six targets | passed in 74 min 21 s with `make test` at 123 targets, sharing the machine with the end of a layout run and the gate-level runs for its first 40 minutes; over the aim (known issue) | `.ci/run` |
