@@ -1601,7 +1601,8 @@ the core, and Metal5 stripes join its VDD!, VDDARRAY! and VSS! pins on Metal4
 to the TopMetal1 grid. Placement keeps one empty site on each side of every
 cell, which leaves room for the Metal2 pin access. Without it, at 59%
 utilization on a 1,320 um die, the detailed router started from about 45,000
-Metal2 shorts and spacing violations and did not finish within 90 minutes.
+Metal2 shorts and spacing violations and still had about 25,000 after two
+iterations and an hour.
 
 The SDC bounds every path between the core and TAP clocks by 12.5 ns, one
 period of the faster clock, without clock latency, and gives their hold check
@@ -1622,9 +1623,9 @@ The figures below come from ``make pnr`` on the RTL of this release, after
 detailed routing, with the parasitics that the flow extracts from the routed
 design. ``make pnr-check`` passed. The run was started before the
 reachable-value table was regenerated for the last RTL change, so its RTL
-differs from the release only in the hash comment of that table. The run took 130 min 52 s on the
-eight-core machine, with seven threads for the flow and other jobs beside
-it. The detailed route needed six iterations to reach zero violations, and
+differs from the release only in the hash comment of that table. The run
+took 130 min 52 s on the eight-core machine, with seven threads for the flow
+and other jobs beside it. The detailed route needed six iterations to reach zero violations, and
 two antenna repairs followed.
 
 .. list-table::
