@@ -22,9 +22,9 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TB_TOP_HEADERS := dv/common/sc_top_pins.svh dv/common/sc_top_ports.svh
 
 # Each fragment appends its targets to TEST_TARGETS
-TEST_TARGETS := tables-check regs-check
+TEST_TARGETS := tables-check ijtag-tables-check regs-check
 
-.PHONY: all test lint elab clean tables-check regs-check
+.PHONY: all test lint elab clean tables-check ijtag-tables-check regs-check
 
 all: lint elab test
 
@@ -51,6 +51,9 @@ test: $(TEST_TARGETS)
 
 tables-check:
 	$(PYTHON) scripts/gen_tables.py --check
+
+ijtag-tables-check:
+	$(PYTHON) scripts/gen_ijtag.py --check
 
 regs-check:
 	$(PYTHON) scripts/check_regs.py --slang $(SLANG)

@@ -103,6 +103,7 @@ package sc_pkg;
   localparam logic [IR_WIDTH-1:0] IR_CONFIG = 8'h11;
   localparam logic [IR_WIDTH-1:0] IR_LBIST = 8'h12;
   localparam logic [IR_WIDTH-1:0] IR_STATUS = 8'h13;
+  localparam logic [IR_WIDTH-1:0] IR_IJTAG = 8'h14;
   localparam logic [IR_WIDTH-1:0] IR_BYPASS = 8'hff;
   localparam logic [IR_WIDTH-1:0] IR_CAPTURE = 8'h01;
   localparam logic [31:0] IDCODE_DEFAULT = 32'h1a5c_c54b;

@@ -48,6 +48,15 @@ export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
+# Keep the electrical rules of the library after routing. Repair buffers
+# nets to 80% of their capacitance and slew limits, because the routed wire of
+# a placed net is longer than its estimate (the RAM data outputs drive up to
+# 0.064 pF). Clock tree leaf buffers take at most 6 sinks against the
+# library's fanout limit of 8.
+export CAP_MARGIN = 20
+export SLEW_MARGIN = 20
+export CTS_CLUSTER_SIZE = 6
+
 # Figures per corner and clock for the summary
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/report.tcl
 

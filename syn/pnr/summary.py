@@ -69,6 +69,16 @@ def route_violations(log_text):
     return int(counts[-1])
 
 
+def electrical_counts(text):
+    counts = {}
+    for name, label in (("slew", "max slew"), ("fanout", "max fanout"), ("cap", "max cap")):
+        found = re.findall(rf"^{label} violation count (\d+)\s*$", text, re.MULTILINE)
+        if not found:
+            fail(f"no {label} violation count in the final report")
+        counts[name] = int(found[-1])
+    return counts
+
+
 def drc_report_count(path):
     if not path.is_file():
         fail(f"{path} missing")
@@ -95,6 +105,7 @@ def main():
     timing, fields = parse_summary(read(reports / "6_sc_top_summary.rpt"))
     violations = route_violations(read(logs / "5_2_route.log"))
     markers = drc_report_count(reports / "5_route_drc.rpt")
+    electrical = electrical_counts(read(reports / "6_finish.rpt"))
     read(results / "6_final.v")
 
     problems = []
@@ -125,6 +136,8 @@ def main():
     print(f"macros placed {macros_placed} of {macros}")
     print(f"unrouted nets {fields['UNROUTED_NETS']}")
     print(f"detailed route violations {violations}, DRC report markers {markers}")
+    print(f"electrical rule violations: max slew {electrical['slew']}, max capacitance {electrical['cap']}, "
+          f"max fanout {electrical['fanout']}")
     print(f"TDO launched by {clock} at {launch:.3f} ns")
     seconds = run_time(work)
     print(f"run time {'not recorded' if seconds is None else f'{seconds // 60} min {seconds % 60} s'}")
@@ -136,6 +149,9 @@ def main():
         problems.append(f"{fields['UNROUTED_NETS']} nets not routed")
     if violations != 0 or markers != 0:
         problems.append(f"{violations} route violations, {markers} DRC markers")
+    for name, label in (("slew", "maximum slew"), ("cap", "maximum capacitance"), ("fanout", "maximum fanout")):
+        if electrical[name] != 0:
+            problems.append(f"{electrical[name]} {label} violations")
     if clock != "tck" or launch < TCK_PERIOD / 2:
         problems.append(f"TDO path launched by {clock} at {launch:.3f} ns, not the falling edge of TCK")
 
