@@ -7,17 +7,11 @@ module sc_lbist
     input logic i_clk,
     input logic i_rst_n,
 
-    // APB4 completer
-    input  logic                         i_psel,
-    input  logic                         i_penable,
-    input  logic                         i_pwrite,
-    input  logic [LB_APB_ADDR_WIDTH-1:0] i_paddr,
-    input  logic [    LB_DATA_WIDTH-1:0] i_pwdata,
-    input  logic [    LB_STRB_WIDTH-1:0] i_pstrb,
-    input  logic [    LB_PROT_WIDTH-1:0] i_pprot,
-    output logic                         o_pready,
-    output logic [    LB_DATA_WIDTH-1:0] o_prdata,
-    output logic                         o_pslverr,
+    // APB4 register page
+    input  logic                 i_req_valid,
+    input  logic                 i_req_enable,
+    input  sc_apb_pkg::apb_req_t i_req,
+    output sc_apb_pkg::apb_rsp_t o_rsp,
 
     // TAP register access
     input  logic     i_tap_req_valid,
@@ -118,16 +112,10 @@ module sc_lbist
   sc_lbist_regs u_regs (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_psel             (i_psel),
-      .i_penable          (i_penable),
-      .i_pwrite           (i_pwrite),
-      .i_paddr            (i_paddr),
-      .i_pwdata           (i_pwdata),
-      .i_pstrb            (i_pstrb),
-      .i_pprot            (i_pprot),
-      .o_pready           (o_pready),
-      .o_prdata           (o_prdata),
-      .o_pslverr          (o_pslverr),
+      .i_req_valid        (i_req_valid),
+      .i_req_enable       (i_req_enable),
+      .i_req              (i_req),
+      .o_rsp              (o_rsp),
       .i_tap_req_valid    (i_tap_req_valid),
       .i_tap_req          (i_tap_req),
       .o_tap_rsp_valid    (o_tap_rsp_valid),

@@ -135,11 +135,8 @@ package sc_lbist_pkg;
 
   // Register file fields and fault detection sizes
 
-  // APB4 completer
-  localparam int unsigned LB_APB_ADDR_WIDTH = 12;
+  // Register width
   localparam int unsigned LB_DATA_WIDTH = 32;
-  localparam int unsigned LB_STRB_WIDTH = LB_DATA_WIDTH / 8;
-  localparam int unsigned LB_PROT_WIDTH = 3;
 
   // Field positions, least significant bit of each field
   localparam int unsigned LB_CTRL_START = 0;

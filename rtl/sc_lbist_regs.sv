@@ -3,21 +3,16 @@
 module sc_lbist_regs
   import sc_pkg::*;
   import sc_lbist_pkg::*;
+  import sc_apb_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // APB4 completer
-    input  logic                         i_psel,
-    input  logic                         i_penable,
-    input  logic                         i_pwrite,
-    input  logic [LB_APB_ADDR_WIDTH-1:0] i_paddr,
-    input  logic [    LB_DATA_WIDTH-1:0] i_pwdata,
-    input  logic [    LB_STRB_WIDTH-1:0] i_pstrb,
-    input  logic [    LB_PROT_WIDTH-1:0] i_pprot,
-    output logic                         o_pready,
-    output logic [    LB_DATA_WIDTH-1:0] o_prdata,
-    output logic                         o_pslverr,
+    // APB4 register page
+    input  logic     i_req_valid,
+    input  logic     i_req_enable,
+    input  apb_req_t i_req,
+    output apb_rsp_t o_rsp,
 
     // TAP access
     input  logic     i_tap_req_valid,
@@ -70,7 +65,6 @@ module sc_lbist_regs
 
   localparam int unsigned OFFSET_WIDTH = $clog2(SESSION_STRIDE);
   localparam int unsigned DESCRIPTOR_WORDS = NUM_SESSIONS * SESSION_STRIDE;
-  localparam int unsigned WORD_LSB = $clog2(LB_STRB_WIDTH);
   localparam int unsigned RESULT_WIDTH = $bits(lbist_result_e);
   localparam int unsigned CAUSE_WIDTH = $bits(lbist_cause_e);
   localparam int unsigned DIAG_WIDTH = $bits(lbist_diag_e);
@@ -83,12 +77,6 @@ module sc_lbist_regs
   localparam int unsigned PARITY_WATCHDOG = 3;
   localparam int unsigned PARITY_TAG = 4;
 
-  // Table work left at a start finishes in the first cycles of the run. It is
-  // at most one posted write, the entry TABLE_INDEX names and the entry after
-  // it, one RAM cycle each, and a run writes no entry.
-  localparam int unsigned TABLE_FINISH_CYCLES = 3;
-  localparam int unsigned RUN_CYCLES_WIDTH = $clog2(TABLE_FINISH_CYCLES + 1);
-
   typedef logic [REG_ADDR_WIDTH-1:0] word_t;
   typedef logic [LB_DATA_WIDTH-1:0] data_t;
   typedef logic [MISR_WIDTH-1:0] entry_t;
@@ -96,7 +84,7 @@ module sc_lbist_regs
   typedef logic [LB_DESCRIPTOR_STORED-1:0] descriptor_parity_t;
 
   localparam word_t LAST_WORD = LB_SESSION_BASE + word_t'(DESCRIPTOR_WORDS - 1);
-  localparam logic [LB_STRB_WIDTH-1:0] FULL_STROBE = '1;
+  localparam logic [APB_STRB_WIDTH-1:0] FULL_STROBE = '1;
   localparam lbist_timing_t TIMING_RESET = '{
       fall_settle: LB_SETTLE_RESET,
       rise_settle: LB_SETTLE_RESET,
@@ -115,15 +103,6 @@ module sc_lbist_regs
 
   localparam descriptor_parity_t DESCRIPTOR_PARITY_RESET = descriptor_parity_reset();
 
-  // Checkpoint table port operations
-  typedef enum logic [2:0] {
-    OP_NONE      = 3'd0,
-    OP_WRITE     = 3'd1,
-    OP_DRAIN     = 3'd2,
-    OP_READ_CUR  = 3'd3,
-    OP_READ_NEXT = 3'd4,
-    OP_READ_POST = 3'd5
-  } table_op_e;
 
   // Register decode
 
@@ -249,16 +228,11 @@ module sc_lbist_regs
   logic                                    stored_fail;
   logic                                    stored_aborted;
 
-  // APB setup phase, captured in every cycle
-  logic                                    setup_r;
-  word_t                                   apb_word_r;
-  logic                                    apb_write_r;
-  data_t                                   apb_wdata_r;
-  logic                                    apb_refuse_r;
-  logic                                    apb_guarded_r;
-  logic                                    apb_table_read_r;
-  word_t                                   setup_word;
-  logic                                    setup_aligned;
+  // APB request of this cycle
+  logic                                    apb_slot;
+  word_t                                   apb_word;
+  logic                                    apb_refused;
+  logic                                    apb_wait;
 
   // TAP requests and responses
   logic                                    tap_pending_r;
@@ -276,7 +250,6 @@ module sc_lbist_regs
   data_t                                   tap_read_data;
 
   // Access executed in this cycle
-  logic                                    apb_access;
   logic                                    access_valid;
   logic                                    access_write;
   word_t                                   access_word;
@@ -294,85 +267,45 @@ module sc_lbist_regs
   localparam int unsigned READ_PORTS = 2;
   localparam int unsigned READ_APB = 0;
   localparam int unsigned READ_TAP = 1;
-  word_t                           read_word          [READ_PORTS];
-  data_t                           read_data          [READ_PORTS];
+  word_t       read_word          [READ_PORTS];
+  data_t       read_data          [READ_PORTS];
 
-  // Checkpoint table: the entry TABLE_INDEX names (current), the one after it
-  // (next), and one write that waits for the port
-  window_t                         index_r;
-  window_t                         index_nxt;
-  data_t                           staged_r;
-  data_t                           staged_nxt;
-  entry_t                          current_r;
-  entry_t                          current_nxt;
-  logic                            current_valid_r;
-  logic                            current_valid_nxt;
-  entry_t                          next_r;
-  entry_t                          next_nxt;
-  logic                            next_valid_r;
-  logic                            next_valid_nxt;
-  logic                            read_current_r;
-  logic                            read_current_nxt;
-  logic                            read_next_r;
-  logic                            read_next_nxt;
-  logic                            post_valid_r;
-  logic                            post_valid_nxt;
-  window_t                         post_addr_r;
-  window_t                         post_addr_nxt;
-  entry_t                          post_data_r;
-  entry_t                          post_data_nxt;
-  table_op_e                       table_op;
-  window_t                         table_op_addr;
-  entry_t                          table_op_data;
-  logic                            current_ready;
-  entry_t                          current_value;
-  logic                            next_ready;
-  entry_t                          next_value;
-  window_t                         index_plus;
-  logic                            table_hi_commit;
-  logic                            table_index_commit;
-  logic                            apb_wait;
-  data_t                           table_rdata_r;
-  data_t                           table_rdata_nxt;
-  logic                            table_answer_r;
-  logic                            table_answer_nxt;
-  logic                            read_due_next;
-  logic                            port_free;
-  entry_t                          entry_written;
+  // Checkpoint table and the wait state of an APB TABLE_DATA read
+  window_t     table_index;
+  logic        current_ready;
+  entry_t      current_value;
+  logic        table_hi_commit;
+  logic        table_index_commit;
+  logic        table_lo_commit;
+  logic        table_read_soon;
+  data_t       table_rdata_r;
+  data_t       table_rdata_nxt;
+  logic        table_answer_r;
+  logic        table_answer_nxt;
 
-  logic        [LB_PROT_WIDTH-1:0] unused_pprot;
-  reg_target_e                     unused_target;
+  reg_target_e unused_target;
 
-  // Capture the APB setup phase. These flops have no reset because an access
-  // in the first cycle after reset uses the setup phase seen during reset.
-  assign setup_word = i_paddr[WORD_LSB+:REG_ADDR_WIDTH];
-  assign setup_aligned = i_paddr[WORD_LSB-1:0] == '0 &&
-                         i_paddr[LB_APB_ADDR_WIDTH-1:WORD_LSB+REG_ADDR_WIDTH] == '0;
-
-  always_ff @(posedge i_clk) begin
-    setup_r <= i_psel & ~i_penable;
-    apb_word_r <= setup_word;
-    apb_write_r <= i_pwrite;
-    apb_wdata_r <= i_pwdata;
-    apb_refuse_r <= ~setup_aligned | ~is_listed(
-        setup_word
-    ) | (i_pwrite & (is_read_only(
-        setup_word
-    ) | (i_pstrb != FULL_STROBE) | is_out_of_range(
-        setup_word, i_pwdata
-    )));
-    apb_guarded_r <= i_pwrite & is_run_guarded(setup_word, i_pwdata);
-    apb_table_read_r <= ~i_pwrite & setup_aligned & is_table_data(setup_word);
-  end
-
-  assign unused_pprot = i_pprot;
   assign unused_target = tap_req.target;
 
-  // Pick the access of this cycle; the APB access phase goes first
-  assign apb_access = i_rst_n & i_psel & i_penable;
+  // Decode the APB request registered in its setup phase
+  assign apb_slot = i_rst_n & i_req_valid;
+  assign apb_word = word_t'(i_req.word);
+  assign apb_refused = ~is_listed(
+      apb_word
+  ) | (i_req.write & (is_read_only(
+      apb_word
+  ) | (i_req.strobe != FULL_STROBE) | is_out_of_range(
+      apb_word, i_req.wdata
+  ) | (i_busy & is_run_guarded(
+      apb_word, i_req.wdata
+  ))));
+
+  // Pick the access of this cycle. The APB request goes first and holds the
+  // TAP through both cycles of a TABLE_DATA read. PENABLE only qualifies the
+  // APB access, so the selection and the decode never wait for it.
   assign tap_active = tap_pending_r | i_tap_req_valid;
   assign tap_req = tap_pending_r ? tap_req_r : i_tap_req;
-  assign tap_exec = i_rst_n & tap_active & ~apb_access & ~setup_r;
+  assign tap_exec = i_rst_n & tap_active & ~apb_slot & ~table_answer_r;
   assign tap_held = i_rst_n & tap_active & ~tap_exec;
   assign tap_refuse = ~is_listed(
       tap_req.addr
@@ -384,11 +317,11 @@ module sc_lbist_regs
       tap_req.addr, tap_req.wdata
   ))));
 
-  assign access_valid = apb_access | tap_exec;
-  assign access_write = apb_access ? apb_write_r : tap_req.write;
-  assign access_word = apb_access ? apb_word_r : tap_req.addr;
-  assign access_wdata = apb_access ? apb_wdata_r : tap_req.wdata;
-  assign access_refused = apb_access ? (apb_refuse_r | (apb_guarded_r & i_busy)) : tap_refuse;
+  assign access_valid = apb_slot ? i_req_enable : tap_exec;
+  assign access_write = apb_slot ? i_req.write : tap_req.write;
+  assign access_word = apb_slot ? apb_word : tap_req.addr;
+  assign access_wdata = apb_slot ? i_req.wdata : tap_req.wdata;
+  assign access_refused = apb_slot ? apb_refused : tap_refuse;
   assign access_commit = access_valid & access_write & ~access_refused;
   assign access_session = word_session(access_word);
   assign access_offset = word_offset(access_word);
@@ -594,177 +527,36 @@ module sc_lbist_regs
     end
   end
 
-  // Checkpoint table. Every change of TABLE_INDEX reads the new entry at once,
-  // so a read of TABLE_DATA never waits, and the entry after it is read ahead
-  // in a free cycle, so a TABLE_DATA_HI write needs only its own write. A
-  // write whose read-ahead is missing waits in the post register when the
-  // next cycle reads TABLE_DATA, because the read must take the port first.
+  // Checkpoint table. A TABLE_DATA read can follow a TAP access in the next
+  // cycle, because the TAP access can fall in the setup phase of that read,
+  // or a TAP read can wait behind the APB access of this cycle.
   assign table_hi_commit = access_commit & (access_word == LB_TABLE_DATA_HI);
   assign table_index_commit = access_commit & (access_word == LB_TABLE_INDEX);
-  assign index_plus = index_r + 1'b1;
-  assign current_ready = current_valid_r | read_current_r;
-  assign current_value = read_current_r ? i_ram_rdata : current_r;
-  assign next_ready = next_valid_r | read_next_r;
-  assign next_value = read_next_r ? i_ram_rdata : next_r;
-  assign entry_written = {access_wdata, staged_r};
+  assign table_lo_commit = access_commit & (access_word == LB_TABLE_DATA_LO);
+  assign table_read_soon = tap_exec | (tap_held & ~tap_req.write & is_table_data(tap_req.addr));
 
-  // Count the first cycles of a run, in which the table port stays ours
-  logic [RUN_CYCLES_WIDTH-1:0] run_cycles_r;
+  sc_lbist_table u_table (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_index_write  (table_index_commit),
+      .i_low_write    (table_lo_commit),
+      .i_high_write   (table_hi_commit),
+      .i_wdata        (access_wdata),
+      .i_read_soon    (table_read_soon),
+      .i_busy         (i_busy),
+      .o_index        (table_index),
+      .o_current_ready(current_ready),
+      .o_current      (current_value),
+      .o_ram_en       (o_ram_en),
+      .o_ram_we       (o_ram_we),
+      .o_ram_addr     (o_ram_addr),
+      .o_ram_wdata    (o_ram_wdata),
+      .i_ram_rdata    (i_ram_rdata),
+      .o_fdm_state    (o_fdm_state.prefetch)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_busy) begin
-      run_cycles_r <= '0;
-    end else if (run_cycles_r != RUN_CYCLES_WIDTH'(TABLE_FINISH_CYCLES)) begin
-      run_cycles_r <= run_cycles_r + 1'b1;
-    end
-  end
-
-  assign port_free = ~i_busy | (run_cycles_r != RUN_CYCLES_WIDTH'(TABLE_FINISH_CYCLES));
-
-  // A TABLE_DATA read comes in the next cycle from the APB setup phase seen
-  // now or from a TAP access held behind the APB access of this cycle
-  assign read_due_next = (i_psel & ~i_penable & ~i_pwrite & is_table_data(
-      setup_word
-  )) | (tap_held & ~tap_req.write & is_table_data(
-      tap_req.addr
-  ));
-
-  // The table engine resets through its next-state logic, because the read
-  // of entry 0 and the last posted write run while the reset is held
-  always_comb begin
-    index_nxt         = index_r;
-    staged_nxt        = staged_r;
-    current_nxt       = current_value;
-    current_valid_nxt = current_ready;
-    next_nxt          = next_value;
-    next_valid_nxt    = next_ready;
-    read_current_nxt  = 1'b0;
-    read_next_nxt     = 1'b0;
-    post_valid_nxt    = post_valid_r;
-    post_addr_nxt     = post_addr_r;
-    post_data_nxt     = post_data_r;
-    table_op          = OP_NONE;
-    table_op_addr     = index_r;
-    table_op_data     = entry_written;
-
-    if (!i_rst_n) begin
-      index_nxt         = '0;
-      staged_nxt        = '0;
-      current_valid_nxt = 1'b0;
-      next_valid_nxt    = 1'b0;
-      post_valid_nxt    = 1'b0;
-      if (port_free) begin
-        if (post_valid_r) begin
-          table_op      = OP_DRAIN;
-          table_op_addr = post_addr_r;
-          table_op_data = post_data_r;
-        end else begin
-          table_op         = OP_READ_CUR;
-          table_op_addr    = '0;
-          read_current_nxt = 1'b1;
-        end
-      end
-    end else if (table_hi_commit) begin
-      // Store the entry and step to the next one
-      index_nxt      = index_plus;
-      next_valid_nxt = 1'b0;
-      if (next_ready) begin
-        current_nxt       = next_value;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_WRITE;
-      end else if (post_valid_r && post_addr_r == index_plus) begin
-        current_nxt       = post_data_r;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_WRITE;
-      end else if (read_due_next && !post_valid_r) begin
-        current_valid_nxt = 1'b0;
-        read_current_nxt  = 1'b1;
-        table_op          = OP_READ_POST;
-        table_op_addr     = index_plus;
-        post_valid_nxt    = 1'b1;
-        post_addr_nxt     = index_r;
-        post_data_nxt     = entry_written;
-      end else begin
-        current_valid_nxt = 1'b0;
-        table_op          = OP_WRITE;
-      end
-      if (table_op == OP_WRITE && post_valid_r && post_addr_r == index_r) begin
-        post_valid_nxt = 1'b0;
-      end
-    end else if (table_index_commit) begin
-      // Read the entry that TABLE_INDEX now names
-      index_nxt      = access_wdata[TABLE_ADDR_WIDTH-1:0];
-      next_valid_nxt = 1'b0;
-      if (post_valid_r && post_addr_r == index_nxt) begin
-        current_nxt       = post_data_r;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_DRAIN;
-        table_op_addr     = post_addr_r;
-        table_op_data     = post_data_r;
-        post_valid_nxt    = 1'b0;
-      end else begin
-        current_valid_nxt = 1'b0;
-        read_current_nxt  = 1'b1;
-        table_op          = OP_READ_CUR;
-        table_op_addr     = index_nxt;
-      end
-    end else if (port_free) begin
-      // Use a free cycle: refill the current entry, drain the posted write,
-      // then read ahead
-      if (!current_ready && post_valid_r && post_addr_r == index_r) begin
-        current_nxt       = post_data_r;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_DRAIN;
-      end else if (!current_ready) begin
-        read_current_nxt = 1'b1;
-        table_op         = OP_READ_CUR;
-      end else if (!next_ready && post_valid_r && post_addr_r == index_plus) begin
-        next_nxt       = post_data_r;
-        next_valid_nxt = 1'b1;
-        table_op       = OP_DRAIN;
-      end else if (post_valid_r) begin
-        table_op = OP_DRAIN;
-      end else if (!next_ready) begin
-        read_next_nxt = 1'b1;
-        table_op      = OP_READ_NEXT;
-        table_op_addr = index_plus;
-      end
-      if (table_op == OP_DRAIN) begin
-        table_op_addr  = post_addr_r;
-        table_op_data  = post_data_r;
-        post_valid_nxt = 1'b0;
-      end
-    end
-
-    if (i_rst_n && access_commit && access_word == LB_TABLE_DATA_LO) begin
-      staged_nxt = access_wdata;
-    end
-    if (table_op == OP_READ_CUR || table_op == OP_READ_POST) begin
-      current_valid_nxt = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    index_r         <= index_nxt;
-    staged_r        <= staged_nxt;
-    current_r       <= current_nxt;
-    current_valid_r <= current_valid_nxt;
-    next_r          <= next_nxt;
-    next_valid_r    <= next_valid_nxt;
-    read_current_r  <= read_current_nxt;
-    read_next_r     <= read_next_nxt;
-    post_valid_r    <= post_valid_nxt;
-    post_addr_r     <= post_addr_nxt;
-    post_data_r     <= post_data_nxt;
-  end
-
-  assign o_ram_en    = table_op != OP_NONE;
-  assign o_ram_we    = table_op == OP_WRITE || table_op == OP_DRAIN;
-  assign o_ram_addr  = table_op_addr;
-  assign o_ram_wdata = table_op_data;
-
-  // Read the register that the APB setup phase or the TAP access names
-  assign read_word[READ_APB] = apb_word_r;
+  // Read the register that the APB request or the TAP access names
+  assign read_word[READ_APB] = apb_word;
   assign read_word[READ_TAP] = tap_req.addr;
 
   for (genvar p = 0; p < READ_PORTS; p++) begin : g_read
@@ -836,7 +628,7 @@ module sc_lbist_regs
             data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = tag_session_r;
             data[LB_TAG_VALID]                        = tag_valid_r;
           end
-          LB_TABLE_INDEX:     data[TABLE_ADDR_WIDTH-1:0] = index_r;
+          LB_TABLE_INDEX:     data[TABLE_ADDR_WIDTH-1:0] = table_index;
           LB_CHECKPOINT_LO:   data = i_checkpoint[HALF_WIDTH-1:0];
           LB_CHECKPOINT_HI:   data = i_checkpoint[MISR_WIDTH-1:HALF_WIDTH];
           LB_SIGNATURE_LO:    data = i_misr_signature[HALF_WIDTH-1:0];
@@ -865,9 +657,9 @@ module sc_lbist_regs
   // Hold a TABLE_DATA read for one wait state: the first access cycle takes
   // the word into table_rdata_r and the second answers from it. The RAM
   // output cannot meet the output delay of o_prdata in the same cycle.
-  assign apb_wait = i_rst_n & setup_r & apb_table_read_r;
-  assign table_rdata_nxt = apb_wait ? entry_half(current_value, apb_word_r) : table_rdata_r;
-  assign table_answer_nxt = apb_wait & apb_access;
+  assign apb_wait = apb_slot & ~i_req.write & is_table_data(apb_word);
+  assign table_rdata_nxt = apb_wait ? entry_half(current_value, apb_word) : table_rdata_r;
+  assign table_answer_nxt = apb_wait & i_req_enable;
 
   always_ff @(posedge i_clk) begin
     table_rdata_r <= table_rdata_nxt;
@@ -881,18 +673,24 @@ module sc_lbist_regs
     end
   end
 
-  // Answer the APB access when o_pready is high
-  assign o_pready = ~apb_wait;
-  assign o_prdata = !i_rst_n ? '0 :
-                    table_answer_r ? table_rdata_r :
-                    (setup_r && !apb_write_r) ? read_data[READ_APB] : '0;
-  assign o_pslverr = ~i_rst_n | (setup_r & (apb_refuse_r | (apb_guarded_r & i_busy)));
+  // Answer the APB request, and stay silent in every other cycle
+  assign o_rsp = '{
+          wait_state: apb_wait,
+          error: apb_slot & apb_refused,
+          rdata:
+          table_answer_r
+          ?
+          table_rdata_r
+          : (
+          apb_slot & ~i_req.write
+          ) ?
+          read_data[READ_APB]
+          : '0
+      };
 
   // Answer the TAP access in the next cycle, or one cycle later when the
   // entry it reads is still coming from the RAM
-  assign tap_late = tap_exec & ~tap_req.write & is_table_data(
-      tap_req.addr
-  ) & ~current_ready & port_free;
+  assign tap_late = tap_exec & ~tap_req.write & is_table_data(tap_req.addr) & ~current_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -976,13 +774,6 @@ module sc_lbist_regs
           tap_late_high: tap_late_high_r,
           table_answer: table_answer_r
       };
-  assign o_fdm_state.prefetch = '{
-          current_valid: current_valid_r,
-          next_valid: next_valid_r,
-          read_current: read_current_r,
-          read_next: read_next_r,
-          post_valid: post_valid_r
-      };
   for (genvar s = 0; s < sc_fdm_pkg::RESULT_PAIR; s++) begin : g_result_state
     assign o_fdm_state.results_lo.result[s] = result_r[s].result;
     assign o_fdm_state.results_hi.result[s] = result_r[sc_fdm_pkg::RESULT_PAIR+s].result;
@@ -1020,74 +811,26 @@ module sc_lbist_regs
   default clocking @(posedge i_clk);
   endclocking
 
-  // Check the APB protocol: an access phase follows its setup phase, lasts
-  // until o_pready is high and keeps the address and controls of the setup
-  // phase
-  a_apb_enable_with_select :
-  assert property (i_penable |-> i_psel);
+  // Check the wait state: one cycle, with the entry ready where
+  // table_rdata_r takes it
+  a_wait_answered :
+  assert property (disable iff (!i_rst_n) o_rsp.wait_state && i_req_enable |=> table_answer_r &&
+      !o_rsp.wait_state);
 
-  a_apb_setup_first :
-  assert property (i_psel && i_penable |-> setup_r || table_answer_r);
-
-  a_apb_access_held :
-  assert property (i_psel && i_penable && !o_pready |=> i_psel && i_penable);
-
-  a_apb_access_ends :
-  assert property (i_psel && i_penable && o_pready |=> !i_penable);
-
-  a_apb_stable :
-  assert property (i_psel && i_penable |-> $stable(
-      i_paddr
-  ) && $stable(
-      i_pwrite
-  ) && $stable(
-      i_pstrb
-  ) && $stable(
-      i_pprot
-  ) && (!i_pwrite || $stable(
-      i_pwdata
-  )));
-
-  // Check the RAM port: used in a run only within its first
-  // TABLE_FINISH_CYCLES cycles, and all table work done when they end, so
-  // the sequencer can have the port for the rest of the run
-  a_ram_idle_or_run_start :
-  assert property (o_ram_en |-> !i_busy || run_cycles_r < RUN_CYCLES_WIDTH'(TABLE_FINISH_CYCLES));
-
-  a_table_settled_in_run :
-  assert property (disable iff (!i_rst_n) i_busy && !port_free |->
-      current_ready && next_ready && !post_valid_r);
-
-  // At most one posted write
-  a_post_single :
-  assert property (table_op == OP_READ_POST |-> !post_valid_r);
-
-  // Check the wait state: o_pready is low exactly in the first access cycle
-  // of a TABLE_DATA read outside reset, for one cycle
-  localparam logic [LB_APB_ADDR_WIDTH-1:0] DATA_LO_ADDRESS = LB_APB_ADDR_WIDTH'(LB_TABLE_DATA_LO) <<
-      WORD_LSB;
-  localparam logic [LB_APB_ADDR_WIDTH-1:0] DATA_HI_ADDRESS = LB_APB_ADDR_WIDTH'(LB_TABLE_DATA_HI) <<
-      WORD_LSB;
-
-  a_ready_table_wait :
-  assert property (!o_pready == (i_rst_n && i_psel && i_penable && setup_r && !i_pwrite &&
-      (i_paddr == DATA_LO_ADDRESS || i_paddr == DATA_HI_ADDRESS)));
-
-  a_ready_one_wait :
-  assert property (!o_pready |=> o_pready && table_answer_r);
-
-  // An APB read of TABLE_DATA finds the entry ready in its first access
-  // cycle, where table_rdata_r takes it
   a_table_read_ready :
   assert property (disable iff (!i_rst_n) apb_wait |-> current_ready);
 
   // The answer is still the entry that TABLE_INDEX names when o_pready rises
   a_table_answer_current :
   assert property (disable iff (!i_rst_n) table_answer_r |-> $stable(
-      index_r
-  ) && current_valid_r && table_rdata_r == entry_half(
-      current_r, apb_word_r
+      table_index
+  ) && current_ready && table_rdata_r == entry_half(
+      current_value, apb_word
   ));
+
+  // A TAP access never runs in a cycle of an APB access
+  a_tap_apart :
+  assert property (tap_exec |-> !apb_slot && !table_answer_r);
 
   // Check the TAP handshake: one request at a time, answered exactly once
   // within two cycles, or three when it arrives in the wait state of an APB
@@ -1131,7 +874,7 @@ module sc_lbist_regs
   assert property (disable iff (!i_rst_n) access_valid && access_refused |=> $stable(
       {irq_en_r, diag_en_r, timing_r, quiesce_timeout_r, watchdog_r}
   ) && $stable(
-      {tag_valid_r, tag_session_r, index_r, staged_r}
+      {tag_valid_r, tag_session_r, table_index}
   ) && !start_r && !stop_r);
 
   logic [NUM_SESSIONS-1:0][$bits(lbist_session_t)-1:0] descriptors;
@@ -1146,7 +889,8 @@ module sc_lbist_regs
   assert property (disable iff (!i_rst_n) access_valid && access_refused |=> $stable(descriptors));
 
   a_refused_no_write :
-  assert property (disable iff (!i_rst_n) access_valid && access_refused |-> table_op != OP_WRITE);
+  assert property (disable iff (!i_rst_n) access_valid && access_refused |->
+      !table_hi_commit && !table_lo_commit && !table_index_commit);
 
   // The alarm never lets a RESULT or STATUS read show a pass
   for (genvar p = 0; p < READ_PORTS; p++) begin : g_read_check

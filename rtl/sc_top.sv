@@ -656,20 +656,39 @@ module sc_top
       .o_checkpoint      (misr_checkpoint)
   );
 
+  // APB4 front end and its register pages
+  logic                 [sc_apb_pkg::APB_PAGES-1:0] apb_page_valid;
+  logic                                             apb_page_enable;
+  sc_apb_pkg::apb_req_t                             apb_page_req;
+  sc_apb_pkg::apb_rsp_t                             apb_page_rsp    [sc_apb_pkg::APB_PAGES];
+
+  sc_apb_fe u_apb_fe (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_pready     (o_pready),
+      .o_prdata     (o_prdata),
+      .o_pslverr    (o_pslverr),
+      .o_page_valid (apb_page_valid),
+      .o_page_enable(apb_page_enable),
+      .o_page_req   (apb_page_req),
+      .i_page_rsp   (apb_page_rsp)
+  );
+
   // LBIST manager
   sc_lbist u_lbist (
       .i_clk                 (i_clk),
       .i_rst_n               (rst_n),
-      .i_psel                (i_psel),
-      .i_penable             (i_penable),
-      .i_pwrite              (i_pwrite),
-      .i_paddr               (i_paddr),
-      .i_pwdata              (i_pwdata),
-      .i_pstrb               (i_pstrb),
-      .i_pprot               (i_pprot),
-      .o_pready              (o_pready),
-      .o_prdata              (o_prdata),
-      .o_pslverr             (o_pslverr),
+      .i_req_valid           (apb_page_valid[sc_apb_pkg::APB_PAGE_LBIST]),
+      .i_req_enable          (apb_page_enable),
+      .i_req                 (apb_page_req),
+      .o_rsp                 (apb_page_rsp[sc_apb_pkg::APB_PAGE_LBIST]),
       .i_tap_req_valid       (lbist_req_valid),
       .i_tap_req             (lbist_req),
       .o_tap_rsp_valid       (lbist_rsp_valid),

@@ -108,19 +108,38 @@ module tb_lbist_regs;
   window_t                             ram_addr;
   entry_t                              ram_wdata;
 
+  // The register file sits behind the APB front end, as in sc_top
+  logic     [sc_apb_pkg::APB_PAGES-1:0] page_valid;
+  logic                                 page_enable;
+  sc_apb_pkg::apb_req_t                 page_req;
+  sc_apb_pkg::apb_rsp_t                 page_rsp    [sc_apb_pkg::APB_PAGES];
+
+  sc_apb_fe u_fe (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (pprot),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .o_page_valid (page_valid),
+      .o_page_enable(page_enable),
+      .o_page_req   (page_req),
+      .i_page_rsp   (page_rsp)
+  );
+
   sc_lbist_regs u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
-      .i_psel             (psel),
-      .i_penable          (penable),
-      .i_pwrite           (pwrite),
-      .i_paddr            (paddr),
-      .i_pwdata           (pwdata),
-      .i_pstrb            (pstrb),
-      .i_pprot            (pprot),
-      .o_pready           (pready),
-      .o_prdata           (prdata),
-      .o_pslverr          (pslverr),
+      .i_req_valid        (page_valid[sc_apb_pkg::APB_PAGE_LBIST]),
+      .i_req_enable       (page_enable),
+      .i_req              (page_req),
+      .o_rsp              (page_rsp[sc_apb_pkg::APB_PAGE_LBIST]),
       .i_tap_req_valid    (tap_req_valid),
       .i_tap_req          (tap_req),
       .o_tap_rsp_valid    (tap_rsp_valid),
@@ -584,6 +603,7 @@ module tb_lbist_regs;
   // that the next edge makes
   task automatic evaluate_cycle();
     bit apb_access;
+    bit page_access;
     bit apb_wait;
     bit tap_now;
     reg_req_t tap_exec_req;
@@ -688,17 +708,20 @@ module tb_lbist_regs;
       end
     end
 
-    // TAP access: a request that meets an APB access phase waits until the
-    // access phase has ended, through both cycles of a TABLE_DATA read
+    // TAP access: a request that meets the access phase of a transfer to the
+    // LBIST page waits until the access phase has ended, through both cycles
+    // of a TABLE_DATA read. Transfers that the front end refuses for their
+    // page or alignment never reach the register file.
+    page_access = apb_access && paddr[11:8] == 0 && paddr[1:0] == 0;
     tap_now = 1'b0;
-    if (tap_held && !apb_access) begin
+    if (tap_held && !page_access) begin
       tap_now      = 1'b1;
       tap_exec_req = tap_held_req;
       tap_held     = 1'b0;
     end else if (tap_held) begin
       tap_held_cycles++;
     end else if (tap_req_valid) begin
-      if (apb_access) begin
+      if (page_access) begin
         tap_held        = 1'b1;
         tap_held_cycles = 1;
         tap_held_req    = tap_req;
@@ -1018,7 +1041,7 @@ module tb_lbist_regs;
   // Count the rare table paths: a write that waits for a read, and a TAP
   // read whose entry is still on its way from the RAM
   always @(posedge clk) begin
-    if (rst_n && u_dut.table_op == u_dut.OP_READ_POST) posted_writes++;
+    if (rst_n && u_dut.u_table.table_op == u_dut.u_table.OP_READ_POST) posted_writes++;
     if (rst_n && u_dut.tap_late) late_responses++;
   end
 

@@ -1,0 +1,147 @@
+// APB4 completer front end
+
+module sc_apb_fe
+  import sc_apb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 completer
+    input  logic                           i_psel,
+    input  logic                           i_penable,
+    input  logic                           i_pwrite,
+    input  logic      [APB_ADDR_WIDTH-1:0] i_paddr,
+    input  apb_data_t                      i_pwdata,
+    input  logic      [APB_STRB_WIDTH-1:0] i_pstrb,
+    input  logic      [APB_PROT_WIDTH-1:0] i_pprot,
+    output logic                           o_pready,
+    output apb_data_t                      o_prdata,
+    output logic                           o_pslverr,
+
+    // Register pages
+    output logic     [APB_PAGES-1:0] o_page_valid,
+    output logic                     o_page_enable,
+    output apb_req_t                 o_page_req,
+    input  apb_rsp_t                 i_page_rsp   [APB_PAGES]
+);
+
+  logic                           setup;
+  apb_page_t                      setup_page;
+  logic                           setup_aligned;
+  logic      [     APB_PAGES-1:0] setup_select;
+  logic      [     APB_PAGES-1:0] valid_r;
+  logic                           unmapped_r;
+  apb_req_t                       req_r;
+  logic      [     APB_PAGES-1:0] page_wait;
+  logic      [     APB_PAGES-1:0] page_error;
+  apb_data_t                      page_rdata;
+
+  logic      [APB_PROT_WIDTH-1:0] unused_pprot;
+
+  assign unused_pprot = i_pprot;
+
+  // Decode the page in the setup phase
+  assign setup = i_psel & ~i_penable;
+  assign setup_page = i_paddr[APB_PAGE_LSB+:APB_PAGE_WIDTH];
+  assign setup_aligned = i_paddr[APB_WORD_LSB-1:0] == '0;
+
+  for (genvar p = 0; p < APB_PAGES; p++) begin : g_select
+    assign setup_select[p] = setup_aligned & (setup_page == apb_page_t'(p));
+  end
+
+  // Register the request. These flops take the bus in every cycle and have
+  // no reset, so a setup phase in the last reset cycle gives an ordinary
+  // access in the first cycle after the reset.
+  always_ff @(posedge i_clk) begin
+    valid_r    <= setup ? setup_select : '0;
+    unmapped_r <= setup & ~|setup_select;
+    if (setup) begin
+      req_r <= '{
+          write: i_pwrite,
+          word: i_paddr[APB_WORD_LSB+:APB_WORD_WIDTH],
+          strobe: i_pstrb,
+          wdata: i_pwdata
+      };
+    end
+  end
+
+  // Pass the request on; PENABLE only qualifies it
+  assign o_page_valid  = valid_r & {APB_PAGES{i_rst_n}};
+  assign o_page_enable = i_psel & i_penable;
+  assign o_page_req    = req_r;
+
+  // Merge the page answers, each zero unless it answers its own request
+  always_comb begin
+    page_rdata = '0;
+    for (int unsigned p = 0; p < APB_PAGES; p++) begin
+      page_wait[p]  = i_page_rsp[p].wait_state;
+      page_error[p] = i_page_rsp[p].error;
+      page_rdata |= i_page_rsp[p].rdata;
+    end
+  end
+
+  // Answer the transfer, or refuse it in reset or off the page map
+  assign o_pready  = ~(i_rst_n & |(valid_r & page_wait));
+  assign o_prdata  = i_rst_n ? page_rdata : '0;
+  assign o_pslverr = ~i_rst_n | unmapped_r | |page_error;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Check the requester: an access phase follows its setup phase, lasts
+  // until o_pready is high and keeps the address and controls of the setup
+  // phase
+  a_enable_with_select :
+  assert property (i_penable |-> i_psel);
+
+  a_setup_then_access :
+  assert property (i_psel && !i_penable |=> i_psel && i_penable);
+
+  a_access_after_setup :
+  assert property (i_psel && i_penable |-> $past(i_psel && (!i_penable || !o_pready)));
+
+  a_access_held :
+  assert property (i_psel && i_penable && !o_pready |=> i_psel && i_penable);
+
+  a_access_ends :
+  assert property (i_psel && i_penable && o_pready |=> !i_penable);
+
+  a_access_stable :
+  assert property (i_psel && i_penable |-> $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pstrb
+  ) && $stable(
+      i_pprot
+  ) && (!i_pwrite || $stable(
+      i_pwdata
+  )));
+
+  // Check the completer: one page per request, only in an access phase, at
+  // most one wait state with the request held, every transfer refused in
+  // reset
+  a_page_one_hot :
+  assert property ($onehot0(valid_r) && !(unmapped_r && |valid_r));
+
+  a_page_in_access :
+  assert property (|o_page_valid |-> o_page_enable);
+
+  a_wait_in_access :
+  assert property (!o_pready |-> o_page_enable && |o_page_valid);
+
+  a_one_wait :
+  assert property (!o_pready |=> o_pready && $stable(o_page_req));
+
+  a_reset_refused :
+  assert property (!i_rst_n |-> o_pready && o_pslverr && o_page_valid == '0);
+
+  a_idle_pages_quiet :
+  assert property (o_page_valid == '0 && $past(
+      o_pready
+  ) |-> page_wait == '0 && page_error == '0 && page_rdata == '0);
+`endif
+
+endmodule

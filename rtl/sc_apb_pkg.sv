@@ -1,0 +1,40 @@
+// APB4 completer types
+
+package sc_apb_pkg;
+
+  // Bus widths
+  localparam int unsigned APB_ADDR_WIDTH = 12;
+  localparam int unsigned APB_DATA_WIDTH = 32;
+  localparam int unsigned APB_STRB_WIDTH = APB_DATA_WIDTH / 8;
+  localparam int unsigned APB_PROT_WIDTH = 3;
+
+  // Byte address fields: page, word in the page, byte in the word
+  localparam int unsigned APB_WORD_LSB = $clog2(APB_STRB_WIDTH);
+  localparam int unsigned APB_PAGE_LSB = 8;
+  localparam int unsigned APB_WORD_WIDTH = APB_PAGE_LSB - APB_WORD_LSB;
+  localparam int unsigned APB_PAGE_WIDTH = APB_ADDR_WIDTH - APB_PAGE_LSB;
+
+  // Register pages
+  localparam int unsigned APB_PAGES = 1;
+  localparam int unsigned APB_PAGE_LBIST = 0;
+
+  typedef logic [APB_PAGE_WIDTH-1:0] apb_page_t;
+  typedef logic [APB_WORD_WIDTH-1:0] apb_word_t;
+  typedef logic [APB_DATA_WIDTH-1:0] apb_data_t;
+
+  // Request registered in the setup phase
+  typedef struct packed {
+    logic                      write;
+    apb_word_t                 word;
+    logic [APB_STRB_WIDTH-1:0] strobe;
+    apb_data_t                 wdata;
+  } apb_req_t;
+
+  // Answer of a register page: zero unless it answers its own request
+  typedef struct packed {
+    logic      wait_state;
+    logic      error;
+    apb_data_t rdata;
+  } apb_rsp_t;
+
+endpackage
