@@ -71,37 +71,14 @@ module sc_lbist_regs
   localparam int unsigned STATE_WIDTH = $bits(lbist_state_e);
   localparam int unsigned HALF_WIDTH = MISR_WIDTH / 2;
   localparam int unsigned MASK_WIDTH = $bits(mask_t);
-  localparam int unsigned PARITY_CTRL = 0;
-  localparam int unsigned PARITY_TIMING = 1;
-  localparam int unsigned PARITY_QUIESCE = 2;
-  localparam int unsigned PARITY_WATCHDOG = 3;
-  localparam int unsigned PARITY_TAG = 4;
 
   typedef logic [REG_ADDR_WIDTH-1:0] word_t;
   typedef logic [LB_DATA_WIDTH-1:0] data_t;
   typedef logic [MISR_WIDTH-1:0] entry_t;
   typedef logic [OFFSET_WIDTH-1:0] offset_t;
-  typedef logic [LB_DESCRIPTOR_STORED-1:0] descriptor_parity_t;
 
   localparam word_t LAST_WORD = LB_SESSION_BASE + word_t'(DESCRIPTOR_WORDS - 1);
   localparam logic [APB_STRB_WIDTH-1:0] FULL_STROBE = '1;
-  localparam lbist_timing_t TIMING_RESET = '{
-      fall_settle: LB_SETTLE_RESET,
-      rise_settle: LB_SETTLE_RESET,
-      reset_cycles: RESET_CYCLES_RESET
-  };
-
-  // Parity of the descriptor reset values: the seed words and MODE carry ones
-  function automatic descriptor_parity_t descriptor_parity_reset();
-    descriptor_parity_t parity;
-    parity             = '0;
-    parity[LB_SEED_LO] = ^SEED_RESET[MISR_WIDTH/2-1:0];
-    parity[LB_SEED_HI] = ^SEED_RESET[SEED_WIDTH-1:MISR_WIDTH/2];
-    parity[LB_MODE]    = ^CHAIN_LEN_RESET;
-    return parity;
-  endfunction
-
-  localparam descriptor_parity_t DESCRIPTOR_PARITY_RESET = descriptor_parity_reset();
 
 
   // Register decode
@@ -167,100 +144,65 @@ module sc_lbist_regs
     return word == LB_TABLE_DATA_HI ? entry[MISR_WIDTH-1:HALF_WIDTH] : entry[HALF_WIDTH-1:0];
   endfunction
 
-  // Control and configuration
-  logic                                    irq_en_r;
-  logic                                    diag_en_r;
-  logic                                    ctrl_parity_r;
-  lbist_timing_t                           timing_r;
-  logic                                    timing_parity_r;
-  logic               [ TIMEOUT_WIDTH-1:0] quiesce_timeout_r;
-  logic                                    quiesce_parity_r;
-  logic               [WATCHDOG_WIDTH-1:0] watchdog_r;
-  logic                                    watchdog_parity_r;
-  logic                                    tag_valid_r;
-  session_index_t                          tag_session_r;
-  logic                                    tag_parity_r;
-  logic                                    irq_en_nxt;
-  logic                                    diag_en_nxt;
-  logic                                    ctrl_parity_nxt;
-  lbist_timing_t                           timing_nxt;
-  logic                                    timing_parity_nxt;
-  logic               [ TIMEOUT_WIDTH-1:0] quiesce_timeout_nxt;
-  logic                                    quiesce_parity_nxt;
-  logic               [WATCHDOG_WIDTH-1:0] watchdog_nxt;
-  logic                                    watchdog_parity_nxt;
-  logic                                    tag_valid_nxt;
-  session_index_t                          tag_session_nxt;
-  logic                                    tag_parity_nxt;
-
-  // Session descriptors
-  logic               [    SEED_WIDTH-1:0] seed_r               [NUM_SESSIONS];
-  logic               [ PATTERN_WIDTH-1:0] patterns_r           [NUM_SESSIONS];
-  len_t                                    length_r             [NUM_SESSIONS];
-  logic                                    double_r             [NUM_SESSIONS];
-  logic                                    enable_r             [NUM_SESSIONS];
-  mask_t                                   mask_r               [NUM_SESSIONS];
-  logic               [    MISR_WIDTH-1:0] expect_r             [NUM_SESSIONS];
-  descriptor_parity_t                      descriptor_parity_r  [NUM_SESSIONS];
-  logic               [    SEED_WIDTH-1:0] seed_nxt             [NUM_SESSIONS];
-  logic               [ PATTERN_WIDTH-1:0] patterns_nxt         [NUM_SESSIONS];
-  len_t                                    length_nxt           [NUM_SESSIONS];
-  logic                                    double_nxt           [NUM_SESSIONS];
-  logic                                    enable_nxt           [NUM_SESSIONS];
-  mask_t                                   mask_nxt             [NUM_SESSIONS];
-  logic               [    MISR_WIDTH-1:0] expect_nxt           [NUM_SESSIONS];
-  descriptor_parity_t                      descriptor_parity_nxt[NUM_SESSIONS];
-
   // Results, run status and pulses
-  lbist_report_t                           result_r             [NUM_SESSIONS];
-  lbist_report_t                           result_nxt           [NUM_SESSIONS];
-  logic                                    done_r;
-  logic                                    done_nxt;
-  logic                                    irq_done_r;
-  logic                                    irq_done_nxt;
-  logic                                    irq_r;
-  logic                                    fail_r;
-  logic                                    fail_nxt;
-  logic                                    start_r;
-  logic                                    start_nxt;
-  logic                                    stop_r;
-  logic                                    stop_nxt;
-  logic                                    stored_fail;
-  logic                                    stored_aborted;
+  lbist_report_t                       result_r        [NUM_SESSIONS];
+  lbist_report_t                       result_nxt      [NUM_SESSIONS];
+  logic                                done_r;
+  logic                                done_nxt;
+  logic                                irq_done_r;
+  logic                                irq_done_nxt;
+  logic                                irq_r;
+  logic                                fail_r;
+  logic                                fail_nxt;
+  logic                                start_r;
+  logic                                start_nxt;
+  logic                                stop_r;
+  logic                                stop_nxt;
+  logic                                stored_fail;
+  logic                                stored_aborted;
+
+  // Configuration registers
+  logic                                irq_en;
+  logic                                irq_en_next;
+  logic                                diag_en;
+  lbist_timing_t                       timing;
+  logic           [ TIMEOUT_WIDTH-1:0] quiesce_timeout;
+  logic           [WATCHDOG_WIDTH-1:0] watchdog;
+  logic                                table_valid;
+  session_index_t                      table_session;
+  lbist_session_t                      sessions        [NUM_SESSIONS];
 
   // APB request of this cycle
-  logic                                    apb_slot;
-  word_t                                   apb_word;
-  logic                                    apb_refused;
-  logic                                    apb_wait;
+  logic                                apb_slot;
+  word_t                               apb_word;
+  logic                                apb_refused;
+  logic                                apb_wait;
 
   // TAP requests and responses
-  logic                                    tap_pending_r;
-  reg_req_t                                tap_req_r;
-  logic                                    tap_rsp_valid_r;
-  reg_rsp_t                                tap_rsp_r;
-  logic                                    tap_late_r;
-  logic                                    tap_late_high_r;
-  logic                                    tap_active;
-  reg_req_t                                tap_req;
-  logic                                    tap_exec;
-  logic                                    tap_refuse;
-  logic                                    tap_held;
-  logic                                    tap_late;
-  data_t                                   tap_read_data;
+  logic                                tap_pending_r;
+  reg_req_t                            tap_req_r;
+  logic                                tap_rsp_valid_r;
+  reg_rsp_t                            tap_rsp_r;
+  logic                                tap_late_r;
+  logic                                tap_late_high_r;
+  logic                                tap_active;
+  reg_req_t                            tap_req;
+  logic                                tap_exec;
+  logic                                tap_refuse;
+  logic                                tap_held;
+  logic                                tap_late;
+  data_t                               tap_read_data;
 
   // Access executed in this cycle
-  logic                                    access_valid;
-  logic                                    access_write;
-  word_t                                   access_word;
-  data_t                                   access_wdata;
-  logic                                    access_refused;
-  logic                                    access_commit;
-  session_index_t                          access_session;
-  offset_t                                 access_offset;
-  logic                                    ctrl_commit;
-  logic                                    clear_commit;
-  logic                                    irq_commit;
+  logic                                access_valid;
+  logic                                access_write;
+  word_t                               access_word;
+  data_t                               access_wdata;
+  logic                                access_refused;
+  logic                                access_commit;
+  logic                                ctrl_commit;
+  logic                                clear_commit;
+  logic                                irq_commit;
 
   // Read side: one port for the APB access, one for the TAP access, so that
   // the APB read data never passes the TAP request selection
@@ -323,107 +265,30 @@ module sc_lbist_regs
   assign access_wdata = apb_slot ? i_req.wdata : tap_req.wdata;
   assign access_refused = apb_slot ? apb_refused : tap_refuse;
   assign access_commit = access_valid & access_write & ~access_refused;
-  assign access_session = word_session(access_word);
-  assign access_offset = word_offset(access_word);
   assign ctrl_commit = access_commit & (access_word == LB_CTRL);
   assign clear_commit = ctrl_commit & access_wdata[LB_CTRL_CLEAR];
   assign irq_commit = access_commit & (access_word == LB_IRQ);
+  assign start_nxt = ctrl_commit & access_wdata[LB_CTRL_START];
+  assign stop_nxt = ctrl_commit & access_wdata[LB_CTRL_STOP];
 
-  // Write the control and configuration registers
-  always_comb begin
-    irq_en_nxt          = irq_en_r;
-    diag_en_nxt         = diag_en_r;
-    ctrl_parity_nxt     = ctrl_parity_r;
-    timing_nxt          = timing_r;
-    timing_parity_nxt   = timing_parity_r;
-    quiesce_timeout_nxt = quiesce_timeout_r;
-    quiesce_parity_nxt  = quiesce_parity_r;
-    watchdog_nxt        = watchdog_r;
-    watchdog_parity_nxt = watchdog_parity_r;
-    tag_valid_nxt       = tag_valid_r;
-    tag_session_nxt     = tag_session_r;
-    tag_parity_nxt      = tag_parity_r;
-    start_nxt           = 1'b0;
-    stop_nxt            = 1'b0;
-    if (access_commit) begin
-      unique case (access_word)
-        LB_CTRL: begin
-          irq_en_nxt      = access_wdata[LB_CTRL_IRQ_EN];
-          diag_en_nxt     = access_wdata[LB_CTRL_DIAG_EN];
-          ctrl_parity_nxt = access_wdata[LB_CTRL_IRQ_EN] ^ access_wdata[LB_CTRL_DIAG_EN];
-          start_nxt       = access_wdata[LB_CTRL_START];
-          stop_nxt        = access_wdata[LB_CTRL_STOP];
-        end
-        LB_TIMING: begin
-          timing_nxt = '{
-              fall_settle: access_wdata[LB_TIMING_FALL+:LB_SETTLE_WIDTH],
-              rise_settle: access_wdata[LB_TIMING_RISE+:LB_SETTLE_WIDTH],
-              reset_cycles: access_wdata[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH]
-          };
-          timing_parity_nxt = ^timing_nxt;
-        end
-        LB_QUIESCE_TIMEOUT: begin
-          quiesce_timeout_nxt = access_wdata[TIMEOUT_WIDTH-1:0];
-          quiesce_parity_nxt  = ^access_wdata[TIMEOUT_WIDTH-1:0];
-        end
-        LB_WATCHDOG: begin
-          watchdog_nxt        = access_wdata[WATCHDOG_WIDTH-1:0];
-          watchdog_parity_nxt = ^access_wdata[WATCHDOG_WIDTH-1:0];
-        end
-        LB_TABLE_TAG: begin
-          tag_valid_nxt   = access_wdata[LB_TAG_VALID];
-          tag_session_nxt = access_wdata[LB_TAG_SESSION+:SESSION_INDEX_WIDTH];
-          tag_parity_nxt  = ^{tag_valid_nxt, tag_session_nxt};
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Write the session descriptors
-  always_comb begin
-    seed_nxt              = seed_r;
-    patterns_nxt          = patterns_r;
-    length_nxt            = length_r;
-    double_nxt            = double_r;
-    enable_nxt            = enable_r;
-    mask_nxt              = mask_r;
-    expect_nxt            = expect_r;
-    descriptor_parity_nxt = descriptor_parity_r;
-    if (access_commit && is_descriptor(access_word)) begin
-      unique case (access_offset)
-        LB_SEED_LO: seed_nxt[access_session][HALF_WIDTH-1:0] = access_wdata;
-        LB_SEED_HI: seed_nxt[access_session][SEED_WIDTH-1:HALF_WIDTH] = access_wdata;
-        LB_PATTERNS: patterns_nxt[access_session] = access_wdata[PATTERN_WIDTH-1:0];
-        LB_MODE: begin
-          length_nxt[access_session] = access_wdata[LB_MODE_LEN+:LEN_WIDTH];
-          double_nxt[access_session] = access_wdata[LB_MODE_DOUBLE];
-          enable_nxt[access_session] = access_wdata[LB_MODE_ENABLE];
-        end
-        LB_MASK: mask_nxt[access_session] = access_wdata[MASK_WIDTH-1:0];
-        LB_EXPECT_LO: expect_nxt[access_session][HALF_WIDTH-1:0] = access_wdata;
-        LB_EXPECT_HI: expect_nxt[access_session][MISR_WIDTH-1:HALF_WIDTH] = access_wdata;
-        default: ;
-      endcase
-      unique case (access_offset)
-        LB_PATTERNS: begin
-          descriptor_parity_nxt[access_session][access_offset] = ^access_wdata[PATTERN_WIDTH-1:0];
-        end
-        LB_MODE: begin
-          descriptor_parity_nxt[access_session][access_offset] = ^{
-            access_wdata[LB_MODE_ENABLE],
-            access_wdata[LB_MODE_DOUBLE],
-            access_wdata[LB_MODE_LEN+:LEN_WIDTH]
-          };
-        end
-        LB_MASK: begin
-          descriptor_parity_nxt[access_session][access_offset] = ^access_wdata[MASK_WIDTH-1:0];
-        end
-        LB_RESULT: ;
-        default:   descriptor_parity_nxt[access_session][access_offset] = ^access_wdata;
-      endcase
-    end
-  end
+  // Keep the configuration and the session descriptors
+  sc_lbist_config u_config (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_write          (access_commit),
+      .i_word           (access_word),
+      .i_wdata          (access_wdata),
+      .o_irq_en         (irq_en),
+      .o_irq_en_next    (irq_en_next),
+      .o_diag_en        (diag_en),
+      .o_timing         (timing),
+      .o_quiesce_timeout(quiesce_timeout),
+      .o_watchdog       (watchdog),
+      .o_table_valid    (table_valid),
+      .o_table_session  (table_session),
+      .o_sessions       (sessions),
+      .o_parity_error   (o_parity_error)
+  );
 
   // Take the reports of the sequencer; a start and CLEAR act before a report
   // of the same cycle, and a run end wins over a clear of the flags
@@ -467,63 +332,23 @@ module sc_lbist_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      irq_en_r          <= 1'b0;
-      diag_en_r         <= 1'b0;
-      ctrl_parity_r     <= 1'b0;
-      timing_r          <= TIMING_RESET;
-      timing_parity_r   <= ^TIMING_RESET;
-      quiesce_timeout_r <= QUIESCE_TIMEOUT_RESET;
-      quiesce_parity_r  <= ^QUIESCE_TIMEOUT_RESET;
-      watchdog_r        <= WATCHDOG_RESET;
-      watchdog_parity_r <= ^WATCHDOG_RESET;
-      tag_valid_r       <= 1'b0;
-      tag_session_r     <= '0;
-      tag_parity_r      <= 1'b0;
-      start_r           <= 1'b0;
-      stop_r            <= 1'b0;
-      done_r            <= 1'b0;
-      irq_done_r        <= 1'b0;
-      irq_r             <= 1'b0;
-      fail_r            <= 1'b0;
+      start_r    <= 1'b0;
+      stop_r     <= 1'b0;
+      done_r     <= 1'b0;
+      irq_done_r <= 1'b0;
+      irq_r      <= 1'b0;
+      fail_r     <= 1'b0;
       for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
-        seed_r[s]              <= SEED_RESET;
-        patterns_r[s]          <= '0;
-        length_r[s]            <= CHAIN_LEN_RESET;
-        double_r[s]            <= 1'b0;
-        enable_r[s]            <= 1'b0;
-        mask_r[s]              <= '0;
-        expect_r[s]            <= '0;
-        descriptor_parity_r[s] <= DESCRIPTOR_PARITY_RESET;
-        result_r[s]            <= REPORT_RESET;
+        result_r[s] <= REPORT_RESET;
       end
     end else begin
-      irq_en_r            <= irq_en_nxt;
-      diag_en_r           <= diag_en_nxt;
-      ctrl_parity_r       <= ctrl_parity_nxt;
-      timing_r            <= timing_nxt;
-      timing_parity_r     <= timing_parity_nxt;
-      quiesce_timeout_r   <= quiesce_timeout_nxt;
-      quiesce_parity_r    <= quiesce_parity_nxt;
-      watchdog_r          <= watchdog_nxt;
-      watchdog_parity_r   <= watchdog_parity_nxt;
-      tag_valid_r         <= tag_valid_nxt;
-      tag_session_r       <= tag_session_nxt;
-      tag_parity_r        <= tag_parity_nxt;
-      start_r             <= start_nxt;
-      stop_r              <= stop_nxt;
-      done_r              <= done_nxt;
-      irq_done_r          <= irq_done_nxt;
-      irq_r               <= irq_done_nxt & irq_en_nxt;
-      fail_r              <= fail_nxt;
-      seed_r              <= seed_nxt;
-      patterns_r          <= patterns_nxt;
-      length_r            <= length_nxt;
-      double_r            <= double_nxt;
-      enable_r            <= enable_nxt;
-      mask_r              <= mask_nxt;
-      expect_r            <= expect_nxt;
-      descriptor_parity_r <= descriptor_parity_nxt;
-      result_r            <= result_nxt;
+      start_r    <= start_nxt;
+      stop_r     <= stop_nxt;
+      done_r     <= done_nxt;
+      irq_done_r <= irq_done_nxt;
+      irq_r      <= irq_done_nxt & irq_en_next;
+      fail_r     <= fail_nxt;
+      result_r   <= result_nxt;
     end
   end
 
@@ -582,17 +407,17 @@ module sc_lbist_regs
       data = '0;
       if (is_descriptor(read_word[p])) begin
         unique case (offset)
-          LB_SEED_LO:   data = seed_r[session][HALF_WIDTH-1:0];
-          LB_SEED_HI:   data = seed_r[session][SEED_WIDTH-1:HALF_WIDTH];
-          LB_PATTERNS:  data[PATTERN_WIDTH-1:0] = patterns_r[session];
+          LB_SEED_LO:   data = sessions[session].seed[HALF_WIDTH-1:0];
+          LB_SEED_HI:   data = sessions[session].seed[SEED_WIDTH-1:HALF_WIDTH];
+          LB_PATTERNS:  data[PATTERN_WIDTH-1:0] = sessions[session].patterns_m1;
           LB_MODE: begin
-            data[LB_MODE_LEN+:LEN_WIDTH] = length_r[session];
-            data[LB_MODE_DOUBLE]         = double_r[session];
-            data[LB_MODE_ENABLE]         = enable_r[session];
+            data[LB_MODE_LEN+:LEN_WIDTH] = sessions[session].chain_len;
+            data[LB_MODE_DOUBLE]         = sessions[session].double_pulse;
+            data[LB_MODE_ENABLE]         = sessions[session].enable;
           end
-          LB_MASK:      data[MASK_WIDTH-1:0] = mask_r[session];
-          LB_EXPECT_LO: data = expect_r[session][HALF_WIDTH-1:0];
-          LB_EXPECT_HI: data = expect_r[session][MISR_WIDTH-1:HALF_WIDTH];
+          LB_MASK:      data[MASK_WIDTH-1:0] = sessions[session].mask;
+          LB_EXPECT_LO: data = sessions[session].expected[HALF_WIDTH-1:0];
+          LB_EXPECT_HI: data = sessions[session].expected[MISR_WIDTH-1:HALF_WIDTH];
           LB_RESULT: begin
             data[LB_RESULT_RESULT+:RESULT_WIDTH]     = report.result;
             data[LB_RESULT_CAUSE+:CAUSE_WIDTH]       = report.cause;
@@ -603,8 +428,8 @@ module sc_lbist_regs
       end else begin
         unique case (read_word[p])
           LB_CTRL: begin
-            data[LB_CTRL_IRQ_EN]  = irq_en_r;
-            data[LB_CTRL_DIAG_EN] = diag_en_r;
+            data[LB_CTRL_IRQ_EN]  = irq_en;
+            data[LB_CTRL_DIAG_EN] = diag_en;
           end
           LB_STATUS: begin
             data[LB_STATUS_BUSY]                         = i_busy;
@@ -618,15 +443,15 @@ module sc_lbist_regs
           end
           LB_IRQ:             data[LB_IRQ_DONE] = irq_done_r;
           LB_TIMING: begin
-            data[LB_TIMING_FALL+:LB_SETTLE_WIDTH]            = timing_r.fall_settle;
-            data[LB_TIMING_RISE+:LB_SETTLE_WIDTH]            = timing_r.rise_settle;
-            data[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] = timing_r.reset_cycles;
+            data[LB_TIMING_FALL+:LB_SETTLE_WIDTH]            = timing.fall_settle;
+            data[LB_TIMING_RISE+:LB_SETTLE_WIDTH]            = timing.rise_settle;
+            data[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] = timing.reset_cycles;
           end
-          LB_QUIESCE_TIMEOUT: data[TIMEOUT_WIDTH-1:0] = quiesce_timeout_r;
-          LB_WATCHDOG:        data[WATCHDOG_WIDTH-1:0] = watchdog_r;
+          LB_QUIESCE_TIMEOUT: data[TIMEOUT_WIDTH-1:0] = quiesce_timeout;
+          LB_WATCHDOG:        data[WATCHDOG_WIDTH-1:0] = watchdog;
           LB_TABLE_TAG: begin
-            data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = tag_session_r;
-            data[LB_TAG_VALID]                        = tag_valid_r;
+            data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = table_session;
+            data[LB_TAG_VALID]                        = table_valid;
           end
           LB_TABLE_INDEX:     data[TABLE_ADDR_WIDTH-1:0] = table_index;
           LB_CHECKPOINT_LO:   data = i_checkpoint[HALF_WIDTH-1:0];
@@ -735,28 +560,16 @@ module sc_lbist_regs
   // Outputs to the sequencer
   assign o_start = start_r;
   assign o_stop = stop_r;
-  assign o_timing = timing_r;
-  assign o_quiesce_timeout = quiesce_timeout_r;
-  assign o_watchdog = watchdog_r;
-  assign o_diag_en = diag_en_r;
-  assign o_table_valid = tag_valid_r;
-  assign o_table_session = tag_session_r;
+  assign o_timing = timing;
+  assign o_quiesce_timeout = quiesce_timeout;
+  assign o_watchdog = watchdog;
+  assign o_diag_en = diag_en;
+  assign o_table_valid = table_valid;
+  assign o_table_session = table_session;
+  assign o_sessions = sessions;
   assign o_irq = irq_r;
   assign o_fail = fail_r;
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
-      o_sessions[s] = '{
-          enable: enable_r[s],
-          double_pulse: double_r[s],
-          chain_len: length_r[s],
-          patterns_m1: patterns_r[s],
-          mask: mask_r[s],
-          seed: seed_r[s],
-          expected: expect_r[s]
-      };
-    end
-  end
 
   // Expose the control flops
   assign o_fdm_state.control = '{
@@ -777,34 +590,6 @@ module sc_lbist_regs
   for (genvar s = 0; s < sc_fdm_pkg::RESULT_PAIR; s++) begin : g_result_state
     assign o_fdm_state.results_lo.result[s] = result_r[s].result;
     assign o_fdm_state.results_hi.result[s] = result_r[sc_fdm_pkg::RESULT_PAIR+s].result;
-  end
-
-  // Check the parity of every stored register
-  assign o_parity_error[PARITY_CTRL] = ^{irq_en_r, diag_en_r, ctrl_parity_r};
-  assign o_parity_error[PARITY_TIMING] = ^{timing_r, timing_parity_r};
-  assign o_parity_error[PARITY_QUIESCE] = ^{quiesce_timeout_r, quiesce_parity_r};
-  assign o_parity_error[PARITY_WATCHDOG] = ^{watchdog_r, watchdog_parity_r};
-  assign o_parity_error[PARITY_TAG] = ^{tag_valid_r, tag_session_r, tag_parity_r};
-
-  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_descriptor_parity
-    localparam int unsigned BASE = LB_PARITY_GLOBAL + s * LB_DESCRIPTOR_STORED;
-    assign o_parity_error[BASE+32'(LB_SEED_LO)] = ^{
-      seed_r[s][HALF_WIDTH-1:0], descriptor_parity_r[s][LB_SEED_LO]
-    };
-    assign o_parity_error[BASE+32'(LB_SEED_HI)] = ^{
-      seed_r[s][SEED_WIDTH-1:HALF_WIDTH], descriptor_parity_r[s][LB_SEED_HI]
-    };
-    assign o_parity_error[BASE+32'(LB_PATTERNS)] = ^{patterns_r[s], descriptor_parity_r[s][LB_PATTERNS]};
-    assign o_parity_error[BASE+32'(LB_MODE)] = ^{
-      enable_r[s], double_r[s], length_r[s], descriptor_parity_r[s][LB_MODE]
-    };
-    assign o_parity_error[BASE+32'(LB_MASK)] = ^{mask_r[s], descriptor_parity_r[s][LB_MASK]};
-    assign o_parity_error[BASE+32'(LB_EXPECT_LO)] = ^{
-      expect_r[s][HALF_WIDTH-1:0], descriptor_parity_r[s][LB_EXPECT_LO]
-    };
-    assign o_parity_error[BASE+32'(LB_EXPECT_HI)] = ^{
-      expect_r[s][MISR_WIDTH-1:HALF_WIDTH], descriptor_parity_r[s][LB_EXPECT_HI]
-    };
   end
 
 `ifndef SYNTHESIS
@@ -872,9 +657,9 @@ module sc_lbist_regs
   // writes no entry
   a_refused_no_effect :
   assert property (disable iff (!i_rst_n) access_valid && access_refused |=> $stable(
-      {irq_en_r, diag_en_r, timing_r, quiesce_timeout_r, watchdog_r}
+      {irq_en, diag_en, timing, quiesce_timeout, watchdog}
   ) && $stable(
-      {tag_valid_r, tag_session_r, table_index}
+      {table_valid, table_session, table_index}
   ) && !start_r && !stop_r);
 
   logic [NUM_SESSIONS-1:0][$bits(lbist_session_t)-1:0] descriptors;

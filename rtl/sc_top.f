@@ -18,6 +18,7 @@ rtl/sc_cmp.sv
 rtl/sc_misr.sv
 rtl/sc_ram_1p.sv
 rtl/sc_lbist_table.sv
+rtl/sc_lbist_config.sv
 rtl/sc_lbist_regs.sv
 rtl/sc_lbist_seq.sv
 rtl/sc_lbist.sv

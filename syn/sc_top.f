@@ -1,5 +1,6 @@
 rtl/sc_pkg.sv
 rtl/sc_lbist_pkg.sv
+rtl/sc_apb_pkg.sv
 rtl/sc_fdm_pkg.sv
 rtl/sc_fdm_table_pkg.sv
 rtl/sc_tables_pkg.sv
@@ -16,9 +17,12 @@ rtl/sc_xmask.sv
 rtl/sc_cmp.sv
 rtl/sc_misr.sv
 syn/sc_ram_1p_sg13g2.sv
+rtl/sc_lbist_table.sv
+rtl/sc_lbist_config.sv
 rtl/sc_lbist_regs.sv
 rtl/sc_lbist_seq.sv
 rtl/sc_lbist.sv
+rtl/sc_apb_fe.sv
 rtl/sc_occ.sv
 rtl/sc_cwdec_dict.sv
 rtl/sc_cwdec.sv
