@@ -9,14 +9,17 @@ import sys
 from pathlib import Path
 
 RTL_LIST = "rtl/sc_top.f"
-PACKAGES = ("sc_pkg", "sc_lbist_pkg")
+PACKAGES = ("sc_pkg", "sc_lbist_pkg", "sc_apb_pkg")
 
 # Register modules with their write data and the data they build for a read
-# or a capture
+# or a capture. The LBIST configuration and table units only take writes, and
+# the register file reads their fields.
 MODULES = {
     "sc_tap": ("dr_r", "dr_nxt"),
     "sc_lpct_regs": ("i_req.wdata", "read_data"),
     "sc_lbist_regs": ("access_wdata", "data"),
+    "sc_lbist_config": ("i_wdata", None),
+    "sc_lbist_table": ("i_wdata", None),
 }
 
 # Header name, package name
@@ -125,11 +128,14 @@ FIELDS = [
     ("SC_DIAG_SEL1_SHIFT", "shift", "sc_lpct_regs", None, "sel1_r", "sel1_r"),
     ("SC_DIAG_SEL_MASK", "width", "sc_lpct_regs", None, "sel0_r", "sel0_r"),
     ("SC_DIAG_SEL_MASK", "width", "sc_lpct_regs", None, "sel1_r", "sel1_r"),
-    ("SC_LB_QUIESCE_TIMEOUT_MASK", "mask", "sc_lbist_regs", None, "quiesce_timeout_nxt",
-     "quiesce_timeout_r"),
-    ("SC_LB_TABLE_INDEX_MASK", "mask", "sc_lbist_regs", None, "index_nxt", "index_r"),
-    ("SC_LB_PATTERNS_MASK", "mask", "sc_lbist_regs", None, "patterns_nxt", "patterns_r"),
-    ("SC_LB_MASK_MASK", "mask", "sc_lbist_regs", None, "mask_nxt", "mask_r"),
+    ("SC_LB_QUIESCE_TIMEOUT_MASK", "mask", "sc_lbist_regs", None,
+     "sc_lbist_config:quiesce_timeout_nxt", "quiesce_timeout"),
+    ("SC_LB_TABLE_INDEX_MASK", "mask", "sc_lbist_regs", None, "sc_lbist_table:index_nxt",
+     "table_index"),
+    ("SC_LB_PATTERNS_MASK", "mask", "sc_lbist_regs", None, "sc_lbist_config:patterns_nxt",
+     "sessions.patterns_m1"),
+    ("SC_LB_MASK_MASK", "mask", "sc_lbist_regs", None, "sc_lbist_config:mask_nxt",
+     "sessions.mask"),
 ]
 
 # Defines that have no value in the RTL, each with its reason
@@ -174,11 +180,14 @@ LB_DESCRIPTOR = [
 # Fields: header name (a bit, or the stem of _SHIFT and _MASK), package
 # position, register and field in the specification, then the signals of
 # sc_lbist_regs that the write data feeds and that the read data carries
+# (module:signal where another module takes the write)
 LB_FIELDS = [
     ("SC_LB_CTRL_START", "LB_CTRL_START", "CTRL", "START", "start_nxt", None),
     ("SC_LB_CTRL_STOP", "LB_CTRL_STOP", "CTRL", "STOP", "stop_nxt", None),
-    ("SC_LB_CTRL_IRQ_EN", "LB_CTRL_IRQ_EN", "CTRL", "IRQ_EN", "irq_en_nxt", "irq_en_r"),
-    ("SC_LB_CTRL_DIAG_EN", "LB_CTRL_DIAG_EN", "CTRL", "DIAG_EN", "diag_en_nxt", "diag_en_r"),
+    ("SC_LB_CTRL_IRQ_EN", "LB_CTRL_IRQ_EN", "CTRL", "IRQ_EN", "sc_lbist_config:irq_en_nxt",
+     "irq_en"),
+    ("SC_LB_CTRL_DIAG_EN", "LB_CTRL_DIAG_EN", "CTRL", "DIAG_EN", "sc_lbist_config:diag_en_nxt",
+     "diag_en"),
     ("SC_LB_CTRL_CLEAR", "LB_CTRL_CLEAR", "CTRL", "CLEAR", "clear_commit", None),
     ("SC_LB_STATUS_BUSY", "LB_STATUS_BUSY", "STATUS", "BUSY", None, "i_busy"),
     ("SC_LB_STATUS_DONE", "LB_STATUS_DONE", "STATUS", "DONE", None, "done_r"),
@@ -189,22 +198,26 @@ LB_FIELDS = [
     ("SC_LB_STATUS_SESSION", "LB_STATUS_SESSION", "STATUS", "SESSION", None, "i_session"),
     ("SC_LB_STATUS_STATE", "LB_STATUS_STATE", "STATUS", "STATE", None, "i_state"),
     ("SC_LB_IRQ_DONE", "LB_IRQ_DONE", "IRQ", "DONE", None, "irq_done_r"),
-    ("SC_LB_TIMING_FALL", "LB_TIMING_FALL", "TIMING", "FALL_SETTLE", "timing_nxt.fall_settle",
-     "timing_r.fall_settle"),
-    ("SC_LB_TIMING_RISE", "LB_TIMING_RISE", "TIMING", "RISE_SETTLE", "timing_nxt.rise_settle",
-     "timing_r.rise_settle"),
+    ("SC_LB_TIMING_FALL", "LB_TIMING_FALL", "TIMING", "FALL_SETTLE",
+     "sc_lbist_config:timing_nxt.fall_settle", "timing.fall_settle"),
+    ("SC_LB_TIMING_RISE", "LB_TIMING_RISE", "TIMING", "RISE_SETTLE",
+     "sc_lbist_config:timing_nxt.rise_settle", "timing.rise_settle"),
     ("SC_LB_TIMING_RESET", "LB_TIMING_RESET_CYCLES", "TIMING", "RESET_CYCLES",
-     "timing_nxt.reset_cycles", "timing_r.reset_cycles"),
-    ("SC_LB_TAG_SESSION", "LB_TAG_SESSION", "TABLE_TAG", "SESSION", "tag_session_nxt",
-     "tag_session_r"),
-    ("SC_LB_TAG_VALID", "LB_TAG_VALID", "TABLE_TAG", "VALID", "tag_valid_nxt", "tag_valid_r"),
+     "sc_lbist_config:timing_nxt.reset_cycles", "timing.reset_cycles"),
+    ("SC_LB_TAG_SESSION", "LB_TAG_SESSION", "TABLE_TAG", "SESSION",
+     "sc_lbist_config:tag_session_nxt", "table_session"),
+    ("SC_LB_TAG_VALID", "LB_TAG_VALID", "TABLE_TAG", "VALID", "sc_lbist_config:tag_valid_nxt",
+     "table_valid"),
     ("SC_LB_PROGRESS_PATTERNS", "LB_PROGRESS_PATTERNS", "PROGRESS", "PATTERNS", None,
      "i_progress_patterns"),
     ("SC_LB_PROGRESS_WINDOW", "LB_PROGRESS_WINDOW", "PROGRESS", "WINDOW", None,
      "i_progress_window"),
-    ("SC_LB_MODE_LEN", "LB_MODE_LEN", "MODE", "L", "length_nxt", "length_r"),
-    ("SC_LB_MODE_DOUBLE", "LB_MODE_DOUBLE", "MODE", "DOUBLE", "double_nxt", "double_r"),
-    ("SC_LB_MODE_ENABLE", "LB_MODE_ENABLE", "MODE", "ENABLE", "enable_nxt", "enable_r"),
+    ("SC_LB_MODE_LEN", "LB_MODE_LEN", "MODE", "L", "sc_lbist_config:length_nxt",
+     "sessions.chain_len"),
+    ("SC_LB_MODE_DOUBLE", "LB_MODE_DOUBLE", "MODE", "DOUBLE", "sc_lbist_config:double_nxt",
+     "sessions.double_pulse"),
+    ("SC_LB_MODE_ENABLE", "LB_MODE_ENABLE", "MODE", "ENABLE", "sc_lbist_config:enable_nxt",
+     "sessions.enable"),
     ("SC_LB_RESULT_RESULT", "LB_RESULT_RESULT", "RESULT", "RESULT", None, "report.result"),
     ("SC_LB_RESULT_CAUSE", "LB_RESULT_CAUSE", "RESULT", "CAUSE", None, "report.cause"),
     ("SC_LB_RESULT_DIAG", "LB_RESULT_DIAG", "RESULT", "DIAG", None, "report.diag"),
@@ -311,7 +324,11 @@ class Design:
                 self.collect_package(member)
                 found.add(member["name"])
             elif kind == "Instance" and member["name"] in MODULES:
-                self.collect_module(member["name"], member["body"])
+                body = member["body"]
+                # A body that slang shares with another instance comes as a reference
+                if isinstance(body, str):
+                    body = self.by_address[int(body.split(" ", 1)[0])]
+                self.collect_module(member["name"], body)
                 found.add(member["name"])
         for name in list(PACKAGES) + list(MODULES):
             if name not in found:
@@ -339,7 +356,8 @@ class Design:
             if node.get("kind") != "Assignment":
                 continue
             self.collect_write(node, write_bus, writes)
-            self.collect_read(node, read_bus, reads)
+            if read_bus is not None:
+                self.collect_read(node, read_bus, reads)
         self.writes[module] = writes
         self.reads[module] = reads
 
@@ -579,8 +597,11 @@ def slice_sources(design, module, kind, write, read):
     sources = []
     for path, signal in (("write", write), ("read", read)):
         if signal is not None:
-            field = slice_of(design, module, path, signal)
-            sources.append((f"{module} {path} {signal}", expect(kind, field)))
+            owner = module
+            if ":" in signal:
+                owner, signal = signal.split(":", 1)
+            field = slice_of(design, owner, path, signal)
+            sources.append((f"{owner} {path} {signal}", expect(kind, field)))
     return sources
 
 
@@ -659,7 +680,7 @@ def check_lbist(check, design, spec_text):
     pkg = design.constants
     words, descriptor, base, fields = spec_register_map(spec_text)
     codes = spec_codes(spec_text)
-    word_lsb = pkg.get("sc_lbist_regs.WORD_LSB")
+    word_lsb = pkg.get("APB_WORD_LSB")
 
     print("check_regs: LBIST word addresses and byte offsets")
     for hname, pname, sname in LB_WORDS:
@@ -669,7 +690,7 @@ def check_lbist(check, design, spec_text):
         if pkg.get(pname) is not None and word_lsb is not None:
             offset = pkg[pname] << word_lsb
         check.compare(hname + "_OFFSET", hdr.get(hname + "_OFFSET"),
-                      [("package word << sc_lbist_regs.WORD_LSB", offset)])
+                      [("package word << APB_WORD_LSB", offset)])
 
     print("check_regs: LBIST session descriptors")
     check.compare("SC_LB_SESSION_BASE", hdr.get("SC_LB_SESSION_BASE"),

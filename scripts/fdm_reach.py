@@ -30,7 +30,7 @@ UNIT_FILES = {
     "sc_occ": ["sc_occ.sv"],
     "sc_cwdec": ["sc_cwdec_dict.sv", "sc_cwdec.sv"],
     "sc_lbist_seq": ["sc_lbist_seq.sv"],
-    "sc_lbist_regs": ["sc_lbist_regs.sv"],
+    "sc_lbist_regs": ["sc_apb_pkg.sv", "sc_lbist_table.sv", "sc_lbist_config.sv", "sc_lbist_regs.sv"],
 }
 
 # The clock gate is a latch on the clock; the partitions never read its output

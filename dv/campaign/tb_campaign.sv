@@ -394,7 +394,7 @@ module tb_campaign
     int index;
 
     core_reset();
-    find_target("u_lbist.u_regs.seed_r[3]", index);
+    find_target("u_lbist.u_regs.u_config.seed_r[3]", index);
     @(negedge clk);
     $assertoff;
     u_dut.u_fault_check.fault_injected = 1'b1;

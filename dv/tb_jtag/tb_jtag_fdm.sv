@@ -65,19 +65,22 @@ module tb_jtag_fdm (
     $display("  flipping LBIST parity bit %0d", index);
     if (index < LB_PARITY_GLOBAL) begin
       unique case (index)
-        0: tb_jtag.dut.u_lbist.u_regs.ctrl_parity_r = !tb_jtag.dut.u_lbist.u_regs.ctrl_parity_r;
-        1: tb_jtag.dut.u_lbist.u_regs.timing_parity_r = !tb_jtag.dut.u_lbist.u_regs.timing_parity_r;
+        0:
+        tb_jtag.dut.u_lbist.u_regs.u_config.ctrl_parity_r = !tb_jtag.dut.u_lbist.u_regs.u_config.ctrl_parity_r;
+        1:
+        tb_jtag.dut.u_lbist.u_regs.u_config.timing_parity_r = !tb_jtag.dut.u_lbist.u_regs.u_config.timing_parity_r;
         2:
-        tb_jtag.dut.u_lbist.u_regs.quiesce_parity_r = !tb_jtag.dut.u_lbist.u_regs.quiesce_parity_r;
+        tb_jtag.dut.u_lbist.u_regs.u_config.quiesce_parity_r = !tb_jtag.dut.u_lbist.u_regs.u_config.quiesce_parity_r;
         3:
-        tb_jtag.dut.u_lbist.u_regs.watchdog_parity_r = !tb_jtag.dut.u_lbist.u_regs.watchdog_parity_r;
-        default: tb_jtag.dut.u_lbist.u_regs.tag_parity_r = !tb_jtag.dut.u_lbist.u_regs.tag_parity_r;
+        tb_jtag.dut.u_lbist.u_regs.u_config.watchdog_parity_r = !tb_jtag.dut.u_lbist.u_regs.u_config.watchdog_parity_r;
+        default:
+        tb_jtag.dut.u_lbist.u_regs.u_config.tag_parity_r = !tb_jtag.dut.u_lbist.u_regs.u_config.tag_parity_r;
       endcase
     end else begin
       session = (index - LB_PARITY_GLOBAL) / LB_DESCRIPTOR_STORED;
       word = (index - LB_PARITY_GLOBAL) % LB_DESCRIPTOR_STORED;
-      tb_jtag.dut.u_lbist.u_regs.descriptor_parity_r[session][word] =
-          !tb_jtag.dut.u_lbist.u_regs.descriptor_parity_r[session][word];
+      tb_jtag.dut.u_lbist.u_regs.u_config.descriptor_parity_r[session][word] =
+          !tb_jtag.dut.u_lbist.u_regs.u_config.descriptor_parity_r[session][word];
     end
   endtask
 
@@ -164,11 +167,11 @@ module tb_jtag_fdm (
         tb_jtag.dut.u_lbist.u_regs.table_answer_r = lbist.regs.tap.table_answer;
       end
       PART_LB_PREFETCH: begin
-        tb_jtag.dut.u_lbist.u_regs.current_valid_r = lbist.regs.prefetch.current_valid;
-        tb_jtag.dut.u_lbist.u_regs.next_valid_r = lbist.regs.prefetch.next_valid;
-        tb_jtag.dut.u_lbist.u_regs.read_current_r = lbist.regs.prefetch.read_current;
-        tb_jtag.dut.u_lbist.u_regs.read_next_r = lbist.regs.prefetch.read_next;
-        tb_jtag.dut.u_lbist.u_regs.post_valid_r = lbist.regs.prefetch.post_valid;
+        tb_jtag.dut.u_lbist.u_regs.u_table.current_valid_r = lbist.regs.prefetch.current_valid;
+        tb_jtag.dut.u_lbist.u_regs.u_table.next_valid_r = lbist.regs.prefetch.next_valid;
+        tb_jtag.dut.u_lbist.u_regs.u_table.read_current_r = lbist.regs.prefetch.read_current;
+        tb_jtag.dut.u_lbist.u_regs.u_table.read_next_r = lbist.regs.prefetch.read_next;
+        tb_jtag.dut.u_lbist.u_regs.u_table.post_valid_r = lbist.regs.prefetch.post_valid;
       end
       PART_LB_RESULT_HI:
       tb_jtag.dut.u_lbist.u_regs.result_r[3].result = lbist_result_e'(lbist.regs.results_hi.result[1]);
