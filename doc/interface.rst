@@ -205,8 +205,9 @@ Top-level ports
 lengths of 11 bits, one per chain, each at most 1,200 (default 1,200 for every
 chain).
 
-The APB4 completer, ``i_lbist_start``, ``i_wake_req``, ``o_fault`` and
-``o_irq`` belong to the LBIST manager, described in its own section.
+The APB4 completer is described in its own section. ``i_lbist_start``,
+``i_wake_req``, ``o_fault`` and ``o_irq`` belong to the LBIST manager,
+described in its own section.
 
 TAP controller
 --------------
@@ -1017,6 +1018,55 @@ and the next load shift comes no earlier than RISE_SETTLE cycles later.
 Shift pulses are at least two cycles apart. A launch-capture pair is never
 split.
 
+APB4 completer
+--------------
+
+The APB4 completer decodes each transfer in its setup phase and hands a
+registered request to one of its register pages. At the edge that ends the
+setup phase (``i_psel`` high, ``i_penable`` low) it takes ``i_paddr``,
+``i_pwrite``, ``i_pstrb``, ``i_pwdata`` and the page that ``i_paddr`` selects.
+The page executes the request in the first access cycle, in which
+``i_penable`` only qualifies it. The access phase must keep the address, the
+controls and the write data of the setup phase, as APB4 requires.
+``i_pprot`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of ``i_paddr``
+     - Field
+   * - 11:8
+     - page
+   * - 7:2
+     - word in the page
+   * - 1:0
+     - must be zero
+
+.. list-table::
+   :header-rows: 1
+
+   * - Page
+     - Register file
+   * - 0
+     - LBIST register file (section "Register file")
+   * - 1 to 15
+     - none
+
+A read returns the value that the register holds in the first cycle of the
+access phase, and a write takes effect at the edge that ends that cycle.
+Every transfer takes no wait state, except a read of TABLE_DATA on page 0,
+which takes exactly one (section "Register file"). ``o_prdata`` and
+``o_pslverr`` are valid in the cycle in which ``o_pready`` is high, and
+``o_prdata`` is zero for a write or a refused transfer.
+
+A transfer to a page without a register file, or with ``i_paddr[1:0]`` not
+zero, is refused in its first access cycle with no wait state and has no
+effect. While the core is in reset, every transfer ends in its first access
+cycle, is refused and has no effect, so a TABLE_DATA read waits only when the
+core is out of reset in that cycle. The completer takes the setup phase in
+every cycle, in reset too, so a transfer whose first access cycle is the
+first cycle after a core reset is an ordinary transfer.
+
 LBIST manager
 -------------
 
@@ -1202,28 +1252,20 @@ ALARM. A run with no enabled session ends at once with IRQ.DONE set.
 Register file
 ~~~~~~~~~~~~~
 
-The register file has 64 words of 32 bits. APB4 reaches word ``a`` at byte
-address ``4a``, and the LBIST instruction at register address ``a``.
-``i_pprot`` is ignored.
+The register file has 64 words of 32 bits. It is page 0 of the APB4
+completer, so APB4 reaches word ``a`` at byte address ``4a``, and the LBIST
+instruction reaches it at register address ``a``.
 
 An APB read of TABLE_DATA_LO or TABLE_DATA_HI, at byte address ``12'h020``
 or ``12'h024``, takes exactly one wait state. ``o_pready`` is low in the first
-cycle of its access phase and high in the second. Every other APB transfer
-takes no wait state, and ``o_pready`` is high in every cycle except the first
-access cycle of a TABLE_DATA read. While the core is in reset, every transfer
-ends in its first access cycle and is refused, so a TABLE_DATA read waits only
-when the core is out of reset in that cycle.
-
-An APB read returns the value that the register holds in the first cycle of
-its access phase, and a write takes effect at the end of its access phase.
-``o_prdata`` and ``o_pslverr`` are valid in the cycle in which ``o_pready`` is
-high.
+cycle of its access phase and high in the second. ``o_pready`` is high in every
+other cycle.
 
 An access is refused (``o_pslverr`` high on APB, the error bit on the TAP) and
 has no effect when:
 
-- the address is not listed below, or ``i_paddr[1:0]`` or ``i_paddr[11:8]`` is
-  not zero;
+- the word is not listed below, or an APB transfer is refused by the
+  completer (section "APB4 completer");
 - it writes a read-only register, or an APB write has ``i_pstrb`` other than
   ``4'hf``;
 - it writes a session descriptor, TIMING, QUIESCE_TIMEOUT, WATCHDOG,
@@ -1232,20 +1274,41 @@ has no effect when:
 - a field value is out of range;
 - the core is in reset (APB only; the TAP reports the core as not ready).
 
-The register file takes one access per cycle. A TAP access is executed in the
-cycle in which it arrives unless that cycle is part of an APB access phase. In
-that case the APB access is executed first and the TAP access in the cycle
-after the access phase ends, so a TAP access that arrives in the first access
-cycle of a TABLE_DATA read waits two cycles. A TAP read then returns the value
-that the APB write left, and a TAP write to the same register overwrites it. A
-TAP access in the setup phase of an APB transfer is executed before that
-transfer. A TAP write of TABLE_INDEX or TABLE_DATA_HI in the setup phase of a
-TABLE_DATA read therefore changes the entry that the read returns, and one in
-its access phase waits until the read has ended. The entry that a TABLE_DATA
-read returns is the one that TABLE_INDEX names in the first access cycle, and
-because no access runs during the wait, it is also the one named when
-``o_pready`` rises. A write in the cycle of a start (by CTRL.START or
-``i_lbist_start``) is accepted and used by the run.
+The register file executes one access per cycle. An APB transfer reaches it
+only in its access phase: the first access cycle executes the APB access, and
+the wait cycle of a TABLE_DATA read executes no access. A TAP access is
+executed in the cycle in which it arrives unless that cycle belongs to the
+access phase of a transfer to page 0. It then waits and is executed in the
+cycle after that access phase. A transfer that the completer refuses (another
+page or a misaligned address) does not hold the TAP access. For an APB
+transfer and a TAP access that reach the same register, the order depends on
+the cycle in which the TAP access arrives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - TAP access arrives in
+     - Order
+     - Outcome on the same register
+   * - the setup phase
+     - TAP access, then the APB access in the first access cycle
+     - An APB read returns the value that the TAP write left, and an APB
+       write overwrites it. A TAP write of TABLE_INDEX or TABLE_DATA_HI
+       changes the entry that a TABLE_DATA read of this transfer returns.
+   * - the first access cycle
+     - APB access, then the TAP access in the cycle after the access phase
+     - A TAP read returns the value that the APB write left, and a TAP write
+       overwrites it. The TAP access waits one cycle, or two cycles when the
+       transfer is a TABLE_DATA read.
+   * - the wait cycle of a TABLE_DATA read
+     - APB access, then the TAP access in the cycle after the wait cycle
+     - A TAP write of TABLE_INDEX or TABLE_DATA_HI does not change the entry
+       that the read returns.
+
+The entry that a TABLE_DATA read returns is the one that TABLE_INDEX names
+in the first access cycle. Because no access runs in the wait cycle, it is
+also the one named when ``o_pready`` rises. A write in the cycle of a start
+(by CTRL.START or ``i_lbist_start``) is accepted and used by the run.
 
 .. list-table::
    :header-rows: 1
@@ -1893,10 +1956,13 @@ Concurrent requests
      - the new access is dropped and flagged
    * - TAP reset and core reset at once
      - each side resets, and both realign when both indications are released
-   * - APB access phase and a TAP access to the LBIST register file in one
-       cycle
+   * - the access phase of an APB transfer to page 0 and a TAP access to the
+       LBIST register file in one cycle
      - the APB access first, the TAP access in the cycle after the access
        phase ends
+   * - the setup phase of an APB transfer and a TAP access to the LBIST
+       register file in one cycle
+     - the TAP access first, the APB access in the first access cycle
    * - a write to a session descriptor in the cycle of a start
      - accepted, and used by the run
    * - wake request, watchdog or stop between launch and capture

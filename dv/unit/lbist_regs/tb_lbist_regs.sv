@@ -468,6 +468,7 @@ module tb_lbist_regs;
   int unsigned apb_refusals = 0;
   int unsigned tap_accesses = 0;
   int unsigned tap_meetings = 0;
+  int unsigned tap_beside_refused = 0;
   int unsigned tap_refusals = 0;
   int unsigned table_reads = 0;
   int unsigned table_reads_unknown = 0;
@@ -721,6 +722,7 @@ module tb_lbist_regs;
     end else if (tap_held) begin
       tap_held_cycles++;
     end else if (tap_req_valid) begin
+      if (apb_access && !page_access) tap_beside_refused++;
       if (page_access) begin
         tap_held        = 1'b1;
         tap_held_cycles = 1;
@@ -1227,6 +1229,8 @@ module tb_lbist_regs;
              checks, apb_reads, apb_writes, apb_refusals);
     $display("tb_lbist_regs: %0d TAP accesses, %0d meeting an APB access, %0d refused",
              tap_accesses, tap_meetings, tap_refusals);
+    $display("tb_lbist_regs: %0d TAP accesses run at once beside a transfer off page 0",
+             tap_beside_refused);
     $display(
         "tb_lbist_regs: %0d table reads (%0d of unknown entries, %0d within two cycles of a change), %0d entry writes",
         table_reads, table_reads_unknown, table_read_after_change, table_writes);
@@ -1247,7 +1251,8 @@ module tb_lbist_regs;
              table_read_waits, tap_waits_through_read);
     if (apb_reads < 10000 || apb_writes < 5000 || apb_refusals < 2000)
       fail_test("too few APB accesses");
-    if (tap_accesses < 3000 || tap_meetings < 500 || tap_refusals < 300)
+    if (tap_accesses < 3000 || tap_meetings < 500 || tap_refusals < 300 ||
+        tap_beside_refused < 50)
       fail_test("too few TAP accesses");
     if (table_reads < 3000 || table_read_after_change < 300 || table_writes < 500) begin
       fail_test("too few table accesses");
