@@ -60,13 +60,15 @@ Limits and weaknesses
        holds the path) is listed, so a fault that produces it goes
        undetected.
    * - Flops in no partition
-     - The flops of the capture pulse check, ``apb_table_read_r`` of the
-       register file (the setup-phase capture of a TABLE_DATA read, like
-       ``setup_r``) and the second CUT reset timer are in no partition. A
-       flip of the timer is caught by the timer comparison. A flip of
-       ``apb_table_read_r`` during a STATUS poll adds a wait state and
-       answers that poll with table data, and the fault-injection campaign
-       counts these flips among its misses.
+     - The flops of the capture pulse check, the request flops of the APB4
+       completer and the second CUT reset timer are in no partition. A flip
+       of the timer is caught by the timer comparison. The completer takes
+       the bus into its request flops in every setup phase, so a flip lasts
+       one transfer, as a corrupted bus transfer would. A flip of the request
+       flag outside an access phase has no effect, because ``i_penable``
+       qualifies every access, but in an access phase it can drop a transfer
+       to page 0 or execute one that the completer refused. The
+       fault-injection campaign flips that flag.
    * - Capture that never starts
      - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
        capture request drops the capture. Scan enable stays high and no
@@ -118,14 +120,9 @@ Limits and weaknesses
        other targets and the end of a layout run, and ran past 900 s once
        before. Each proof is allowed 1,800 s, so a slower machine can still
        time it out, which fails ``make formal``.
-   * - Size of the LBIST register file and sequencer
-     - ``sc_lbist_regs`` has about 740 lines of logic and ``sc_lbist_seq``
-       about 670, past the split at about 600 lines that the house style
-       asks for. The checkpoint table port of the register file is the
-       natural unit to split off. The split moves flops that the fault
-       detection partitions, the mutant table and the coverage exclusions
-       name, so it needs a new reachable-value table, new mutant rows and a
-       new layout run.
+   * - Size of the LBIST sequencer
+     - ``sc_lbist_seq`` has about 670 lines of logic, past the split at
+       about 600 lines that the house style asks for.
    * - Reset styles of the crossing units
      - ``sc_xside``, ``sc_xhs`` and ``sc_afifo`` choose between an
        asynchronous and a synchronous reset for each of their flop groups

@@ -134,9 +134,11 @@ the request handshake) to stay low.
        ``o_cut_rst_n`` must be high at every edge, and ``o_check_error`` must
        be high before the next edge.
    * - ``unit-lbist_regs``
-     - the LBIST register file against a model of the register map: reset
-       values, every stored word, range checks, refusals while busy, APB and
-       TAP accesses in the same cycle, the checkpoint table from both ports,
+     - the LBIST register file behind the APB4 completer against a model of
+       the register map: reset values, every stored word, range checks,
+       refusals while busy, APB and TAP accesses in the same cycle, TAP
+       accesses that run at once beside a transfer to another page or to a
+       misaligned address, the checkpoint table from both ports,
        TABLE_DATA reads in the first cycle after each kind of index or entry
        change (a TAP change in the setup phase of an APB read among them) and
        during runs while the sequencer reads the table, the wait state of
@@ -1256,9 +1258,9 @@ the alarm, and a core reset must clear it.
        disagreement with the first sets the alarm
      - ``cut_hold_count_r``, ``cut_hold_r`` and ``cut_hold_lbist_r`` of
        ``sc_occ`` (3 registers)
-   * - the flag that gives an APB read of TABLE_DATA its wait state
-     - ``apb_table_read_r`` of ``sc_lbist_regs``, which no check watches (1
-       register)
+   * - the request flag of a transfer to page 0, which the APB4 completer
+       registers in the setup phase
+     - ``valid_r`` of ``sc_apb_fe``, which no check watches (1 register)
 
 Outcomes
 ~~~~~~~~

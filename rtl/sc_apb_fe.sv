@@ -139,7 +139,7 @@ module sc_apb_fe
   assert property (!i_rst_n |-> o_pready && o_pslverr && o_page_valid == '0);
 
   a_idle_pages_quiet :
-  assert property (o_page_valid == '0 && $past(
+  assert property (disable iff (!i_rst_n) o_page_valid == '0 && $past(
       o_pready
   ) |-> page_wait == '0 && page_error == '0 && page_rdata == '0);
 `endif

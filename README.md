@@ -24,7 +24,7 @@ flops against their reachable values and raises the fault line.
         │                      slices ◄──────┤       (CONTROL, CODEWORD)   │ reset sequence
         │   LBIST registers                  ▼                             │
         ├──────────────► sc_lbist ──seed──► sc_ring (ring generator, phase shifter) ── load mux ──► o_chain_si[127:0]
- APB4 ──────────────────►  │  ▲ sc_ram_1p (checkpoint table)                                          │
+ APB4 ──┼► sc_apb_fe ───►  │  ▲ sc_ram_1p (checkpoint table)                                          │
  i_lbist_start, i_wake_req ┘  │ signature, checkpoints                                        CUT scan chains
         │                     │                                                                     │ i_chain_so[127:0]
  o_tdo ◄┴─── STATUS ◄──── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off) ◄──────┘
@@ -74,10 +74,12 @@ layout set-up listed below. Every unit of the requirements is built.
 | `sc_cmp` | rtl/sc_cmp.sv | XOR compactor, 128 chains to 8 outputs |
 | `sc_misr` | rtl/sc_misr.sv | 64-bit MISR with on-chip compare |
 | `sc_occ` | rtl/sc_occ.sv | clock controller, quiesce handshake, scan-path ownership, CUT reset timers |
-| `sc_lbist`, `sc_lbist_seq`, `sc_lbist_regs` | rtl/sc_lbist.sv, rtl/sc_lbist_seq.sv, rtl/sc_lbist_regs.sv | LBIST manager, session sequencer, APB4 and TAP register file with the checkpoint table |
+| `sc_apb_fe` | rtl/sc_apb_fe.sv | APB4 completer front end, request registered in the setup phase, register pages |
+| `sc_lbist`, `sc_lbist_seq`, `sc_lbist_regs` | rtl/sc_lbist.sv, rtl/sc_lbist_seq.sv, rtl/sc_lbist_regs.sv | LBIST manager, session sequencer, APB and TAP register file |
+| `sc_lbist_config`, `sc_lbist_table` | rtl/sc_lbist_config.sv, rtl/sc_lbist_table.sv | configuration registers and session descriptors with parity, checkpoint table port |
 | `sc_fdm`, `sc_fdm_part`, `sc_fdm_capture` | rtl/sc_fdm.sv, rtl/sc_fdm_part.sv, rtl/sc_fdm_capture.sv | fault detection unit, partition check, capture pulse count |
 | `sc_ram_1p`, `sc_clkgate` | rtl/sc_ram_1p.sv, rtl/sc_clkgate.sv, syn/sc_ram_1p_sg13g2.sv, syn/sc_clkgate_sg13g2.sv | RAM and clock-gate wrappers, simulation models and SG13G2 mappings |
-| packages | rtl/sc_pkg.sv, rtl/sc_lbist_pkg.sv, rtl/sc_fdm_pkg.sv | shared types and encodings |
+| packages | rtl/sc_pkg.sv, rtl/sc_lbist_pkg.sv, rtl/sc_apb_pkg.sv, rtl/sc_fdm_pkg.sv | shared types and encodings |
 | generated tables | rtl/sc_tables_pkg.sv, rtl/sc_fdm_table_pkg.sv | ring, phase shifter and compactor constants (scripts/gen_tables.py), reachable values of the fault detection partitions (scripts/fdm_reach.py) |
 
 | Verification and flow | Location |
