@@ -80,7 +80,6 @@ module sc_lbist_regs
   localparam word_t LAST_WORD = LB_SESSION_BASE + word_t'(DESCRIPTOR_WORDS - 1);
   localparam logic [APB_STRB_WIDTH-1:0] FULL_STROBE = '1;
 
-
   // Register decode
 
   function automatic logic is_descriptor(word_t word);
