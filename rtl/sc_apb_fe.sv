@@ -124,7 +124,7 @@ module sc_apb_fe
   // most one wait state with the request held, every transfer refused in
   // reset
   a_page_one_hot :
-  assert property ($onehot0(valid_r) && !(unmapped_r && |valid_r));
+  assert property (disable iff (!i_rst_n) $onehot0(valid_r) && !(unmapped_r && |valid_r));
 
   a_page_in_access :
   assert property (|o_page_valid |-> o_page_enable);
