@@ -139,11 +139,29 @@ module sc_lbist_regs
     return word == LB_TABLE_DATA_LO || word == LB_TABLE_DATA_HI;
   endfunction
 
+  // Refuse an unlisted word and a write that breaks a register rule
+  function automatic logic is_refused(word_t word, logic write, data_t wdata, logic busy);
+    return !is_listed(word) || (write && (is_read_only(word) || is_out_of_range(word, wdata) ||
+                                          (busy && is_run_guarded(word, wdata))));
+  endfunction
+
   function automatic data_t entry_half(entry_t entry, word_t word);
     return word == LB_TABLE_DATA_HI ? entry[MISR_WIDTH-1:HALF_WIDTH] : entry[HALF_WIDTH-1:0];
   endfunction
 
   // Results, run status and pulses
+  localparam int unsigned STEP_CASES = 2;
+  localparam int unsigned STEP_IDLE = 0;
+  localparam int unsigned STEP_WRITE = 1;
+
+  typedef struct packed {
+    lbist_report_t [NUM_SESSIONS-1:0] result;
+    logic                             done;
+    logic                             fail;
+  } report_state_t;
+
+  report_state_t                       report_step     [  STEP_CASES];
+  report_state_t                       report_chosen;
   lbist_report_t                       result_r        [NUM_SESSIONS];
   lbist_report_t                       result_nxt      [NUM_SESSIONS];
   logic                                done_r;
@@ -199,6 +217,8 @@ module sc_lbist_regs
   data_t                               access_wdata;
   logic                                access_refused;
   logic                                access_commit;
+  logic                                access_enable;
+  logic                                write_commit;
   logic                                ctrl_commit;
   logic                                clear_commit;
   logic                                irq_commit;
@@ -231,15 +251,9 @@ module sc_lbist_regs
   // Decode the APB request registered in its setup phase
   assign apb_slot = i_rst_n & i_req_valid;
   assign apb_word = word_t'(i_req.word);
-  assign apb_refused = ~is_listed(
-      apb_word
-  ) | (i_req.write & (is_read_only(
-      apb_word
-  ) | (i_req.strobe != FULL_STROBE) | is_out_of_range(
-      apb_word, i_req.wdata
-  ) | (i_busy & is_run_guarded(
-      apb_word, i_req.wdata
-  ))));
+  assign apb_refused = is_refused(
+      apb_word, i_req.write, i_req.wdata, i_busy
+  ) | (i_req.write & (i_req.strobe != FULL_STROBE));
 
   // Pick the access of this cycle. The APB request goes first and holds the
   // TAP through both cycles of a TABLE_DATA read. PENABLE only qualifies the
@@ -248,17 +262,10 @@ module sc_lbist_regs
   assign tap_req = tap_pending_r ? tap_req_r : i_tap_req;
   assign tap_exec = i_rst_n & tap_active & ~apb_slot & ~table_answer_r;
   assign tap_held = i_rst_n & tap_active & ~tap_exec;
-  assign tap_refuse = ~is_listed(
-      tap_req.addr
-  ) | (tap_req.write & (is_read_only(
-      tap_req.addr
-  ) | is_out_of_range(
-      tap_req.addr, tap_req.wdata
-  ) | (i_busy & is_run_guarded(
-      tap_req.addr, tap_req.wdata
-  ))));
+  assign tap_refuse = is_refused(tap_req.addr, tap_req.write, tap_req.wdata, i_busy);
 
-  assign access_valid = apb_slot ? i_req_enable : tap_exec;
+  assign access_valid = apb_slot | tap_exec;
+  assign access_enable = ~apb_slot | i_req_enable;
   assign access_write = apb_slot ? i_req.write : tap_req.write;
   assign access_word = apb_slot ? apb_word : tap_req.addr;
   assign access_wdata = apb_slot ? i_req.wdata : tap_req.wdata;
@@ -267,14 +274,15 @@ module sc_lbist_regs
   assign ctrl_commit = access_commit & (access_word == LB_CTRL);
   assign clear_commit = ctrl_commit & access_wdata[LB_CTRL_CLEAR];
   assign irq_commit = access_commit & (access_word == LB_IRQ);
-  assign start_nxt = ctrl_commit & access_wdata[LB_CTRL_START];
-  assign stop_nxt = ctrl_commit & access_wdata[LB_CTRL_STOP];
+  assign write_commit = access_commit & access_enable;
+  assign start_nxt = ctrl_commit & access_enable & access_wdata[LB_CTRL_START];
+  assign stop_nxt = ctrl_commit & access_enable & access_wdata[LB_CTRL_STOP];
 
   // Keep the configuration and the session descriptors
   sc_lbist_config u_config (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_write          (access_commit),
+      .i_write          (write_commit),
       .i_word           (access_word),
       .i_wdata          (access_wdata),
       .o_irq_en         (irq_en),
@@ -290,40 +298,58 @@ module sc_lbist_regs
   );
 
   // Take the reports of the sequencer; a start and CLEAR act before a report
-  // of the same cycle, and a run end wins over a clear of the flags
-  always_comb begin
-    result_nxt   = result_r;
-    done_nxt     = done_r;
-    irq_done_nxt = irq_done_r;
-    if (i_started || clear_commit) begin
+  // of the same cycle, and a run end wins over a clear of the flags. The
+  // results are worked out both with and without a CLEAR of this cycle and
+  // access_enable chooses, so the late PENABLE passes one multiplexer.
+  for (genvar k = 0; k < STEP_CASES; k++) begin : g_report
+    logic          clear;
+    report_state_t state;
+
+    assign clear = (k == STEP_WRITE) & clear_commit;
+    assign report_step[k] = state;
+
+    always_comb begin
       for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
-        result_nxt[s] = REPORT_RESET;
+        state.result[s] = result_r[s];
       end
-      done_nxt = 1'b0;
-    end
-    // A report code outside the code set is stored as FAIL, so the stored
-    // results keep their distance-2 codes whatever the sequencer sends
-    if (i_report_write) begin
-      result_nxt[i_report_session] = i_report;
-      if (!(i_report.result inside {RES_NONE, RES_RUNNING, RES_PASS, RES_ABORTED, RES_FAIL})) begin
-        result_nxt[i_report_session].result = RES_FAIL;
+      state.done = done_r;
+      if (i_started || clear) begin
+        state.result = '{default: REPORT_RESET};
+        state.done   = 1'b0;
       end
-    end
-    if (irq_commit && access_wdata[LB_IRQ_DONE]) begin
-      irq_done_nxt = 1'b0;
-    end
-    if (i_done) begin
-      done_nxt     = 1'b1;
-      irq_done_nxt = 1'b1;
+      // A report code outside the code set is stored as FAIL, so the stored
+      // results keep their distance-2 codes whatever the sequencer sends
+      if (i_report_write) begin
+        state.result[i_report_session] = i_report;
+        if (!(i_report.result inside {RES_NONE, RES_RUNNING, RES_PASS, RES_ABORTED, RES_FAIL})) begin
+          state.result[i_report_session].result = RES_FAIL;
+        end
+      end
+      if (i_done) begin
+        state.done = 1'b1;
+      end
+      state.fail = 1'b0;
+      for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
+        state.fail |= state.result[s].result == RES_FAIL;
+      end
     end
   end
 
+  assign report_chosen = access_enable ? report_step[STEP_WRITE] : report_step[STEP_IDLE];
+  assign done_nxt = report_chosen.done;
+  assign fail_nxt = report_chosen.fail;
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_result_next
+    assign result_nxt[s] = report_chosen.result[s];
+  end
+
+  assign irq_done_nxt = i_done | (irq_done_r & ~(irq_commit & access_enable &
+      access_wdata[LB_IRQ_DONE]));
+
   always_comb begin
-    fail_nxt       = 1'b0;
     stored_fail    = 1'b0;
     stored_aborted = 1'b0;
     for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
-      fail_nxt |= result_nxt[s].result == RES_FAIL;
       stored_fail |= result_r[s].result == RES_FAIL;
       stored_aborted |= result_r[s].result == RES_ABORTED;
     end
@@ -366,6 +392,7 @@ module sc_lbist_regs
       .i_low_write    (table_lo_commit),
       .i_high_write   (table_hi_commit),
       .i_wdata        (access_wdata),
+      .i_enable       (access_enable),
       .i_read_soon    (table_read_soon),
       .i_busy         (i_busy),
       .o_index        (table_index),

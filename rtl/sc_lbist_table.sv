@@ -12,6 +12,7 @@ module sc_lbist_table
     input logic                     i_low_write,
     input logic                     i_high_write,
     input logic [LB_DATA_WIDTH-1:0] i_wdata,
+    input logic                     i_enable,
     input logic                     i_read_soon,
     input logic                     i_busy,
 
@@ -50,41 +51,64 @@ module sc_lbist_table
     OP_READ_POST = 3'd5
   } table_op_e;
 
+  // Next state of the engine
+  typedef struct packed {
+    window_t   index;
+    entry_t    current;
+    logic      current_valid;
+    entry_t    next;
+    logic      next_valid;
+    logic      read_current;
+    logic      read_next;
+    logic      post_valid;
+    window_t   post_addr;
+    entry_t    post_data;
+    table_op_e op;
+    window_t   op_addr;
+    entry_t    op_data;
+  } table_state_t;
+
+  localparam int unsigned STEP_CASES = 2;
+  localparam int unsigned STEP_IDLE = 0;
+  localparam int unsigned STEP_WRITE = 1;
+
   // The entry TABLE_INDEX names (current), the one after it (next), and one
   // write that waits for the port
-  window_t                          index_r;
-  window_t                          index_nxt;
-  data_t                            staged_r;
-  data_t                            staged_nxt;
-  entry_t                           current_r;
-  entry_t                           current_nxt;
-  logic                             current_valid_r;
-  logic                             current_valid_nxt;
-  entry_t                           next_r;
-  entry_t                           next_nxt;
-  logic                             next_valid_r;
-  logic                             next_valid_nxt;
-  logic                             read_current_r;
-  logic                             read_current_nxt;
-  logic                             read_next_r;
-  logic                             read_next_nxt;
-  logic                             post_valid_r;
-  logic                             post_valid_nxt;
-  window_t                          post_addr_r;
-  window_t                          post_addr_nxt;
-  entry_t                           post_data_r;
-  entry_t                           post_data_nxt;
-  table_op_e                        table_op;
-  window_t                          table_op_addr;
-  entry_t                           table_op_data;
-  window_t                          index_plus;
-  logic                             current_ready;
-  entry_t                           current_value;
-  logic                             next_ready;
-  entry_t                           next_value;
-  entry_t                           entry_written;
-  logic                             port_free;
-  logic      [RUN_CYCLES_WIDTH-1:0] run_cycles_r;
+  window_t                             index_r;
+  window_t                             index_nxt;
+  data_t                               staged_r;
+  data_t                               staged_nxt;
+  entry_t                              current_r;
+  entry_t                              current_nxt;
+  logic                                current_valid_r;
+  logic                                current_valid_nxt;
+  entry_t                              next_r;
+  entry_t                              next_nxt;
+  logic                                next_valid_r;
+  logic                                next_valid_nxt;
+  logic                                read_current_r;
+  logic                                read_current_nxt;
+  logic                                read_next_r;
+  logic                                read_next_nxt;
+  logic                                post_valid_r;
+  logic                                post_valid_nxt;
+  window_t                             post_addr_r;
+  window_t                             post_addr_nxt;
+  entry_t                              post_data_r;
+  entry_t                              post_data_nxt;
+  table_op_e                           table_op;
+  window_t                             table_op_addr;
+  entry_t                              table_op_data;
+  window_t                             index_plus;
+  logic                                current_ready;
+  entry_t                              current_value;
+  logic                                next_ready;
+  entry_t                              next_value;
+  entry_t                              entry_written;
+  logic                                port_free;
+  logic         [RUN_CYCLES_WIDTH-1:0] run_cycles_r;
+  table_state_t                        step              [STEP_CASES];
+  table_state_t                        chosen;
 
   assign index_plus    = index_r + 1'b1;
   assign current_ready = current_valid_r | read_current_r;
@@ -111,116 +135,150 @@ module sc_lbist_table
   // can follow in the next cycle, because that read must take the port
   // first. The engine resets through its next-state logic, because the read
   // of entry 0 and the last posted write run while the reset is held.
-  always_comb begin
-    index_nxt         = index_r;
-    staged_nxt        = staged_r;
-    current_nxt       = current_value;
-    current_valid_nxt = current_ready;
-    next_nxt          = next_value;
-    next_valid_nxt    = next_ready;
-    read_current_nxt  = 1'b0;
-    read_next_nxt     = 1'b0;
-    post_valid_nxt    = post_valid_r;
-    post_addr_nxt     = post_addr_r;
-    post_data_nxt     = post_data_r;
-    table_op          = OP_NONE;
-    table_op_addr     = index_r;
-    table_op_data     = entry_written;
+  //
+  // Work out the step both with and without the register write of this
+  // cycle, and let i_enable choose. i_enable carries PENABLE, which arrives
+  // late, so it passes one multiplexer on its way to the RAM port.
+  for (genvar k = 0; k < STEP_CASES; k++) begin : g_step
+    logic         high_write;
+    logic         index_write;
+    table_state_t state;
 
-    if (!i_rst_n) begin
-      index_nxt         = '0;
-      staged_nxt        = '0;
-      current_valid_nxt = 1'b0;
-      next_valid_nxt    = 1'b0;
-      post_valid_nxt    = 1'b0;
-      if (port_free) begin
-        if (post_valid_r) begin
-          table_op      = OP_DRAIN;
-          table_op_addr = post_addr_r;
-          table_op_data = post_data_r;
+    assign high_write  = (k == STEP_WRITE) & i_high_write;
+    assign index_write = (k == STEP_WRITE) & i_index_write;
+    assign step[k]     = state;
+
+    always_comb begin
+      state.index         = index_r;
+      state.current       = current_value;
+      state.current_valid = current_ready;
+      state.next          = next_value;
+      state.next_valid    = next_ready;
+      state.read_current  = 1'b0;
+      state.read_next     = 1'b0;
+      state.post_valid    = post_valid_r;
+      state.post_addr     = post_addr_r;
+      state.post_data     = post_data_r;
+      state.op            = OP_NONE;
+      state.op_addr       = index_r;
+      state.op_data       = entry_written;
+
+      if (!i_rst_n) begin
+        state.index         = '0;
+        state.current_valid = 1'b0;
+        state.next_valid    = 1'b0;
+        state.post_valid    = 1'b0;
+        if (port_free) begin
+          if (post_valid_r) begin
+            state.op      = OP_DRAIN;
+            state.op_addr = post_addr_r;
+            state.op_data = post_data_r;
+          end else begin
+            state.op           = OP_READ_CUR;
+            state.op_addr      = '0;
+            state.read_current = 1'b1;
+          end
+        end
+      end else if (high_write) begin
+        // Store the entry and step to the next one
+        state.index      = index_plus;
+        state.next_valid = 1'b0;
+        if (next_ready) begin
+          state.current       = next_value;
+          state.current_valid = 1'b1;
+          state.op            = OP_WRITE;
+        end else if (post_valid_r && post_addr_r == index_plus) begin
+          state.current       = post_data_r;
+          state.current_valid = 1'b1;
+          state.op            = OP_WRITE;
+        end else if (i_read_soon && !post_valid_r) begin
+          state.current_valid = 1'b0;
+          state.read_current  = 1'b1;
+          state.op            = OP_READ_POST;
+          state.op_addr       = index_plus;
+          state.post_valid    = 1'b1;
+          state.post_addr     = index_r;
+          state.post_data     = entry_written;
         end else begin
-          table_op         = OP_READ_CUR;
-          table_op_addr    = '0;
-          read_current_nxt = 1'b1;
+          state.current_valid = 1'b0;
+          state.op            = OP_WRITE;
+        end
+        if (state.op == OP_WRITE && post_valid_r && post_addr_r == index_r) begin
+          state.post_valid = 1'b0;
+        end
+      end else if (index_write) begin
+        // Read the entry that TABLE_INDEX now names
+        state.index      = i_wdata[TABLE_ADDR_WIDTH-1:0];
+        state.next_valid = 1'b0;
+        if (post_valid_r && post_addr_r == state.index) begin
+          state.current       = post_data_r;
+          state.current_valid = 1'b1;
+          state.op            = OP_DRAIN;
+          state.op_addr       = post_addr_r;
+          state.op_data       = post_data_r;
+          state.post_valid    = 1'b0;
+        end else begin
+          state.current_valid = 1'b0;
+          state.read_current  = 1'b1;
+          state.op            = OP_READ_CUR;
+          state.op_addr       = state.index;
+        end
+      end else if (port_free) begin
+        // Use a free cycle: refill the current entry, drain the posted write,
+        // then read ahead
+        if (!current_ready && post_valid_r && post_addr_r == index_r) begin
+          state.current       = post_data_r;
+          state.current_valid = 1'b1;
+          state.op            = OP_DRAIN;
+        end else if (!current_ready) begin
+          state.read_current = 1'b1;
+          state.op           = OP_READ_CUR;
+        end else if (!next_ready && post_valid_r && post_addr_r == index_plus) begin
+          state.next       = post_data_r;
+          state.next_valid = 1'b1;
+          state.op         = OP_DRAIN;
+        end else if (post_valid_r) begin
+          state.op = OP_DRAIN;
+        end else if (!next_ready) begin
+          state.read_next = 1'b1;
+          state.op        = OP_READ_NEXT;
+          state.op_addr   = index_plus;
+        end
+        if (state.op == OP_DRAIN) begin
+          state.op_addr = post_addr_r;
+          state.op_data = post_data_r;
+          state.post_valid = 1'b0;
         end
       end
-    end else if (i_high_write) begin
-      // Store the entry and step to the next one
-      index_nxt      = index_plus;
-      next_valid_nxt = 1'b0;
-      if (next_ready) begin
-        current_nxt       = next_value;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_WRITE;
-      end else if (post_valid_r && post_addr_r == index_plus) begin
-        current_nxt       = post_data_r;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_WRITE;
-      end else if (i_read_soon && !post_valid_r) begin
-        current_valid_nxt = 1'b0;
-        read_current_nxt  = 1'b1;
-        table_op          = OP_READ_POST;
-        table_op_addr     = index_plus;
-        post_valid_nxt    = 1'b1;
-        post_addr_nxt     = index_r;
-        post_data_nxt     = entry_written;
-      end else begin
-        current_valid_nxt = 1'b0;
-        table_op          = OP_WRITE;
-      end
-      if (table_op == OP_WRITE && post_valid_r && post_addr_r == index_r) begin
-        post_valid_nxt = 1'b0;
-      end
-    end else if (i_index_write) begin
-      // Read the entry that TABLE_INDEX now names
-      index_nxt      = i_wdata[TABLE_ADDR_WIDTH-1:0];
-      next_valid_nxt = 1'b0;
-      if (post_valid_r && post_addr_r == index_nxt) begin
-        current_nxt       = post_data_r;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_DRAIN;
-        table_op_addr     = post_addr_r;
-        table_op_data     = post_data_r;
-        post_valid_nxt    = 1'b0;
-      end else begin
-        current_valid_nxt = 1'b0;
-        read_current_nxt  = 1'b1;
-        table_op          = OP_READ_CUR;
-        table_op_addr     = index_nxt;
-      end
-    end else if (port_free) begin
-      // Use a free cycle: refill the current entry, drain the posted write,
-      // then read ahead
-      if (!current_ready && post_valid_r && post_addr_r == index_r) begin
-        current_nxt       = post_data_r;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_DRAIN;
-      end else if (!current_ready) begin
-        read_current_nxt = 1'b1;
-        table_op         = OP_READ_CUR;
-      end else if (!next_ready && post_valid_r && post_addr_r == index_plus) begin
-        next_nxt       = post_data_r;
-        next_valid_nxt = 1'b1;
-        table_op       = OP_DRAIN;
-      end else if (post_valid_r) begin
-        table_op = OP_DRAIN;
-      end else if (!next_ready) begin
-        read_next_nxt = 1'b1;
-        table_op      = OP_READ_NEXT;
-        table_op_addr = index_plus;
-      end
-      if (table_op == OP_DRAIN) begin
-        table_op_addr  = post_addr_r;
-        table_op_data  = post_data_r;
-        post_valid_nxt = 1'b0;
-      end
-    end
 
-    if (i_rst_n && i_low_write) begin
-      staged_nxt = i_wdata;
+      if (state.op == OP_READ_CUR || state.op == OP_READ_POST) begin
+        state.current_valid = 1'b0;
+      end
     end
-    if (table_op == OP_READ_CUR || table_op == OP_READ_POST) begin
-      current_valid_nxt = 1'b0;
+  end
+
+  assign chosen            = i_enable ? step[STEP_WRITE] : step[STEP_IDLE];
+  assign index_nxt         = chosen.index;
+  assign current_nxt       = chosen.current;
+  assign current_valid_nxt = chosen.current_valid;
+  assign next_nxt          = chosen.next;
+  assign next_valid_nxt    = chosen.next_valid;
+  assign read_current_nxt  = chosen.read_current;
+  assign read_next_nxt     = chosen.read_next;
+  assign post_valid_nxt    = chosen.post_valid;
+  assign post_addr_nxt     = chosen.post_addr;
+  assign post_data_nxt     = chosen.post_data;
+  assign table_op          = chosen.op;
+  assign table_op_addr     = chosen.op_addr;
+  assign table_op_data     = chosen.op_data;
+
+  // Stage the low word of an entry
+  always_comb begin
+    staged_nxt = staged_r;
+    if (!i_rst_n) begin
+      staged_nxt = '0;
+    end else if (i_low_write && i_enable) begin
+      staged_nxt = i_wdata;
     end
   end
 
