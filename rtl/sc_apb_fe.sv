@@ -49,9 +49,9 @@ module sc_apb_fe
     assign setup_select[p] = setup_aligned & (setup_page == apb_page_t'(p));
   end
 
-  // Register the request. These flops take the bus in every cycle and have
-  // no reset, so a setup phase in the last reset cycle gives an ordinary
-  // access in the first cycle after the reset.
+  // Register the request. The flags are written in every cycle and the
+  // request in every setup phase, without a reset, so a setup phase in the
+  // last reset cycle gives an ordinary access in the first cycle after it.
   always_ff @(posedge i_clk) begin
     valid_r    <= setup ? setup_select : '0;
     unmapped_r <= setup & ~|setup_select;

@@ -130,7 +130,7 @@ FIELDS = [
     ("SC_DIAG_SEL_MASK", "width", "sc_lpct_regs", None, "sel1_r", "sel1_r"),
     ("SC_LB_QUIESCE_TIMEOUT_MASK", "mask", "sc_lbist_regs", None,
      "sc_lbist_config:quiesce_timeout_nxt", "quiesce_timeout"),
-    ("SC_LB_TABLE_INDEX_MASK", "mask", "sc_lbist_regs", None, "sc_lbist_table:index_nxt",
+    ("SC_LB_TABLE_INDEX_MASK", "mask", "sc_lbist_regs", None, "sc_lbist_table:state.index",
      "table_index"),
     ("SC_LB_PATTERNS_MASK", "mask", "sc_lbist_regs", None, "sc_lbist_config:patterns_nxt",
      "sessions.patterns_m1"),
