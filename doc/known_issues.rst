@@ -136,13 +136,16 @@ Limits and weaknesses
        buffers with up to 21 loads against the library's limit of 8. There
        is no maximum slew violation, and ``make pnr-check`` does not count
        these rules.
-   * - Timing margin of the APB inputs
-     - The worst setup slack after routing, +0.345 ns, is on the path from
-       ``i_penable`` (5.0 ns of input delay) to the RESULT registers of the
-       LBIST register file. The hold repair of the flow puts delay cells on
-       the APB inputs, which take part of that path's budget. Registering
-       the decoded APB access before it reaches the register file would
-       give the path a whole cycle.
+   * - Layout figures of the APB inputs
+     - The routed figures of the README and of the verification document,
+       section "Layout", were measured on release 1.0, whose worst setup
+       path (+0.345 ns) ran from ``i_penable`` (5.0 ns of input delay)
+       through the address decode to the RESULT registers. The APB4
+       completer registers the request in the setup phase, and ``make
+       synth`` gives the worst path from an APB input +5.30 ns before
+       placement, from ``i_penable`` to the enable of the checkpoint RAM.
+       ``make pnr`` has not been rerun since, so there is no routed figure
+       for it.
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.
