@@ -65,10 +65,11 @@ Limits and weaknesses
        of the timer is caught by the timer comparison. The completer takes
        the bus into its request flops in every setup phase, so a flip lasts
        one transfer, as a corrupted bus transfer would. A flip of the request
-       flag outside an access phase has no effect, because ``i_penable``
-       qualifies every access, but in an access phase it can drop a transfer
-       to page 0 or execute one that the completer refused. The
-       fault-injection campaign flips that flag.
+       flag outside an access phase changes no register, because
+       ``i_penable`` qualifies every access, and at most holds a TAP access
+       for a cycle. In an access phase it can drop a transfer to page 0 or
+       execute one that the completer refused. The fault-injection campaign
+       flips that flag.
    * - Capture that never starts
      - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
        capture request drops the capture. Scan enable stays high and no
