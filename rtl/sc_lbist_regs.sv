@@ -643,6 +643,11 @@ module sc_lbist_regs
   a_tap_apart :
   assert property (tap_exec |-> !apb_slot && !table_answer_r);
 
+  // An APB request without PENABLE writes nothing
+  a_request_qualified :
+  assert property (disable iff (!i_rst_n) apb_slot && !i_req_enable |-> !write_commit &&
+      !start_nxt && !stop_nxt && report_chosen == report_step[STEP_IDLE]);
+
   // Check the TAP handshake: one request at a time, answered exactly once
   // within two cycles, or three when it arrives in the wait state of an APB
   // read and waits through both access cycles
