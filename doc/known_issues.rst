@@ -60,13 +60,16 @@ Limits and weaknesses
        holds the path) is listed, so a fault that produces it goes
        undetected.
    * - Flops in no partition
-     - The flops of the capture pulse check, ``apb_table_read_r`` of the
-       register file (the setup-phase capture of a TABLE_DATA read, like
-       ``setup_r``) and the second CUT reset timer are in no partition. A
-       flip of the timer is caught by the timer comparison. A flip of
-       ``apb_table_read_r`` during a STATUS poll adds a wait state and
-       answers that poll with table data, and the fault-injection campaign
-       counts these flips among its misses.
+     - The flops of the capture pulse check, the request flops of the APB4
+       completer and the second CUT reset timer are in no partition. A flip
+       of the timer is caught by the timer comparison. The completer takes
+       the bus into its request flops in every setup phase, so a flip lasts
+       one transfer, as a corrupted bus transfer would. A flip of the request
+       flag outside an access phase changes no register, because
+       ``i_penable`` qualifies every access, and at most holds a TAP access
+       for a cycle. In an access phase it can drop a transfer to page 0 or
+       execute one that the completer refused. The fault-injection campaign
+       flips that flag.
    * - Capture that never starts
      - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
        capture request drops the capture. Scan enable stays high and no
@@ -118,14 +121,9 @@ Limits and weaknesses
        other targets and the end of a layout run, and ran past 900 s once
        before. Each proof is allowed 1,800 s, so a slower machine can still
        time it out, which fails ``make formal``.
-   * - Size of the LBIST register file and sequencer
-     - ``sc_lbist_regs`` has about 740 lines of logic and ``sc_lbist_seq``
-       about 670, past the split at about 600 lines that the house style
-       asks for. The checkpoint table port of the register file is the
-       natural unit to split off. The split moves flops that the fault
-       detection partitions, the mutant table and the coverage exclusions
-       name, so it needs a new reachable-value table, new mutant rows and a
-       new layout run.
+   * - Size of the LBIST sequencer
+     - ``sc_lbist_seq`` has about 670 lines of logic, past the split at
+       about 600 lines that the house style asks for.
    * - Reset styles of the crossing units
      - ``sc_xside``, ``sc_xhs`` and ``sc_afifo`` choose between an
        asynchronous and a synchronous reset for each of their flop groups
@@ -139,13 +137,16 @@ Limits and weaknesses
        buffers with up to 21 loads against the library's limit of 8. There
        is no maximum slew violation, and ``make pnr-check`` does not count
        these rules.
-   * - Timing margin of the APB inputs
-     - The worst setup slack after routing, +0.345 ns, is on the path from
-       ``i_penable`` (5.0 ns of input delay) to the RESULT registers of the
-       LBIST register file. The hold repair of the flow puts delay cells on
-       the APB inputs, which take part of that path's budget. Registering
-       the decoded APB access before it reaches the register file would
-       give the path a whole cycle.
+   * - Layout figures of the APB inputs
+     - The routed figures of the README and of the verification document,
+       section "Layout", were measured on release 1.0, whose worst setup
+       path (+0.345 ns) ran from ``i_penable`` (5.0 ns of input delay)
+       through the address decode to the RESULT registers. The APB4
+       completer registers the request in the setup phase, and ``make
+       synth`` gives the worst path from an APB input +5.30 ns before
+       placement, from ``i_penable`` to the enable of the checkpoint RAM.
+       ``make pnr`` has not been rerun since, so there is no routed figure
+       for it.
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.

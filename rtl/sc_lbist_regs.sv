@@ -3,21 +3,16 @@
 module sc_lbist_regs
   import sc_pkg::*;
   import sc_lbist_pkg::*;
+  import sc_apb_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // APB4 completer
-    input  logic                         i_psel,
-    input  logic                         i_penable,
-    input  logic                         i_pwrite,
-    input  logic [LB_APB_ADDR_WIDTH-1:0] i_paddr,
-    input  logic [    LB_DATA_WIDTH-1:0] i_pwdata,
-    input  logic [    LB_STRB_WIDTH-1:0] i_pstrb,
-    input  logic [    LB_PROT_WIDTH-1:0] i_pprot,
-    output logic                         o_pready,
-    output logic [    LB_DATA_WIDTH-1:0] o_prdata,
-    output logic                         o_pslverr,
+    // APB4 register page
+    input  logic     i_req_valid,
+    input  logic     i_req_enable,
+    input  apb_req_t i_req,
+    output apb_rsp_t o_rsp,
 
     // TAP access
     input  logic     i_tap_req_valid,
@@ -70,60 +65,20 @@ module sc_lbist_regs
 
   localparam int unsigned OFFSET_WIDTH = $clog2(SESSION_STRIDE);
   localparam int unsigned DESCRIPTOR_WORDS = NUM_SESSIONS * SESSION_STRIDE;
-  localparam int unsigned WORD_LSB = $clog2(LB_STRB_WIDTH);
   localparam int unsigned RESULT_WIDTH = $bits(lbist_result_e);
   localparam int unsigned CAUSE_WIDTH = $bits(lbist_cause_e);
   localparam int unsigned DIAG_WIDTH = $bits(lbist_diag_e);
   localparam int unsigned STATE_WIDTH = $bits(lbist_state_e);
   localparam int unsigned HALF_WIDTH = MISR_WIDTH / 2;
   localparam int unsigned MASK_WIDTH = $bits(mask_t);
-  localparam int unsigned PARITY_CTRL = 0;
-  localparam int unsigned PARITY_TIMING = 1;
-  localparam int unsigned PARITY_QUIESCE = 2;
-  localparam int unsigned PARITY_WATCHDOG = 3;
-  localparam int unsigned PARITY_TAG = 4;
-
-  // Table work left at a start finishes in the first cycles of the run. It is
-  // at most one posted write, the entry TABLE_INDEX names and the entry after
-  // it, one RAM cycle each, and a run writes no entry.
-  localparam int unsigned TABLE_FINISH_CYCLES = 3;
-  localparam int unsigned RUN_CYCLES_WIDTH = $clog2(TABLE_FINISH_CYCLES + 1);
 
   typedef logic [REG_ADDR_WIDTH-1:0] word_t;
   typedef logic [LB_DATA_WIDTH-1:0] data_t;
   typedef logic [MISR_WIDTH-1:0] entry_t;
   typedef logic [OFFSET_WIDTH-1:0] offset_t;
-  typedef logic [LB_DESCRIPTOR_STORED-1:0] descriptor_parity_t;
 
   localparam word_t LAST_WORD = LB_SESSION_BASE + word_t'(DESCRIPTOR_WORDS - 1);
-  localparam logic [LB_STRB_WIDTH-1:0] FULL_STROBE = '1;
-  localparam lbist_timing_t TIMING_RESET = '{
-      fall_settle: LB_SETTLE_RESET,
-      rise_settle: LB_SETTLE_RESET,
-      reset_cycles: RESET_CYCLES_RESET
-  };
-
-  // Parity of the descriptor reset values: the seed words and MODE carry ones
-  function automatic descriptor_parity_t descriptor_parity_reset();
-    descriptor_parity_t parity;
-    parity             = '0;
-    parity[LB_SEED_LO] = ^SEED_RESET[MISR_WIDTH/2-1:0];
-    parity[LB_SEED_HI] = ^SEED_RESET[SEED_WIDTH-1:MISR_WIDTH/2];
-    parity[LB_MODE]    = ^CHAIN_LEN_RESET;
-    return parity;
-  endfunction
-
-  localparam descriptor_parity_t DESCRIPTOR_PARITY_RESET = descriptor_parity_reset();
-
-  // Checkpoint table port operations
-  typedef enum logic [2:0] {
-    OP_NONE      = 3'd0,
-    OP_WRITE     = 3'd1,
-    OP_DRAIN     = 3'd2,
-    OP_READ_CUR  = 3'd3,
-    OP_READ_NEXT = 3'd4,
-    OP_READ_POST = 3'd5
-  } table_op_e;
+  localparam logic [APB_STRB_WIDTH-1:0] FULL_STROBE = '1;
 
   // Register decode
 
@@ -184,349 +139,217 @@ module sc_lbist_regs
     return word == LB_TABLE_DATA_LO || word == LB_TABLE_DATA_HI;
   endfunction
 
+  // Refuse an unlisted word and a write that breaks a register rule
+  function automatic logic is_refused(word_t word, logic write, data_t wdata, logic busy);
+    return !is_listed(word) || (write && (is_read_only(word) || is_out_of_range(word, wdata) ||
+                                          (busy && is_run_guarded(word, wdata))));
+  endfunction
+
   function automatic data_t entry_half(entry_t entry, word_t word);
     return word == LB_TABLE_DATA_HI ? entry[MISR_WIDTH-1:HALF_WIDTH] : entry[HALF_WIDTH-1:0];
   endfunction
 
-  // Control and configuration
-  logic                                    irq_en_r;
-  logic                                    diag_en_r;
-  logic                                    ctrl_parity_r;
-  lbist_timing_t                           timing_r;
-  logic                                    timing_parity_r;
-  logic               [ TIMEOUT_WIDTH-1:0] quiesce_timeout_r;
-  logic                                    quiesce_parity_r;
-  logic               [WATCHDOG_WIDTH-1:0] watchdog_r;
-  logic                                    watchdog_parity_r;
-  logic                                    tag_valid_r;
-  session_index_t                          tag_session_r;
-  logic                                    tag_parity_r;
-  logic                                    irq_en_nxt;
-  logic                                    diag_en_nxt;
-  logic                                    ctrl_parity_nxt;
-  lbist_timing_t                           timing_nxt;
-  logic                                    timing_parity_nxt;
-  logic               [ TIMEOUT_WIDTH-1:0] quiesce_timeout_nxt;
-  logic                                    quiesce_parity_nxt;
-  logic               [WATCHDOG_WIDTH-1:0] watchdog_nxt;
-  logic                                    watchdog_parity_nxt;
-  logic                                    tag_valid_nxt;
-  session_index_t                          tag_session_nxt;
-  logic                                    tag_parity_nxt;
-
-  // Session descriptors
-  logic               [    SEED_WIDTH-1:0] seed_r               [NUM_SESSIONS];
-  logic               [ PATTERN_WIDTH-1:0] patterns_r           [NUM_SESSIONS];
-  len_t                                    length_r             [NUM_SESSIONS];
-  logic                                    double_r             [NUM_SESSIONS];
-  logic                                    enable_r             [NUM_SESSIONS];
-  mask_t                                   mask_r               [NUM_SESSIONS];
-  logic               [    MISR_WIDTH-1:0] expect_r             [NUM_SESSIONS];
-  descriptor_parity_t                      descriptor_parity_r  [NUM_SESSIONS];
-  logic               [    SEED_WIDTH-1:0] seed_nxt             [NUM_SESSIONS];
-  logic               [ PATTERN_WIDTH-1:0] patterns_nxt         [NUM_SESSIONS];
-  len_t                                    length_nxt           [NUM_SESSIONS];
-  logic                                    double_nxt           [NUM_SESSIONS];
-  logic                                    enable_nxt           [NUM_SESSIONS];
-  mask_t                                   mask_nxt             [NUM_SESSIONS];
-  logic               [    MISR_WIDTH-1:0] expect_nxt           [NUM_SESSIONS];
-  descriptor_parity_t                      descriptor_parity_nxt[NUM_SESSIONS];
-
   // Results, run status and pulses
-  lbist_report_t                           result_r             [NUM_SESSIONS];
-  lbist_report_t                           result_nxt           [NUM_SESSIONS];
-  logic                                    done_r;
-  logic                                    done_nxt;
-  logic                                    irq_done_r;
-  logic                                    irq_done_nxt;
-  logic                                    irq_r;
-  logic                                    fail_r;
-  logic                                    fail_nxt;
-  logic                                    start_r;
-  logic                                    start_nxt;
-  logic                                    stop_r;
-  logic                                    stop_nxt;
-  logic                                    stored_fail;
-  logic                                    stored_aborted;
+  localparam int unsigned STEP_CASES = 2;
+  localparam int unsigned STEP_IDLE = 0;
+  localparam int unsigned STEP_WRITE = 1;
 
-  // APB setup phase, captured in every cycle
-  logic                                    setup_r;
-  word_t                                   apb_word_r;
-  logic                                    apb_write_r;
-  data_t                                   apb_wdata_r;
-  logic                                    apb_refuse_r;
-  logic                                    apb_guarded_r;
-  logic                                    apb_table_read_r;
-  word_t                                   setup_word;
-  logic                                    setup_aligned;
+  typedef struct packed {
+    lbist_report_t [NUM_SESSIONS-1:0] result;
+    logic                             done;
+    logic                             fail;
+  } report_state_t;
+
+  report_state_t                       report_step     [  STEP_CASES];
+  report_state_t                       report_chosen;
+  lbist_report_t                       result_r        [NUM_SESSIONS];
+  lbist_report_t                       result_nxt      [NUM_SESSIONS];
+  logic                                done_r;
+  logic                                done_nxt;
+  logic                                irq_done_r;
+  logic                                irq_done_nxt;
+  logic                                irq_r;
+  logic                                fail_r;
+  logic                                fail_nxt;
+  logic                                start_r;
+  logic                                start_nxt;
+  logic                                stop_r;
+  logic                                stop_nxt;
+  logic                                stored_fail;
+  logic                                stored_aborted;
+
+  // Configuration registers
+  logic                                irq_en;
+  logic                                irq_en_next;
+  logic                                diag_en;
+  lbist_timing_t                       timing;
+  logic           [ TIMEOUT_WIDTH-1:0] quiesce_timeout;
+  logic           [WATCHDOG_WIDTH-1:0] watchdog;
+  logic                                table_valid;
+  session_index_t                      table_session;
+  lbist_session_t                      sessions        [NUM_SESSIONS];
+
+  // APB request of this cycle
+  logic                                apb_slot;
+  word_t                               apb_word;
+  logic                                apb_refused;
+  logic                                apb_wait;
 
   // TAP requests and responses
-  logic                                    tap_pending_r;
-  reg_req_t                                tap_req_r;
-  logic                                    tap_rsp_valid_r;
-  reg_rsp_t                                tap_rsp_r;
-  logic                                    tap_late_r;
-  logic                                    tap_late_high_r;
-  logic                                    tap_active;
-  reg_req_t                                tap_req;
-  logic                                    tap_exec;
-  logic                                    tap_refuse;
-  logic                                    tap_held;
-  logic                                    tap_late;
-  data_t                                   tap_read_data;
+  logic                                tap_pending_r;
+  reg_req_t                            tap_req_r;
+  logic                                tap_rsp_valid_r;
+  reg_rsp_t                            tap_rsp_r;
+  logic                                tap_late_r;
+  logic                                tap_late_high_r;
+  logic                                tap_active;
+  reg_req_t                            tap_req;
+  logic                                tap_exec;
+  logic                                tap_refuse;
+  logic                                tap_held;
+  logic                                tap_late;
+  data_t                               tap_read_data;
 
   // Access executed in this cycle
-  logic                                    apb_access;
-  logic                                    access_valid;
-  logic                                    access_write;
-  word_t                                   access_word;
-  data_t                                   access_wdata;
-  logic                                    access_refused;
-  logic                                    access_commit;
-  session_index_t                          access_session;
-  offset_t                                 access_offset;
-  logic                                    ctrl_commit;
-  logic                                    clear_commit;
-  logic                                    irq_commit;
+  logic                                access_valid;
+  logic                                access_write;
+  word_t                               access_word;
+  data_t                               access_wdata;
+  logic                                access_refused;
+  logic                                access_commit;
+  logic                                access_enable;
+  logic                                write_commit;
+  logic                                ctrl_commit;
+  logic                                clear_commit;
+  logic                                irq_commit;
 
   // Read side: one port for the APB access, one for the TAP access, so that
   // the APB read data never passes the TAP request selection
   localparam int unsigned READ_PORTS = 2;
   localparam int unsigned READ_APB = 0;
   localparam int unsigned READ_TAP = 1;
-  word_t                           read_word          [READ_PORTS];
-  data_t                           read_data          [READ_PORTS];
+  word_t       read_word          [READ_PORTS];
+  data_t       read_data          [READ_PORTS];
 
-  // Checkpoint table: the entry TABLE_INDEX names (current), the one after it
-  // (next), and one write that waits for the port
-  window_t                         index_r;
-  window_t                         index_nxt;
-  data_t                           staged_r;
-  data_t                           staged_nxt;
-  entry_t                          current_r;
-  entry_t                          current_nxt;
-  logic                            current_valid_r;
-  logic                            current_valid_nxt;
-  entry_t                          next_r;
-  entry_t                          next_nxt;
-  logic                            next_valid_r;
-  logic                            next_valid_nxt;
-  logic                            read_current_r;
-  logic                            read_current_nxt;
-  logic                            read_next_r;
-  logic                            read_next_nxt;
-  logic                            post_valid_r;
-  logic                            post_valid_nxt;
-  window_t                         post_addr_r;
-  window_t                         post_addr_nxt;
-  entry_t                          post_data_r;
-  entry_t                          post_data_nxt;
-  table_op_e                       table_op;
-  window_t                         table_op_addr;
-  entry_t                          table_op_data;
-  logic                            current_ready;
-  entry_t                          current_value;
-  logic                            next_ready;
-  entry_t                          next_value;
-  window_t                         index_plus;
-  logic                            table_hi_commit;
-  logic                            table_index_commit;
-  logic                            apb_wait;
-  data_t                           table_rdata_r;
-  data_t                           table_rdata_nxt;
-  logic                            table_answer_r;
-  logic                            table_answer_nxt;
-  logic                            read_due_next;
-  logic                            port_free;
-  entry_t                          entry_written;
+  // Checkpoint table and the wait state of an APB TABLE_DATA read
+  window_t     table_index;
+  logic        current_ready;
+  entry_t      current_value;
+  logic        table_hi_commit;
+  logic        table_index_commit;
+  logic        table_lo_commit;
+  logic        table_read_soon;
+  data_t       table_rdata_r;
+  data_t       table_rdata_nxt;
+  logic        table_answer_r;
+  logic        table_answer_nxt;
 
-  logic        [LB_PROT_WIDTH-1:0] unused_pprot;
-  reg_target_e                     unused_target;
+  reg_target_e unused_target;
 
-  // Capture the APB setup phase. These flops have no reset because an access
-  // in the first cycle after reset uses the setup phase seen during reset.
-  assign setup_word = i_paddr[WORD_LSB+:REG_ADDR_WIDTH];
-  assign setup_aligned = i_paddr[WORD_LSB-1:0] == '0 &&
-                         i_paddr[LB_APB_ADDR_WIDTH-1:WORD_LSB+REG_ADDR_WIDTH] == '0;
-
-  always_ff @(posedge i_clk) begin
-    setup_r <= i_psel & ~i_penable;
-    apb_word_r <= setup_word;
-    apb_write_r <= i_pwrite;
-    apb_wdata_r <= i_pwdata;
-    apb_refuse_r <= ~setup_aligned | ~is_listed(
-        setup_word
-    ) | (i_pwrite & (is_read_only(
-        setup_word
-    ) | (i_pstrb != FULL_STROBE) | is_out_of_range(
-        setup_word, i_pwdata
-    )));
-    apb_guarded_r <= i_pwrite & is_run_guarded(setup_word, i_pwdata);
-    apb_table_read_r <= ~i_pwrite & setup_aligned & is_table_data(setup_word);
-  end
-
-  assign unused_pprot = i_pprot;
   assign unused_target = tap_req.target;
 
-  // Pick the access of this cycle; the APB access phase goes first
-  assign apb_access = i_rst_n & i_psel & i_penable;
+  // Decode the APB request registered in its setup phase
+  assign apb_slot = i_rst_n & i_req_valid;
+  assign apb_word = word_t'(i_req.word);
+  assign apb_refused = is_refused(
+      apb_word, i_req.write, i_req.wdata, i_busy
+  ) | (i_req.write & (i_req.strobe != FULL_STROBE));
+
+  // Pick the access of this cycle. The APB request goes first and holds the
+  // TAP through both cycles of a TABLE_DATA read. PENABLE only qualifies the
+  // APB access, so the selection and the decode never wait for it.
   assign tap_active = tap_pending_r | i_tap_req_valid;
   assign tap_req = tap_pending_r ? tap_req_r : i_tap_req;
-  assign tap_exec = i_rst_n & tap_active & ~apb_access & ~setup_r;
+  assign tap_exec = i_rst_n & tap_active & ~apb_slot & ~table_answer_r;
   assign tap_held = i_rst_n & tap_active & ~tap_exec;
-  assign tap_refuse = ~is_listed(
-      tap_req.addr
-  ) | (tap_req.write & (is_read_only(
-      tap_req.addr
-  ) | is_out_of_range(
-      tap_req.addr, tap_req.wdata
-  ) | (i_busy & is_run_guarded(
-      tap_req.addr, tap_req.wdata
-  ))));
+  assign tap_refuse = is_refused(tap_req.addr, tap_req.write, tap_req.wdata, i_busy);
 
-  assign access_valid = apb_access | tap_exec;
-  assign access_write = apb_access ? apb_write_r : tap_req.write;
-  assign access_word = apb_access ? apb_word_r : tap_req.addr;
-  assign access_wdata = apb_access ? apb_wdata_r : tap_req.wdata;
-  assign access_refused = apb_access ? (apb_refuse_r | (apb_guarded_r & i_busy)) : tap_refuse;
+  assign access_valid = apb_slot | tap_exec;
+  assign access_enable = ~apb_slot | i_req_enable;
+  assign access_write = apb_slot ? i_req.write : tap_req.write;
+  assign access_word = apb_slot ? apb_word : tap_req.addr;
+  assign access_wdata = apb_slot ? i_req.wdata : tap_req.wdata;
+  assign access_refused = apb_slot ? apb_refused : tap_refuse;
   assign access_commit = access_valid & access_write & ~access_refused;
-  assign access_session = word_session(access_word);
-  assign access_offset = word_offset(access_word);
   assign ctrl_commit = access_commit & (access_word == LB_CTRL);
   assign clear_commit = ctrl_commit & access_wdata[LB_CTRL_CLEAR];
   assign irq_commit = access_commit & (access_word == LB_IRQ);
+  assign write_commit = access_commit & access_enable;
+  assign start_nxt = ctrl_commit & access_enable & access_wdata[LB_CTRL_START];
+  assign stop_nxt = ctrl_commit & access_enable & access_wdata[LB_CTRL_STOP];
 
-  // Write the control and configuration registers
-  always_comb begin
-    irq_en_nxt          = irq_en_r;
-    diag_en_nxt         = diag_en_r;
-    ctrl_parity_nxt     = ctrl_parity_r;
-    timing_nxt          = timing_r;
-    timing_parity_nxt   = timing_parity_r;
-    quiesce_timeout_nxt = quiesce_timeout_r;
-    quiesce_parity_nxt  = quiesce_parity_r;
-    watchdog_nxt        = watchdog_r;
-    watchdog_parity_nxt = watchdog_parity_r;
-    tag_valid_nxt       = tag_valid_r;
-    tag_session_nxt     = tag_session_r;
-    tag_parity_nxt      = tag_parity_r;
-    start_nxt           = 1'b0;
-    stop_nxt            = 1'b0;
-    if (access_commit) begin
-      unique case (access_word)
-        LB_CTRL: begin
-          irq_en_nxt      = access_wdata[LB_CTRL_IRQ_EN];
-          diag_en_nxt     = access_wdata[LB_CTRL_DIAG_EN];
-          ctrl_parity_nxt = access_wdata[LB_CTRL_IRQ_EN] ^ access_wdata[LB_CTRL_DIAG_EN];
-          start_nxt       = access_wdata[LB_CTRL_START];
-          stop_nxt        = access_wdata[LB_CTRL_STOP];
-        end
-        LB_TIMING: begin
-          timing_nxt = '{
-              fall_settle: access_wdata[LB_TIMING_FALL+:LB_SETTLE_WIDTH],
-              rise_settle: access_wdata[LB_TIMING_RISE+:LB_SETTLE_WIDTH],
-              reset_cycles: access_wdata[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH]
-          };
-          timing_parity_nxt = ^timing_nxt;
-        end
-        LB_QUIESCE_TIMEOUT: begin
-          quiesce_timeout_nxt = access_wdata[TIMEOUT_WIDTH-1:0];
-          quiesce_parity_nxt  = ^access_wdata[TIMEOUT_WIDTH-1:0];
-        end
-        LB_WATCHDOG: begin
-          watchdog_nxt        = access_wdata[WATCHDOG_WIDTH-1:0];
-          watchdog_parity_nxt = ^access_wdata[WATCHDOG_WIDTH-1:0];
-        end
-        LB_TABLE_TAG: begin
-          tag_valid_nxt   = access_wdata[LB_TAG_VALID];
-          tag_session_nxt = access_wdata[LB_TAG_SESSION+:SESSION_INDEX_WIDTH];
-          tag_parity_nxt  = ^{tag_valid_nxt, tag_session_nxt};
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Write the session descriptors
-  always_comb begin
-    seed_nxt              = seed_r;
-    patterns_nxt          = patterns_r;
-    length_nxt            = length_r;
-    double_nxt            = double_r;
-    enable_nxt            = enable_r;
-    mask_nxt              = mask_r;
-    expect_nxt            = expect_r;
-    descriptor_parity_nxt = descriptor_parity_r;
-    if (access_commit && is_descriptor(access_word)) begin
-      unique case (access_offset)
-        LB_SEED_LO: seed_nxt[access_session][HALF_WIDTH-1:0] = access_wdata;
-        LB_SEED_HI: seed_nxt[access_session][SEED_WIDTH-1:HALF_WIDTH] = access_wdata;
-        LB_PATTERNS: patterns_nxt[access_session] = access_wdata[PATTERN_WIDTH-1:0];
-        LB_MODE: begin
-          length_nxt[access_session] = access_wdata[LB_MODE_LEN+:LEN_WIDTH];
-          double_nxt[access_session] = access_wdata[LB_MODE_DOUBLE];
-          enable_nxt[access_session] = access_wdata[LB_MODE_ENABLE];
-        end
-        LB_MASK: mask_nxt[access_session] = access_wdata[MASK_WIDTH-1:0];
-        LB_EXPECT_LO: expect_nxt[access_session][HALF_WIDTH-1:0] = access_wdata;
-        LB_EXPECT_HI: expect_nxt[access_session][MISR_WIDTH-1:HALF_WIDTH] = access_wdata;
-        default: ;
-      endcase
-      unique case (access_offset)
-        LB_PATTERNS: begin
-          descriptor_parity_nxt[access_session][access_offset] = ^access_wdata[PATTERN_WIDTH-1:0];
-        end
-        LB_MODE: begin
-          descriptor_parity_nxt[access_session][access_offset] = ^{
-            access_wdata[LB_MODE_ENABLE],
-            access_wdata[LB_MODE_DOUBLE],
-            access_wdata[LB_MODE_LEN+:LEN_WIDTH]
-          };
-        end
-        LB_MASK: begin
-          descriptor_parity_nxt[access_session][access_offset] = ^access_wdata[MASK_WIDTH-1:0];
-        end
-        LB_RESULT: ;
-        default:   descriptor_parity_nxt[access_session][access_offset] = ^access_wdata;
-      endcase
-    end
-  end
+  // Keep the configuration and the session descriptors
+  sc_lbist_config u_config (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_write          (write_commit),
+      .i_word           (access_word),
+      .i_wdata          (access_wdata),
+      .o_irq_en         (irq_en),
+      .o_irq_en_next    (irq_en_next),
+      .o_diag_en        (diag_en),
+      .o_timing         (timing),
+      .o_quiesce_timeout(quiesce_timeout),
+      .o_watchdog       (watchdog),
+      .o_table_valid    (table_valid),
+      .o_table_session  (table_session),
+      .o_sessions       (sessions),
+      .o_parity_error   (o_parity_error)
+  );
 
   // Take the reports of the sequencer; a start and CLEAR act before a report
-  // of the same cycle, and a run end wins over a clear of the flags
-  always_comb begin
-    result_nxt   = result_r;
-    done_nxt     = done_r;
-    irq_done_nxt = irq_done_r;
-    if (i_started || clear_commit) begin
+  // of the same cycle, and a run end wins over a clear of the flags. The
+  // results are worked out both with and without a CLEAR of this cycle and
+  // access_enable chooses, so the late PENABLE passes one multiplexer.
+  for (genvar k = 0; k < STEP_CASES; k++) begin : g_report
+    logic          clear;
+    report_state_t state;
+
+    assign clear = (k == STEP_WRITE) & clear_commit;
+    assign report_step[k] = state;
+
+    always_comb begin
       for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
-        result_nxt[s] = REPORT_RESET;
+        state.result[s] = result_r[s];
       end
-      done_nxt = 1'b0;
-    end
-    // A report code outside the code set is stored as FAIL, so the stored
-    // results keep their distance-2 codes whatever the sequencer sends
-    if (i_report_write) begin
-      result_nxt[i_report_session] = i_report;
-      if (!(i_report.result inside {RES_NONE, RES_RUNNING, RES_PASS, RES_ABORTED, RES_FAIL})) begin
-        result_nxt[i_report_session].result = RES_FAIL;
+      state.done = done_r;
+      if (i_started || clear) begin
+        state.result = '{default: REPORT_RESET};
+        state.done   = 1'b0;
       end
-    end
-    if (irq_commit && access_wdata[LB_IRQ_DONE]) begin
-      irq_done_nxt = 1'b0;
-    end
-    if (i_done) begin
-      done_nxt     = 1'b1;
-      irq_done_nxt = 1'b1;
+      // A report code outside the code set is stored as FAIL, so the stored
+      // results keep their distance-2 codes whatever the sequencer sends
+      if (i_report_write) begin
+        state.result[i_report_session] = i_report;
+        if (!(i_report.result inside {RES_NONE, RES_RUNNING, RES_PASS, RES_ABORTED, RES_FAIL})) begin
+          state.result[i_report_session].result = RES_FAIL;
+        end
+      end
+      if (i_done) begin
+        state.done = 1'b1;
+      end
+      state.fail = 1'b0;
+      for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
+        state.fail |= state.result[s].result == RES_FAIL;
+      end
     end
   end
 
+  assign report_chosen = access_enable ? report_step[STEP_WRITE] : report_step[STEP_IDLE];
+  assign done_nxt = report_chosen.done;
+  assign fail_nxt = report_chosen.fail;
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_result_next
+    assign result_nxt[s] = report_chosen.result[s];
+  end
+
+  assign irq_done_nxt = i_done | (irq_done_r & ~(irq_commit & access_enable &
+      access_wdata[LB_IRQ_DONE]));
+
   always_comb begin
-    fail_nxt       = 1'b0;
     stored_fail    = 1'b0;
     stored_aborted = 1'b0;
     for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
-      fail_nxt |= result_nxt[s].result == RES_FAIL;
       stored_fail |= result_r[s].result == RES_FAIL;
       stored_aborted |= result_r[s].result == RES_ABORTED;
     end
@@ -534,237 +357,57 @@ module sc_lbist_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      irq_en_r          <= 1'b0;
-      diag_en_r         <= 1'b0;
-      ctrl_parity_r     <= 1'b0;
-      timing_r          <= TIMING_RESET;
-      timing_parity_r   <= ^TIMING_RESET;
-      quiesce_timeout_r <= QUIESCE_TIMEOUT_RESET;
-      quiesce_parity_r  <= ^QUIESCE_TIMEOUT_RESET;
-      watchdog_r        <= WATCHDOG_RESET;
-      watchdog_parity_r <= ^WATCHDOG_RESET;
-      tag_valid_r       <= 1'b0;
-      tag_session_r     <= '0;
-      tag_parity_r      <= 1'b0;
-      start_r           <= 1'b0;
-      stop_r            <= 1'b0;
-      done_r            <= 1'b0;
-      irq_done_r        <= 1'b0;
-      irq_r             <= 1'b0;
-      fail_r            <= 1'b0;
+      start_r    <= 1'b0;
+      stop_r     <= 1'b0;
+      done_r     <= 1'b0;
+      irq_done_r <= 1'b0;
+      irq_r      <= 1'b0;
+      fail_r     <= 1'b0;
       for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
-        seed_r[s]              <= SEED_RESET;
-        patterns_r[s]          <= '0;
-        length_r[s]            <= CHAIN_LEN_RESET;
-        double_r[s]            <= 1'b0;
-        enable_r[s]            <= 1'b0;
-        mask_r[s]              <= '0;
-        expect_r[s]            <= '0;
-        descriptor_parity_r[s] <= DESCRIPTOR_PARITY_RESET;
-        result_r[s]            <= REPORT_RESET;
+        result_r[s] <= REPORT_RESET;
       end
     end else begin
-      irq_en_r            <= irq_en_nxt;
-      diag_en_r           <= diag_en_nxt;
-      ctrl_parity_r       <= ctrl_parity_nxt;
-      timing_r            <= timing_nxt;
-      timing_parity_r     <= timing_parity_nxt;
-      quiesce_timeout_r   <= quiesce_timeout_nxt;
-      quiesce_parity_r    <= quiesce_parity_nxt;
-      watchdog_r          <= watchdog_nxt;
-      watchdog_parity_r   <= watchdog_parity_nxt;
-      tag_valid_r         <= tag_valid_nxt;
-      tag_session_r       <= tag_session_nxt;
-      tag_parity_r        <= tag_parity_nxt;
-      start_r             <= start_nxt;
-      stop_r              <= stop_nxt;
-      done_r              <= done_nxt;
-      irq_done_r          <= irq_done_nxt;
-      irq_r               <= irq_done_nxt & irq_en_nxt;
-      fail_r              <= fail_nxt;
-      seed_r              <= seed_nxt;
-      patterns_r          <= patterns_nxt;
-      length_r            <= length_nxt;
-      double_r            <= double_nxt;
-      enable_r            <= enable_nxt;
-      mask_r              <= mask_nxt;
-      expect_r            <= expect_nxt;
-      descriptor_parity_r <= descriptor_parity_nxt;
-      result_r            <= result_nxt;
+      start_r    <= start_nxt;
+      stop_r     <= stop_nxt;
+      done_r     <= done_nxt;
+      irq_done_r <= irq_done_nxt;
+      irq_r      <= irq_done_nxt & irq_en_next;
+      fail_r     <= fail_nxt;
+      result_r   <= result_nxt;
     end
   end
 
-  // Checkpoint table. Every change of TABLE_INDEX reads the new entry at once,
-  // so a read of TABLE_DATA never waits, and the entry after it is read ahead
-  // in a free cycle, so a TABLE_DATA_HI write needs only its own write. A
-  // write whose read-ahead is missing waits in the post register when the
-  // next cycle reads TABLE_DATA, because the read must take the port first.
+  // Checkpoint table. A TABLE_DATA read can follow a TAP access in the next
+  // cycle, because the TAP access can fall in the setup phase of that read,
+  // or a TAP read can wait behind the APB access of this cycle.
   assign table_hi_commit = access_commit & (access_word == LB_TABLE_DATA_HI);
   assign table_index_commit = access_commit & (access_word == LB_TABLE_INDEX);
-  assign index_plus = index_r + 1'b1;
-  assign current_ready = current_valid_r | read_current_r;
-  assign current_value = read_current_r ? i_ram_rdata : current_r;
-  assign next_ready = next_valid_r | read_next_r;
-  assign next_value = read_next_r ? i_ram_rdata : next_r;
-  assign entry_written = {access_wdata, staged_r};
+  assign table_lo_commit = access_commit & (access_word == LB_TABLE_DATA_LO);
+  assign table_read_soon = tap_exec | (tap_held & ~tap_req.write & is_table_data(tap_req.addr));
 
-  // Count the first cycles of a run, in which the table port stays ours
-  logic [RUN_CYCLES_WIDTH-1:0] run_cycles_r;
+  sc_lbist_table u_table (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_index_write  (table_index_commit),
+      .i_low_write    (table_lo_commit),
+      .i_high_write   (table_hi_commit),
+      .i_wdata        (access_wdata),
+      .i_enable       (access_enable),
+      .i_read_soon    (table_read_soon),
+      .i_busy         (i_busy),
+      .o_index        (table_index),
+      .o_current_ready(current_ready),
+      .o_current      (current_value),
+      .o_ram_en       (o_ram_en),
+      .o_ram_we       (o_ram_we),
+      .o_ram_addr     (o_ram_addr),
+      .o_ram_wdata    (o_ram_wdata),
+      .i_ram_rdata    (i_ram_rdata),
+      .o_fdm_state    (o_fdm_state.prefetch)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_busy) begin
-      run_cycles_r <= '0;
-    end else if (run_cycles_r != RUN_CYCLES_WIDTH'(TABLE_FINISH_CYCLES)) begin
-      run_cycles_r <= run_cycles_r + 1'b1;
-    end
-  end
-
-  assign port_free = ~i_busy | (run_cycles_r != RUN_CYCLES_WIDTH'(TABLE_FINISH_CYCLES));
-
-  // A TABLE_DATA read comes in the next cycle from the APB setup phase seen
-  // now or from a TAP access held behind the APB access of this cycle
-  assign read_due_next = (i_psel & ~i_penable & ~i_pwrite & is_table_data(
-      setup_word
-  )) | (tap_held & ~tap_req.write & is_table_data(
-      tap_req.addr
-  ));
-
-  // The table engine resets through its next-state logic, because the read
-  // of entry 0 and the last posted write run while the reset is held
-  always_comb begin
-    index_nxt         = index_r;
-    staged_nxt        = staged_r;
-    current_nxt       = current_value;
-    current_valid_nxt = current_ready;
-    next_nxt          = next_value;
-    next_valid_nxt    = next_ready;
-    read_current_nxt  = 1'b0;
-    read_next_nxt     = 1'b0;
-    post_valid_nxt    = post_valid_r;
-    post_addr_nxt     = post_addr_r;
-    post_data_nxt     = post_data_r;
-    table_op          = OP_NONE;
-    table_op_addr     = index_r;
-    table_op_data     = entry_written;
-
-    if (!i_rst_n) begin
-      index_nxt         = '0;
-      staged_nxt        = '0;
-      current_valid_nxt = 1'b0;
-      next_valid_nxt    = 1'b0;
-      post_valid_nxt    = 1'b0;
-      if (port_free) begin
-        if (post_valid_r) begin
-          table_op      = OP_DRAIN;
-          table_op_addr = post_addr_r;
-          table_op_data = post_data_r;
-        end else begin
-          table_op         = OP_READ_CUR;
-          table_op_addr    = '0;
-          read_current_nxt = 1'b1;
-        end
-      end
-    end else if (table_hi_commit) begin
-      // Store the entry and step to the next one
-      index_nxt      = index_plus;
-      next_valid_nxt = 1'b0;
-      if (next_ready) begin
-        current_nxt       = next_value;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_WRITE;
-      end else if (post_valid_r && post_addr_r == index_plus) begin
-        current_nxt       = post_data_r;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_WRITE;
-      end else if (read_due_next && !post_valid_r) begin
-        current_valid_nxt = 1'b0;
-        read_current_nxt  = 1'b1;
-        table_op          = OP_READ_POST;
-        table_op_addr     = index_plus;
-        post_valid_nxt    = 1'b1;
-        post_addr_nxt     = index_r;
-        post_data_nxt     = entry_written;
-      end else begin
-        current_valid_nxt = 1'b0;
-        table_op          = OP_WRITE;
-      end
-      if (table_op == OP_WRITE && post_valid_r && post_addr_r == index_r) begin
-        post_valid_nxt = 1'b0;
-      end
-    end else if (table_index_commit) begin
-      // Read the entry that TABLE_INDEX now names
-      index_nxt      = access_wdata[TABLE_ADDR_WIDTH-1:0];
-      next_valid_nxt = 1'b0;
-      if (post_valid_r && post_addr_r == index_nxt) begin
-        current_nxt       = post_data_r;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_DRAIN;
-        table_op_addr     = post_addr_r;
-        table_op_data     = post_data_r;
-        post_valid_nxt    = 1'b0;
-      end else begin
-        current_valid_nxt = 1'b0;
-        read_current_nxt  = 1'b1;
-        table_op          = OP_READ_CUR;
-        table_op_addr     = index_nxt;
-      end
-    end else if (port_free) begin
-      // Use a free cycle: refill the current entry, drain the posted write,
-      // then read ahead
-      if (!current_ready && post_valid_r && post_addr_r == index_r) begin
-        current_nxt       = post_data_r;
-        current_valid_nxt = 1'b1;
-        table_op          = OP_DRAIN;
-      end else if (!current_ready) begin
-        read_current_nxt = 1'b1;
-        table_op         = OP_READ_CUR;
-      end else if (!next_ready && post_valid_r && post_addr_r == index_plus) begin
-        next_nxt       = post_data_r;
-        next_valid_nxt = 1'b1;
-        table_op       = OP_DRAIN;
-      end else if (post_valid_r) begin
-        table_op = OP_DRAIN;
-      end else if (!next_ready) begin
-        read_next_nxt = 1'b1;
-        table_op      = OP_READ_NEXT;
-        table_op_addr = index_plus;
-      end
-      if (table_op == OP_DRAIN) begin
-        table_op_addr  = post_addr_r;
-        table_op_data  = post_data_r;
-        post_valid_nxt = 1'b0;
-      end
-    end
-
-    if (i_rst_n && access_commit && access_word == LB_TABLE_DATA_LO) begin
-      staged_nxt = access_wdata;
-    end
-    if (table_op == OP_READ_CUR || table_op == OP_READ_POST) begin
-      current_valid_nxt = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    index_r         <= index_nxt;
-    staged_r        <= staged_nxt;
-    current_r       <= current_nxt;
-    current_valid_r <= current_valid_nxt;
-    next_r          <= next_nxt;
-    next_valid_r    <= next_valid_nxt;
-    read_current_r  <= read_current_nxt;
-    read_next_r     <= read_next_nxt;
-    post_valid_r    <= post_valid_nxt;
-    post_addr_r     <= post_addr_nxt;
-    post_data_r     <= post_data_nxt;
-  end
-
-  assign o_ram_en    = table_op != OP_NONE;
-  assign o_ram_we    = table_op == OP_WRITE || table_op == OP_DRAIN;
-  assign o_ram_addr  = table_op_addr;
-  assign o_ram_wdata = table_op_data;
-
-  // Read the register that the APB setup phase or the TAP access names
-  assign read_word[READ_APB] = apb_word_r;
+  // Read the register that the APB request or the TAP access names
+  assign read_word[READ_APB] = apb_word;
   assign read_word[READ_TAP] = tap_req.addr;
 
   for (genvar p = 0; p < READ_PORTS; p++) begin : g_read
@@ -790,17 +433,17 @@ module sc_lbist_regs
       data = '0;
       if (is_descriptor(read_word[p])) begin
         unique case (offset)
-          LB_SEED_LO:   data = seed_r[session][HALF_WIDTH-1:0];
-          LB_SEED_HI:   data = seed_r[session][SEED_WIDTH-1:HALF_WIDTH];
-          LB_PATTERNS:  data[PATTERN_WIDTH-1:0] = patterns_r[session];
+          LB_SEED_LO:   data = sessions[session].seed[HALF_WIDTH-1:0];
+          LB_SEED_HI:   data = sessions[session].seed[SEED_WIDTH-1:HALF_WIDTH];
+          LB_PATTERNS:  data[PATTERN_WIDTH-1:0] = sessions[session].patterns_m1;
           LB_MODE: begin
-            data[LB_MODE_LEN+:LEN_WIDTH] = length_r[session];
-            data[LB_MODE_DOUBLE]         = double_r[session];
-            data[LB_MODE_ENABLE]         = enable_r[session];
+            data[LB_MODE_LEN+:LEN_WIDTH] = sessions[session].chain_len;
+            data[LB_MODE_DOUBLE]         = sessions[session].double_pulse;
+            data[LB_MODE_ENABLE]         = sessions[session].enable;
           end
-          LB_MASK:      data[MASK_WIDTH-1:0] = mask_r[session];
-          LB_EXPECT_LO: data = expect_r[session][HALF_WIDTH-1:0];
-          LB_EXPECT_HI: data = expect_r[session][MISR_WIDTH-1:HALF_WIDTH];
+          LB_MASK:      data[MASK_WIDTH-1:0] = sessions[session].mask;
+          LB_EXPECT_LO: data = sessions[session].expected[HALF_WIDTH-1:0];
+          LB_EXPECT_HI: data = sessions[session].expected[MISR_WIDTH-1:HALF_WIDTH];
           LB_RESULT: begin
             data[LB_RESULT_RESULT+:RESULT_WIDTH]     = report.result;
             data[LB_RESULT_CAUSE+:CAUSE_WIDTH]       = report.cause;
@@ -811,8 +454,8 @@ module sc_lbist_regs
       end else begin
         unique case (read_word[p])
           LB_CTRL: begin
-            data[LB_CTRL_IRQ_EN]  = irq_en_r;
-            data[LB_CTRL_DIAG_EN] = diag_en_r;
+            data[LB_CTRL_IRQ_EN]  = irq_en;
+            data[LB_CTRL_DIAG_EN] = diag_en;
           end
           LB_STATUS: begin
             data[LB_STATUS_BUSY]                         = i_busy;
@@ -826,17 +469,17 @@ module sc_lbist_regs
           end
           LB_IRQ:             data[LB_IRQ_DONE] = irq_done_r;
           LB_TIMING: begin
-            data[LB_TIMING_FALL+:LB_SETTLE_WIDTH]            = timing_r.fall_settle;
-            data[LB_TIMING_RISE+:LB_SETTLE_WIDTH]            = timing_r.rise_settle;
-            data[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] = timing_r.reset_cycles;
+            data[LB_TIMING_FALL+:LB_SETTLE_WIDTH]            = timing.fall_settle;
+            data[LB_TIMING_RISE+:LB_SETTLE_WIDTH]            = timing.rise_settle;
+            data[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] = timing.reset_cycles;
           end
-          LB_QUIESCE_TIMEOUT: data[TIMEOUT_WIDTH-1:0] = quiesce_timeout_r;
-          LB_WATCHDOG:        data[WATCHDOG_WIDTH-1:0] = watchdog_r;
+          LB_QUIESCE_TIMEOUT: data[TIMEOUT_WIDTH-1:0] = quiesce_timeout;
+          LB_WATCHDOG:        data[WATCHDOG_WIDTH-1:0] = watchdog;
           LB_TABLE_TAG: begin
-            data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = tag_session_r;
-            data[LB_TAG_VALID]                        = tag_valid_r;
+            data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = table_session;
+            data[LB_TAG_VALID]                        = table_valid;
           end
-          LB_TABLE_INDEX:     data[TABLE_ADDR_WIDTH-1:0] = index_r;
+          LB_TABLE_INDEX:     data[TABLE_ADDR_WIDTH-1:0] = table_index;
           LB_CHECKPOINT_LO:   data = i_checkpoint[HALF_WIDTH-1:0];
           LB_CHECKPOINT_HI:   data = i_checkpoint[MISR_WIDTH-1:HALF_WIDTH];
           LB_SIGNATURE_LO:    data = i_misr_signature[HALF_WIDTH-1:0];
@@ -865,9 +508,9 @@ module sc_lbist_regs
   // Hold a TABLE_DATA read for one wait state: the first access cycle takes
   // the word into table_rdata_r and the second answers from it. The RAM
   // output cannot meet the output delay of o_prdata in the same cycle.
-  assign apb_wait = i_rst_n & setup_r & apb_table_read_r;
-  assign table_rdata_nxt = apb_wait ? entry_half(current_value, apb_word_r) : table_rdata_r;
-  assign table_answer_nxt = apb_wait & apb_access;
+  assign apb_wait = apb_slot & ~i_req.write & is_table_data(apb_word);
+  assign table_rdata_nxt = apb_wait ? entry_half(current_value, apb_word) : table_rdata_r;
+  assign table_answer_nxt = apb_wait & i_req_enable;
 
   always_ff @(posedge i_clk) begin
     table_rdata_r <= table_rdata_nxt;
@@ -881,18 +524,24 @@ module sc_lbist_regs
     end
   end
 
-  // Answer the APB access when o_pready is high
-  assign o_pready = ~apb_wait;
-  assign o_prdata = !i_rst_n ? '0 :
-                    table_answer_r ? table_rdata_r :
-                    (setup_r && !apb_write_r) ? read_data[READ_APB] : '0;
-  assign o_pslverr = ~i_rst_n | (setup_r & (apb_refuse_r | (apb_guarded_r & i_busy)));
+  // Answer the APB request, and stay silent in every other cycle
+  assign o_rsp = '{
+          wait_state: apb_wait,
+          error: apb_slot & apb_refused,
+          rdata:
+          table_answer_r
+          ?
+          table_rdata_r
+          : (
+          apb_slot & ~i_req.write
+          ) ?
+          read_data[READ_APB]
+          : '0
+      };
 
   // Answer the TAP access in the next cycle, or one cycle later when the
   // entry it reads is still coming from the RAM
-  assign tap_late = tap_exec & ~tap_req.write & is_table_data(
-      tap_req.addr
-  ) & ~current_ready & port_free;
+  assign tap_late = tap_exec & ~tap_req.write & is_table_data(tap_req.addr) & ~current_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -937,28 +586,16 @@ module sc_lbist_regs
   // Outputs to the sequencer
   assign o_start = start_r;
   assign o_stop = stop_r;
-  assign o_timing = timing_r;
-  assign o_quiesce_timeout = quiesce_timeout_r;
-  assign o_watchdog = watchdog_r;
-  assign o_diag_en = diag_en_r;
-  assign o_table_valid = tag_valid_r;
-  assign o_table_session = tag_session_r;
+  assign o_timing = timing;
+  assign o_quiesce_timeout = quiesce_timeout;
+  assign o_watchdog = watchdog;
+  assign o_diag_en = diag_en;
+  assign o_table_valid = table_valid;
+  assign o_table_session = table_session;
+  assign o_sessions = sessions;
   assign o_irq = irq_r;
   assign o_fail = fail_r;
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SESSIONS; s++) begin
-      o_sessions[s] = '{
-          enable: enable_r[s],
-          double_pulse: double_r[s],
-          chain_len: length_r[s],
-          patterns_m1: patterns_r[s],
-          mask: mask_r[s],
-          seed: seed_r[s],
-          expected: expect_r[s]
-      };
-    end
-  end
 
   // Expose the control flops
   assign o_fdm_state.control = '{
@@ -976,118 +613,40 @@ module sc_lbist_regs
           tap_late_high: tap_late_high_r,
           table_answer: table_answer_r
       };
-  assign o_fdm_state.prefetch = '{
-          current_valid: current_valid_r,
-          next_valid: next_valid_r,
-          read_current: read_current_r,
-          read_next: read_next_r,
-          post_valid: post_valid_r
-      };
   for (genvar s = 0; s < sc_fdm_pkg::RESULT_PAIR; s++) begin : g_result_state
     assign o_fdm_state.results_lo.result[s] = result_r[s].result;
     assign o_fdm_state.results_hi.result[s] = result_r[sc_fdm_pkg::RESULT_PAIR+s].result;
-  end
-
-  // Check the parity of every stored register
-  assign o_parity_error[PARITY_CTRL] = ^{irq_en_r, diag_en_r, ctrl_parity_r};
-  assign o_parity_error[PARITY_TIMING] = ^{timing_r, timing_parity_r};
-  assign o_parity_error[PARITY_QUIESCE] = ^{quiesce_timeout_r, quiesce_parity_r};
-  assign o_parity_error[PARITY_WATCHDOG] = ^{watchdog_r, watchdog_parity_r};
-  assign o_parity_error[PARITY_TAG] = ^{tag_valid_r, tag_session_r, tag_parity_r};
-
-  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_descriptor_parity
-    localparam int unsigned BASE = LB_PARITY_GLOBAL + s * LB_DESCRIPTOR_STORED;
-    assign o_parity_error[BASE+32'(LB_SEED_LO)] = ^{
-      seed_r[s][HALF_WIDTH-1:0], descriptor_parity_r[s][LB_SEED_LO]
-    };
-    assign o_parity_error[BASE+32'(LB_SEED_HI)] = ^{
-      seed_r[s][SEED_WIDTH-1:HALF_WIDTH], descriptor_parity_r[s][LB_SEED_HI]
-    };
-    assign o_parity_error[BASE+32'(LB_PATTERNS)] = ^{patterns_r[s], descriptor_parity_r[s][LB_PATTERNS]};
-    assign o_parity_error[BASE+32'(LB_MODE)] = ^{
-      enable_r[s], double_r[s], length_r[s], descriptor_parity_r[s][LB_MODE]
-    };
-    assign o_parity_error[BASE+32'(LB_MASK)] = ^{mask_r[s], descriptor_parity_r[s][LB_MASK]};
-    assign o_parity_error[BASE+32'(LB_EXPECT_LO)] = ^{
-      expect_r[s][HALF_WIDTH-1:0], descriptor_parity_r[s][LB_EXPECT_LO]
-    };
-    assign o_parity_error[BASE+32'(LB_EXPECT_HI)] = ^{
-      expect_r[s][MISR_WIDTH-1:HALF_WIDTH], descriptor_parity_r[s][LB_EXPECT_HI]
-    };
   end
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
 
-  // Check the APB protocol: an access phase follows its setup phase, lasts
-  // until o_pready is high and keeps the address and controls of the setup
-  // phase
-  a_apb_enable_with_select :
-  assert property (i_penable |-> i_psel);
+  // Check the wait state: one cycle, with the entry ready where
+  // table_rdata_r takes it
+  a_wait_answered :
+  assert property (disable iff (!i_rst_n) o_rsp.wait_state && i_req_enable |=> table_answer_r &&
+      !o_rsp.wait_state);
 
-  a_apb_setup_first :
-  assert property (i_psel && i_penable |-> setup_r || table_answer_r);
-
-  a_apb_access_held :
-  assert property (i_psel && i_penable && !o_pready |=> i_psel && i_penable);
-
-  a_apb_access_ends :
-  assert property (i_psel && i_penable && o_pready |=> !i_penable);
-
-  a_apb_stable :
-  assert property (i_psel && i_penable |-> $stable(
-      i_paddr
-  ) && $stable(
-      i_pwrite
-  ) && $stable(
-      i_pstrb
-  ) && $stable(
-      i_pprot
-  ) && (!i_pwrite || $stable(
-      i_pwdata
-  )));
-
-  // Check the RAM port: used in a run only within its first
-  // TABLE_FINISH_CYCLES cycles, and all table work done when they end, so
-  // the sequencer can have the port for the rest of the run
-  a_ram_idle_or_run_start :
-  assert property (o_ram_en |-> !i_busy || run_cycles_r < RUN_CYCLES_WIDTH'(TABLE_FINISH_CYCLES));
-
-  a_table_settled_in_run :
-  assert property (disable iff (!i_rst_n) i_busy && !port_free |->
-      current_ready && next_ready && !post_valid_r);
-
-  // At most one posted write
-  a_post_single :
-  assert property (table_op == OP_READ_POST |-> !post_valid_r);
-
-  // Check the wait state: o_pready is low exactly in the first access cycle
-  // of a TABLE_DATA read outside reset, for one cycle
-  localparam logic [LB_APB_ADDR_WIDTH-1:0] DATA_LO_ADDRESS = LB_APB_ADDR_WIDTH'(LB_TABLE_DATA_LO) <<
-      WORD_LSB;
-  localparam logic [LB_APB_ADDR_WIDTH-1:0] DATA_HI_ADDRESS = LB_APB_ADDR_WIDTH'(LB_TABLE_DATA_HI) <<
-      WORD_LSB;
-
-  a_ready_table_wait :
-  assert property (!o_pready == (i_rst_n && i_psel && i_penable && setup_r && !i_pwrite &&
-      (i_paddr == DATA_LO_ADDRESS || i_paddr == DATA_HI_ADDRESS)));
-
-  a_ready_one_wait :
-  assert property (!o_pready |=> o_pready && table_answer_r);
-
-  // An APB read of TABLE_DATA finds the entry ready in its first access
-  // cycle, where table_rdata_r takes it
   a_table_read_ready :
   assert property (disable iff (!i_rst_n) apb_wait |-> current_ready);
 
   // The answer is still the entry that TABLE_INDEX names when o_pready rises
   a_table_answer_current :
   assert property (disable iff (!i_rst_n) table_answer_r |-> $stable(
-      index_r
-  ) && current_valid_r && table_rdata_r == entry_half(
-      current_r, apb_word_r
+      table_index
+  ) && current_ready && table_rdata_r == entry_half(
+      current_value, apb_word
   ));
+
+  // A TAP access never runs in a cycle of an APB access
+  a_tap_apart :
+  assert property (tap_exec |-> !apb_slot && !table_answer_r);
+
+  // An APB request without PENABLE writes nothing
+  a_request_qualified :
+  assert property (disable iff (!i_rst_n) apb_slot && !i_req_enable |-> !write_commit &&
+      !start_nxt && !stop_nxt && report_chosen == report_step[STEP_IDLE]);
 
   // Check the TAP handshake: one request at a time, answered exactly once
   // within two cycles, or three when it arrives in the wait state of an APB
@@ -1129,9 +688,9 @@ module sc_lbist_regs
   // writes no entry
   a_refused_no_effect :
   assert property (disable iff (!i_rst_n) access_valid && access_refused |=> $stable(
-      {irq_en_r, diag_en_r, timing_r, quiesce_timeout_r, watchdog_r}
+      {irq_en, diag_en, timing, quiesce_timeout, watchdog}
   ) && $stable(
-      {tag_valid_r, tag_session_r, index_r, staged_r}
+      {table_valid, table_session, table_index}
   ) && !start_r && !stop_r);
 
   logic [NUM_SESSIONS-1:0][$bits(lbist_session_t)-1:0] descriptors;
@@ -1146,7 +705,8 @@ module sc_lbist_regs
   assert property (disable iff (!i_rst_n) access_valid && access_refused |=> $stable(descriptors));
 
   a_refused_no_write :
-  assert property (disable iff (!i_rst_n) access_valid && access_refused |-> table_op != OP_WRITE);
+  assert property (disable iff (!i_rst_n) access_valid && access_refused |->
+      !table_hi_commit && !table_lo_commit && !table_index_commit);
 
   // The alarm never lets a RESULT or STATUS read show a pass
   for (genvar p = 0; p < READ_PORTS; p++) begin : g_read_check

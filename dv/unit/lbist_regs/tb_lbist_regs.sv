@@ -108,19 +108,38 @@ module tb_lbist_regs;
   window_t                             ram_addr;
   entry_t                              ram_wdata;
 
+  // The register file sits behind the APB front end, as in sc_top
+  logic     [sc_apb_pkg::APB_PAGES-1:0] page_valid;
+  logic                                 page_enable;
+  sc_apb_pkg::apb_req_t                 page_req;
+  sc_apb_pkg::apb_rsp_t                 page_rsp    [sc_apb_pkg::APB_PAGES];
+
+  sc_apb_fe u_fe (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (pprot),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .o_page_valid (page_valid),
+      .o_page_enable(page_enable),
+      .o_page_req   (page_req),
+      .i_page_rsp   (page_rsp)
+  );
+
   sc_lbist_regs u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
-      .i_psel             (psel),
-      .i_penable          (penable),
-      .i_pwrite           (pwrite),
-      .i_paddr            (paddr),
-      .i_pwdata           (pwdata),
-      .i_pstrb            (pstrb),
-      .i_pprot            (pprot),
-      .o_pready           (pready),
-      .o_prdata           (prdata),
-      .o_pslverr          (pslverr),
+      .i_req_valid        (page_valid[sc_apb_pkg::APB_PAGE_LBIST]),
+      .i_req_enable       (page_enable),
+      .i_req              (page_req),
+      .o_rsp              (page_rsp[sc_apb_pkg::APB_PAGE_LBIST]),
       .i_tap_req_valid    (tap_req_valid),
       .i_tap_req          (tap_req),
       .o_tap_rsp_valid    (tap_rsp_valid),
@@ -449,6 +468,7 @@ module tb_lbist_regs;
   int unsigned apb_refusals = 0;
   int unsigned tap_accesses = 0;
   int unsigned tap_meetings = 0;
+  int unsigned tap_beside_refused = 0;
   int unsigned tap_refusals = 0;
   int unsigned table_reads = 0;
   int unsigned table_reads_unknown = 0;
@@ -584,6 +604,7 @@ module tb_lbist_regs;
   // that the next edge makes
   task automatic evaluate_cycle();
     bit apb_access;
+    bit page_access;
     bit apb_wait;
     bit tap_now;
     reg_req_t tap_exec_req;
@@ -688,17 +709,21 @@ module tb_lbist_regs;
       end
     end
 
-    // TAP access: a request that meets an APB access phase waits until the
-    // access phase has ended, through both cycles of a TABLE_DATA read
+    // TAP access: a request that meets the access phase of a transfer to the
+    // LBIST page waits until the access phase has ended, through both cycles
+    // of a TABLE_DATA read. Transfers that the front end refuses for their
+    // page or alignment never reach the register file.
+    page_access = apb_access && paddr[11:8] == 0 && paddr[1:0] == 0;
     tap_now = 1'b0;
-    if (tap_held && !apb_access) begin
+    if (tap_held && !page_access) begin
       tap_now      = 1'b1;
       tap_exec_req = tap_held_req;
       tap_held     = 1'b0;
     end else if (tap_held) begin
       tap_held_cycles++;
     end else if (tap_req_valid) begin
-      if (apb_access) begin
+      if (apb_access && !page_access) tap_beside_refused++;
+      if (page_access) begin
         tap_held        = 1'b1;
         tap_held_cycles = 1;
         tap_held_req    = tap_req;
@@ -1018,7 +1043,7 @@ module tb_lbist_regs;
   // Count the rare table paths: a write that waits for a read, and a TAP
   // read whose entry is still on its way from the RAM
   always @(posedge clk) begin
-    if (rst_n && u_dut.table_op == u_dut.OP_READ_POST) posted_writes++;
+    if (rst_n && u_dut.u_table.table_op == u_dut.u_table.OP_READ_POST) posted_writes++;
     if (rst_n && u_dut.tap_late) late_responses++;
   end
 
@@ -1204,6 +1229,8 @@ module tb_lbist_regs;
              checks, apb_reads, apb_writes, apb_refusals);
     $display("tb_lbist_regs: %0d TAP accesses, %0d meeting an APB access, %0d refused",
              tap_accesses, tap_meetings, tap_refusals);
+    $display("tb_lbist_regs: %0d TAP accesses run at once beside a transfer off page 0",
+             tap_beside_refused);
     $display(
         "tb_lbist_regs: %0d table reads (%0d of unknown entries, %0d within two cycles of a change), %0d entry writes",
         table_reads, table_reads_unknown, table_read_after_change, table_writes);
@@ -1224,7 +1251,8 @@ module tb_lbist_regs;
              table_read_waits, tap_waits_through_read);
     if (apb_reads < 10000 || apb_writes < 5000 || apb_refusals < 2000)
       fail_test("too few APB accesses");
-    if (tap_accesses < 3000 || tap_meetings < 500 || tap_refusals < 300)
+    if (tap_accesses < 3000 || tap_meetings < 500 || tap_refusals < 300 ||
+        tap_beside_refused < 50)
       fail_test("too few TAP accesses");
     if (table_reads < 3000 || table_read_after_change < 300 || table_writes < 500) begin
       fail_test("too few table accesses");
@@ -1703,46 +1731,46 @@ module tb_lbist_regs;
     logic flipped;
 
     parity_injected = 1'b1;
-    flipped = ~u_dut.timing_parity_r;
-    force u_dut.timing_parity_r = flipped;
+    flipped = ~u_dut.u_config.timing_parity_r;
+    force u_dut.u_config.timing_parity_r = flipped;
     step();
     expected = '0;
     expected[1] = 1'b1;
     if (parity_error !== expected) fail_test($sformatf("TIMING parity %h", parity_error));
-    release u_dut.timing_parity_r;
+    release u_dut.u_config.timing_parity_r;
     step();
     if (parity_error !== expected) fail_test("TIMING parity cleared without a write");
     apb_write(W_TIMING, 32'h0000_1044);
     drain();
     if (parity_error !== '0) fail_test("TIMING parity after the rewrite");
 
-    force u_dut.watchdog_r = m_watchdog ^ 32'h0000_0100;
+    force u_dut.u_config.watchdog_r = m_watchdog ^ 32'h0000_0100;
     step();
     expected = '0;
     expected[3] = 1'b1;
     if (parity_error !== expected) fail_test($sformatf("WATCHDOG parity %h", parity_error));
-    release u_dut.watchdog_r;
+    release u_dut.u_config.watchdog_r;
     apb_write(W_WATCHDOG, 32'h0000_0400);
     drain();
     if (parity_error !== '0) fail_test("WATCHDOG parity after the rewrite");
 
-    force u_dut.mask_r[2] = m_mask[2] ^ 16'h0010;
+    force u_dut.u_config.mask_r[2] = m_mask[2] ^ 16'h0010;
     step();
     expected = '0;
     expected[LB_PARITY_GLOBAL+2*LB_DESCRIPTOR_STORED+4] = 1'b1;
     if (parity_error !== expected) fail_test($sformatf("MASK parity %h", parity_error));
-    release u_dut.mask_r[2];
+    release u_dut.u_config.mask_r[2];
     apb_write(W_SESSION0 + 16 + 4, 32'h0000_00f0);
     drain();
     if (parity_error !== '0) fail_test("MASK parity after the rewrite");
 
-    flipped = ~u_dut.descriptor_parity_r[3][0];
-    force u_dut.descriptor_parity_r[3][0] = flipped;
+    flipped = ~u_dut.u_config.descriptor_parity_r[3][0];
+    force u_dut.u_config.descriptor_parity_r[3][0] = flipped;
     step();
     expected = '0;
     expected[LB_PARITY_GLOBAL+3*LB_DESCRIPTOR_STORED] = 1'b1;
     if (parity_error !== expected) fail_test($sformatf("SEED_LO parity %h", parity_error));
-    release u_dut.descriptor_parity_r[3][0];
+    release u_dut.u_config.descriptor_parity_r[3][0];
     apb_write(W_SESSION0 + 24, 32'h0000_0003);
     drain();
     if (parity_error !== '0) fail_test("SEED_LO parity after the rewrite");
