@@ -1183,6 +1183,20 @@ the edges of ``o_quiesce_req`` numbered as for the quiesce timeout:
 In every case the run ends with the abort's cause. ``o_cut_rst_n`` stays high
 when ``o_scan_en`` never rose.
 
+Once raised, the run's request for the path stays up for at least four
+cycles (request cycles 0 to 3, cycle 0 being the second cycle of
+STATUS.BUSY), unless the clock controller takes it for the run earlier. An
+abort taken in request cycles 0 to 2 therefore withdraws the request at the
+end of cycle 3 when the clock controller has not taken it by then. This keeps
+the refusal of a tie independent of an abort: when the tester's request
+reaches the clock controller in the same cycle as the run's request, the
+run's request is refused and sets the refused flag of STATUS, also when a
+wake request, a stop or the alarm aborts the run in that cycle, and the run
+ends with the abort's cause. The clock controller can still take the request
+during the wait, for example when the CUT reset after a core reset ends in
+it. It then holds ``o_quiesce_req`` for the run in one cycle only, as stated
+above, and a tester request that reaches it in that cycle is refused.
+
 The acknowledge must stay high while the run holds the path. If it falls during
 the RISE_SETTLE wait or in mid-run, the clock controller releases the path (in
 mid-run it stops reporting the path ready) and the run is aborted with cause
@@ -1908,6 +1922,10 @@ Concurrent requests
    * - the path requests of an LBIST run and of the tester in one cycle, with
        any QUIESCE_TIMEOUT
      - the tester wins, and the run ends with cause REFUSED
+   * - the path requests of an LBIST run and of the tester in one cycle, and
+       a wake request, stop or alarm taken in that cycle
+     - the tester wins, the run's request is refused and sets the refused
+       flag of STATUS, and the run ends with the abort's cause
    * - CTRL.ATE_EN set while an LBIST run holds the path, or a start while
        the tester holds it
      - refused and flagged

@@ -34,16 +34,6 @@ Failing tests and missed targets
        where some rows wait for the testbench watchdog), ``make coverage`` takes about 20
        minutes and ``make test`` includes ``make synth`` and the gate-level
        tests. Running the mutant rows in parallel is the main remedy.
-   * - ``make mutants``, row M35
-     - The mutant survives its catching test. It removes the wait of three
-       request cycles after an abort taken before the clock controller has
-       taken the LBIST request. The interface allows the request to end
-       either way, so no test written from it can tell the two apart, and
-       eqy cannot prove the row equivalent because the request falls
-       earlier. The waiver limit of two is used by M10 and M46. The row is
-       listed in dv/mutants/known_survivors.tsv, so ``make mutants`` reports
-       it without failing. The wait needs a requirement that a test can
-       check, or a review that finds it redundant.
 
 Limits and weaknesses
 ---------------------

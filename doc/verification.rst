@@ -154,7 +154,8 @@ the request handshake) to stay low.
        each request cycle from the one before ``o_quiesce_req`` rises to cycle
        3, against a first acknowledge at edges 1 to 3. A tester request one
        cycle before, in and after the run's first request cycle meets a
-       quiesce timeout of 1. ``lbist_blocked_r``, ``refused_seen_r``,
+       quiesce timeout of 1, and a tester request in that cycle meets a wake
+       or a stop in the same cycle. ``lbist_blocked_r``, ``refused_seen_r``,
        ``cut_rst_n_r``, the top bit of the CUT reset counter and the clock
        controller's ``holder_r`` (to OWNER_NONE, with the assertions off) are
        each flipped early in the CUT reset sequence, and the reset length and
@@ -1110,9 +1111,9 @@ against the afifo and xhs testbenches.
      - none
    * - second, M34 to M57
      - 24
-     - 22
+     - 23
      - M46
-     - M35
+     - none
 
 A waived row must be proved equivalent. ``make mutants-eqy-<id>`` copies
 rtl/ as gold, applies the row to a second copy as gate and runs eqy with the
@@ -1138,21 +1139,17 @@ fails after 84 s).
        changed is zero and gives 0 with XOR and with OR
      - 175 s
 
-Five survivors of the second draw were killed by stronger tests. The clock
+Six survivors of the second draw were killed by stronger tests. The clock
 controller's holder is flipped in the CUT reset sequence of ``unit-lbist_seq``
 (M36), ``cut_hold_r`` is flipped outside a reset sequence in ``unit-occ``
 (M38), the afifo and xhs testbenches check the flag of a crossing side that
 has none (M41), and a cycle watchdog ends a hung ``unit-lbist_seq`` (M52,
-M53).
-
-M35 survives. It drops the three request cycles that the sequencer waits
-after an abort taken before the clock controller has taken its request. The
-interface allows both behaviours, since the request then either never reaches
-``o_quiesce_req`` or raises it only in the cycle before edge 1, so no test
-written from the interface can tell them apart. eqy cannot prove the row
-equivalent either, because the request falls earlier. The row is listed in
-the known issues and in dv/mutants/known_survivors.tsv, so ``make mutants``
-reports it without failing, and fails if a later change kills it.
+M53). M35 drops the wait of the run's request after an abort taken before the
+clock controller has taken it. The wait is required by the interface
+(section "Aborts"): a run's request that meets a tester request in the same
+cycle is refused and flagged also when the run is aborted in that cycle.
+``unit-lbist_seq`` places a wake and a stop in that cycle and fails on the
+mutant because the clock controller never refuses the request.
 
 Protocol models
 ---------------

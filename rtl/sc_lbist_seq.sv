@@ -85,9 +85,9 @@ module sc_lbist_seq
 );
 
   // An abort before the clock controller has taken the request waits this
-  // many request cycles, so that a refusal of the request is always seen
-  // before the release. An abort after it, or a quiesce timeout, does not
-  // wait, because the acknowledge must not be taken after it.
+  // many request cycles, so that a tie lost to the tester is refused and
+  // flagged also when the run is aborted in it. An abort after it, or a
+  // quiesce timeout, does not wait, as no acknowledge may be taken after it.
   localparam int unsigned REQUEST_SETTLE = 3;
   localparam int unsigned REQUEST_AGE_WIDTH = $clog2(REQUEST_SETTLE + 1);
   localparam logic [REQUEST_AGE_WIDTH-1:0] REQUEST_AGE_MAX = REQUEST_AGE_WIDTH'(REQUEST_SETTLE);

@@ -1363,6 +1363,44 @@ module tb_lbist_seq;
       end
     end
 
+    // A wake or a stop in the first cycle of the run's request, and a tester
+    // request in the same cycle. The tester wins and the run ends with the
+    // abort's cause, but the run's request stays up for the wait after an
+    // early abort, so it is refused and the tester's refused flag is set.
+    for (int by_stop = 0; by_stop <= 1; by_stop++) begin
+      begin_test($sformatf("tie_%s_same_cycle", by_stop ? "stop" : "wake"));
+      set_session(2, 64'h6c6c, 3, 8, 16'h0000, 1'b0);
+      ack_first = NEVER;
+      tie_placed <= 1'b1;
+      tie_offset = 0;
+      abort_placed <= 1'b1;
+      abort_cycle   = -1;
+      abort_by_stop = by_stop;
+      expected[2]   = aborted(by_stop ? CAUSE_STOP : CAUSE_WAKE);
+      start_run();
+      wait_done();
+      check_results();
+      checks++;
+      if (!tie_held || !abort_held) begin
+        fail($sformatf("%s: the tester request or the abort was never placed", test_name));
+      end
+      if (ate_first_cycle != request_first_cycle) begin
+        fail($sformatf(
+             "%s: tester request %0d cycles after the run's request",
+             test_name,
+             ate_first_cycle - request_first_cycle
+             ));
+      end
+      if (!occ_refused_seen) fail($sformatf("%s: the run's request was not refused", test_name));
+      if (holder != OWNER_ATE) fail($sformatf("%s: the tester did not get the path", test_name));
+      if (scan_en_rose || cut_reset_seen) begin
+        fail($sformatf("%s: scan enable rose or the CUT was reset", test_name));
+      end
+      tie_placed <= 1'b0;
+      tie_held   <= 1'b0;
+      while (!occ_idle) @(posedge clk);
+    end
+
     // A flipped flop at the start of the CUT reset sequence after a passing
     // session neither ends the run nor releases the CUT before the reference
     // run does
