@@ -1681,6 +1681,11 @@ inputs that ``sc_top`` never drives (for example a shift pulse to
 not pass on) is listed too, and a fault that produces such a value goes
 undetected.
 
+The LBIST sequencer is one such unit together with its start and abort
+detection (``sc_lbist_seq_abort``) and its load side (``sc_lbist_seq_load``).
+Both export their flops to the sequencer, which places them in its five
+partitions, so the lists do not depend on where a flop sits.
+
 ``scripts/fdm_reach.py`` builds the lists. A random simulation of the ten
 units in Verilator proposes candidate values. For each partition, SymbiYosys
 with ``abc pdr`` then proves that the partition never leaves the candidate

@@ -108,14 +108,13 @@ Limits and weaknesses
        other targets and the end of a layout run, and ran past 900 s once
        before. Each proof is allowed 1,800 s, so a slower machine can still
        time it out, which fails ``make formal``.
-   * - Size of the LBIST register file and sequencer
-     - ``sc_lbist_regs`` has about 740 lines of logic and ``sc_lbist_seq``
-       about 670, past the split at about 600 lines that the house style
-       asks for. The checkpoint table port of the register file is the
-       natural unit to split off. The split moves flops that the fault
-       detection partitions, the mutant table and the coverage exclusions
-       name, so it needs a new reachable-value table, new mutant rows and a
-       new layout run.
+   * - Size of the LBIST register file
+     - ``sc_lbist_regs`` has about 740 lines of logic, past the split at
+       about 600 lines that the house style asks for. The checkpoint table
+       port of the register file is the natural unit to split off. The split
+       moves flops that the fault detection partitions, the mutant table and
+       the coverage exclusions name, so it needs a new reachable-value table,
+       new mutant rows and a new layout run.
    * - Reset styles of the crossing units
      - ``sc_xside``, ``sc_xhs`` and ``sc_afifo`` choose between an
        asynchronous and a synchronous reset for each of their flop groups

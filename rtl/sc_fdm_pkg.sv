@@ -158,6 +158,13 @@ package sc_fdm_pkg;
     logic [1:0] request_age;
   } fdm_lb_run_t;
 
+  // LBIST abort detection, its flops of the run control partition
+  typedef struct packed {
+    logic       abort_pending;
+    logic       ack_seen;
+    logic [1:0] request_age;
+  } fdm_lb_seq_abort_t;
+
   // LBIST sequencer, session control and report
   typedef struct packed {
     logic       session_started;
@@ -197,6 +204,13 @@ package sc_fdm_pkg;
     logic final_sample;
     logic final_equal_valid;
   } fdm_lb_compare_t;
+
+  // LBIST load side
+  typedef struct packed {
+    fdm_lb_capture_t capture;
+    fdm_lb_load_t    load;
+    fdm_lb_compare_t compare;
+  } fdm_lb_seq_load_t;
 
   typedef struct packed {
     fdm_lb_run_t     run;

@@ -84,40 +84,7 @@ module sc_lbist_seq
     output sc_fdm_pkg::fdm_lb_seq_t o_fdm_state
 );
 
-  // An abort before the clock controller has taken the request waits this
-  // many request cycles, so that a tie lost to the tester is refused and
-  // flagged also when the run is aborted in it. An abort after it, or a
-  // quiesce timeout, does not wait, as no acknowledge may be taken after it.
-  localparam int unsigned REQUEST_SETTLE = 3;
-  localparam int unsigned REQUEST_AGE_WIDTH = $clog2(REQUEST_SETTLE + 1);
-  localparam logic [REQUEST_AGE_WIDTH-1:0] REQUEST_AGE_MAX = REQUEST_AGE_WIDTH'(REQUEST_SETTLE);
-  localparam logic [TIMEOUT_WIDTH-1:0] QUIESCE_EDGE_FIRST = TIMEOUT_WIDTH'(1);
-
-  // A new session waits this many cycles after the last shift, so that no
-  // unload of the previous one reaches the MISR after the signature clear
-  localparam int unsigned DRAIN_CYCLES = 4;
-  localparam int unsigned DRAIN_WIDTH = $clog2(DRAIN_CYCLES + 1);
-
-  // Signature compare in 16-bit slices, one register stage
-  localparam int unsigned COMPARE_SLICE = 16;
-  localparam int unsigned COMPARE_SLICES = MISR_WIDTH / COMPARE_SLICE;
-
   localparam session_index_t LAST_SESSION = session_index_t'(NUM_SESSIONS - 1);
-  localparam int unsigned PENDING_WIDTH = 2;
-  localparam logic [PENDING_WIDTH-1:0] PENDING_MAX = '1;
-  localparam logic [PENDING_WIDTH-1:0] PENDING_ONE = 1;
-
-  typedef logic [COMPARE_SLICES-1:0] compare_t;
-
-  // Compare two signatures slice by slice
-  function automatic compare_t compare_slices(input logic [MISR_WIDTH-1:0] a,
-                                              input logic [MISR_WIDTH-1:0] b);
-    compare_t equal;
-    for (int unsigned k = 0; k < COMPARE_SLICES; k++) begin
-      equal[k] = a[k*COMPARE_SLICE+:COMPARE_SLICE] == b[k*COMPARE_SLICE+:COMPARE_SLICE];
-    end
-    return equal;
-  endfunction
 
   // Build a report
   function automatic lbist_report_t make_report(input lbist_result_e result,
@@ -132,151 +99,83 @@ module sc_lbist_seq
   endfunction
 
   // Run control
-  lbist_state_e                           state_r;
-  lbist_state_e                           state_nxt;
-  logic                                   busy_r;
-  logic                                   busy_nxt;
-  logic                                   started_r;
-  logic                                   started_nxt;
-  logic                                   done_r;
-  logic                                   done_nxt;
-  logic                                   lbist_start_prev_r;
-  logic                                   request_r;
-  logic                                   request_nxt;
-  logic                                   requested_r;
-  logic                                   requested_nxt;
-  logic                                   refused_seen_r;
-  logic                                   refused_seen_nxt;
-  logic                                   owned_r;
-  logic                                   owned_nxt;
-  logic           [REQUEST_AGE_WIDTH-1:0] request_age_r;
-  logic           [REQUEST_AGE_WIDTH-1:0] request_age_nxt;
-  logic           [    TIMEOUT_WIDTH-1:0] quiesce_edge_r;
-  logic           [    TIMEOUT_WIDTH-1:0] quiesce_edge_nxt;
-  logic                                   ack_seen_r;
-  logic                                   ack_seen_nxt;
-  logic           [   WATCHDOG_WIDTH-1:0] watchdog_count_r;
-  logic           [   WATCHDOG_WIDTH-1:0] watchdog_count_nxt;
-  logic                                   abort_pending_r;
-  logic                                   abort_pending_nxt;
-  lbist_cause_e                           cause_r;
-  lbist_cause_e                           cause_nxt;
+  lbist_state_e                                      state_r;
+  lbist_state_e                                      state_nxt;
+  logic                                              busy_r;
+  logic                                              busy_nxt;
+  logic                                              started_r;
+  logic                                              started_nxt;
+  logic                                              done_r;
+  logic                                              done_nxt;
+  logic                                              request_r;
+  logic                                              request_nxt;
+  logic                                              requested_r;
+  logic                                              requested_nxt;
+  logic                                              refused_seen_r;
+  logic                                              refused_seen_nxt;
+  logic                                              owned_r;
+  logic                                              owned_nxt;
 
   // Session control
-  session_index_t                         session_r;
-  session_index_t                         session_nxt;
-  logic                                   session_started_r;
-  logic                                   session_started_nxt;
-  logic                                   rerun_r;
-  logic                                   rerun_nxt;
-  logic                                   session_failed_r;
-  logic                                   session_failed_nxt;
-  logic                                   session_ended_r;
-  logic                                   session_ended_nxt;
-  session_index_t                         report_index_r;
-  session_index_t                         report_index_nxt;
-  logic                                   report_write_r;
-  logic                                   report_write_nxt;
-  session_index_t                         report_session_r;
-  session_index_t                         report_session_nxt;
-  lbist_report_t                          report_r;
-  lbist_report_t                          report_nxt;
-  logic                                   seed_load_r;
-  logic                                   seed_load_nxt;
-  logic                                   mask_write_r;
-  logic                                   mask_write_nxt;
-  logic                                   clear_signature_r;
-  logic                                   clear_signature_nxt;
-  logic                                   capture_start_r;
-  logic                                   capture_start_nxt;
-  logic                                   capture_pending_r;
-  logic                                   capture_pending_nxt;
-  logic           [    PATTERN_WIDTH-1:0] capture_count_r;
-  logic           [    PATTERN_WIDTH-1:0] capture_count_nxt;
-  logic           [    PENDING_WIDTH-1:0] unload_pending_r;
-  logic           [    PENDING_WIDTH-1:0] unload_pending_nxt;
-  logic           [      DRAIN_WIDTH-1:0] drain_r;
-  logic           [      DRAIN_WIDTH-1:0] drain_nxt;
-
-  // Load side
-  logic                                   load_active_r;
-  logic                                   load_active_nxt;
-  len_t                                   load_index_r;
-  len_t                                   load_index_nxt;
-  logic           [    PATTERN_WIDTH-1:0] load_pattern_r;
-  logic           [    PATTERN_WIDTH-1:0] load_pattern_nxt;
-  logic                                   load_flush_r;
-  logic                                   load_flush_nxt;
-  logic                                   load_response_r;
-  logic                                   load_response_nxt;
-  logic                                   chain_valid_r;
-  logic                                   chain_valid_nxt;
-  slice_t                                 chain_r;
-  len_t                                   chain_index_r;
-  logic                                   chain_last_r;
-  logic                                   chain_last_nxt;
-  logic                                   chain_response_r;
-  logic                                   chain_response_nxt;
-
-  // Checkpoints and signature compare
-  window_t                                window_r;
-  window_t                                window_nxt;
-  logic                                   ram_en_r;
-  logic                                   ram_en_nxt;
-  window_t                                ram_addr_r;
-  window_t                                ram_addr_nxt;
-  logic                                   table_read_r;
-  logic                                   table_equal_valid_r;
-  compare_t                               table_equal_r;
-  logic                                   final_sample_r;
-  logic                                   final_sample_nxt;
-  logic                                   final_equal_valid_r;
-  logic                                   final_equal_valid_nxt;
-  compare_t                               final_equal_r;
+  session_index_t                                    session_r;
+  session_index_t                                    session_nxt;
+  logic                                              session_started_r;
+  logic                                              session_started_nxt;
+  logic                                              rerun_r;
+  logic                                              rerun_nxt;
+  logic                                              session_failed_r;
+  logic                                              session_failed_nxt;
+  logic                                              session_ended_r;
+  logic                                              session_ended_nxt;
+  session_index_t                                    report_index_r;
+  session_index_t                                    report_index_nxt;
+  logic                                              report_write_r;
+  logic                                              report_write_nxt;
+  session_index_t                                    report_session_r;
+  session_index_t                                    report_session_nxt;
+  lbist_report_t                                     report_r;
+  lbist_report_t                                     report_nxt;
+  logic                                              seed_load_r;
+  logic                                              seed_load_nxt;
+  logic                                              mask_write_r;
+  logic                                              mask_write_nxt;
+  logic                                              clear_signature_r;
+  logic                                              clear_signature_nxt;
 
   // Decoded conditions
-  lbist_session_t                         session;
-  len_t                                   last_index;
-  window_t                                last_window;
-  logic           [     NUM_SESSIONS-1:0] enabled;
-  logic           [     NUM_SESSIONS-1:0] candidates;
-  logic                                   candidate_found;
-  session_index_t                         candidate;
-  logic                                   start_event;
-  logic                                   path_ours;
-  logic                                   holder_ours;
-  logic                                   withdraw_now;
-  logic                                   in_session;
-  logic                                   abortable;
-  logic                                   request_settled;
-  logic                                   quiesce_sample;
-  logic                                   quiesce_timeout;
-  logic                                   ack_lost;
-  logic                                   watchdog_hit;
-  logic                                   path_lost;
-  logic                                   abort_event;
-  lbist_cause_e                           abort_cause;
-  logic                                   abort_any;
-  lbist_result_e                          abort_result;
-  logic                                   quiet;
-  logic                                   shifted;
-  logic                                   shifted_last;
-  logic                                   prime_now;
-  logic                                   load_start_ok;
-  logic                                   load_go;
-  logic                                   table_busy;
-  logic                                   table_mismatch;
-  logic                                   final_ready;
-  logic                                   final_match;
-  logic                                   flush_unload_done;
-  logic                                   checkpoint_compare;
-  logic                                   diag_go;
-  logic                                   seed_enter;
-  logic                                   report_here;
+  lbist_session_t                                    session;
+  window_t                                           last_window;
+  logic                          [ NUM_SESSIONS-1:0] enabled;
+  logic                          [ NUM_SESSIONS-1:0] candidates;
+  logic                                              candidate_found;
+  session_index_t                                    candidate;
+  logic                                              start_event;
+  logic                                              holder_ours;
+  logic                                              abort_any;
+  lbist_cause_e                                      abort_cause;
+  logic                                              path_ours;
+  logic                                              request_settled;
+  logic                                              quiesce_timeout;
+  logic                                              withdraw_now;
+  logic                                              run_end;
+  logic                                              capture_start;
+  logic                          [PATTERN_WIDTH-1:0] capture_count;
+  sc_fdm_pkg::fdm_lb_seq_abort_t                     abort_fdm_state;
+  lbist_result_e                                     abort_result;
+  logic                                              quiet;
+  logic                                              shifted_last;
+  logic                                              prime_now;
+  logic                                              table_mismatch;
+  logic                                              final_ready;
+  logic                                              final_match;
+  window_t                                           checkpoint_window;
+  sc_fdm_pkg::fdm_lb_seq_load_t                      load_fdm_state;
+  logic                                              diag_go;
+  logic                                              seed_enter;
+  logic                                              report_here;
 
   // Decode the running session
   assign session = i_sessions[session_r];
-  assign last_index = session.chain_len - 1'b1;
   assign last_window = session.patterns_m1[PATTERN_WIDTH-1-:TABLE_ADDR_WIDTH];
 
   // Pick the next enabled session
@@ -296,77 +195,43 @@ module sc_lbist_seq
   end
 
   // Decode run events
-  assign start_event = i_start | (i_lbist_start & ~lbist_start_prev_r);
+  assign run_end = state_nxt == LB_ST_IDLE;
   assign path_ours = i_path_ready & (i_owner == OWNER_LBIST);
   assign holder_ours = i_holder == OWNER_LBIST;
-  assign in_session = (state_r == LB_ST_SEED) | (state_r == LB_ST_SHIFT) |
-      (state_r == LB_ST_CAPTURE) | (state_r == LB_ST_FLUSH) | (state_r == LB_ST_COMPARE);
-  assign abortable = (state_r == LB_ST_QUIESCE) | (state_r == LB_ST_NEXT) | in_session;
-  assign request_settled = request_age_r == REQUEST_AGE_MAX;
-
-  // Mark the edges at which the clock controller holds o_quiesce_req for this
-  // run. The holder tells it apart from a request of the tester, which wins a
-  // tie and is refused only one cycle later.
-  assign quiesce_sample = requested_r & holder_ours;
-
-  // Detect the abort causes
-  assign quiesce_timeout = (state_r == LB_ST_QUIESCE) & quiesce_sample & ~ack_seen_r &
-      ~i_quiesce_ack & (quiesce_edge_r >= i_quiesce_timeout);
-  assign ack_lost = (state_r == LB_ST_QUIESCE) & ack_seen_r & ~path_ours & ~i_quiesce_ack;
-  assign watchdog_hit = in_session & (watchdog_count_r == i_watchdog);
-  assign path_lost = owned_r & ~path_ours & ((state_r == LB_ST_NEXT) | in_session);
-
-  always_comb begin
-    abort_event = abortable;
-    abort_cause = CAUSE_NONE;
-    if (i_alarm) begin
-      abort_cause = CAUSE_ALARM;
-    end else if ((state_r == LB_ST_QUIESCE) && requested_r && i_lbist_refused) begin
-      abort_cause = CAUSE_REFUSED;
-    end else if (i_wake_req) begin
-      abort_cause = CAUSE_WAKE;
-    end else if (i_stop) begin
-      abort_cause = CAUSE_STOP;
-    end else if (watchdog_hit) begin
-      abort_cause = CAUSE_WATCHDOG;
-    end else if (quiesce_timeout || ack_lost || path_lost) begin
-      abort_cause = CAUSE_QUIESCE;
-    end else begin
-      abort_event = 1'b0;
-    end
-  end
-
-  assign abort_any = abort_pending_r | abort_event;
-  assign abort_result = (cause_r == CAUSE_ALARM) ? RES_FAIL : RES_ABORTED;
-
-  // Withdraw the request in the cycle of a wake, stop or alarm once the clock
-  // controller holds it, so that an acknowledge of the same cycle raises no
-  // scan enable
-  assign withdraw_now = (state_r == LB_ST_QUIESCE) & request_r & holder_ours &
-      (abort_pending_r | i_alarm | i_wake_req | i_stop);
-
-  // Decode the load and shift handshake
-  assign shifted = chain_valid_r & i_shift_pulse;
-  assign shifted_last = shifted & chain_last_r;
   assign prime_now = (state_r == LB_ST_SEED) & ~seed_load_r;
-  assign load_start_ok = prime_now | ((state_r == LB_ST_CAPTURE) & i_capture_done);
-  assign quiet = ~capture_pending_r & ~chain_valid_r & (drain_r == '0);
-
-  // Decode the compares
-  assign table_busy = ram_en_r | table_read_r | table_equal_valid_r;
-  assign table_mismatch = rerun_r & in_session & table_equal_valid_r & ~(&table_equal_r);
-  assign final_ready = (state_r == LB_ST_COMPARE) & final_equal_valid_r & ~table_busy;
-  assign final_match = &final_equal_r;
-  assign flush_unload_done = (state_r == LB_ST_COMPARE) & i_misr_unload_done &
-      (unload_pending_r == PENDING_ONE);
-  assign checkpoint_compare = i_checkpoint_valid & rerun_r & in_session & ~table_mismatch &
-      (window_r != last_window);
   assign diag_go = i_diag_en & i_table_valid & (i_table_session == session_r);
 
-  // Issue the next slice while the chain register is free
-  assign load_go = load_active_r & ~abort_any & ~table_mismatch & (~chain_valid_r | shifted) &
-      ((load_index_r != '0) ? ((state_r == LB_ST_SHIFT) | (state_r == LB_ST_FLUSH)) :
-                              load_start_ok);
+  // Start, abort causes, quiesce timeout and watchdog
+  sc_lbist_seq_abort u_abort (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_state          (state_r),
+      .i_run_end        (run_end),
+      .i_seed_enter     (seed_enter),
+      .i_request        (request_r),
+      .i_requested      (requested_r),
+      .i_owned          (owned_r),
+      .o_abort          (abort_any),
+      .o_cause          (abort_cause),
+      .o_result         (abort_result),
+      .o_request_settled(request_settled),
+      .o_quiesce_timeout(quiesce_timeout),
+      .o_withdraw       (withdraw_now),
+      .i_start          (i_start),
+      .o_start          (start_event),
+      .i_stop           (i_stop),
+      .i_quiesce_timeout(i_quiesce_timeout),
+      .i_watchdog       (i_watchdog),
+      .i_lbist_start    (i_lbist_start),
+      .i_wake_req       (i_wake_req),
+      .i_quiesce_ack    (i_quiesce_ack),
+      .i_alarm          (i_alarm),
+      .i_path_ready     (i_path_ready),
+      .i_owner          (i_owner),
+      .i_holder         (i_holder),
+      .i_lbist_refused  (i_lbist_refused),
+      .o_fdm_state      (abort_fdm_state)
+  );
 
   // Sequence the run
   always_comb begin
@@ -378,12 +243,6 @@ module sc_lbist_seq
     requested_nxt       = requested_r;
     refused_seen_nxt    = refused_seen_r;
     owned_nxt           = owned_r;
-    request_age_nxt     = request_age_r;
-    quiesce_edge_nxt    = quiesce_edge_r;
-    ack_seen_nxt        = ack_seen_r;
-    watchdog_count_nxt  = watchdog_count_r;
-    abort_pending_nxt   = abort_pending_r | abort_event;
-    cause_nxt           = cause_r;
     session_nxt         = session_r;
     session_started_nxt = session_started_r;
     rerun_nxt           = rerun_r;
@@ -396,23 +255,13 @@ module sc_lbist_seq
     seed_load_nxt       = 1'b0;
     mask_write_nxt      = 1'b0;
     clear_signature_nxt = 1'b0;
-    capture_start_nxt   = 1'b0;
-    capture_count_nxt   = capture_count_r;
-    final_sample_nxt    = 1'b0;
     seed_enter          = 1'b0;
     report_here         = 1'b0;
 
-    // Keep the first cause of an abort
-    if (!abort_pending_r && abort_event) begin
-      cause_nxt = abort_cause;
-    end
     // Note a refusal also after a quiesce timeout, which can withdraw the
     // request before the refusal of a tie lost to the tester arrives
     if (requested_r && i_lbist_refused) begin
       refused_seen_nxt = 1'b1;
-    end
-    if (in_session) begin
-      watchdog_count_nxt = watchdog_count_r + 1'b1;
     end
 
     unique case (state_r)
@@ -424,11 +273,6 @@ module sc_lbist_seq
           requested_nxt       = 1'b0;
           refused_seen_nxt    = 1'b0;
           owned_nxt           = 1'b0;
-          request_age_nxt     = '0;
-          quiesce_edge_nxt    = QUIESCE_EDGE_FIRST;
-          ack_seen_nxt        = 1'b0;
-          abort_pending_nxt   = 1'b0;
-          cause_nxt           = CAUSE_NONE;
           session_nxt         = '0;
           session_started_nxt = 1'b0;
           rerun_nxt           = 1'b0;
@@ -451,17 +295,6 @@ module sc_lbist_seq
             requested_nxt = 1'b1;
           end
         end else begin
-          // Count the request cycles and the quiesce edges
-          if (!request_settled) begin
-            request_age_nxt = request_age_r + 1'b1;
-          end
-          if (quiesce_sample && quiesce_edge_r != '1) begin
-            quiesce_edge_nxt = quiesce_edge_r + 1'b1;
-          end
-          if (quiesce_sample && i_quiesce_ack) begin
-            ack_seen_nxt = 1'b1;
-          end
-
           if (abort_any && (request_settled || quiesce_timeout || holder_ours)) begin
             state_nxt        = LB_ST_REPORT;
             request_nxt      = 1'b0;
@@ -505,17 +338,13 @@ module sc_lbist_seq
           state_nxt = LB_ST_SHIFT;
         end
         if (state_r == LB_ST_SHIFT && shifted_last) begin
-          state_nxt         = LB_ST_CAPTURE;
-          capture_start_nxt = ~abort_any & ~table_mismatch;
+          state_nxt = LB_ST_CAPTURE;
         end
         if (state_r == LB_ST_CAPTURE && i_capture_done) begin
-          state_nxt = (capture_count_r == session.patterns_m1) ? LB_ST_FLUSH : LB_ST_SHIFT;
+          state_nxt = (capture_count == session.patterns_m1) ? LB_ST_FLUSH : LB_ST_SHIFT;
         end
         if (state_r == LB_ST_FLUSH && shifted_last) begin
           state_nxt = LB_ST_COMPARE;
-        end
-        if (flush_unload_done) begin
-          final_sample_nxt = 1'b1;
         end
 
         // Report a decision, then take a pending abort in the next state
@@ -526,7 +355,7 @@ module sc_lbist_seq
           session_ended_nxt  = 1'b1;
           report_write_nxt   = 1'b1;
           report_session_nxt = session_r;
-          report_nxt         = make_report(RES_FAIL, CAUSE_MISMATCH, DIAG_FOUND, ram_addr_r);
+          report_nxt         = make_report(RES_FAIL, CAUSE_MISMATCH, DIAG_FOUND, o_ram_addr);
         end else if (final_ready) begin
           state_nxt          = LB_ST_NEXT;
           report_write_nxt   = 1'b1;
@@ -553,11 +382,10 @@ module sc_lbist_seq
             end
           end
         end else if (abort_any) begin
-          state_nxt         = LB_ST_REPORT;
-          request_nxt       = 1'b0;
-          owned_nxt         = 1'b0;
-          capture_start_nxt = 1'b0;
-          report_index_nxt  = session_r;
+          state_nxt        = LB_ST_REPORT;
+          request_nxt      = 1'b0;
+          owned_nxt        = 1'b0;
+          report_index_nxt = session_r;
         end
       end
 
@@ -570,11 +398,11 @@ module sc_lbist_seq
             report_nxt  = make_report(RES_FAIL, CAUSE_MISMATCH, DIAG_UNKNOWN, '0);
           end else if (!session_ended_r) begin
             report_here = 1'b1;
-            report_nxt  = make_report(abort_result, cause_r, DIAG_NONE, '0);
+            report_nxt  = make_report(abort_result, abort_cause, DIAG_NONE, '0);
           end
         end else if (enabled[report_index_r]) begin
           report_here = 1'b1;
-          report_nxt  = make_report(abort_result, cause_r, DIAG_NONE, '0);
+          report_nxt  = make_report(abort_result, abort_cause, DIAG_NONE, '0);
         end
         report_write_nxt = report_here;
         if (report_index_r == LAST_SESSION) begin
@@ -610,243 +438,102 @@ module sc_lbist_seq
       end
     endcase
 
-    // Count every capture that completes, also one that a stop or an abort
-    // lets finish after the run has left the capture state
-    if (capture_pending_r && i_capture_done) begin
-      capture_count_nxt = capture_count_r + 1'b1;
-    end
-
     // Load the seed, clear the signature and write the mask of a session
     if (seed_enter) begin
       state_nxt           = LB_ST_SEED;
       seed_load_nxt       = 1'b1;
       mask_write_nxt      = 1'b1;
       clear_signature_nxt = 1'b1;
-      watchdog_count_nxt  = '0;
-      capture_count_nxt   = '0;
     end
   end
-
-  // Count the unloads that end with a response until the MISR has taken them
-  always_comb begin
-    unload_pending_nxt = unload_pending_r;
-    if (state_r == LB_ST_IDLE) begin
-      unload_pending_nxt = '0;
-    end else if (shifted_last && chain_response_r && !i_misr_unload_done) begin
-      if (unload_pending_r != PENDING_MAX) unload_pending_nxt = unload_pending_r + 1'b1;
-    end else if (!(shifted_last && chain_response_r) && i_misr_unload_done) begin
-      if (unload_pending_r != '0) unload_pending_nxt = unload_pending_r - 1'b1;
-    end
-  end
-
-  // Track the capture window and the unload drain
-  assign capture_pending_nxt = (state_r != LB_ST_IDLE) &
-      (capture_start_nxt | (capture_pending_r & ~i_capture_done));
-  assign drain_nxt = (chain_valid_r | i_shift_pulse) ? DRAIN_WIDTH'(DRAIN_CYCLES) :
-      (drain_r != '0) ? drain_r - 1'b1 : drain_r;
-
-  // Count slices, patterns and the flush of the load
-  always_comb begin
-    load_active_nxt    = load_active_r;
-    load_index_nxt     = load_index_r;
-    load_pattern_nxt   = load_pattern_r;
-    load_flush_nxt     = load_flush_r;
-    load_response_nxt  = load_response_r;
-    chain_valid_nxt    = chain_valid_r;
-    chain_last_nxt     = chain_last_r;
-    chain_response_nxt = chain_response_r;
-
-    if (seed_enter) begin
-      load_active_nxt   = 1'b1;
-      load_index_nxt    = '0;
-      load_pattern_nxt  = '0;
-      load_flush_nxt    = 1'b0;
-      load_response_nxt = 1'b0;
-    end else if (load_go) begin
-      chain_valid_nxt    = 1'b1;
-      chain_last_nxt     = load_index_r == last_index;
-      chain_response_nxt = load_response_r;
-      if (load_index_r == last_index) begin
-        load_index_nxt    = '0;
-        load_response_nxt = 1'b1;
-        if (load_flush_r) begin
-          load_active_nxt = 1'b0;
-        end else if (load_pattern_r == session.patterns_m1) begin
-          load_flush_nxt = 1'b1;
-        end else begin
-          load_pattern_nxt = load_pattern_r + 1'b1;
-        end
-      end else begin
-        load_index_nxt = load_index_r + 1'b1;
-      end
-    end else if (shifted) begin
-      chain_valid_nxt = 1'b0;
-    end
-
-    // Withdraw the slice on an abort or a stop. A shift already granted for
-    // it still happens, so the data stay and the unload is marked empty.
-    if ((abort_any || table_mismatch || !in_session) && !seed_enter) begin
-      load_active_nxt = 1'b0;
-      if (!load_go) begin
-        chain_valid_nxt    = 1'b0;
-        chain_last_nxt     = 1'b0;
-        chain_response_nxt = 1'b0;
-      end
-    end
-  end
-
-  // Count checkpoints and read the table entry of each one in the re-run
-  always_comb begin
-    window_nxt   = window_r;
-    ram_en_nxt   = 1'b0;
-    ram_addr_nxt = ram_addr_r;
-    if (seed_enter) begin
-      window_nxt = '0;
-    end else if (i_checkpoint_valid && in_session && window_r != last_window) begin
-      window_nxt = window_r + 1'b1;
-    end
-    if (checkpoint_compare) begin
-      ram_en_nxt   = 1'b1;
-      ram_addr_nxt = window_r;
-    end
-  end
-
-  // Hold the final compare until the decision takes it
-  assign final_equal_valid_nxt = ~seed_enter & in_session & (final_sample_r |
-      (final_equal_valid_r & ~final_ready));
 
   // Register the run control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r             <= LB_ST_IDLE;
-      busy_r              <= 1'b0;
-      started_r           <= 1'b0;
-      done_r              <= 1'b0;
-      lbist_start_prev_r  <= 1'b1;
-      request_r           <= 1'b0;
-      requested_r         <= 1'b0;
-      refused_seen_r      <= 1'b0;
-      owned_r             <= 1'b0;
-      request_age_r       <= '0;
-      quiesce_edge_r      <= QUIESCE_EDGE_FIRST;
-      ack_seen_r          <= 1'b0;
-      watchdog_count_r    <= '0;
-      abort_pending_r     <= 1'b0;
-      cause_r             <= CAUSE_NONE;
-      session_r           <= '0;
-      session_started_r   <= 1'b0;
-      rerun_r             <= 1'b0;
-      session_failed_r    <= 1'b0;
-      session_ended_r     <= 1'b0;
-      report_index_r      <= '0;
-      report_write_r      <= 1'b0;
-      report_session_r    <= '0;
-      report_r            <= REPORT_RESET;
-      seed_load_r         <= 1'b0;
-      mask_write_r        <= 1'b0;
-      clear_signature_r   <= 1'b0;
-      capture_start_r     <= 1'b0;
-      capture_pending_r   <= 1'b0;
-      capture_count_r     <= '0;
-      unload_pending_r    <= '0;
-      drain_r             <= '0;
-      final_sample_r      <= 1'b0;
-      final_equal_valid_r <= 1'b0;
+      state_r           <= LB_ST_IDLE;
+      busy_r            <= 1'b0;
+      started_r         <= 1'b0;
+      done_r            <= 1'b0;
+      request_r         <= 1'b0;
+      requested_r       <= 1'b0;
+      refused_seen_r    <= 1'b0;
+      owned_r           <= 1'b0;
+      session_r         <= '0;
+      session_started_r <= 1'b0;
+      rerun_r           <= 1'b0;
+      session_failed_r  <= 1'b0;
+      session_ended_r   <= 1'b0;
+      report_index_r    <= '0;
+      report_write_r    <= 1'b0;
+      report_session_r  <= '0;
+      report_r          <= REPORT_RESET;
+      seed_load_r       <= 1'b0;
+      mask_write_r      <= 1'b0;
+      clear_signature_r <= 1'b0;
     end else begin
-      state_r             <= state_nxt;
-      busy_r              <= busy_nxt;
-      started_r           <= started_nxt;
-      done_r              <= done_nxt;
-      lbist_start_prev_r  <= i_lbist_start;
-      request_r           <= request_nxt;
-      requested_r         <= requested_nxt;
-      refused_seen_r      <= refused_seen_nxt;
-      owned_r             <= owned_nxt;
-      request_age_r       <= request_age_nxt;
-      quiesce_edge_r      <= quiesce_edge_nxt;
-      ack_seen_r          <= ack_seen_nxt;
-      watchdog_count_r    <= watchdog_count_nxt;
-      abort_pending_r     <= (state_nxt == LB_ST_IDLE) ? 1'b0 : abort_pending_nxt;
-      cause_r             <= cause_nxt;
-      session_r           <= session_nxt;
-      session_started_r   <= session_started_nxt;
-      rerun_r             <= rerun_nxt;
-      session_failed_r    <= session_failed_nxt;
-      session_ended_r     <= session_ended_nxt;
-      report_index_r      <= report_index_nxt;
-      report_write_r      <= report_write_nxt;
-      report_session_r    <= report_session_nxt;
-      report_r            <= report_nxt;
-      seed_load_r         <= seed_load_nxt;
-      mask_write_r        <= mask_write_nxt;
-      clear_signature_r   <= clear_signature_nxt;
-      capture_start_r     <= capture_start_nxt;
-      capture_pending_r   <= capture_pending_nxt;
-      capture_count_r     <= capture_count_nxt;
-      unload_pending_r    <= unload_pending_nxt;
-      drain_r             <= drain_nxt;
-      final_sample_r      <= final_sample_nxt;
-      final_equal_valid_r <= final_equal_valid_nxt;
+      state_r           <= state_nxt;
+      busy_r            <= busy_nxt;
+      started_r         <= started_nxt;
+      done_r            <= done_nxt;
+      request_r         <= request_nxt;
+      requested_r       <= requested_nxt;
+      refused_seen_r    <= refused_seen_nxt;
+      owned_r           <= owned_nxt;
+      session_r         <= session_nxt;
+      session_started_r <= session_started_nxt;
+      rerun_r           <= rerun_nxt;
+      session_failed_r  <= session_failed_nxt;
+      session_ended_r   <= session_ended_nxt;
+      report_index_r    <= report_index_nxt;
+      report_write_r    <= report_write_nxt;
+      report_session_r  <= report_session_nxt;
+      report_r          <= report_nxt;
+      seed_load_r       <= seed_load_nxt;
+      mask_write_r      <= mask_write_nxt;
+      clear_signature_r <= clear_signature_nxt;
     end
   end
 
-  // Register the load side
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_active_r    <= 1'b0;
-      load_index_r     <= '0;
-      load_pattern_r   <= '0;
-      load_flush_r     <= 1'b0;
-      load_response_r  <= 1'b0;
-      chain_valid_r    <= 1'b0;
-      chain_r          <= '0;
-      chain_index_r    <= '0;
-      chain_last_r     <= 1'b0;
-      chain_response_r <= 1'b0;
-    end else begin
-      load_active_r    <= load_active_nxt;
-      load_index_r     <= load_index_nxt;
-      load_pattern_r   <= load_pattern_nxt;
-      load_flush_r     <= load_flush_nxt;
-      load_response_r  <= load_response_nxt;
-      chain_valid_r    <= chain_valid_nxt;
-      chain_last_r     <= chain_last_nxt;
-      chain_response_r <= chain_response_nxt;
-      if (load_go) begin
-        chain_r       <= i_ring_slice;
-        chain_index_r <= load_index_r;
-      end
-    end
-  end
-
-  // Register the checkpoint and final compares
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      window_r            <= '0;
-      ram_en_r            <= 1'b0;
-      ram_addr_r          <= '0;
-      table_read_r        <= 1'b0;
-      table_equal_valid_r <= 1'b0;
-      table_equal_r       <= '1;
-      final_equal_r       <= '0;
-    end else begin
-      window_r            <= window_nxt;
-      ram_en_r            <= ram_en_nxt;
-      ram_addr_r          <= ram_addr_nxt;
-      table_read_r        <= ram_en_r & ~seed_enter;
-      table_equal_valid_r <= table_read_r & ~seed_enter;
-      if (table_read_r) begin
-        table_equal_r <= compare_slices(i_checkpoint, i_ram_rdata);
-      end
-      // Clear the final compare at every seed load, so that a compare flag
-      // raised too early finds a mismatch and never a stale match
-      if (final_sample_r) begin
-        final_equal_r <= compare_slices(i_misr_signature, session.expected);
-      end else if (seed_enter) begin
-        final_equal_r <= '0;
-      end
-    end
-  end
+  // Load, capture, checkpoint and compare side
+  sc_lbist_seq_load u_load (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_state              (state_r),
+      .i_chain_len          (session.chain_len),
+      .i_patterns_m1        (session.patterns_m1),
+      .i_expected           (session.expected),
+      .i_seed_enter         (seed_enter),
+      .i_seed_load          (seed_load_r),
+      .i_abort              (abort_any),
+      .i_rerun              (rerun_r),
+      .i_owned              (owned_r),
+      .o_shifted_last       (shifted_last),
+      .o_quiet              (quiet),
+      .o_table_mismatch     (table_mismatch),
+      .o_final_ready        (final_ready),
+      .o_final_match        (final_match),
+      .o_window             (checkpoint_window),
+      .o_capture_count      (capture_count),
+      .o_slice_valid        (o_slice_valid),
+      .i_shift_pulse        (i_shift_pulse),
+      .o_capture_start      (capture_start),
+      .i_capture_done       (i_capture_done),
+      .o_ring_step          (o_ring_step),
+      .i_ring_slice         (i_ring_slice),
+      .o_chain_si           (o_chain_si),
+      .o_unload_index       (o_unload_index),
+      .o_unload_has_response(o_unload_has_response),
+      .o_unload_last        (o_unload_last),
+      .o_checkpoint_en      (o_checkpoint_en),
+      .i_misr_signature     (i_misr_signature),
+      .i_misr_unload_done   (i_misr_unload_done),
+      .i_checkpoint_valid   (i_checkpoint_valid),
+      .i_checkpoint         (i_checkpoint),
+      .o_ram_en             (o_ram_en),
+      .o_ram_addr           (o_ram_addr),
+      .i_ram_rdata          (i_ram_rdata),
+      .o_fdm_state          (load_fdm_state)
+  );
 
   // Drive the outputs
   // Busy falls at the edge where the register file takes the done pulse. Done
@@ -860,8 +547,8 @@ module sc_lbist_seq
   assign o_rerun = rerun_r;
   assign o_session = session_r;
   assign o_state = state_r;
-  assign o_progress_patterns = capture_count_r;
-  assign o_progress_window = window_r;
+  assign o_progress_patterns = capture_count;
+  assign o_progress_window = checkpoint_window;
 
   assign o_lbist_req = request_r & ~withdraw_now;
   assign o_capture_cfg = '{
@@ -870,28 +557,17 @@ module sc_lbist_seq
           double_pulse: session.double_pulse
       };
   assign o_reset_cycles = i_timing.reset_cycles;
-  assign o_slice_valid = chain_valid_r;
-  assign o_capture_start = capture_start_r;
-  assign o_capture_decide = capture_start_r;
-  assign o_capture_take = capture_start_r;
+  assign o_capture_start = capture_start;
+  assign o_capture_decide = capture_start;
+  assign o_capture_take = capture_start;
 
   assign o_ring_seed_load = seed_load_r;
   assign o_ring_seed = session.seed;
-  assign o_ring_step = load_go;
-  assign o_chain_si = chain_r;
 
-  assign o_unload_index = chain_index_r;
-  assign o_unload_has_response = chain_response_r;
-  assign o_unload_last = chain_last_r;
   assign o_mask_write = mask_write_r;
   assign o_mask_value = session.mask;
 
   assign o_misr_clear_signature = clear_signature_r;
-  // The last window ends at the final signature, so no checkpoint is taken there
-  assign o_checkpoint_en = owned_r & (window_r != last_window);
-
-  assign o_ram_en = ram_en_r;
-  assign o_ram_addr = ram_addr_r;
 
   // Expose the control flops
   assign o_fdm_state.run = '{
@@ -903,9 +579,9 @@ module sc_lbist_seq
           requested: requested_r,
           refused_seen: refused_seen_r,
           owned: owned_r,
-          abort_pending: abort_pending_r,
-          ack_seen: ack_seen_r,
-          request_age: request_age_r
+          abort_pending: abort_fdm_state.abort_pending,
+          ack_seen: abort_fdm_state.ack_seen,
+          request_age: abort_fdm_state.request_age
       };
   assign o_fdm_state.session = '{
           session_started: session_started_r,
@@ -918,27 +594,9 @@ module sc_lbist_seq
           mask_write: mask_write_r,
           clear_signature: clear_signature_r
       };
-  assign o_fdm_state.capture = '{
-          capture_start: capture_start_r,
-          capture_pending: capture_pending_r,
-          unload_pending: unload_pending_r,
-          chain_last: chain_last_r,
-          chain_response: chain_response_r
-      };
-  assign o_fdm_state.load = '{
-          load_active: load_active_r,
-          load_flush: load_flush_r,
-          load_response: load_response_r,
-          chain_valid: chain_valid_r,
-          drain: drain_r
-      };
-  assign o_fdm_state.compare = '{
-          ram_en: ram_en_r,
-          table_read: table_read_r,
-          table_equal_valid: table_equal_valid_r,
-          final_sample: final_sample_r,
-          final_equal_valid: final_equal_valid_r
-      };
+  assign o_fdm_state.capture = load_fdm_state.capture;
+  assign o_fdm_state.load = load_fdm_state.load;
+  assign o_fdm_state.compare = load_fdm_state.compare;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -1007,22 +665,10 @@ module sc_lbist_seq
   assert property (o_capture_start |-> $past(shifted_last) && state_r == LB_ST_CAPTURE)
   else $error("capture requested without the last shift of a pattern");
 
-  a_slice_held :
-  assert property (chain_valid_r && !i_shift_pulse && !abort_any && !table_mismatch && in_session
-      |=> chain_valid_r && $stable(
-      chain_r
-  ) && $stable(
-      chain_index_r
-  ))
-  else $error("slice changed before its shift");
-
   a_session_enabled :
-  assert property (in_session |-> session.enable)
+  assert property (state_r inside {LB_ST_SEED, LB_ST_SHIFT, LB_ST_CAPTURE, LB_ST_FLUSH, LB_ST_COMPARE}
+      |-> session.enable)
   else $error("running session is not enabled");
-
-  a_slice_index :
-  assert property (chain_valid_r |-> chain_index_r <= last_index)
-  else $error("slice index beyond the chain length");
 
   // Check the reports
   a_report_in_run :
@@ -1061,19 +707,10 @@ module sc_lbist_seq
   assert property (busy_r == (state_r != LB_ST_IDLE))
   else $error("busy does not match the state");
 
-  // Check the table reads and the unload bookkeeping
+  // Check the table reads
   a_ram_rerun :
-  assert property (ram_en_r |-> busy_r && $past(rerun_r))
+  assert property (o_ram_en |-> busy_r && $past(rerun_r))
   else $error("checkpoint table read outside a re-run");
-
-  a_seed_quiet :
-  assert property (seed_load_r |-> !capture_pending_r && !chain_valid_r)
-  else $error("session started with a load or capture in flight");
-
-  a_unload_balance :
-  assert property (i_misr_unload_done && state_r != LB_ST_IDLE |-> unload_pending_r != '0 ||
-      (shifted_last && chain_response_r))
-  else $error("MISR finished an unload that was not issued");
 `endif
 
 endmodule

@@ -17,6 +17,8 @@ rtl/sc_cmp.sv
 rtl/sc_misr.sv
 rtl/sc_ram_1p.sv
 rtl/sc_lbist_regs.sv
+rtl/sc_lbist_seq_abort.sv
+rtl/sc_lbist_seq_load.sv
 rtl/sc_lbist_seq.sv
 rtl/sc_lbist.sv
 rtl/sc_occ.sv

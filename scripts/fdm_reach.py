@@ -29,7 +29,7 @@ UNIT_FILES = {
     "sc_lpct_slice": ["sc_lpct_slice.sv"],
     "sc_occ": ["sc_occ.sv"],
     "sc_cwdec": ["sc_cwdec_dict.sv", "sc_cwdec.sv"],
-    "sc_lbist_seq": ["sc_lbist_seq.sv"],
+    "sc_lbist_seq": ["sc_lbist_seq_abort.sv", "sc_lbist_seq_load.sv", "sc_lbist_seq.sv"],
     "sc_lbist_regs": ["sc_lbist_regs.sv"],
 }
 

@@ -137,20 +137,20 @@ module tb_jtag_fdm (
       PART_LB_SESSION:
       tb_jtag.dut.u_lbist.u_seq.report_r.result = lbist_result_e'(lbist.seq.session.report_result);
       PART_LB_CAPTURE: begin
-        tb_jtag.dut.u_lbist.u_seq.capture_start_r = lbist.seq.capture.capture_start;
-        tb_jtag.dut.u_lbist.u_seq.chain_last_r = lbist.seq.capture.chain_last;
+        tb_jtag.dut.u_lbist.u_seq.u_load.capture_start_r = lbist.seq.capture.capture_start;
+        tb_jtag.dut.u_lbist.u_seq.u_load.chain_last_r = lbist.seq.capture.chain_last;
       end
       PART_LB_LOAD: begin
-        tb_jtag.dut.u_lbist.u_seq.chain_valid_r = lbist.seq.load.chain_valid;
-        tb_jtag.dut.u_lbist.u_seq.load_active_r = lbist.seq.load.load_active;
-        tb_jtag.dut.u_lbist.u_seq.drain_r = lbist.seq.load.drain;
+        tb_jtag.dut.u_lbist.u_seq.u_load.chain_valid_r = lbist.seq.load.chain_valid;
+        tb_jtag.dut.u_lbist.u_seq.u_load.load_active_r = lbist.seq.load.load_active;
+        tb_jtag.dut.u_lbist.u_seq.u_load.drain_r = lbist.seq.load.drain;
       end
       PART_LB_COMPARE: begin
-        tb_jtag.dut.u_lbist.u_seq.ram_en_r = lbist.seq.compare.ram_en;
-        tb_jtag.dut.u_lbist.u_seq.table_read_r = lbist.seq.compare.table_read;
-        tb_jtag.dut.u_lbist.u_seq.table_equal_valid_r = lbist.seq.compare.table_equal_valid;
-        tb_jtag.dut.u_lbist.u_seq.final_sample_r = lbist.seq.compare.final_sample;
-        tb_jtag.dut.u_lbist.u_seq.final_equal_valid_r = lbist.seq.compare.final_equal_valid;
+        tb_jtag.dut.u_lbist.u_seq.u_load.ram_en_r = lbist.seq.compare.ram_en;
+        tb_jtag.dut.u_lbist.u_seq.u_load.table_read_r = lbist.seq.compare.table_read;
+        tb_jtag.dut.u_lbist.u_seq.u_load.table_equal_valid_r = lbist.seq.compare.table_equal_valid;
+        tb_jtag.dut.u_lbist.u_seq.u_load.final_sample_r = lbist.seq.compare.final_sample;
+        tb_jtag.dut.u_lbist.u_seq.u_load.final_equal_valid_r = lbist.seq.compare.final_equal_valid;
       end
       PART_LB_CONTROL: begin
         tb_jtag.dut.u_lbist.u_regs.irq_r = lbist.regs.control.irq;

@@ -47,21 +47,21 @@ module tb_lbist_fdm (
       if (!(tb_lbist.u_dut.u_lbist.u_seq.state_r inside {sc_lbist_pkg::LB_ST_SHIFT,
           sc_lbist_pkg::LB_ST_CAPTURE, sc_lbist_pkg::LB_ST_FLUSH}))
         $fatal(1, "fdm: final compare flag forced outside a load, capture or flush");
-      if (tb_lbist.u_dut.u_lbist.u_seq.final_equal_valid_r)
+      if (tb_lbist.u_dut.u_lbist.u_seq.u_load.final_equal_valid_r)
         $fatal(1, "fdm: final compare flag already high before the force");
       tb_lbist_pkg::alarm_injected = 1'b1;
       tb_lbist.u_dut.u_fault_check.fault_injected = 1'b1;
       $display("fdm: forcing the final compare flag high for one edge at cycle %0d",
                tb_lbist_pkg::pins.cycle);
       $assertoff;
-      force tb_lbist.u_dut.u_lbist.u_seq.final_equal_valid_r = 1'b1;
+      force tb_lbist.u_dut.u_lbist.u_seq.u_load.final_equal_valid_r = 1'b1;
       @(negedge i_clk);
-      release tb_lbist.u_dut.u_lbist.u_seq.final_equal_valid_r;
+      release tb_lbist.u_dut.u_lbist.u_seq.u_load.final_equal_valid_r;
       @(negedge i_clk);
       $asserton;
 
       // Require the flag to hold itself after the release
-      if (!tb_lbist.u_dut.u_lbist.u_seq.final_equal_valid_r)
+      if (!tb_lbist.u_dut.u_lbist.u_seq.u_load.final_equal_valid_r)
         $fatal(1, "fdm: final compare flag fell again after the force");
       tb_lbist_pkg::compare_force_done = 1'b1;
     end
@@ -86,17 +86,17 @@ module tb_lbist_fdm (
           end
         end
         tb_lbist_pkg::UPSET_CAPTURE_ADD: begin
-          if (tb_lbist.u_dut.u_occ.capture_done_r && tb_lbist.u_dut.u_lbist.u_seq.capture_pending_r)
+          if (tb_lbist.u_dut.u_occ.capture_done_r && tb_lbist.u_dut.u_lbist.u_seq.u_load.capture_pending_r)
           begin
             $assertoff;
-            tb_lbist.u_dut.u_lbist.u_seq.capture_start_r = 1'b1;
+            tb_lbist.u_dut.u_lbist.u_seq.u_load.capture_start_r = 1'b1;
             upset_applied = 1'b1;
           end
         end
         tb_lbist_pkg::UPSET_CAPTURE_DROP: begin
-          if (tb_lbist.u_dut.u_lbist.u_seq.capture_start_r) begin
+          if (tb_lbist.u_dut.u_lbist.u_seq.u_load.capture_start_r) begin
             $assertoff;
-            tb_lbist.u_dut.u_lbist.u_seq.capture_start_r = 1'b0;
+            tb_lbist.u_dut.u_lbist.u_seq.u_load.capture_start_r = 1'b0;
             upset_applied = 1'b1;
           end
         end

@@ -8,6 +8,8 @@ rtl/sc_cmp.sv
 rtl/sc_misr.sv
 rtl/sc_clkgate.sv
 rtl/sc_occ.sv
+rtl/sc_lbist_seq_abort.sv
+rtl/sc_lbist_seq_load.sv
 rtl/sc_lbist_seq.sv
 dv/unit/lbist_seq/tb_lbist_seq_ref_pkg.sv
 dv/unit/lbist_seq/tb_lbist_seq.sv

@@ -75,6 +75,7 @@ layout set-up listed below. Every unit of the requirements is built.
 | `sc_misr` | rtl/sc_misr.sv | 64-bit MISR with on-chip compare |
 | `sc_occ` | rtl/sc_occ.sv | clock controller, quiesce handshake, scan-path ownership, CUT reset timers |
 | `sc_lbist`, `sc_lbist_seq`, `sc_lbist_regs` | rtl/sc_lbist.sv, rtl/sc_lbist_seq.sv, rtl/sc_lbist_regs.sv | LBIST manager, session sequencer, APB4 and TAP register file with the checkpoint table |
+| `sc_lbist_seq_abort`, `sc_lbist_seq_load` | rtl/sc_lbist_seq_abort.sv, rtl/sc_lbist_seq_load.sv | start and abort detection of the sequencer, its load, capture, checkpoint and compare side |
 | `sc_fdm`, `sc_fdm_part`, `sc_fdm_capture` | rtl/sc_fdm.sv, rtl/sc_fdm_part.sv, rtl/sc_fdm_capture.sv | fault detection unit, partition check, capture pulse count |
 | `sc_ram_1p`, `sc_clkgate` | rtl/sc_ram_1p.sv, rtl/sc_clkgate.sv, syn/sc_ram_1p_sg13g2.sv, syn/sc_clkgate_sg13g2.sv | RAM and clock-gate wrappers, simulation models and SG13G2 mappings |
 | packages | rtl/sc_pkg.sv, rtl/sc_lbist_pkg.sv, rtl/sc_fdm_pkg.sv | shared types and encodings |
