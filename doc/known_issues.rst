@@ -34,16 +34,6 @@ Failing tests and missed targets
        where some rows wait for the testbench watchdog), ``make coverage`` takes about 20
        minutes and ``make test`` includes ``make synth`` and the gate-level
        tests. Running the mutant rows in parallel is the main remedy.
-   * - ``make mutants``, row M35
-     - The mutant survives its catching test. It removes the wait of three
-       request cycles after an abort taken before the clock controller has
-       taken the LBIST request. The interface allows the request to end
-       either way, so no test written from it can tell the two apart, and
-       eqy cannot prove the row equivalent because the request falls
-       earlier. The waiver limit of two is used by M10 and M46. The row is
-       listed in dv/mutants/known_survivors.tsv, so ``make mutants`` reports
-       it without failing. The wait needs a requirement that a test can
-       check, or a review that finds it redundant.
 
 Limits and weaknesses
 ---------------------
@@ -121,9 +111,11 @@ Limits and weaknesses
        other targets and the end of a layout run, and ran past 900 s once
        before. Each proof is allowed 1,800 s, so a slower machine can still
        time it out, which fails ``make formal``.
-   * - Size of the LBIST sequencer
-     - ``sc_lbist_seq`` has about 670 lines of logic, past the split at
-       about 600 lines that the house style asks for.
+   * - Size of the top level and the LBIST sequencer
+     - ``sc_top`` has more than 700 lines of logic, nearly all of them port
+       connections of its unit instances and the scan-path owner
+       multiplexers, and ``sc_lbist_seq`` has about 610. Both are past the
+       split at about 600 lines that the house style asks for.
    * - Reset styles of the crossing units
      - ``sc_xside``, ``sc_xhs`` and ``sc_afifo`` choose between an
        asynchronous and a synchronous reset for each of their flop groups

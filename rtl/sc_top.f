@@ -20,6 +20,8 @@ rtl/sc_ram_1p.sv
 rtl/sc_lbist_table.sv
 rtl/sc_lbist_config.sv
 rtl/sc_lbist_regs.sv
+rtl/sc_lbist_seq_abort.sv
+rtl/sc_lbist_seq_load.sv
 rtl/sc_lbist_seq.sv
 rtl/sc_lbist.sv
 rtl/sc_apb_fe.sv

@@ -77,6 +77,7 @@ layout set-up listed below. Every unit of the requirements is built.
 | `sc_apb_fe` | rtl/sc_apb_fe.sv | APB4 completer front end, request registered in the setup phase, register pages |
 | `sc_lbist`, `sc_lbist_seq`, `sc_lbist_regs` | rtl/sc_lbist.sv, rtl/sc_lbist_seq.sv, rtl/sc_lbist_regs.sv | LBIST manager, session sequencer, APB and TAP register file |
 | `sc_lbist_config`, `sc_lbist_table` | rtl/sc_lbist_config.sv, rtl/sc_lbist_table.sv | configuration registers and session descriptors with parity, checkpoint table port |
+| `sc_lbist_seq_abort`, `sc_lbist_seq_load` | rtl/sc_lbist_seq_abort.sv, rtl/sc_lbist_seq_load.sv | start and abort detection of the sequencer, its load, capture, checkpoint and compare side |
 | `sc_fdm`, `sc_fdm_part`, `sc_fdm_capture` | rtl/sc_fdm.sv, rtl/sc_fdm_part.sv, rtl/sc_fdm_capture.sv | fault detection unit, partition check, capture pulse count |
 | `sc_ram_1p`, `sc_clkgate` | rtl/sc_ram_1p.sv, rtl/sc_clkgate.sv, syn/sc_ram_1p_sg13g2.sv, syn/sc_clkgate_sg13g2.sv | RAM and clock-gate wrappers, simulation models and SG13G2 mappings |
 | packages | rtl/sc_pkg.sv, rtl/sc_lbist_pkg.sv, rtl/sc_apb_pkg.sv, rtl/sc_fdm_pkg.sv | shared types and encodings |
@@ -159,7 +160,7 @@ its row. The layout and gate-level details are in *Verification*, sections
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 4 of 6,104 (0.07%), none on a defective CUT, listed in *Fault-injection campaign results* | `make fault-campaign` |
 | Line and branch coverage of rtl/sc_top.f over the unit, top-level, TAP-level and LBIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines (2,578 of 2,617), 98.1% branches (1,062 of 1,083), 13 of 13 cover points | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) and their SVA in simulation | all pass | 12 of 12 proofs, 5 of 5 cover tasks, 5 of 5 SVA testbenches | `make formal` |
-| Mutants of the committed table, two draws, killed by their catching tests | all, at most two waived | 52 of 55 killed, M10 and M46 waived as equivalent by eqy, M35 survives (known issue) | `make mutants` |
+| Mutants of the committed table, two draws, killed by their catching tests | all, at most two waived | 53 of 55 killed, M10 and M46 waived as equivalent by eqy | `make mutants` |
 | Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | equal (24 min 30 s with two jobs) | `make fdm-table-check` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) | `make model` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +2.02 ns (LBIST session register to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
