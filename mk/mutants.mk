@@ -46,19 +46,40 @@ MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_WAIVED := $(shell awk -F'\t' '!/^\#/ && NF == 2 { print $$1 }' $(wildcard $(MUTANT_WAIVERS)) /dev/null)
 MUTANT_EQY_TARGETS := $(addprefix mutants-eqy-,$(MUTANT_WAIVED))
 
-# Catching tests of the enabled rows, run first so that a kill means a failing mutant
-MUTANT_TESTS = $(sort $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" \
-	'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) on[list[i]] = 1 } \
-	!/^\#/ && $$1 != "id" && ($$2 in on) { print $$9 }' $(wildcard $(MUTANT_TABLE)) /dev/null))
+# Rows to run, all enabled ones unless MUTANT_IDS names some
+MUTANT_IDS ?=
 
-.PHONY: mutants mutants-draw mutants-draw-second mutants-eqy
+# Enabled rows as id=test words, the tests of a row joined by +
+MUTANT_ROWS := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" -v ids="$(MUTANT_IDS)" \
+	'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) on[list[i]] = 1; \
+	m = split(ids, picked, " "); for (i = 1; i <= m; i++) want[picked[i]] = 1 } \
+	!/^\#/ && $$1 != "id" && ($$2 in on) && (m == 0 || $$1 in want) { gsub(/ +/, "+", $$9); print $$1 "=" $$9 }' \
+	$(wildcard $(MUTANT_TABLE)) /dev/null)
+MUTANT_ROW_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst =, ,$(row))))
+MUTANT_ROW_TARGETS := $(addprefix mutant-,$(MUTANT_ROW_IDS))
 
-mutants: $(MUTANT_TESTS) $(MUTANT_EQY_TARGETS)
+.PHONY: mutants mutants-draw mutants-draw-second mutants-eqy $(MUTANT_ROW_TARGETS)
+
+# Every row is its own target, so make -j runs the rows side by side
+mutants: $(MUTANT_ROW_TARGETS) $(MUTANT_EQY_TARGETS)
 	@echo "== mutants: units $(MUTANT_UNITS)"
 	@test -f $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
 	@test -n "$(strip $(MUTANT_UNITS))" || { echo "mutants: no unit enabled"; exit 1; }
-	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --work $(MUTANT_DIR) \
-		--timeout $(MUTANT_TIMEOUT) --units $(MUTANT_UNITS)
+	$(PYTHON) scripts/mutants.py summary --table $(MUTANT_TABLE) --work $(MUTANT_DIR) \
+		--units $(MUTANT_UNITS) $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS))
+
+# Run one row: $(1) id, $(2) catching tests. The tests first pass on the design
+# itself in the plain build, so that a kill means a failing mutant. The row then
+# runs them on its own copy of rtl/ with its own build folder, and its make takes
+# job slots from the jobserver of this one. The row records its result and the
+# summary judges it.
+define MUTANT_ROW
+mutant-$(1): $(2)
+	$(PYTHON) scripts/mutants.py row --table $(MUTANT_TABLE) --id $(1) --work $(MUTANT_DIR) \
+		--timeout $(MUTANT_TIMEOUT)
+endef
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(call MUTANT_ROW,$(firstword $(subst =, ,$(row))),$(subst +, ,$(word 2,$(subst =, ,$(row)))))))
 
 # Draw rows for units that have none yet; existing rows are kept
 mutants-draw:

@@ -635,27 +635,38 @@ def prepare_work(work):
     shutil.copytree(ROOT / "rtl", work / "rtl", copy_function=shutil.copyfile)
 
 
-def run_row(row, args, log_dir):
-    """Run one mutant against its catching test; return (result, seconds)."""
-    # Rows with one catching test share a work folder, so only changed objects rebuild
-    work = Path(args.work) / re.sub(r"[^\w-]+", "_", row["test"])
+def row_environment():
+    """Return the environment of a row's make: the parent's job slots, none of its variables."""
+    # Keep -j and the jobserver so that the tests of a row share the parent's slots.
+    # Everything else is dropped: the parent's BUILD must not reach the copy, and
+    # without -k the row stops at its first failing test.
+    flags = []
+    for word in os.environ.get("MAKEFLAGS", "").split():
+        if word == "--":
+            break
+        if word.startswith(("-j", "--jobserver-auth=")):
+            flags.append(word)
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # Compile the testbench C++ without optimization, which saves a third of the build time
+    environment["MAKEFLAGS"] = " ".join(flags + ["--", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"])
+    return environment
+
+
+def run_row(row, args, log_path):
+    """Run one mutant against its catching test in its own copy; return (result, seconds)."""
+    work = Path(args.work) / "rows" / row["id"]
     prepare_work(work)
     error = apply_row(work, row)
     if error:
         return error, 0.0
 
-    # Run the catching test; a time-out or a build error is no kill
-    log_path = log_dir / f"{row['id']}.log"
+    # Run the catching test in the copy's own build folder; a time-out or a build error is no kill
     start = time.monotonic()
-    # Compile the testbench C++ without optimization, which saves a third of the build
-    # time; the parent make's flags are dropped so that its BUILD does not reach the copy.
-    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    environment["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
     with open(log_path, "w", encoding="utf-8") as log:
         process = subprocess.Popen(
-            ["make", "--no-print-directory", "BUILD=build", *row["test"].split()],
+            ["make", "--no-print-directory", "--output-sync=target", "BUILD=build", *row["test"].split()],
             cwd=work,
-            env=environment,
+            env=row_environment(),
             stdout=log,
             stderr=subprocess.STDOUT,
             start_new_session=True,
@@ -684,47 +695,81 @@ def run_row(row, args, log_dir):
     return outcome, seconds
 
 
-def run(args):
+def enabled_rows(args):
     rows = [row for row in read_table(Path(args.table)) if row["unit"] in args.units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no rows for the enabled units")
+    return rows
+
+
+def run_one(args):
+    """Run one row and write its result; the summary decides whether the result fails."""
+    rows = [row for row in read_table(Path(args.table)) if row["id"] == args.id]
+    if not rows:
+        sys.exit(f"mutants: no row {args.id} in {args.table}")
+    mutant = rows[0]
     log_dir = Path(args.work) / "logs"
+    result_dir = Path(args.work) / "results"
     log_dir.mkdir(parents=True, exist_ok=True)
+    result_dir.mkdir(parents=True, exist_ok=True)
+    result_path = result_dir / f"{mutant['id']}.tsv"
+    result_path.unlink(missing_ok=True)
+
+    print(
+        f"mutant {mutant['id']} {mutant['unit']} {mutant['file']}:{mutant['line']} ({mutant['operator']}) vs {mutant['test']}",
+        flush=True,
+    )
+    outcome, seconds = run_row(mutant, args, log_dir / f"{mutant['id']}.log")
+    print(f"mutant {mutant['id']}: {outcome} after {seconds:.0f} s", flush=True)
+    result_path.write_text(f"{mutant['id']}\t{outcome}\t{seconds:.0f}\n", encoding="utf-8")
+    return 0
+
+
+def summary(args):
+    """Collect the results of the rows and fail on anything but a kill, a waiver or a known survivor."""
     results = []
-    for row in rows:
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} ({row['operator']}) vs {row['test']}", flush=True)
-        outcome, seconds = run_row(row, args, log_dir)
-        print(f"mutant {row['id']}: {outcome} after {seconds:.0f} s", flush=True)
-        results.append((row, outcome, seconds))
+    for mutant in enabled_rows(args):
+        path = Path(args.work) / "results" / f"{mutant['id']}.tsv"
+        fields = path.read_text(encoding="utf-8").strip().split("\t") if path.exists() else []
+        if len(fields) == 3 and fields[0] == mutant["id"]:
+            results.append((mutant, fields[1], int(fields[2])))
+        else:
+            results.append((mutant, "no result", 0))
 
     # Summarize and fail on anything but a kill
     with open(Path(args.work) / "results.tsv", "w", encoding="utf-8") as handle:
         handle.write("id\tunit\tfile\tline\ttest\tresult\tseconds\n")
-        for row, outcome, seconds in results:
-            handle.write(f"{row['id']}\t{row['unit']}\t{row['file']}\t{row['line']}\t{row['test']}\t{outcome}\t{seconds:.0f}\n")
-    killed = [row for row, outcome, _ in results if outcome == "killed"]
-    print(f"mutants: {len(killed)} of {len(results)} killed")
+        for mutant, outcome, seconds in results:
+            handle.write(
+                f"{mutant['id']}\t{mutant['unit']}\t{mutant['file']}\t{mutant['line']}\t{mutant['test']}\t{outcome}\t{seconds}\n"
+            )
+    for mutant, outcome, seconds in results:
+        print(f"mutant {mutant['id']}: {outcome} after {seconds} s")
+    killed = [mutant for mutant, outcome, _ in results if outcome == "killed"]
+    print(f"mutants: {len(killed)} of {len(results)} killed, {sum(seconds for *_, seconds in results)} s of row runs")
     waivers = read_waivers(Path(args.table).with_name("waivers.tsv"))
     known = read_known_survivors(Path(args.table).with_name("known_survivors.tsv"))
     failures = 0
-    for row, outcome, _ in results:
+    for mutant, outcome, _ in results:
         # Fail on a killed known survivor, so that its entry is removed
-        if outcome == "killed" and row["id"] in known:
+        if outcome == "killed" and mutant["id"] in known:
             failures += 1
-            print(f"mutants: {row['id']} is killed now, remove it from known_survivors.tsv")
+            print(f"mutants: {mutant['id']} is killed now, remove it from known_survivors.tsv")
             continue
         if outcome == "killed":
             continue
-        if outcome == "survived" and row["id"] in waivers:
-            print(f"mutants: {row['id']} survived, waived: {waivers[row['id']]}")
+        if outcome == "survived" and mutant["id"] in waivers:
+            print(f"mutants: {mutant['id']} survived, waived: {waivers[mutant['id']]}")
             continue
-        if outcome == "survived" and row["id"] in known:
-            print(f"mutants: {row['id']} survived, a known issue: {known[row['id']]}")
+        if outcome == "survived" and mutant["id"] in known:
+            print(f"mutants: {mutant['id']} survived, a known issue: {known[mutant['id']]}")
             continue
         failures += 1
-        print(f"mutants: {row['id']} {outcome}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}' ({row['test']})")
+        print(
+            f"mutants: {mutant['id']} {outcome}: {mutant['file']}:{mutant['line']} '{mutant['old']}' -> '{mutant['new']}' ({mutant['test']})"
+        )
     return 1 if failures else 0
 
 
@@ -788,12 +833,16 @@ def main():
     draw_parser.add_argument("--since", help="commit of the earlier draw, for --since-files")
     draw_parser.add_argument("--since-files", nargs="+", help="files drawn only on lines added after --since")
     draw_parser.add_argument("--lines-per-row", type=int, help="one row per this many drawn lines, instead of --count")
-    run_parser = commands.add_parser("run")
-    run_parser.add_argument("--table", required=True)
-    run_parser.add_argument("--work", required=True)
-    run_parser.add_argument("--timeout", type=int, default=900)
-    run_parser.add_argument("--units", nargs="+", required=True)
-    run_parser.add_argument("--ids", nargs="+", help="run only these rows")
+    row_parser = commands.add_parser("row")
+    row_parser.add_argument("--table", required=True)
+    row_parser.add_argument("--work", required=True)
+    row_parser.add_argument("--id", required=True)
+    row_parser.add_argument("--timeout", type=int, default=900)
+    summary_parser = commands.add_parser("summary")
+    summary_parser.add_argument("--table", required=True)
+    summary_parser.add_argument("--work", required=True)
+    summary_parser.add_argument("--units", nargs="+", required=True)
+    summary_parser.add_argument("--ids", nargs="+", help="summarize only these rows")
     apply_parser = commands.add_parser("apply")
     apply_parser.add_argument("--table", required=True)
     apply_parser.add_argument("--id", required=True)
@@ -804,7 +853,9 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    if args.command == "row":
+        return run_one(args)
+    return summary(args)
 
 
 if __name__ == "__main__":
