@@ -9,13 +9,8 @@ CODECOV_WAIVERS := dv/coverage_waivers.txt
 CODECOV_POINTS := dv/common/tb_cover_points.sv
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Testbenches built before the tests that share them, relative to the build folder
-CODECOV_BUILDS += top/short/sim top/long/sim jtag/sim/tb_jtag
-# Tests that build their own testbench, run beside those builds
+# Tests that build their own testbench
 CODECOV_UNIT_TESTS += $(UNIT_TARGETS)
-# Tests run on the shared builds. jtag-openocd is left out because its
-# harness is a C++ server built without the simulation flags.
-CODECOV_TESTS += $(TOP_TARGETS) $(addprefix jtag-,$(JTAG_TESTS))
 
 # The test targets of the other fragments, built into the coverage folder
 CODECOV_MAKE = $(MAKE) --no-print-directory BUILD=$(CODECOV_DIR) \
@@ -23,16 +18,41 @@ CODECOV_MAKE = $(MAKE) --no-print-directory BUILD=$(CODECOV_DIR) \
 
 .PHONY: coverage codecov-build
 
+# Shared testbench: $(1) name, $(2) build relative to the build folder, $(3) its
+# tests. Each test waits only for its own build, not for the others.
+define CODECOV_SHARED
+CODECOV_BUILDS += $(2)
+CODECOV_TESTS += $(3)
+
+.PHONY: codecov-build-$(1)
+
+codecov-build: codecov-build-$(1)
+
+codecov-build-$(1):
+	@start=$$$$(date +%s); \
+	mkdir -p $(CODECOV_LOG_DIR); \
+	echo "coverage: building $(2)"; \
+	$(CODECOV_MAKE) $(CODECOV_DIR)/$(2) > $(CODECOV_LOG_DIR)/build-$(1).log 2>&1 || \
+		{ tail -40 $(CODECOV_LOG_DIR)/build-$(1).log; echo "coverage: build of $(2) FAILED"; exit 1; }; \
+	echo "coverage: $(2) built in $$$$(( $$$$(date +%s) - start )) s"
+
+$(addprefix codecov-run-,$(3)): codecov-build-$(1)
+endef
+
+# Tests run on the shared builds. jtag-openocd is left out because its
+# harness is a C++ server built without the simulation flags.
+$(eval $(call CODECOV_SHARED,top-short,top/short/sim,$(addprefix top-short-,$(TOP_SHORT_TESTS))))
+$(eval $(call CODECOV_SHARED,top-long,top/long/sim,$(addprefix top-long-,$(TOP_LONG_TESTS))))
+$(eval $(call CODECOV_SHARED,jtag,jtag/sim/tb_jtag,$(addprefix jtag-,$(JTAG_TESTS))))
+
 # The lists are read in the recipe, so fragments included later can add to them
 coverage:
 	@start=$$(date +%s); \
 	elapsed() { echo "$$(( $$(date +%s) - start )) s"; }; \
 	rm -rf $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR) $(CODECOV_DIR)/merged.dat; \
 	mkdir -p $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR); \
-	echo "== coverage: $(words $(CODECOV_BUILDS)) shared builds and $(words $(CODECOV_UNIT_TESTS)) unit tests"; \
-	$(MAKE) --no-print-directory codecov-build $(addprefix codecov-run-,$(CODECOV_UNIT_TESTS)); \
-	echo "== coverage: $(words $(CODECOV_TESTS)) tests on the shared builds, $$(elapsed) so far"; \
-	$(MAKE) --no-print-directory $(addprefix codecov-run-,$(CODECOV_TESTS)); \
+	echo "== coverage: $(words $(CODECOV_UNIT_TESTS)) unit tests, $(words $(CODECOV_BUILDS)) shared builds and $(words $(CODECOV_TESTS)) tests on them"; \
+	$(MAKE) --no-print-directory $(addprefix codecov-run-,$(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)); \
 	echo "== coverage: merge $(words $(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)) data files, $$(elapsed) so far"; \
 	$(VERILATOR_COVERAGE) --write $(CODECOV_DIR)/merged.dat \
 		$(addprefix $(CODECOV_DATA_DIR)/,$(addsuffix .dat,$(CODECOV_UNIT_TESTS) $(CODECOV_TESTS))); \
@@ -45,14 +65,6 @@ coverage:
 	if [ $$status -eq 0 ]; then echo "coverage: passed in $$(elapsed)"; \
 	else echo "coverage: FAILED after $$(elapsed)"; fi; \
 	exit $$status
-
-codecov-build:
-	@start=$$(date +%s); \
-	mkdir -p $(CODECOV_LOG_DIR); \
-	echo "coverage: building $(CODECOV_BUILDS)"; \
-	$(CODECOV_MAKE) $(addprefix $(CODECOV_DIR)/,$(CODECOV_BUILDS)) > $(CODECOV_LOG_DIR)/build.log 2>&1 || \
-		{ tail -40 $(CODECOV_LOG_DIR)/build.log; echo "coverage: shared builds FAILED"; exit 1; }; \
-	echo "coverage: shared builds done in $$(( $$(date +%s) - start )) s"
 
 # Run one test with its own data file, log kept in the coverage folder
 codecov-run-%:

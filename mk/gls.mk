@@ -28,8 +28,9 @@ GLS_SYNTH_TARGETS := $(addprefix gls-synth-,$(GLS_TESTS))
 GLS_LAYOUT_TARGETS := $(addprefix gls-,$(GLS_TESTS))
 GLS_FINAL_TARGETS := $(addprefix gls-final-,$(GLS_TESTS))
 
-# The make synth netlist in CI, about four minutes with its synthesis
-TEST_TARGETS += gls-synth
+# The make synth netlist in CI, about four minutes with its synthesis, one
+# target per test so that make -j runs them side by side
+TEST_TARGETS += $(GLS_SYNTH_TARGETS)
 
 .PHONY: gls gls-synth gls-final $(GLS_SYNTH_TARGETS) $(GLS_LAYOUT_TARGETS) $(GLS_FINAL_TARGETS)
 

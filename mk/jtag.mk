@@ -16,7 +16,8 @@ JTAG_OPENOCD_TIMEOUT ?= 60
 JTAG_TEST_TIMEOUT ?= 120
 JTAG_RUN_FLAGS ?= $(SIM_RUN_FLAGS)
 
-TEST_TARGETS += jtag jtag-openocd
+# Each test is its own target of make test, so that make -j runs them side by side
+TEST_TARGETS += $(addprefix jtag-,$(JTAG_TESTS)) jtag-openocd
 
 .PHONY: jtag jtag-build jtag-openocd $(addprefix jtag-,$(JTAG_TESTS))
 

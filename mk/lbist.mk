@@ -19,10 +19,10 @@ LBIST_TESTS := session_pass four_sessions first_unload_flush status_irq signatur
 
 LBIST_TARGETS := $(addprefix lbist-,$(LBIST_TESTS))
 TEST_TARGETS += $(LBIST_TARGETS)
-CODECOV_BUILDS += lbist/sim
-CODECOV_TESTS += $(LBIST_TARGETS)
 
 .PHONY: lbist lbist-build $(LBIST_TARGETS)
+
+$(eval $(call CODECOV_SHARED,lbist,lbist/sim,$(LBIST_TARGETS)))
 
 lbist-build: $(LBIST_DIR)/sim
 
