@@ -334,7 +334,8 @@ The testbench in dv/tb_jtag drives ``sc_top`` through its TAP pins and checks
 it against the model's TAP controller in every TCK cycle, with a
 boundary-scan register model. dv/tb_jtag/openocd wraps the Verilator model in
 a remote_bitbang server that OpenOCD scans. Each test is a make target
-``jtag-<name>``, and ``make jtag`` runs them all. The ``jtag-fdm_*`` tests are
+``jtag-<name>`` of ``make test``, and ``make jtag`` runs them all one after
+another and lists the failures. The ``jtag-fdm_*`` tests are
 described under `Fault detection flow`_.
 
 .. list-table::
@@ -637,9 +638,9 @@ Code coverage
 rtl/sc_top.f and the cover points of the corner cases. It builds every unit
 testbench, both builds of the top-level testbench, the TAP-level testbench and
 the LBIST testbench again with Verilator ``--coverage-line --coverage-user``
-into ``<build>/codecov``, so the ordinary builds are left as they are. The
-shared builds and the unit tests run first, then every top-level, TAP-level
-and LBIST test runs on the shared builds with its own data file.
+into ``<build>/codecov``, so the ordinary builds are left as they are. Each
+top-level, TAP-level and LBIST test starts as soon as its own shared build is
+done, beside the unit tests, and writes its own data file.
 ``verilator_coverage`` merges the data files, and scripts/coverage_report.py
 writes the table per RTL file, the cover points and the exclusions to
 ``<build>/codecov/report.txt``. Every missed line and arm is listed in
@@ -1083,6 +1084,25 @@ copy of rtl/ and runs against the row's catching test. A row is killed when
 that test fails, and the cycle watchdog of a testbench counts as a failure. A
 build error or a run longer than MUTANT_TIMEOUT (900 s, build included) is no
 kill. ``make mutants`` fails on every row that is neither killed nor waived.
+
+Every row is a make target of its own, ``mutant-<id>``, which make defines from
+the table when it reads the makefiles. The target first runs the row's
+catching test on the unchanged design in the ordinary build folder, so that a
+kill means a failing mutant. It then copies rtl/ to
+``<build>/mutants/rows/<id>``, applies the row to that copy and runs the
+catching test there with the copy's own build folder. Rows therefore share no
+build with each other or with the plain tests. A catching test that is a
+group of tests (``mutants-top-short``, ``mutants-lbist``) builds its testbench
+once per row, takes job slots from the calling make and stops at its first
+failing test. The row writes its result to ``<build>/mutants/results/<id>.tsv``
+and the output of its test to ``<build>/mutants/logs/<id>.log``.
+
+``make mutants`` depends on every row and on the eqy proofs of the waived
+rows, so ``make -j8 mutants`` runs them side by side. It then collects the
+results into ``<build>/mutants/results.tsv`` and fails on a row that is
+neither killed, waived nor listed as a known survivor, on a known survivor
+that is killed, and on a row that left no result. ``MUTANT_IDS`` limits the
+run to the rows it names, for example ``make mutants MUTANT_IDS="M12 M41"``.
 
 The lines were drawn with ``shuf`` in two draws, each from a seed file of
 SHA-256 digests, and half of the rows of each draw are control logic. The
@@ -1558,7 +1578,8 @@ netlist, the ``1_2_yosys.v`` netlist of the layout flow and the routed
 gls-final`` with ``GLS_PNR_RESULTS`` set to the layout run's results folder).
 The run times below were measured on the eight-core machine while other jobs
 shared it. ``make gls-synth`` takes about four minutes from a clean build
-folder, synthesis and timing included, so it is part of ``make test``.
+folder, synthesis and timing included, so its tests are part of ``make
+test``, each as its own target ``gls-synth-<test>``.
 Compiling the routed netlist, which contains 321,404 filler cells, takes
 about ten seconds.
 

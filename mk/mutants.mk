@@ -6,6 +6,10 @@ MUTANT_COUNT := 30
 MUTANT_DIR := $(BUILD)/mutants
 # Wall-clock limit of one mutant run in seconds, build included
 MUTANT_TIMEOUT := 900
+# Catching tests whose simulation takes longer than their build. Their rows keep
+# the optimized C++ of the plain build, because a row that hangs runs to the
+# testbench watchdog about six times slower without optimization.
+MUTANT_OPTIMIZED_TESTS := unit-lbist_seq
 # Catching test of units without a testbench of their own
 MUTANT_TOP_TEST := mutants-top-short
 MUTANT_LBIST_TEST := mutants-lbist
@@ -76,7 +80,7 @@ mutants: $(MUTANT_ROW_TARGETS) $(MUTANT_EQY_TARGETS)
 define MUTANT_ROW
 mutant-$(1): $(2)
 	$(PYTHON) scripts/mutants.py row --table $(MUTANT_TABLE) --id $(1) --work $(MUTANT_DIR) \
-		--timeout $(MUTANT_TIMEOUT)
+		--timeout $(MUTANT_TIMEOUT) $(if $(filter $(MUTANT_OPTIMIZED_TESTS),$(2)),--optimize)
 endef
 
 $(foreach row,$(MUTANT_ROWS),$(eval $(call MUTANT_ROW,$(firstword $(subst =, ,$(row))),$(subst +, ,$(word 2,$(subst =, ,$(row)))))))

@@ -635,7 +635,7 @@ def prepare_work(work):
     shutil.copytree(ROOT / "rtl", work / "rtl", copy_function=shutil.copyfile)
 
 
-def row_environment():
+def row_environment(optimize):
     """Return the environment of a row's make: the parent's job slots, none of its variables."""
     # Keep -j and the jobserver so that the tests of a row share the parent's slots.
     # Everything else is dropped: the parent's BUILD must not reach the copy, and
@@ -647,8 +647,11 @@ def row_environment():
         if word.startswith(("-j", "--jobserver-auth=")):
             flags.append(word)
     environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    # Compile the testbench C++ without optimization, which saves a third of the build time
-    environment["MAKEFLAGS"] = " ".join(flags + ["--", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"])
+    # Compile the testbench C++ without optimization, which saves a third of the build
+    # time, unless the test's simulation outweighs its build
+    if not optimize:
+        flags += ["--", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+    environment["MAKEFLAGS"] = " ".join(flags)
     return environment
 
 
@@ -666,7 +669,7 @@ def run_row(row, args, log_path):
         process = subprocess.Popen(
             ["make", "--no-print-directory", "--output-sync=target", "BUILD=build", *row["test"].split()],
             cwd=work,
-            env=row_environment(),
+            env=row_environment(args.optimize),
             stdout=log,
             stderr=subprocess.STDOUT,
             start_new_session=True,
@@ -838,6 +841,7 @@ def main():
     row_parser.add_argument("--work", required=True)
     row_parser.add_argument("--id", required=True)
     row_parser.add_argument("--timeout", type=int, default=900)
+    row_parser.add_argument("--optimize", action="store_true", help="keep the optimized C++ of the plain build")
     summary_parser = commands.add_parser("summary")
     summary_parser.add_argument("--table", required=True)
     summary_parser.add_argument("--work", required=True)

@@ -120,7 +120,7 @@ make -j8 lint elab test coverage formal mutants
 | `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the gate-level tests of the `make synth` netlist, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test, a short sample of its kyupy coverage flow, an LBIST session through `sc_top` on its netlist and a 200-flip sample of the fault-injection campaign |
 | `make coverage` | the unit, top-level, TAP-level and LBIST testbenches rebuilt with Verilator line and branch coverage and merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases. It fails below 90% or on an unhit cover point |
 | `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller and the nibble source, and the same properties as SVA in Verilator |
-| `make mutants` | the committed mutant table, each mutant on a copy of rtl/ against its catching test, and the eqy proofs of the waived rows |
+| `make mutants` | the committed mutant table, each row a target `mutant-<id>` that runs its catching test on its own copy of rtl/ in its own build folder, side by side under `make -j`, and the eqy proofs of the waived rows |
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
 | `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME and an LBIST session, against the reference model |
