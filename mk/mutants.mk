@@ -62,10 +62,16 @@ MUTANT_ROWS := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" -v ids="$(MUTANT_ID
 MUTANT_ROW_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst =, ,$(row))))
 MUTANT_ROW_TARGETS := $(addprefix mutant-,$(MUTANT_ROW_IDS))
 
+# Rows of the slowest catching tests, started first so that they do not form
+# the tail of the run
+MUTANT_SLOW_TESTS := unit-lbist_seq $(MUTANT_LBIST_TEST) $(MUTANT_TOP_TEST)
+MUTANT_SLOW_TARGETS := $(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_SLOW_TESTS), \
+	$(subst +, ,$(word 2,$(subst =, ,$(row))))),mutant-$(firstword $(subst =, ,$(row)))))
+
 .PHONY: mutants mutants-draw mutants-draw-second mutants-eqy $(MUTANT_ROW_TARGETS)
 
 # Every row is its own target, so make -j runs the rows side by side
-mutants: $(MUTANT_ROW_TARGETS) $(MUTANT_EQY_TARGETS)
+mutants: $(MUTANT_EQY_TARGETS) $(MUTANT_SLOW_TARGETS) $(filter-out $(MUTANT_SLOW_TARGETS),$(MUTANT_ROW_TARGETS))
 	@echo "== mutants: units $(MUTANT_UNITS)"
 	@test -f $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
 	@test -n "$(strip $(MUTANT_UNITS))" || { echo "mutants: no unit enabled"; exit 1; }
