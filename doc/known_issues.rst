@@ -30,10 +30,13 @@ Failing tests and missed targets
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The ``.ci/run`` of this release passed in 74 min
        21 s, and the CI run of the version before took 52 min. ``make
-       mutants`` runs its 55 rows one at a time (49 minutes in that run,
-       where some rows wait for the testbench watchdog), ``make coverage`` takes about 20
-       minutes and ``make test`` includes ``make synth`` and the gate-level
-       tests. Running the mutant rows in parallel is the main remedy.
+       mutants`` ran its 55 rows one at a time in that run (49 minutes,
+       where some rows wait for the testbench watchdog), ``make coverage``
+       takes about 20 minutes and ``make test`` includes ``make synth`` and
+       the gate-level tests. The mutant rows now run side by side under
+       ``make -j`` (27 min 50 s for ``make -j4 mutants`` from an empty build
+       folder on the shared machine), and ``.ci/run`` has not been timed
+       again since.
    * - ``make mutants``, row M35
      - The mutant survives its catching test. It removes the wait of three
        request cycles after an abort taken before the clock controller has

@@ -1104,6 +1104,41 @@ neither killed, waived nor listed as a known survivor, on a known survivor
 that is killed, and on a row that left no result. ``MUTANT_IDS`` limits the
 run to the rows it names, for example ``make mutants MUTANT_IDS="M12 M41"``.
 
+Rows compile the testbench C++ without optimization, which shortens the
+build. The rows of the tests in MUTANT_OPTIMIZED_TESTS (``unit-lbist_seq``)
+keep the optimized build, because their simulation takes longer than the
+build and a row that hangs runs to the testbench watchdog of 2,000,000
+cycles. The eqy proofs and the rows of the slowest catching tests
+(``unit-lbist_seq``, ``mutants-lbist``, ``mutants-top-short``) are started
+first, so that they do not form the tail of the run.
+
+``make -j4 mutants`` from an empty build folder took 27 min 50 s on the
+eight-core machine, which other jobs kept at a load average of 14 to 29. That
+time includes the plain runs of the catching tests and the two eqy proofs. The
+rows gave the results in the table below, and their own run times add up to
+57 minutes (3,400 s). In the ``.ci/run`` of release 1.0 the same 55 rows ran
+one at a time and took 49 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Catching test
+     - Rows
+     - Run time of one row
+   * - ``unit-lbist_seq``
+     - 9
+     - 156 s to 224 s, build included (M52, M53 and M55 end at the
+       watchdog)
+   * - ``mutants-lbist``
+     - 1
+     - 93 s
+   * - ``unit-lpct``, ``unit-lbist_regs``, ``unit-tap``, ``unit-cwdec``
+     - 26
+     - 33 s to 66 s
+   * - the other unit tests
+     - 19
+     - 16 s to 37 s
+
 The lines were drawn with ``shuf`` in two draws, each from a seed file of
 SHA-256 digests, and half of the rows of each draw are control logic. The
 first draw (M01 to M33) covers the units that existed before the LBIST
