@@ -1102,7 +1102,8 @@ rows, so ``make -j8 mutants`` runs them side by side. It then collects the
 results into ``<build>/mutants/results.tsv`` and fails on a row that is
 neither killed, waived nor listed as a known survivor, on a known survivor
 that is killed, and on a row that left no result. ``MUTANT_IDS`` limits the
-run to the rows it names, for example ``make mutants MUTANT_IDS="M12 M41"``.
+run to the rows it names and to their eqy proofs, for example ``make mutants
+MUTANT_IDS="M12 M41"``.
 
 Rows compile the testbench C++ without optimization, which shortens the
 build. The rows of the tests in MUTANT_OPTIMIZED_TESTS (``unit-lbist_seq``)

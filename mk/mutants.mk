@@ -71,7 +71,7 @@ MUTANT_SLOW_TARGETS := $(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_SLOW_
 .PHONY: mutants mutants-draw mutants-draw-second mutants-eqy $(MUTANT_ROW_TARGETS)
 
 # Every row is its own target, so make -j runs the rows side by side
-mutants: $(MUTANT_EQY_TARGETS) $(MUTANT_SLOW_TARGETS) $(filter-out $(MUTANT_SLOW_TARGETS),$(MUTANT_ROW_TARGETS))
+mutants: $(filter $(addprefix mutants-eqy-,$(MUTANT_ROW_IDS)),$(MUTANT_EQY_TARGETS)) $(MUTANT_SLOW_TARGETS) $(filter-out $(MUTANT_SLOW_TARGETS),$(MUTANT_ROW_TARGETS))
 	@echo "== mutants: units $(MUTANT_UNITS)"
 	@test -f $(MUTANT_TABLE) || { echo "mutants: $(MUTANT_TABLE) missing"; exit 1; }
 	@test -n "$(strip $(MUTANT_UNITS))" || { echo "mutants: no unit enabled"; exit 1; }
