@@ -1113,12 +1113,13 @@ cycles. The eqy proofs and the rows of the slowest catching tests
 (``unit-lbist_seq``, ``mutants-lbist``, ``mutants-top-short``) are started
 first, so that they do not form the tail of the run.
 
-``make -j4 mutants`` from an empty build folder took 27 min 50 s on the
+``make -j4 mutants`` from an empty build folder passed in 27 min 50 s on the
 eight-core machine, which other jobs kept at a load average of 14 to 29. That
-time includes the plain runs of the catching tests and the two eqy proofs. The
-rows gave the results in the table below, and their own run times add up to
-57 minutes (3,400 s). In the ``.ci/run`` of release 1.0 the same 55 rows ran
-one at a time and took 49 minutes.
+time includes the plain runs of the catching tests and the two eqy proofs. It
+killed 52 of the 55 rows, proved M10 and M46 equivalent and reported M35 as
+the listed survivor. The run times of the rows add up to 57 minutes (3,400 s)
+and are given per catching test below. In the ``.ci/run`` of release 1.0 the
+same 55 rows ran one at a time and took 49 minutes.
 
 .. list-table::
    :header-rows: 1
