@@ -73,3 +73,23 @@ model-lbist: $(MODEL_BUILD)/test_lbist_model
 	grep -q "TEST PASSED" $(MODEL_BUILD)/test_lbist_model.log || self=1; \
 	$(PYTHON) scripts/check_lbist_model.py $(MODEL_BUILD)/test_lbist_model || reference=1; \
 	test $$self -eq 0 -a $$reference -eq 0
+
+# IEEE 1687 network model and PDL retargeter: hand-worked paths, refusals and every PDL case
+IJTAG_MODEL_SRCS := $(MODEL_DIR)/sc_ijtag_model.c $(MODEL_DIR)/sc_ijtag_retarget.c
+IJTAG_MODEL_DEPS := $(IJTAG_MODEL_SRCS) $(MODEL_DIR)/sc_ijtag_model.h $(MODEL_DIR)/sc_ijtag_net.h
+IJTAG_CASES := dv/tests/cases
+IJTAG_SVDPI := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+
+TEST_TARGETS += model-ijtag
+
+.PHONY: model-ijtag
+
+$(MODEL_BUILD)/test_ijtag_model: $(MODEL_DIR)/test_ijtag_model.c $(IJTAG_MODEL_DEPS) \
+		$(MODEL_DIR)/sc_tap_model.c $(MODEL_DIR)/sc_tap_model.h
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(IJTAG_SVDPI) $(IJTAG_MODEL_SRCS) $(MODEL_DIR)/sc_tap_model.c $< -o $@
+
+model-ijtag: $(MODEL_BUILD)/test_ijtag_model
+	@echo "== IEEE 1687 model and retargeter self-test"
+	$(MODEL_BUILD)/test_ijtag_model $(IJTAG_CASES) | tee $(MODEL_BUILD)/test_ijtag_model.log
+	@grep -q "TEST PASSED" $(MODEL_BUILD)/test_ijtag_model.log

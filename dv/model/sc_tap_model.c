@@ -1,6 +1,8 @@
 /* TAP controller reference model */
 #include "sc_tap_model.h"
 
+#include "sc_ijtag_model.h"
+
 #include <stdint.h>
 #include <string.h>
 
@@ -12,6 +14,7 @@
 #define IR_CONFIG 0x11
 #define IR_LBIST 0x12
 #define IR_STATUS 0x13
+#define IR_IJTAG SC_IJTAG_IR
 #define IR_CAPTURE_VALUE 0x01
 #define IR_MASK 0xff
 
@@ -70,6 +73,8 @@ int sc_tap_model_dr_select(void) {
       return SC_TAP_DR_LBIST;
     case IR_STATUS:
       return SC_TAP_DR_STATUS;
+    case IR_IJTAG:
+      return SC_TAP_DR_IJTAG;
     default:
       return SC_TAP_DR_BYPASS;
   }
@@ -89,6 +94,10 @@ int sc_tap_model_dr_length(void) {
       return 40;
     case SC_TAP_DR_STATUS:
       return 192;
+    case SC_TAP_DR_IJTAG: {
+      struct sc_ijtag_cell cells[SC_IJTAG_PATH_MAX];
+      return sc_ijtag_net_path(sc_ijtag_tap_net(), cells, SC_IJTAG_PATH_MAX);
+    }
     default:
       return 1;
   }
@@ -123,6 +132,9 @@ static void capture_dr(void) {
     case SC_TAP_DR_BYPASS:
       tap.dr_known[0] = 1u;
       break;
+    case SC_TAP_DR_IJTAG:
+      sc_ijtag_net_capture(sc_ijtag_tap_net());
+      break;
     default:
       /* Private registers take the value the testbench predicted, if any */
       if (tap.capture_pending) {
@@ -143,6 +155,10 @@ static void shift_dr(int tdi) {
   if (length < 0) {
     return;
   }
+  if (sc_tap_model_dr_select() == SC_TAP_DR_IJTAG) {
+    sc_ijtag_net_shift(sc_ijtag_tap_net(), tdi);
+    return;
+  }
   for (i = 0; i < length - 1; i++) {
     put_bit(tap.dr, i, get_bit(tap.dr, i + 1));
     put_bit(tap.dr_known, i, get_bit(tap.dr_known, i + 1));
@@ -159,6 +175,7 @@ void sc_tap_model_init(int idcode) {
 
 void sc_tap_model_trst(void) {
   tap.state = SC_TAP_TEST_LOGIC_RESET;
+  sc_ijtag_net_reset(sc_ijtag_tap_net());
   tap.ir = IR_IDCODE;
   tap.ir_shift = 0;
   tap.tdo_en = 0;
@@ -179,6 +196,9 @@ void sc_tap_model_set_capture(const svBitVecVal *value, const svBitVecVal *care)
 void sc_tap_model_rise(int tms, int tdi) {
   tdi = tdi ? 1 : 0;
   switch (tap.state) {
+    case SC_TAP_TEST_LOGIC_RESET:
+      sc_ijtag_net_reset(sc_ijtag_tap_net());
+      break;
     case SC_TAP_CAPTURE_IR:
       tap.ir_shift = IR_CAPTURE_VALUE;
       break;
@@ -190,6 +210,11 @@ void sc_tap_model_rise(int tms, int tdi) {
       break;
     case SC_TAP_SHIFT_DR:
       shift_dr(tdi);
+      break;
+    case SC_TAP_UPDATE_DR:
+      if (sc_tap_model_dr_select() == SC_TAP_DR_IJTAG) {
+        sc_ijtag_net_update(sc_ijtag_tap_net());
+      }
       break;
     default:
       break;
@@ -216,6 +241,9 @@ void sc_tap_model_fall(int bsr_tdo) {
     if (sc_tap_model_dr_select() == SC_TAP_DR_BSR) {
       tap.tdo_known = 1;
       tap.tdo = bsr_tdo ? 1 : 0;
+    } else if (sc_tap_model_dr_select() == SC_TAP_DR_IJTAG) {
+      tap.tdo_known = 1;
+      tap.tdo = sc_ijtag_net_tdo(sc_ijtag_tap_net());
     } else {
       tap.tdo_known = get_bit(tap.dr_known, 0);
       tap.tdo = get_bit(tap.dr, 0);
@@ -253,3 +281,38 @@ int sc_tap_model_expect(void) {
 int sc_tap_model_state(void) { return tap.state; }
 
 int sc_tap_model_ir(void) { return (int)tap.ir; }
+
+/* Network port pins: select per port, then capture, shift, update and reset */
+int sc_tap_model_ijtag_expect(void) {
+  int word = 0;
+  int ijtag = tap.ir == IR_IJTAG;
+  for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
+    if (ijtag && sc_ijtag_net_port_selected(sc_ijtag_tap_net(), port)) {
+      word |= 1 << port;
+    }
+  }
+  if (ijtag && tap.state == SC_TAP_CAPTURE_DR) {
+    word |= SC_TAP_EXP_IJTAG_CAPTURE;
+  }
+  if (ijtag && tap.state == SC_TAP_SHIFT_DR) {
+    word |= SC_TAP_EXP_IJTAG_SHIFT;
+  }
+  if (ijtag && tap.state == SC_TAP_UPDATE_DR) {
+    word |= SC_TAP_EXP_IJTAG_UPDATE;
+  }
+  if (tap.state == SC_TAP_TEST_LOGIC_RESET) {
+    word |= SC_TAP_EXP_IJTAG_RESET;
+  }
+  return word;
+}
+
+/* Scan data into each instrument for the TDI now on the pin */
+int sc_tap_model_ijtag_si(int tdi) {
+  int word = 0;
+  for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
+    if (sc_ijtag_net_scan_input_port(sc_ijtag_tap_net(), port, tdi)) {
+      word |= 1 << port;
+    }
+  }
+  return word;
+}

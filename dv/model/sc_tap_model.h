@@ -40,7 +40,8 @@ enum sc_tap_dr {
   SC_TAP_DR_CWDATA = 3,
   SC_TAP_DR_CONFIG = 4,
   SC_TAP_DR_LBIST = 5,
-  SC_TAP_DR_STATUS = 6
+  SC_TAP_DR_STATUS = 6,
+  SC_TAP_DR_IJTAG = 7
 };
 
 /* Bits of the word returned by sc_tap_model_expect */
@@ -51,6 +52,12 @@ enum sc_tap_dr {
 #define SC_TAP_EXP_BSR_SHIFT 0x10
 #define SC_TAP_EXP_BSR_UPDATE 0x20
 #define SC_TAP_EXP_BSR_EXTEST 0x40
+
+/* Bits of the word returned by sc_tap_model_ijtag_expect, above one select bit per port */
+#define SC_TAP_EXP_IJTAG_CAPTURE 0x100
+#define SC_TAP_EXP_IJTAG_SHIFT 0x200
+#define SC_TAP_EXP_IJTAG_UPDATE 0x400
+#define SC_TAP_EXP_IJTAG_RESET 0x800
 
 void sc_tap_model_init(int idcode);
 void sc_tap_model_trst(void);
@@ -63,6 +70,8 @@ int sc_tap_model_dr_select(void);
 int sc_tap_model_dr_length(void);
 void sc_tap_model_set_capture(const svBitVecVal *value, const svBitVecVal *care);
 int sc_tap_model_next_state(int state, int tms);
+int sc_tap_model_ijtag_expect(void);
+int sc_tap_model_ijtag_si(int tdi);
 
 #ifdef __cplusplus
 }

@@ -1,0 +1,263 @@
+/* IEEE 1687 network reference model */
+#include "sc_ijtag_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+static struct sc_ijtag_instrument instruments[SC_IJTAG_PORT_COUNT];
+static int instruments_ready;
+static struct sc_ijtag_net tap_net;
+
+/* Host SIB of each port */
+static int port_host(int port) {
+  for (int i = 0; i < SC_IJTAG_SIB_COUNT; i++) {
+    if (sc_ijtag_port[i] == port) {
+      return i;
+    }
+  }
+  return -1;
+}
+
+int sc_ijtag_instruments_load(const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[256];
+  int seen[SC_IJTAG_PORT_COUNT] = {0};
+  int line_number = 0;
+  if (!file) {
+    printf("ijtag model: cannot open %s\n", path);
+    return -1;
+  }
+  instruments_ready = 0;
+  while (fgets(line, sizeof(line), file)) {
+    char name[SC_IJTAG_NAME_MAX];
+    char sib[SC_IJTAG_NAME_MAX];
+    char reg[SC_IJTAG_NAME_MAX];
+    int length;
+    int host;
+    int port;
+    line_number++;
+    char *hash = strchr(line, '#');
+    if (hash) {
+      *hash = '\0';
+    }
+    if (strspn(line, " \t\r\n") == strlen(line)) {
+      continue;
+    }
+    if (sscanf(line, "%31s %31s %31s %d", name, sib, reg, &length) != 4) {
+      printf("ijtag model: %s:%d: expected <instance> <SIB> <register> <length>\n", path,
+             line_number);
+      fclose(file);
+      return -1;
+    }
+    host = sc_ijtag_find_sib(sib);
+    port = host < 0 ? -1 : sc_ijtag_port[host];
+    if (port < 0 || seen[port] || length < 1 || length > SC_IJTAG_TDR_MAX) {
+      printf("ijtag model: %s:%d: bad instrument %s on %s, length %d\n", path, line_number, name,
+             sib, length);
+      fclose(file);
+      return -1;
+    }
+    seen[port] = 1;
+    snprintf(instruments[port].name, SC_IJTAG_NAME_MAX, "%s", name);
+    snprintf(instruments[port].reg, SC_IJTAG_NAME_MAX, "%s", reg);
+    instruments[port].length = length;
+  }
+  fclose(file);
+  for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
+    if (!seen[port]) {
+      printf("ijtag model: %s: no instrument on port %d\n", path, port);
+      return -1;
+    }
+  }
+  instruments_ready = 1;
+  return 0;
+}
+
+int sc_ijtag_instruments_loaded(void) { return instruments_ready; }
+
+const struct sc_ijtag_instrument *sc_ijtag_instrument(int port) { return &instruments[port]; }
+
+int sc_ijtag_find_instrument(const char *name) {
+  for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
+    if (instruments_ready && strcmp(instruments[port].name, name) == 0) {
+      return port;
+    }
+  }
+  return -1;
+}
+
+int sc_ijtag_find_sib(const char *name) {
+  for (int i = 0; i < SC_IJTAG_SIB_COUNT; i++) {
+    if (strcmp(sc_ijtag_name[i], name) == 0) {
+      return i;
+    }
+  }
+  return -1;
+}
+
+uint64_t sc_ijtag_tdr_mask(int port) {
+  int length = instruments[port].length;
+  return length >= 64 ? ~0ull : (1ull << length) - 1;
+}
+
+/* The instrument captures its update register XOR a pattern of its update count */
+uint64_t sc_ijtag_capture_value(const struct sc_ijtag_net *net, int port) {
+  uint64_t pattern = (uint64_t)net->tdr_count[port] * SC_IJTAG_CAPTURE_KEY;
+  return (net->tdr_update[port] ^ pattern) & sc_ijtag_tdr_mask(port);
+}
+
+void sc_ijtag_net_reset(struct sc_ijtag_net *net) { memset(net, 0, sizeof(*net)); }
+
+int sc_ijtag_net_on_path(const struct sc_ijtag_net *net, int sib) {
+  int parent = sc_ijtag_parent[sib];
+  return parent < 0 || sc_ijtag_net_selected(net, parent);
+}
+
+int sc_ijtag_net_selected(const struct sc_ijtag_net *net, int sib) {
+  return net->update[sib] && sc_ijtag_net_on_path(net, sib);
+}
+
+int sc_ijtag_net_port_selected(const struct sc_ijtag_net *net, int port) {
+  int host = port_host(port);
+  return host >= 0 && sc_ijtag_net_selected(net, host);
+}
+
+/* Scan input of a SIB: the previous SIB's cell, or the input of its segment */
+static int scan_input(const struct sc_ijtag_net *net, int sib, int tdi) {
+  if (sc_ijtag_prev[sib] >= 0) {
+    return net->shift[sc_ijtag_prev[sib]];
+  }
+  if (sc_ijtag_parent[sib] < 0) {
+    return tdi;
+  }
+  return scan_input(net, sc_ijtag_parent[sib], tdi);
+}
+
+/* Output of the segment hosted by a SIB */
+static int hosted_output(const struct sc_ijtag_net *net, int sib) {
+  if (sc_ijtag_last_child[sib] >= 0) {
+    return net->shift[sc_ijtag_last_child[sib]];
+  }
+  return (int)(net->tdr_shift[sc_ijtag_port[sib]] & 1u);
+}
+
+void sc_ijtag_net_capture(struct sc_ijtag_net *net) {
+  struct sc_ijtag_net old = *net;
+  for (int i = 0; i < SC_IJTAG_SIB_COUNT; i++) {
+    if (sc_ijtag_net_on_path(&old, i)) {
+      net->shift[i] = old.update[i];
+    }
+  }
+  for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
+    if (sc_ijtag_net_port_selected(&old, port)) {
+      net->tdr_shift[port] = sc_ijtag_capture_value(&old, port);
+    }
+  }
+}
+
+void sc_ijtag_net_shift(struct sc_ijtag_net *net, int tdi) {
+  struct sc_ijtag_net old = *net;
+  tdi = tdi ? 1 : 0;
+  for (int i = 0; i < SC_IJTAG_SIB_COUNT; i++) {
+    if (sc_ijtag_net_on_path(&old, i)) {
+      net->shift[i] = old.update[i] ? hosted_output(&old, i) : scan_input(&old, i, tdi);
+    }
+  }
+  for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
+    if (sc_ijtag_net_port_selected(&old, port)) {
+      uint64_t in = (uint64_t)scan_input(&old, port_host(port), tdi);
+      int length = instruments[port].length;
+      if (length < 1) {
+        continue;
+      }
+      net->tdr_shift[port] = (old.tdr_shift[port] >> 1) | (in << (length - 1));
+    }
+  }
+}
+
+void sc_ijtag_net_update(struct sc_ijtag_net *net) {
+  struct sc_ijtag_net old = *net;
+  for (int i = 0; i < SC_IJTAG_SIB_COUNT; i++) {
+    if (sc_ijtag_net_on_path(&old, i)) {
+      net->update[i] = old.shift[i];
+    }
+  }
+  for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
+    if (sc_ijtag_net_port_selected(&old, port)) {
+      net->tdr_update[port] = old.tdr_shift[port];
+      net->tdr_count[port] = (old.tdr_count[port] + 1) & 0xffffu;
+    }
+  }
+}
+
+int sc_ijtag_net_tdo(const struct sc_ijtag_net *net) { return net->shift[SC_IJTAG_TOP_LAST]; }
+
+int sc_ijtag_net_scan_input_port(const struct sc_ijtag_net *net, int port, int tdi) {
+  return scan_input(net, port_host(port), tdi ? 1 : 0);
+}
+
+/* Append the cells of one segment from its TDO end */
+static int list_segment(const struct sc_ijtag_net *net, int last, struct sc_ijtag_cell *cells,
+                        int count, int max_cells) {
+  for (int sib = last; sib >= 0; sib = sc_ijtag_prev[sib]) {
+    if (count >= max_cells) {
+      return -1;
+    }
+    cells[count++] = (struct sc_ijtag_cell){sib, -1, 0};
+    if (!net->update[sib]) {
+      continue;
+    }
+    if (sc_ijtag_last_child[sib] >= 0) {
+      count = list_segment(net, sc_ijtag_last_child[sib], cells, count, max_cells);
+      if (count < 0) {
+        return -1;
+      }
+    } else {
+      int port = sc_ijtag_port[sib];
+      for (int bit = 0; bit < instruments[port].length; bit++) {
+        if (count >= max_cells) {
+          return -1;
+        }
+        cells[count++] = (struct sc_ijtag_cell){-1, port, bit};
+      }
+    }
+  }
+  return count;
+}
+
+int sc_ijtag_net_path(const struct sc_ijtag_net *net, struct sc_ijtag_cell *cells, int max_cells) {
+  return list_segment(net, SC_IJTAG_TOP_LAST, cells, 0, max_cells);
+}
+
+int sc_ijtag_net_equal(const struct sc_ijtag_net *a, const struct sc_ijtag_net *b) {
+  for (int i = 0; i < SC_IJTAG_SIB_COUNT; i++) {
+    if (a->shift[i] != b->shift[i] || a->update[i] != b->update[i]) {
+      return 0;
+    }
+  }
+  for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
+    if (a->tdr_update[port] != b->tdr_update[port] || a->tdr_count[port] != b->tdr_count[port]) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+struct sc_ijtag_net *sc_ijtag_tap_net(void) { return &tap_net; }
+
+int sc_ijtag_model_load(const char *cases_dir) {
+  char path[512];
+  snprintf(path, sizeof(path), "%.400s/instruments.txt", cases_dir);
+  return sc_ijtag_instruments_load(path);
+}
+
+int sc_ijtag_model_tdr_length(int port) { return instruments[port].length; }
+
+int sc_ijtag_model_tdr_update(int port, int word) {
+  return (int)(uint32_t)(tap_net.tdr_update[port] >> (32 * word));
+}
+
+int sc_ijtag_model_tdr_count(int port) { return (int)tap_net.tdr_count[port]; }
+
+int sc_ijtag_model_sib_update(int sib) { return tap_net.update[sib]; }

@@ -1,0 +1,345 @@
+/* IEEE 1687 network model and retargeter self-test */
+
+#define _POSIX_C_SOURCE 200809L
+
+#include <dirent.h>
+#include <inttypes.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "sc_ijtag_model.h"
+#include "sc_tap_model.h"
+
+#define IDCODE_VALUE 0x1a5cc54b
+#define MAX_FILES 64
+
+static int checks;
+
+#define CHECK(cond, ...)                          \
+  do {                                            \
+    checks++;                                     \
+    if (!(cond)) {                                \
+      printf("FAIL %s:%d: ", __FILE__, __LINE__); \
+      printf(__VA_ARGS__);                        \
+      printf("\n");                               \
+      exit(1);                                    \
+    }                                             \
+  } while (0)
+
+#define CHECK_EQ(actual, expected)                                                     \
+  CHECK((long long)(actual) == (long long)(expected), "%s = 0x%llx, expected 0x%llx", \
+        #actual, (unsigned long long)(actual), (unsigned long long)(expected))
+
+/* Scan a vector through the cycle-level network; bit i leaves and lands at position i */
+static void net_scan(struct sc_ijtag_net *net, int length, uint64_t tdi, uint64_t *tdo) {
+  *tdo = 0;
+  sc_ijtag_net_capture(net);
+  for (int i = 0; i < length; i++) {
+    *tdo |= (uint64_t)sc_ijtag_net_tdo(net) << i;
+    sc_ijtag_net_shift(net, (int)((tdi >> i) & 1u));
+  }
+  sc_ijtag_net_update(net);
+}
+
+static int path_length(const struct sc_ijtag_net *net) {
+  struct sc_ijtag_cell cells[SC_IJTAG_PATH_MAX];
+  return sc_ijtag_net_path(net, cells, SC_IJTAG_PATH_MAX);
+}
+
+/* Paths and captures worked out by hand from the topology table */
+static void test_network(void) {
+  struct sc_ijtag_net net;
+  struct sc_ijtag_cell cells[SC_IJTAG_PATH_MAX];
+  uint64_t tdo;
+  int length;
+  printf("network: paths and captures\n");
+
+  /* After reset the path is SIB_EXT's cell alone */
+  sc_ijtag_net_reset(&net);
+  CHECK_EQ(path_length(&net), 1);
+  net_scan(&net, 1, 1, &tdo);
+  CHECK_EQ(tdo, 0);
+  CHECK_EQ(net.update[0], 1);
+
+  /* SIB_EXT open: SIB_INST0 next to TDI, SIB_EXT next to TDO */
+  length = sc_ijtag_net_path(&net, cells, SC_IJTAG_PATH_MAX);
+  CHECK_EQ(length, 9);
+  CHECK_EQ(cells[0].sib, 0);
+  for (int k = 0; k < 8; k++) {
+    CHECK_EQ(cells[8 - k].sib, 1 + k);
+  }
+
+  /* Capture shows SIB_EXT open; open SIB_INST3 (position 5) and keep SIB_EXT */
+  net_scan(&net, 9, 0x021, &tdo);
+  CHECK_EQ(tdo, 0x001);
+  CHECK_EQ(net.update[4], 1);
+  length = sc_ijtag_net_path(&net, cells, SC_IJTAG_PATH_MAX);
+  CHECK_EQ(length, 21);
+  CHECK_EQ(cells[5].sib, 4);
+  for (int bit = 0; bit < 12; bit++) {
+    CHECK_EQ(cells[6 + bit].port, 3);
+    CHECK_EQ(cells[6 + bit].bit, bit);
+  }
+  CHECK_EQ(cells[18].sib, 3);
+  CHECK_EQ(cells[20].sib, 1);
+
+  /* Write 0xa5c into INST3; the capture is still the reset value */
+  {
+    uint64_t tdi = 0x1 | (1u << 5) | (0xa5cull << 6);
+    net_scan(&net, 21, tdi, &tdo);
+    CHECK_EQ(tdo, 0x1 | (1u << 5));
+    CHECK_EQ(net.tdr_update[3], 0xa5c);
+    CHECK_EQ(net.tdr_count[3], 1);
+  }
+
+  /* Next capture: update XOR the low 12 bits of the key times one */
+  net_scan(&net, 21, 0, &tdo);
+  CHECK_EQ((tdo >> 6) & 0xfff, 0xa5c ^ 0xc15);
+  CHECK_EQ(net.tdr_count[3], 2);
+  CHECK_EQ(net.update[0], 0);
+  CHECK_EQ(net.update[4], 0);
+
+  /* The scan closed everything: one bit again, INST3 kept its count */
+  CHECK_EQ(path_length(&net), 1);
+  net_scan(&net, 1, 1, &tdo);
+  CHECK_EQ(path_length(&net), 9);
+  CHECK_EQ(net.tdr_count[3], 2);
+  CHECK_EQ(net.tdr_update[3], 0);
+
+  /* A closed SIB_EXT keeps the leaf update cells */
+  net_scan(&net, 9, 0x1fe, &tdo);
+  CHECK_EQ(length = path_length(&net), 1);
+  for (int k = 1; k < 9; k++) {
+    CHECK_EQ(net.update[k], 1);
+  }
+  net_scan(&net, 1, 1, &tdo);
+  CHECK_EQ(path_length(&net), 9 + 1 + 3 + 7 + 12 + 16 + 24 + 33 + 40);
+
+  /* Scan input of port 0 is TDI, of port k the cell of SIB_INST(k-1) */
+  CHECK_EQ(sc_ijtag_net_scan_input_port(&net, 0, 1), 1);
+  CHECK_EQ(sc_ijtag_net_scan_input_port(&net, 0, 0), 0);
+  net.shift[2] = 1;
+  CHECK_EQ(sc_ijtag_net_scan_input_port(&net, 2, 0), 1);
+}
+
+/* One TCK period of the TAP model, returning TDO before the rising edge */
+static int cycle(int tms, int tdi) {
+  int word = sc_tap_model_expect();
+  int tdo = (word & SC_TAP_EXP_TDO) != 0;
+  sc_tap_model_rise(tms, tdi);
+  sc_tap_model_fall(0);
+  return tdo;
+}
+
+/* Walk the TAP model by the shortest TMS path */
+static void goto_state(int target) {
+  int distance[16];
+  int previous[16];
+  int via[16];
+  int queue[16];
+  int head = 0;
+  int tail = 0;
+  int path[16];
+  int steps = 0;
+  int start = sc_tap_model_state();
+  for (int s = 0; s < 16; s++) {
+    distance[s] = -1;
+  }
+  distance[start] = 0;
+  queue[tail++] = start;
+  while (head < tail) {
+    int node = queue[head++];
+    for (int tms = 0; tms < 2; tms++) {
+      int next = sc_tap_model_next_state(node, tms);
+      if (distance[next] < 0) {
+        distance[next] = distance[node] + 1;
+        previous[next] = node;
+        via[next] = tms;
+        queue[tail++] = next;
+      }
+    }
+  }
+  for (int node = target; node != start; node = previous[node]) {
+    path[steps++] = via[node];
+  }
+  while (steps > 0) {
+    cycle(path[--steps], 0);
+  }
+  CHECK_EQ(sc_tap_model_state(), target);
+}
+
+/* Shift and compare with the retargeter's expectation and the TAP model */
+static int shift_compare(int bits, int leave) {
+  int mismatches = 0;
+  for (int i = 0; i < bits; i++) {
+    int word = sc_tap_model_expect();
+    int tdo;
+    CHECK(word & SC_TAP_EXP_TDO_KNOWN, "TDO unknown in an IJTAG scan at bit %d", i);
+    tdo = cycle(leave && i == bits - 1, sc_ijtag_rt_tdi(i));
+    if (sc_ijtag_rt_care(i) && tdo != sc_ijtag_rt_expect(i)) {
+      if (mismatches == 0) {
+        printf("  line %d: bit %d of %d is %d, expected %d\n", sc_ijtag_rt_line(), i, bits, tdo,
+               sc_ijtag_rt_expect(i));
+      }
+      mismatches++;
+    }
+  }
+  return mismatches;
+}
+
+/* Run every operation of one PDL file on the TAP model */
+static int run_pdl(const char *path, int *scans) {
+  int op;
+  int mismatches = 0;
+  sc_tap_model_init(IDCODE_VALUE);
+  cycle(0, 0);
+  if (sc_ijtag_rt_open(path)) {
+    printf("  %s\n", sc_ijtag_rt_message());
+    return -1;
+  }
+  while ((op = sc_ijtag_rt_next()) != SC_IJTAG_OP_END) {
+    switch (op) {
+      case SC_IJTAG_OP_IR: {
+        int code = sc_ijtag_rt_value();
+        goto_state(SC_TAP_SHIFT_IR);
+        for (int i = 0; i < 8; i++) {
+          cycle(i == 7, (code >> i) & 1);
+        }
+        cycle(1, 0);
+        cycle(0, 0);
+        CHECK_EQ(sc_tap_model_ir(), code);
+        break;
+      }
+      case SC_IJTAG_OP_DR:
+        goto_state(SC_TAP_SHIFT_DR);
+        CHECK_EQ(sc_tap_model_dr_length(), sc_ijtag_rt_length());
+        mismatches += shift_compare(sc_ijtag_rt_length(), 1);
+        cycle(1, 0);
+        cycle(0, 0);
+        break;
+      case SC_IJTAG_OP_DR_TRST:
+      case SC_IJTAG_OP_DR_TMS_RESET:
+        goto_state(SC_TAP_SHIFT_DR);
+        mismatches += shift_compare(sc_ijtag_rt_abort_bit(), 0);
+        if (op == SC_IJTAG_OP_DR_TRST) {
+          sc_tap_model_trst();
+        } else {
+          for (int i = 0; i < 5; i++) {
+            cycle(1, 0);
+          }
+          cycle(0, 0);
+        }
+        break;
+      case SC_IJTAG_OP_TMS_RESET:
+        for (int i = 0; i < 5; i++) {
+          cycle(1, 0);
+        }
+        cycle(0, 0);
+        break;
+      case SC_IJTAG_OP_TRST:
+        sc_tap_model_trst();
+        break;
+      case SC_IJTAG_OP_OTHER_DR:
+        goto_state(SC_TAP_SHIFT_DR);
+        for (int i = 0; i < sc_ijtag_rt_length(); i++) {
+          cycle(i == sc_ijtag_rt_length() - 1, 0);
+        }
+        cycle(1, 0);
+        cycle(0, 0);
+        break;
+      case SC_IJTAG_OP_MESSAGE:
+        printf("  %s\n", sc_ijtag_rt_message());
+        break;
+      case SC_IJTAG_OP_FLIP_UPDATE:
+      case SC_IJTAG_OP_CHECK:
+        break;
+      default:
+        printf("  %s\n", sc_ijtag_rt_message());
+        return -1;
+    }
+  }
+  *scans = sc_ijtag_rt_scans();
+  return mismatches;
+}
+
+/* Every PDL case must run clean on the model */
+static void test_cases(const char *dir, int *files, int *failed) {
+  char names[MAX_FILES][256];
+  int count = 0;
+  DIR *folder = opendir(dir);
+  struct dirent *entry;
+  CHECK(folder != NULL, "cannot open %s", dir);
+  while ((entry = readdir(folder)) && count < MAX_FILES) {
+    size_t length = strlen(entry->d_name);
+    if (length > 4 && strcmp(entry->d_name + length - 4, ".pdl") == 0) {
+      snprintf(names[count++], sizeof(names[0]), "%s", entry->d_name);
+    }
+  }
+  closedir(folder);
+  qsort(names, (size_t)count, sizeof(names[0]), (int (*)(const void *, const void *))strcmp);
+  for (int i = 0; i < count; i++) {
+    char path[600];
+    int scans = 0;
+    int result;
+    snprintf(path, sizeof(path), "%.300s/%.255s", dir, names[i]);
+    printf("case %s\n", names[i]);
+    result = run_pdl(path, &scans);
+    checks++;
+    if (result != 0) {
+      printf("case %s FAILED (%d)\n", names[i], result);
+      (*failed)++;
+    } else {
+      printf("case %s: %d scans, %d reads\n", names[i], scans, sc_ijtag_rt_reads());
+    }
+    (*files)++;
+  }
+}
+
+/* Wrong expectations and bad input must be refused */
+static void test_refusals(void) {
+  static const char *const bad[] = {
+      "iRead SIB_EXT 1\niApply\n",
+      "iRead INST3.TDR 0x001\niApply\n",
+      "iWrite INST0.TDR 0x2\niApply\n",
+      "iWrite INST3.DATA 0x1\niApply\n",
+      "iWrite INST3.TDR 0x1\n",
+      "iWrite INST3.TDR 0x1\niWrite SIB_EXT 0\niApply\n",
+      "iWrite SIB_INST9 1\niApply\n",
+      "iFrobnicate\n",
+  };
+  char path[] = "/tmp/sc_ijtag_refusal_XXXXXX";
+  printf("refusals\n");
+  for (size_t i = 0; i < sizeof(bad) / sizeof(bad[0]); i++) {
+    int fd = mkstemp(path);
+    FILE *file;
+    int scans;
+    CHECK(fd >= 0, "mkstemp");
+    file = fdopen(fd, "w");
+    fputs(bad[i], file);
+    fclose(file);
+    CHECK(run_pdl(path, &scans) < 0, "refusal %zu was accepted", i);
+    printf("  refused as expected: %s\n", sc_ijtag_rt_message());
+    remove(path);
+    strcpy(path, "/tmp/sc_ijtag_refusal_XXXXXX");
+  }
+}
+
+int main(int argc, char **argv) {
+  const char *dir = argc > 1 ? argv[1] : "dv/tests/cases";
+  char path[512];
+  int files = 0;
+  int failed = 0;
+  snprintf(path, sizeof(path), "%.400s/instruments.txt", dir);
+  CHECK(sc_ijtag_instruments_load(path) == 0, "instrument descriptions");
+  test_network();
+  test_refusals();
+  test_cases(dir, &files, &failed);
+  printf("%d checks, %d PDL cases, %d failed\n", checks, files, failed);
+  if (failed || files == 0) {
+    printf("TEST FAILED\n");
+    return 1;
+  }
+  printf("TEST PASSED\n");
+  return 0;
+}
