@@ -21,7 +21,7 @@ GLS_LAYOUT_NETLIST = $(firstword $(wildcard $(GLS_PNR_RESULTS)/1_synth.v $(GLS_P
 GLS_FINAL_NETLIST = $(GLS_PNR_RESULTS)/6_final.v
 
 GLS_VECTORS_C := dv/gls/gls_vectors.c $(MODEL_SRCS) $(MODEL_DIR)/sc_lbist_model.c \
-	$(MODEL_DIR)/sc_tap_model.c
+	$(MODEL_DIR)/sc_tap_model.c $(MODEL_DIR)/sc_ijtag_model.c
 GLS_SVDPI := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
 GLS_SYNTH_TARGETS := $(addprefix gls-synth-,$(GLS_TESTS))
@@ -35,7 +35,7 @@ TEST_TARGETS += gls-synth
 
 # Expected values from the reference model, one folder per test
 $(GLS_DIR)/gls_vectors: $(GLS_VECTORS_C) $(MODEL_DEPS) $(MODEL_DIR)/sc_lbist_model.h \
-		$(MODEL_DIR)/sc_tap_model.h
+		$(MODEL_DIR)/sc_tap_model.h $(MODEL_DIR)/sc_ijtag_model.h
 	@mkdir -p $(GLS_DIR)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(GLS_SVDPI) $(GLS_VECTORS_C) -o $@
 

@@ -4,13 +4,14 @@ JTAG_DIR := $(BUILD)/jtag
 JTAG_TB_F := dv/tb_jtag/files.f
 JTAG_TB_FILES := $(filter-out +incdir%,$(shell cat $(JTAG_TB_F))) $(JTAG_TB_F) $(wildcard dv/tb_jtag/*.svh) \
 	$(TB_TOP_HEADERS)
-JTAG_MODEL := dv/model/sc_tap_model.c
+JTAG_MODEL := dv/model/sc_tap_model.c $(IJTAG_MODEL_SRCS)
 JTAG_TESTS := idcode tlr_walk random_walk bsr config status cwdata \
 	trst_config trst_cwdata rst_config rst_cwdata rst_no_repeat rst_cut \
 	both_resets fdm_rx_frame fdm_rx_decode fdm_seq_load fdm_seq_capture fdm_ctl fdm_regs fdm_src \
 	fdm_occ_owner fdm_occ_pulse fdm_cwdec fdm_slice fdm_lb_run fdm_lb_session fdm_lb_capture \
 	fdm_lb_load fdm_lb_compare fdm_lb_control fdm_lb_tap fdm_lb_prefetch fdm_lb_result_hi \
-	fdm_lb_result_lo fdm_lbist_parity
+	fdm_lb_result_lo fdm_lbist_parity ijtag_access ijtag_nested ijtag_close ijtag_sib_capture \
+	ijtag_reset ijtag_ir_change ijtag_parity ijtag_random
 JTAG_OPENOCD_DIR := dv/tb_jtag/openocd
 JTAG_OPENOCD_TIMEOUT ?= 60
 JTAG_TEST_TIMEOUT ?= 120
@@ -22,11 +23,12 @@ TEST_TARGETS += jtag jtag-openocd
 
 jtag-build: $(JTAG_DIR)/sim/tb_jtag
 
-$(JTAG_DIR)/sim/tb_jtag: $(RTL_FILES) $(JTAG_TB_FILES) $(TOP_BINDS) $(JTAG_MODEL) dv/model/sc_tap_model.h
+$(JTAG_DIR)/sim/tb_jtag: $(RTL_FILES) $(JTAG_TB_FILES) $(TOP_BINDS) $(JTAG_MODEL) dv/model/sc_tap_model.h \
+		$(IJTAG_MODEL_DEPS)
 	@echo "== jtag: build testbench"
 	@mkdir -p $(JTAG_DIR)/sim
 	$(VERILATOR) $(SIM_FLAGS) --timescale 1ns/1ps -Irtl -f $(RTL_F) -f $(JTAG_TB_F) \
-		$(TOP_BINDS) $(CURDIR)/$(JTAG_MODEL) -CFLAGS -I$(CURDIR)/dv/model --top-module tb_jtag \
+		$(TOP_BINDS) $(addprefix $(CURDIR)/,$(JTAG_MODEL)) -CFLAGS -I$(CURDIR)/dv/model --top-module tb_jtag \
 		-Mdir $(JTAG_DIR)/sim -o tb_jtag > $(JTAG_DIR)/sim/build.log 2>&1 || \
 		{ tail -40 $(JTAG_DIR)/sim/build.log; exit 1; }
 

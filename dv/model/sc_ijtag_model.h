@@ -84,6 +84,7 @@ enum sc_ijtag_op {
 
 /* Retargeter, one PDL file at a time (int and string arguments for DPI-C) */
 int sc_ijtag_rt_open(const char *pdl_path);
+int sc_ijtag_rt_open_random(int seed, int groups);
 int sc_ijtag_rt_next(void);
 int sc_ijtag_rt_value(void);
 int sc_ijtag_rt_length(void);

@@ -8,7 +8,7 @@
 
 #include "sc_ijtag_model.h"
 
-#define MAX_COMMANDS 1024
+#define MAX_COMMANDS 4096
 #define MAX_ACCESSES 64
 #define MAX_OPS 64
 #define MAX_SCANS_PER_APPLY 8
@@ -43,6 +43,7 @@ struct command {
   int has_value;
   int abort_kind;
   int abort_bit;
+  int abort_wrap;
   int length;
   char text[MESSAGE_MAX];
 };
@@ -400,8 +401,8 @@ static int plan_scan(const struct command *apply) {
     return -1;
   }
   op->length = length;
-  op->abort_bit = apply->abort_bit;
-  if (op->kind != SC_IJTAG_OP_DR && apply->abort_bit >= length) {
+  op->abort_bit = apply->abort_wrap ? apply->abort_bit % length : apply->abort_bit;
+  if (op->kind != SC_IJTAG_OP_DR && op->abort_bit >= length) {
     return fail(apply->line, "abort bit %d is past the %d-bit path", apply->abort_bit, length);
   }
 
@@ -625,6 +626,119 @@ int sc_ijtag_rt_open(const char *pdl_path) {
     }
   }
   fclose(file);
+  return 0;
+}
+
+/* Random command stream from a fixed seed */
+static uint32_t random_state;
+
+static uint32_t next_random(void) {
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 17;
+  random_state ^= random_state << 5;
+  return random_state;
+}
+
+static uint64_t random_wide(void) { return ((uint64_t)next_random() << 32) | next_random(); }
+
+static struct command *random_command(enum command_kind kind) {
+  struct command *command;
+  if (rt.command_count >= MAX_COMMANDS) {
+    return NULL;
+  }
+  command = &rt.commands[rt.command_count++];
+  memset(command, 0, sizeof(*command));
+  command->kind = kind;
+  command->line = rt.command_count;
+  return command;
+}
+
+/* One random access group, never closing a SIB above another target of it */
+static int random_group(void) {
+  struct command *group[4];
+  int count = 1 + (int)(next_random() % 4);
+  struct command *apply;
+  for (int i = 0; i < count; i++) {
+    uint32_t draw = next_random();
+    int write = draw % 3 != 0;
+    struct command *command = random_command(write ? CMD_WRITE : CMD_READ);
+    if (!command) {
+      return -1;
+    }
+    if ((draw >> 4) % 5 < 3) {
+      command->target.sib = -1;
+      command->target.port = (int)((draw >> 8) % SC_IJTAG_PORT_COUNT);
+      command->value = random_wide() & sc_ijtag_tdr_mask(command->target.port);
+    } else {
+      command->target.sib = (int)((draw >> 8) % SC_IJTAG_SIB_COUNT);
+      command->target.port = -1;
+      command->value = (draw >> 16) & 1u;
+    }
+    command->has_value = write;
+    group[i] = command;
+  }
+  for (int i = 0; i < count; i++) {
+    if (group[i]->kind != CMD_WRITE || group[i]->target.sib < 0 || group[i]->value) {
+      continue;
+    }
+    for (int j = 0; j < count; j++) {
+      if (needed_open(group[i]->target.sib, &group[j]->target)) {
+        group[i]->kind = CMD_READ;
+        group[i]->has_value = 0;
+      }
+    }
+  }
+  apply = random_command(CMD_APPLY);
+  if (!apply) {
+    return -1;
+  }
+  if (next_random() % 40 == 0) {
+    apply->abort_kind = next_random() % 2 ? ABORT_TRST : ABORT_TMS;
+    apply->abort_bit = (int)(next_random() % 64);
+    apply->abort_wrap = 1;
+  }
+  return 0;
+}
+
+int sc_ijtag_rt_open_random(int seed, int groups) {
+  static const int other_codes[] = {0x02, 0xff, 0x15, 0x3c};
+  memset(&rt, 0, sizeof(rt));
+  snprintf(rt.path, sizeof(rt.path), "random stream, seed %d", seed);
+  rt.ir = IR_IDCODE;
+  sc_ijtag_net_reset(&rt.shadow);
+  random_state = (uint32_t)seed ? (uint32_t)seed : 1u;
+  if (!sc_ijtag_instruments_loaded()) {
+    fail(0, "no instrument descriptions loaded");
+    return -1;
+  }
+  for (int g = 0; g < groups; g++) {
+    uint32_t draw = next_random() % 100;
+    struct command *command;
+    if (g % 50 == 0) {
+      command = random_command(CMD_NOTE);
+      if (!command) {
+        return fail(0, "too many commands");
+      }
+      snprintf(command->text, sizeof(command->text), "random group %d of %d", g, groups);
+    }
+    if (draw < 2) {
+      command = random_command(draw ? CMD_RESET_TRST : CMD_RESET);
+    } else if (draw < 6) {
+      command = random_command(CMD_OTHER_IR);
+      if (command) {
+        command->value = (uint64_t)other_codes[next_random() % 4];
+        command->length = 1 + (int)(next_random() % 40);
+      }
+    } else {
+      if (random_group()) {
+        return fail(0, "too many commands");
+      }
+      continue;
+    }
+    if (!command) {
+      return fail(0, "too many commands");
+    }
+  }
   return 0;
 }
 

@@ -13,6 +13,8 @@
 
 #define IDCODE_VALUE 0x1a5cc54b
 #define MAX_FILES 64
+#define RANDOM_SEED 1687
+#define RANDOM_GROUPS 400
 
 static int checks;
 
@@ -188,13 +190,15 @@ static int shift_compare(int bits, int leave) {
   return mismatches;
 }
 
-/* Run every operation of one PDL file on the TAP model */
+/* Run every operation of one PDL file, or of a random stream, on the TAP model */
 static int run_pdl(const char *path, int *scans) {
   int op;
   int mismatches = 0;
+  int opened;
   sc_tap_model_init(IDCODE_VALUE);
   cycle(0, 0);
-  if (sc_ijtag_rt_open(path)) {
+  opened = path ? sc_ijtag_rt_open(path) : sc_ijtag_rt_open_random(RANDOM_SEED, RANDOM_GROUPS);
+  if (opened) {
     printf("  %s\n", sc_ijtag_rt_message());
     return -1;
   }
@@ -335,6 +339,12 @@ int main(int argc, char **argv) {
   test_network();
   test_refusals();
   test_cases(dir, &files, &failed);
+  {
+    int scans = 0;
+    printf("random stream, seed %d, %d groups\n", RANDOM_SEED, RANDOM_GROUPS);
+    CHECK(run_pdl(NULL, &scans) == 0, "random stream failed");
+    printf("random stream: %d scans, %d reads\n", scans, sc_ijtag_rt_reads());
+  }
   printf("%d checks, %d PDL cases, %d failed\n", checks, files, failed);
   if (failed || files == 0) {
     printf("TEST FAILED\n");

@@ -44,6 +44,44 @@ module tb_jtag;
       .o_update (tb_if.bsr_latch)
   );
 
+  // Instruments on the external ports of the network
+  for (genvar k = 0; k < sc_ijtag_pkg::IJTAG_PORT_COUNT; k++) begin : g_instr
+    logic [IJTAG_TDR_LENGTH[k]-1:0] value;
+
+    tb_jtag_instr #(
+        .LENGTH(IJTAG_TDR_LENGTH[k])
+    ) instr (
+        .i_tck    (tb_if.tck),
+        .i_reset  (tb_if.ijtag_reset),
+        .i_select (tb_if.ijtag_sel[k]),
+        .i_capture(tb_if.ijtag_capture),
+        .i_shift  (tb_if.ijtag_shift),
+        .i_update (tb_if.ijtag_update),
+        .i_si     (tb_if.ijtag_si[k]),
+        .o_so     (tb_if.ijtag_so[k]),
+        .o_value  (value),
+        .o_count  (tb_if.instr_count[k])
+    );
+
+    assign tb_if.instr_value[k] = 64'(value);
+  end
+
+  // Watch the SIB update cells, and hold one flipped while a test asks for it
+  assign tb_if.sib_update = dut.u_ijtag.update_r;
+
+  initial begin
+    logic [sc_ijtag_pkg::IJTAG_SIB_COUNT-1:0] flipped;
+    forever begin
+      wait (tb_if.flip_sib >= 0);
+      flipped = dut.u_ijtag.update_r ^ (sc_ijtag_pkg::IJTAG_SIB_COUNT'(1) << tb_if.flip_sib);
+      force dut.u_ijtag.update_r = flipped;
+      tb_if.flip_done = 1'b1;
+      wait (tb_if.flip_sib < 0);
+      release dut.u_ijtag.update_r;
+      tb_if.flip_done = 1'b0;
+    end
+  end
+
   tb_jtag_func func (
       .i_clk          (tb_if.clk),
       .i_enable       (tb_if.ack_enable),

@@ -7,6 +7,10 @@ class tb_jtag_bfm;
   int state_visits[16];
   bit trst_in_high_phase;
 
+  // Network tests count pin mismatches and fail at their end
+  bit count_mismatches;
+  int mismatch_count;
+
   function new(virtual tb_jtag_if vif);
     this.vif = vif;
   endfunction
@@ -47,11 +51,9 @@ class tb_jtag_bfm;
     #(TCK_PERIOD / 4);
   endtask
 
-  // Compare one pin with the model
-  function void check_pin(input string name, input logic seen, input int mask);
-    bit expected;
-    expected = (expect_word & mask) != 0;
-    if (seen !== expected)
+  // Report a pin that differs from the model
+  function void pin_mismatch(input string name, input logic seen, input bit expected);
+    if (!count_mismatches)
       $fatal(
           1,
           "cycle %0d in %s (ir %02h): %s is %b, model %b",
@@ -64,6 +66,26 @@ class tb_jtag_bfm;
           seen,
           expected
       );
+    if (mismatch_count < 20)
+      $display(
+          "  MISMATCH cycle %0d in %s (ir %02h): %s is %b, model %b",
+          vif.cycle_count,
+          state_name(
+              sc_tap_model_state()
+          ),
+          sc_tap_model_ir(),
+          name,
+          seen,
+          expected
+      );
+    mismatch_count++;
+  endfunction
+
+  // Compare one pin with the model
+  function void check_pin(input string name, input logic seen, input int mask);
+    bit expected;
+    expected = (expect_word & mask) != 0;
+    if (seen !== expected) pin_mismatch(name, seen, expected);
   endfunction
 
   // Compare the pins with the model just before the rising edge
@@ -75,6 +97,29 @@ class tb_jtag_bfm;
     check_pin("o_bsr_shift", vif.bsr_shift, EXP_BSR_SHIFT);
     check_pin("o_bsr_update", vif.bsr_update, EXP_BSR_UPDATE);
     check_pin("o_bsr_extest", vif.bsr_extest, EXP_BSR_EXTEST);
+    check_ijtag_pins();
+  endfunction
+
+  // Network port pins: selects, shared enables, reset, and scan data into selected ports
+  function void check_ijtag_pins();
+    int word;
+    int scan_in;
+    word = sc_tap_model_ijtag_expect();
+    scan_in = sc_tap_model_ijtag_si(int'(vif.tdi));
+    for (int k = 0; k < sc_ijtag_pkg::IJTAG_PORT_COUNT; k++) begin
+      if (vif.ijtag_sel[k] !== word[k]) pin_mismatch($sformatf("o_ijtag_sel[%0d]", k),
+                                                     vif.ijtag_sel[k], word[k]);
+      if (word[k] && vif.ijtag_si[k] !== scan_in[k])
+        pin_mismatch($sformatf("o_ijtag_si[%0d]", k), vif.ijtag_si[k], scan_in[k]);
+    end
+    if (vif.ijtag_capture !== ((word & EXP_IJTAG_CAPTURE) != 0))
+      pin_mismatch("o_ijtag_capture", vif.ijtag_capture, (word & EXP_IJTAG_CAPTURE) != 0);
+    if (vif.ijtag_shift !== ((word & EXP_IJTAG_SHIFT) != 0))
+      pin_mismatch("o_ijtag_shift", vif.ijtag_shift, (word & EXP_IJTAG_SHIFT) != 0);
+    if (vif.ijtag_update !== ((word & EXP_IJTAG_UPDATE) != 0))
+      pin_mismatch("o_ijtag_update", vif.ijtag_update, (word & EXP_IJTAG_UPDATE) != 0);
+    if (vif.trst_n === 1'b1 && vif.ijtag_reset !== ((word & EXP_IJTAG_RESET) != 0))
+      pin_mismatch("o_ijtag_reset", vif.ijtag_reset, (word & EXP_IJTAG_RESET) != 0);
   endfunction
 
   // Run one TCK period that starts and ends with TCK low

@@ -186,7 +186,7 @@ class tb_jtag_env;
         8'h03,
         8'h04,
         8'h0f,
-        8'h14,
+        8'h15,
         8'h20,
         8'h55,
         8'h7f,
@@ -1003,6 +1003,196 @@ class tb_jtag_env;
     lbist_alarm_check(1'b0);
   endtask
 
+  // Network tests: PDL cases retargeted by the model
+
+  int ijtag_checks;
+  int ijtag_failures;
+
+  function void ijtag_check(input bit ok, input string message);
+    ijtag_checks++;
+    if (!ok) begin
+      if (ijtag_failures < 20) $display("  FAIL %s", message);
+      ijtag_failures++;
+    end
+  endfunction
+
+  // Compare the scanned-out bits that the retargeter cares about
+  function void ijtag_compare_scan(input int length, input dr_t data_out);
+    int wrong;
+    int first;
+    wrong = 0;
+    first = -1;
+    for (int i = 0; i < length; i++) begin
+      if (sc_ijtag_rt_care(i) != 0 && data_out[i] !== 1'(sc_ijtag_rt_expect(i))) begin
+        wrong++;
+        if (first < 0) first = i;
+      end
+    end
+    ijtag_check(wrong == 0, $sformatf(
+                "PDL line %0d: %0d of %0d scanned bits differ from the model, first at bit %0d",
+                sc_ijtag_rt_line(),
+                wrong,
+                length,
+                first
+                ));
+  endfunction
+
+  // Compare the instruments' update registers and counts and the SIB update cells
+  function void ijtag_compare_state();
+    logic [63:0] expected;
+    for (int k = 0; k < sc_ijtag_pkg::IJTAG_PORT_COUNT; k++) begin
+      expected = {
+        32'(sc_ijtag_model_tdr_update(k, 1)), 32'(sc_ijtag_model_tdr_update(k, 0))
+      };
+      ijtag_check(vif.instr_value[k] === expected, $sformatf(
+                  "PDL line %0d: instrument %0d holds %0h, model %0h",
+                  sc_ijtag_rt_line(),
+                  k,
+                  vif.instr_value[k],
+                  expected
+                  ));
+      ijtag_check(int'(vif.instr_count[k]) == sc_ijtag_model_tdr_count(k), $sformatf(
+                  "PDL line %0d: instrument %0d took %0d updates, model %0d",
+                  sc_ijtag_rt_line(),
+                  k,
+                  vif.instr_count[k],
+                  sc_ijtag_model_tdr_count(k)
+                  ));
+    end
+    for (int i = 0; i < sc_ijtag_pkg::IJTAG_SIB_COUNT; i++)
+    ijtag_check(vif.sib_update[i] === 1'(sc_ijtag_model_sib_update(i)), $sformatf(
+                "PDL line %0d: update cell of SIB %0d is %b, model %0d",
+                sc_ijtag_rt_line(),
+                i,
+                vif.sib_update[i],
+                sc_ijtag_model_sib_update(i)
+                ));
+  endfunction
+
+  // Flip one SIB update cell: the alarm must rise, latch, and reach o_fault and STATUS
+  task ijtag_parity_alarm(input int sib);
+    status_t status;
+    int cycles;
+    ijtag_check(vif.fault === 1'b0, "o_fault high before the flip");
+    $display("ijtag_parity: flip the update cell of SIB %0d", sib);
+    $assertoff;
+    tb_jtag.dut.u_fault_check.fault_injected = 1'b1;
+    @(negedge vif.clk);
+    vif.flip_sib = sib;
+    wait (vif.flip_done);
+    cycles = 0;
+    while (vif.fault !== 1'b1 && cycles < 4 * PARITY_ALARM_LIMIT) begin
+      @(posedge vif.clk);
+      #1;
+      cycles++;
+    end
+    $display("ijtag_parity: o_fault high %0d core cycles after the flip", cycles);
+    ijtag_check(vif.fault === 1'b1 && cycles <= PARITY_ALARM_LIMIT, $sformatf(
+                "o_fault %b after %0d core cycles, limit %0d", vif.fault, cycles, PARITY_ALARM_LIMIT));
+
+    $display("ijtag_parity: release the cell, reset the TAP; the alarm stays latched");
+    @(negedge vif.clk);
+    vif.flip_sib = -1;
+    wait (!vif.flip_done);
+    bfm.trst_pulse(TCK_PERIOD);
+    clk_cycles(200);
+    ijtag_check(vif.fault === 1'b1, "o_fault dropped after the TAP reset");
+    bfm.idle(20);
+    read_status(status);
+    ijtag_check(status.alarm && status.fail, $sformatf(
+                "STATUS alarm %b fail %b with the parity alarm latched", status.alarm, status.fail));
+
+    $display("ijtag_parity: a core reset clears the alarm");
+    core_reset_assert();
+    clk_cycles(4);
+    core_reset_release();
+    clk_cycles(40);
+    ijtag_check(vif.fault === 1'b0, "o_fault high after the core reset");
+    bfm.idle(20);
+    read_status(status);
+    ijtag_check(!status.alarm && !status.fail, $sformatf(
+                "STATUS alarm %b fail %b after the core reset", status.alarm, status.fail));
+    tb_jtag.dut.u_fault_check.fault_injected = 1'b0;
+    $asserton;
+  endtask
+
+  // Execute the operations that the retargeter plans for one PDL file
+  task ijtag_run_pdl(input string name);
+    string path;
+    int op;
+    int length;
+    dr_t data_in;
+    dr_t data_out;
+    logic [IR_WIDTH-1:0] captured;
+    if (name == "ijtag_random") begin
+      path = $sformatf("random stream, seed %0d, %0d groups", IJTAG_RANDOM_SEED, IJTAG_RANDOM_GROUPS);
+      if (sc_ijtag_rt_open_random(IJTAG_RANDOM_SEED, IJTAG_RANDOM_GROUPS) != 0)
+        $fatal(1, "%s", sc_ijtag_rt_message());
+    end else begin
+      path = {IJTAG_CASES, "/", name, ".pdl"};
+      if (sc_ijtag_rt_open(path) != 0) $fatal(1, "%s", sc_ijtag_rt_message());
+    end
+    $display("%s: retargeting %s", name, path);
+    forever begin
+      op = sc_ijtag_rt_next();
+      if (op == RT_END) break;
+      length   = sc_ijtag_rt_length();
+      data_in  = '0;
+      data_out = '0;
+      if (op == RT_DR || op == RT_DR_TRST || op == RT_DR_TMS_RESET) begin
+        if (length > $bits(dr_t)) $fatal(1, "%0d-bit path is longer than the BFM's scans", length);
+        for (int i = 0; i < length; i++) data_in[i] = 1'(sc_ijtag_rt_tdi(i));
+      end
+      case (op)
+        RT_MESSAGE: $display("%s: %s", name, sc_ijtag_rt_message());
+        RT_IR: bfm.scan_ir(IR_WIDTH'(sc_ijtag_rt_value()), captured);
+        RT_DR: begin
+          bfm.scan_dr(length, data_in, data_out);
+          ijtag_compare_scan(length, data_out);
+        end
+        RT_DR_TRST, RT_DR_TMS_RESET: begin
+          $display("%s: %s after %0d of %0d bits", name, op == RT_DR_TRST ? "TRST" :
+                       "five TMS high", sc_ijtag_rt_abort_bit(), length);
+          bfm.goto_state(TAP_SHIFT_DR);
+          bfm.shift_bits(sc_ijtag_rt_abort_bit(), data_in, data_out, 1'b0);
+          ijtag_compare_scan(sc_ijtag_rt_abort_bit(), data_out);
+          if (op == RT_DR_TRST) bfm.trst_pulse(TCK_PERIOD);
+          else begin
+            bfm.tms_reset();
+            bfm.clock(1'b0);
+          end
+        end
+        RT_TMS_RESET: begin
+          bfm.tms_reset();
+          bfm.clock(1'b0);
+        end
+        RT_TRST: bfm.trst_pulse(TCK_PERIOD);
+        RT_OTHER_DR: bfm.scan_dr(length, random_dr(), data_out);
+        RT_CHECK: ijtag_compare_state();
+        RT_FLIP_UPDATE: ijtag_parity_alarm(sc_ijtag_rt_value());
+        default: $fatal(1, "%s", sc_ijtag_rt_message());
+      endcase
+    end
+    $display("%s: %0d scans, %0d reads", name, sc_ijtag_rt_scans(), sc_ijtag_rt_reads());
+  endtask
+
+  // Run one PDL case, then a clean access after a parity test; no alarm at the end
+  task test_ijtag(input string name);
+    status_t status;
+    bfm.count_mismatches = 1'b1;
+    ijtag_run_pdl(name);
+    if (name == "ijtag_parity") ijtag_run_pdl("ijtag_access");
+    bfm.idle(20);
+    read_status(status);
+    ijtag_check(vif.fault === 1'b0 && !status.alarm, $sformatf(
+                "o_fault %b, STATUS alarm %b at the end", vif.fault, status.alarm));
+    $display("%s: %0d checks, %0d failed, %0d pin mismatches with the model", name, ijtag_checks,
+             ijtag_failures, bfm.mismatch_count);
+    if (ijtag_failures > 0 || bfm.mismatch_count > 0)
+      $fatal(1, "%s: %0d failed checks, %0d pin mismatches", name, ijtag_failures,
+             bfm.mismatch_count);
+  endtask
+
   // Power up with both resets asserted, then run one test
   task run(input string test);
     vif.ack_enable = 1'b1;
@@ -1014,6 +1204,16 @@ class tb_jtag_env;
     #0.5;
     vif.rst_n = 1'b0;
     bfm.init(IDCODE_DEFAULT);
+    if (sc_ijtag_model_load(IJTAG_CASES) != 0) $fatal(1, "instrument descriptions not loaded");
+    foreach (IJTAG_TDR_LENGTH[k])
+    if (sc_ijtag_model_tdr_length(k) != IJTAG_TDR_LENGTH[k])
+      $fatal(
+          1,
+          "instrument %0d: %0d bits in the descriptions, %0d in the testbench",
+          k,
+          sc_ijtag_model_tdr_length(k),
+          IJTAG_TDR_LENGTH[k]
+      );
     clk_cycles(10);
     core_reset_release();
     bfm.release_trst();
@@ -1060,6 +1260,9 @@ class tb_jtag_env;
         for (int bit_index = 0; bit_index < sc_lbist_pkg::LB_PARITY_BITS; bit_index++)
         test_fdm(sc_fdm_table_pkg::NUM_PARTITIONS + bit_index);
       end
+      "ijtag_access", "ijtag_nested", "ijtag_close", "ijtag_sib_capture", "ijtag_reset",
+          "ijtag_ir_change", "ijtag_parity", "ijtag_random":
+      test_ijtag(test);
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("%0d TCK cycles", vif.cycle_count);

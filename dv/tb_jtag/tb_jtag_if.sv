@@ -8,6 +8,15 @@ interface tb_jtag_if #(
 
   // Core clock
   logic clk;
+
+  // Update registers and counts of the instruments on the network ports
+  logic [63:0] instr_value[sc_ijtag_pkg::IJTAG_PORT_COUNT];
+  logic [15:0] instr_count[sc_ijtag_pkg::IJTAG_PORT_COUNT];
+
+  // SIB update cells, and a request to flip one of them
+  logic [sc_ijtag_pkg::IJTAG_SIB_COUNT-1:0] sib_update;
+  int flip_sib = -1;
+  bit flip_done;
   bit clk_run;
 
   // Fault detection tests

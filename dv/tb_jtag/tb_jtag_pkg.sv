@@ -26,6 +26,35 @@ package tb_jtag_pkg;
     input int tms
   );
 
+  import "DPI-C" function int sc_tap_model_ijtag_expect();
+  import "DPI-C" function int sc_tap_model_ijtag_si(input int tdi);
+
+  // Network model and PDL retargeter
+  import "DPI-C" function int sc_ijtag_model_load(input string cases_dir);
+  import "DPI-C" function int sc_ijtag_model_tdr_length(input int port);
+  import "DPI-C" function int sc_ijtag_model_tdr_update(
+    input int port,
+    input int word
+  );
+  import "DPI-C" function int sc_ijtag_model_tdr_count(input int port);
+  import "DPI-C" function int sc_ijtag_model_sib_update(input int sib);
+  import "DPI-C" function int sc_ijtag_rt_open(input string pdl_path);
+  import "DPI-C" function int sc_ijtag_rt_open_random(
+    input int seed,
+    input int groups
+  );
+  import "DPI-C" function int sc_ijtag_rt_next();
+  import "DPI-C" function int sc_ijtag_rt_value();
+  import "DPI-C" function int sc_ijtag_rt_length();
+  import "DPI-C" function int sc_ijtag_rt_abort_bit();
+  import "DPI-C" function int sc_ijtag_rt_tdi(input int bit_index);
+  import "DPI-C" function int sc_ijtag_rt_expect(input int bit_index);
+  import "DPI-C" function int sc_ijtag_rt_care(input int bit_index);
+  import "DPI-C" function string sc_ijtag_rt_message();
+  import "DPI-C" function int sc_ijtag_rt_line();
+  import "DPI-C" function int sc_ijtag_rt_scans();
+  import "DPI-C" function int sc_ijtag_rt_reads();
+
   // Expectation word of the model
   localparam int EXP_TDO = 'h01;
   localparam int EXP_TDO_EN = 'h02;
@@ -34,6 +63,34 @@ package tb_jtag_pkg;
   localparam int EXP_BSR_SHIFT = 'h10;
   localparam int EXP_BSR_UPDATE = 'h20;
   localparam int EXP_BSR_EXTEST = 'h40;
+
+  // Network pin expectation of the model, above one select bit per port
+  localparam int EXP_IJTAG_CAPTURE = 'h100;
+  localparam int EXP_IJTAG_SHIFT = 'h200;
+  localparam int EXP_IJTAG_UPDATE = 'h400;
+  localparam int EXP_IJTAG_RESET = 'h800;
+
+  // Retargeter operations
+  localparam int RT_END = 0;
+  localparam int RT_IR = 1;
+  localparam int RT_DR = 2;
+  localparam int RT_TMS_RESET = 3;
+  localparam int RT_TRST = 4;
+  localparam int RT_DR_TRST = 5;
+  localparam int RT_DR_TMS_RESET = 6;
+  localparam int RT_OTHER_DR = 7;
+  localparam int RT_FLIP_UPDATE = 8;
+  localparam int RT_CHECK = 9;
+  localparam int RT_MESSAGE = 10;
+
+  // Instrument register lengths, as in dv/tests/cases/instruments.txt
+  localparam int IJTAG_TDR_LENGTH[sc_ijtag_pkg::IJTAG_PORT_COUNT] = '{1, 3, 7, 12, 16, 24, 33, 40};
+  localparam string IJTAG_CASES = "dv/tests/cases";
+  localparam int IJTAG_RANDOM_SEED = 1687;
+  localparam int IJTAG_RANDOM_GROUPS = 300;
+
+  // Core clock cycles from a flipped update cell to o_fault
+  localparam int PARITY_ALARM_LIMIT = 8;
 
   // Clocks, in ns: TCK just under 20 MHz, not a multiple of the core period
   localparam realtime CLK_PERIOD = 12.5;

@@ -7,6 +7,7 @@
 #include <sys/socket.h>
 #include <unistd.h>
 
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
@@ -24,6 +25,41 @@ constexpr int CHAIN_WORDS = 128 / 32;
 constexpr int ACCEPT_TIMEOUT_MS = 30000;
 constexpr int IDLE_TIMEOUT_MS = 30000;
 constexpr unsigned WATCHDOG_SECONDS = 120;
+
+// Instrument register lengths, as in dv/tests/cases/instruments.txt
+constexpr int INSTRUMENT_LENGTHS[] = {1, 3, 7, 12, 16, 24, 33, 40};
+constexpr int INSTRUMENT_COUNT = 8;
+constexpr uint64_t CAPTURE_KEY = 0x9e3779b97f4a7c15ull;
+
+// Instrument TDR on one network port, as the reference model describes it
+struct Instrument {
+  int length = 1;
+  uint64_t shift = 0;
+  uint64_t update = 0;
+  unsigned count = 0;
+
+  uint64_t mask() const { return length >= 64 ? ~0ull : (1ull << length) - 1; }
+
+  void reset() {
+    shift = 0;
+    update = 0;
+    count = 0;
+  }
+
+  // Rising TCK with the enables seen just before it
+  void edge(bool capture, bool shift_enable, bool update_enable, bool scan_in) {
+    uint64_t old = shift;
+    if (capture) {
+      shift = (update ^ (uint64_t(count) * CAPTURE_KEY)) & mask();
+    } else if (shift_enable) {
+      shift = (shift >> 1) | (uint64_t(scan_in) << (length - 1));
+    }
+    if (update_enable) {
+      update = old;
+      count = (count + 1) & 0xffffu;
+    }
+  }
+};
 
 class Harness {
  public:
@@ -47,6 +83,8 @@ class Harness {
     top_->i_pstrb = 0;
     top_->i_pprot = 0;
     for (int word = 0; word < CHAIN_WORDS; word++) top_->i_chain_so[word] = 0;
+    for (int port = 0; port < INSTRUMENT_COUNT; port++) instruments_[port].length = INSTRUMENT_LENGTHS[port];
+    top_->i_ijtag_so = 0;
     top_->eval();
   }
 
@@ -69,18 +107,48 @@ class Harness {
   }
 
   void write_pins(int tck, int tms, int tdi) {
+    bool rising = tck && !top_->i_tck;
+    int select = top_->o_ijtag_sel;
+    bool capture = top_->o_ijtag_capture;
+    bool shift = top_->o_ijtag_shift;
+    bool update = top_->o_ijtag_update;
+    int scan_in = top_->o_ijtag_si;
     top_->i_tck = tck;
     top_->i_tms = tms;
     top_->i_tdi = tdi;
     top_->eval();
+
+    // Clock the instruments on the enables from before the edge
+    if (rising) {
+      for (int port = 0; port < INSTRUMENT_COUNT; port++) {
+        if ((select >> port) & 1) instruments_[port].edge(capture, shift, update, (scan_in >> port) & 1);
+      }
+    }
+    drive_instruments();
     context_->timeInc(1);
     for (int i = 0; i < CLOCK_HALVES_PER_WRITE; i++) half_clock();
   }
+
+  // Reset the instruments while the TAP is in reset and present their scan outputs
+  void drive_instruments() {
+    int scan_out = 0;
+    if (top_->o_ijtag_reset) {
+      for (auto& instrument : instruments_) instrument.reset();
+    }
+    for (int port = 0; port < INSTRUMENT_COUNT; port++) {
+      scan_out |= int(instruments_[port].shift & 1u) << port;
+    }
+    top_->i_ijtag_so = scan_out;
+    top_->eval();
+  }
+
+  const Instrument& instrument(int port) const { return instruments_[port]; }
 
   void set_resets(bool trst, bool srst) {
     top_->i_trst_n = !trst;
     top_->i_rst_n = !srst;
     top_->eval();
+    drive_instruments();
     for (int i = 0; i < CLOCK_HALVES_PER_WRITE; i++) half_clock();
   }
 
@@ -90,6 +158,7 @@ class Harness {
  private:
   VerilatedContext* context_;
   std::unique_ptr<Vsc_top> top_;
+  Instrument instruments_[INSTRUMENT_COUNT];
 };
 
 // Open a listening socket on a free loopback port
@@ -209,6 +278,13 @@ int main(int argc, char** argv) {
     }
   }
   close(connection);
+  for (int port = 0; port < INSTRUMENT_COUNT; port++) {
+    const Instrument& instrument = harness.instrument(port);
+    if (instrument.count > 0) {
+      std::printf("harness: instrument %d holds 0x%llx after %u updates\n", port,
+                  static_cast<unsigned long long>(instrument.update), instrument.count);
+    }
+  }
   std::printf("harness: %ld pin writes, %ld reads, exit %d\n", writes, reads, status);
   return status;
 }

@@ -1,4 +1,4 @@
-# Scan IDCODE, VERSION and STATUS through the TAP
+# Scan IDCODE, VERSION, STATUS and the instrument network through the TAP
 
 set tap sc_top.tap
 set IR_IDCODE 0x02
@@ -76,6 +76,9 @@ set seq_second [expr {($second >> 112) & 0xffff}]
 echo "check: STATUS ready $ready owned $owned sequence $seq_first then $seq_second"
 if {!$ready || $owned} { fail "STATUS ready $ready owned $owned" }
 if {$seq_first == $seq_second} { fail "STATUS sequence number did not advance" }
+
+# Instrument network
+source [file join [file dirname [info script]] sc_top_ijtag.tcl]
 
 echo "check: all passed"
 shutdown
