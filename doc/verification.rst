@@ -40,6 +40,16 @@ new, for the 4 x (W + L) injected variables by incremental Gaussian
 elimination over bit-packed rows, and checks each solution by simulating the
 ring and phase shifter again.
 
+The network model (dv/model/sc_ijtag_model.c) holds the shift and update
+cell of every SIB and the TDR of each instrument on the network ports, and
+steps them per TCK inside the TAP model, so the TAP-level testbench knows every
+TDO bit and every network pin under the IJTAG instruction. It takes the
+topology from the generated dv/model/sc_ijtag_net.h and the instrument
+register lengths from dv/tests/cases/instruments.txt. The retargeter
+(dv/model/sc_ijtag_retarget.c) turns PDL accesses into IR and DR scans with
+the expected TDO bits and a care mask. dv/model/README.rst gives the PDL
+subset and the instrument models.
+
 The LBIST session model (dv/model/sc_lbist_model.c) runs a session with the
 same capture function and with defects scheduled by pattern and run. It gives
 the signature, the checkpoint of every window, the loaded bit of every cell,
@@ -63,6 +73,14 @@ a re-run against a checkpoint table.
      - the session model's self-test, then short sessions against a plain
        Python reference written from the specification, which must give the
        same windows, checkpoints, signature, leak count and loaded cells
+   * - ``model-ijtag``
+     - network paths, cell order and captures worked out by hand from the
+       topology table, PDL input the retargeter must refuse (wrong expected
+       values, unknown names, values wider than the register, a group that
+       closes a SIB before its own target is reached), then every PDL case
+       of dv/tests/cases and a random stream of 400 groups executed on the
+       TAP model, with every scanned bit compared and the retargeter's
+       network state checked against the TAP model's after each operation
    * - ``polys-check``
      - with galois: the ring's characteristic polynomial, computed from its
        transition matrix, is primitive of degree 64 and equals the table. The
@@ -337,6 +355,18 @@ a remote_bitbang server that OpenOCD scans. Each test is a make target
 ``jtag-<name>``, and ``make jtag`` runs them all. The ``jtag-fdm_*`` tests are
 described under `Fault detection flow`_.
 
+The ``jtag-ijtag_*`` tests run a PDL case of dv/tests/cases (or, for
+``ijtag_random``, a random stream) through the retargeter and execute its
+scans. Eight instrument models (dv/tb_jtag/tb_jtag_instr.sv) sit on the
+network ports with TDRs of 1, 3, 7, 12, 16, 24, 33 and 40 bits. Every scanned
+bit that the retargeter cares about is compared, and after each ``iApply`` the
+update register and update count of every instrument and the SIB update cells
+(``u_ijtag.update_r``) are compared with the model. In every TAP-level test
+the network pins are checked against the model before each rising TCK edge:
+the selects, the capture, shift and update enables, the reset, and the scan
+data into each selected port. The network tests count their mismatches,
+report them with the number of checks at the end and then fail.
+
 .. list-table::
    :header-rows: 1
 
@@ -355,8 +385,40 @@ described under `Fault detection flow`_.
        mid-stream, each followed by an ordinary access. A core reset never
        repeats a TAP write, and the CUT reset window after a core reset is
        checked.
+   * - ``jtag-ijtag_access``
+     - every instrument written and read, in one group and one at a time,
+       all ones, all zeros, a read and a write of the same register in one
+       scan
+   * - ``jtag-ijtag_nested``
+     - SIB_EXT, then SIB_INST3 opened from reset by a read, one scan that
+       writes INST3 and opens three more leaves, one scan that opens four
+       leaves and writes an open instrument, SIB_EXT closed with every leaf
+       open and reopened
+   * - ``jtag-ijtag_close``
+     - a SIB closed in a scan that passes through its segment, and together
+       with a write of its instrument, the values kept while closed
+   * - ``jtag-ijtag_sib_capture``
+     - the SIB states read by capture after reset, with SIB_EXT alone open,
+       with alternate leaves open and swapped in one scan, and the leaf states
+       kept behind a closed SIB_EXT
+   * - ``jtag-ijtag_reset``
+     - five TMS high from Run-Test/Idle and in Shift-DR, TRST in Shift-DR and
+       between scans, each with segments open and followed by an access that
+       finds every SIB closed and every instrument at reset
+   * - ``jtag-ijtag_ir_change``
+     - IDCODE, BYPASS, SAMPLE/PRELOAD and an unused code loaded with SIBs
+       open, then the path and the instruments found as they were left
+   * - ``jtag-ijtag_parity``
+     - one SIB update cell flipped by a force: ``o_fault`` within 8 core
+       cycles, kept through a TAP reset, STATUS alarm and fail set, cleared
+       by a core reset, then a clean run of the ``ijtag_access`` case
+   * - ``jtag-ijtag_random``
+     - 300 random groups (seed 1687) of reads and writes of instruments and
+       SIBs, with instruction changes, resets and aborted scans
    * - ``jtag-openocd``
-     - OpenOCD scans BYPASS, IDCODE, VERSION through CONFIG and STATUS
+     - OpenOCD scans BYPASS, IDCODE, VERSION through CONFIG and STATUS, then
+       opens SIB_EXT and SIB_INST6, writes the 33-bit instrument and reads it
+       back twice
 
 LBIST testbench
 ---------------
