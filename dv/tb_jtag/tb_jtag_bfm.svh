@@ -107,8 +107,8 @@ class tb_jtag_bfm;
     word = sc_tap_model_ijtag_expect();
     scan_in = sc_tap_model_ijtag_si(int'(vif.tdi));
     for (int k = 0; k < sc_ijtag_pkg::IJTAG_PORT_COUNT; k++) begin
-      if (vif.ijtag_sel[k] !== word[k]) pin_mismatch($sformatf("o_ijtag_sel[%0d]", k),
-                                                     vif.ijtag_sel[k], word[k]);
+      if (vif.ijtag_sel[k] !== word[k])
+        pin_mismatch($sformatf("o_ijtag_sel[%0d]", k), vif.ijtag_sel[k], word[k]);
       if (word[k] && vif.ijtag_si[k] !== scan_in[k])
         pin_mismatch($sformatf("o_ijtag_si[%0d]", k), vif.ijtag_si[k], scan_in[k]);
     end

@@ -1041,9 +1041,7 @@ class tb_jtag_env;
   function void ijtag_compare_state();
     logic [63:0] expected;
     for (int k = 0; k < sc_ijtag_pkg::IJTAG_PORT_COUNT; k++) begin
-      expected = {
-        32'(sc_ijtag_model_tdr_update(k, 1)), 32'(sc_ijtag_model_tdr_update(k, 0))
-      };
+      expected = {32'(sc_ijtag_model_tdr_update(k, 1)), 32'(sc_ijtag_model_tdr_update(k, 0))};
       ijtag_check(vif.instr_value[k] === expected, $sformatf(
                   "PDL line %0d: instrument %0d holds %0h, model %0h",
                   sc_ijtag_rt_line(),
@@ -1056,7 +1054,9 @@ class tb_jtag_env;
                   sc_ijtag_rt_line(),
                   k,
                   vif.instr_count[k],
-                  sc_ijtag_model_tdr_count(k)
+                  sc_ijtag_model_tdr_count(
+                      k
+                  )
                   ));
     end
     for (int i = 0; i < sc_ijtag_pkg::IJTAG_SIB_COUNT; i++)
@@ -1065,7 +1065,9 @@ class tb_jtag_env;
                 sc_ijtag_rt_line(),
                 i,
                 vif.sib_update[i],
-                sc_ijtag_model_sib_update(i)
+                sc_ijtag_model_sib_update(
+                    i
+                )
                 ));
   endfunction
 
@@ -1088,7 +1090,8 @@ class tb_jtag_env;
     end
     $display("ijtag_parity: o_fault high %0d core cycles after the flip", cycles);
     ijtag_check(vif.fault === 1'b1 && cycles <= PARITY_ALARM_LIMIT, $sformatf(
-                "o_fault %b after %0d core cycles, limit %0d", vif.fault, cycles, PARITY_ALARM_LIMIT));
+                "o_fault %b after %0d core cycles, limit %0d", vif.fault, cycles, PARITY_ALARM_LIMIT
+                ));
 
     $display("ijtag_parity: release the cell, reset the TAP; the alarm stays latched");
     @(negedge vif.clk);
@@ -1100,7 +1103,8 @@ class tb_jtag_env;
     bfm.idle(20);
     read_status(status);
     ijtag_check(status.alarm && status.fail, $sformatf(
-                "STATUS alarm %b fail %b with the parity alarm latched", status.alarm, status.fail));
+                "STATUS alarm %b fail %b with the parity alarm latched", status.alarm, status.fail
+                ));
 
     $display("ijtag_parity: a core reset clears the alarm");
     core_reset_assert();
@@ -1125,7 +1129,8 @@ class tb_jtag_env;
     dr_t data_out;
     logic [IR_WIDTH-1:0] captured;
     if (name == "ijtag_random") begin
-      path = $sformatf("random stream, seed %0d, %0d groups", IJTAG_RANDOM_SEED, IJTAG_RANDOM_GROUPS);
+      path =
+          $sformatf("random stream, seed %0d, %0d groups", IJTAG_RANDOM_SEED, IJTAG_RANDOM_GROUPS);
       if (sc_ijtag_rt_open_random(IJTAG_RANDOM_SEED, IJTAG_RANDOM_GROUPS) != 0)
         $fatal(1, "%s", sc_ijtag_rt_message());
     end else begin
@@ -1151,8 +1156,8 @@ class tb_jtag_env;
           ijtag_compare_scan(length, data_out);
         end
         RT_DR_TRST, RT_DR_TMS_RESET: begin
-          $display("%s: %s after %0d of %0d bits", name, op == RT_DR_TRST ? "TRST" :
-                       "five TMS high", sc_ijtag_rt_abort_bit(), length);
+          $display("%s: %s after %0d of %0d bits", name,
+                   op == RT_DR_TRST ? "TRST" : "five TMS high", sc_ijtag_rt_abort_bit(), length);
           bfm.goto_state(TAP_SHIFT_DR);
           bfm.shift_bits(sc_ijtag_rt_abort_bit(), data_in, data_out, 1'b0);
           ijtag_compare_scan(sc_ijtag_rt_abort_bit(), data_out);
@@ -1189,8 +1194,9 @@ class tb_jtag_env;
     $display("%s: %0d checks, %0d failed, %0d pin mismatches with the model", name, ijtag_checks,
              ijtag_failures, bfm.mismatch_count);
     if (ijtag_failures > 0 || bfm.mismatch_count > 0)
-      $fatal(1, "%s: %0d failed checks, %0d pin mismatches", name, ijtag_failures,
-             bfm.mismatch_count);
+      $fatal(
+          1, "%s: %0d failed checks, %0d pin mismatches", name, ijtag_failures, bfm.mismatch_count
+      );
   endtask
 
   // Power up with both resets asserted, then run one test
@@ -1206,14 +1212,16 @@ class tb_jtag_env;
     bfm.init(IDCODE_DEFAULT);
     if (sc_ijtag_model_load(IJTAG_CASES) != 0) $fatal(1, "instrument descriptions not loaded");
     foreach (IJTAG_TDR_LENGTH[k])
-    if (sc_ijtag_model_tdr_length(k) != IJTAG_TDR_LENGTH[k])
-      $fatal(
-          1,
-          "instrument %0d: %0d bits in the descriptions, %0d in the testbench",
-          k,
-          sc_ijtag_model_tdr_length(k),
-          IJTAG_TDR_LENGTH[k]
-      );
+      if (sc_ijtag_model_tdr_length(k) != IJTAG_TDR_LENGTH[k])
+        $fatal(
+            1,
+            "instrument %0d: %0d bits in the descriptions, %0d in the testbench",
+            k,
+            sc_ijtag_model_tdr_length(
+                k
+            ),
+            IJTAG_TDR_LENGTH[k]
+        );
     clk_cycles(10);
     core_reset_release();
     bfm.release_trst();

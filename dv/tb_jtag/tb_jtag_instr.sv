@@ -47,9 +47,17 @@ module tb_jtag_instr #(
 
   // The network never asks for two operations at once
   a_one_operation :
-  assert property (@(posedge i_tck) disable iff (i_reset)
-                   i_select |-> $onehot0({i_capture, i_shift, i_update}))
-  else $fatal(1, "instrument of %0d bits: capture %b shift %b update %b together", LENGTH,
-              i_capture, i_shift, i_update);
+  assert property (@(posedge i_tck) disable iff (i_reset) i_select |-> $onehot0(
+      {i_capture, i_shift, i_update}
+  ))
+  else
+    $fatal(
+        1,
+        "instrument of %0d bits: capture %b shift %b update %b together",
+        LENGTH,
+        i_capture,
+        i_shift,
+        i_update
+    );
 
 endmodule
