@@ -69,16 +69,24 @@ module tb_jtag;
   // Watch the SIB update cells, and hold one flipped while a test asks for it
   assign tb_if.sib_update = dut.u_ijtag.update_r;
 
+  // The flipped cell breaks the network's own invariants on purpose, so every
+  // assertion is off until the test has cleared the alarm by a core reset
   initial begin
     logic [sc_ijtag_pkg::IJTAG_SIB_COUNT-1:0] flipped;
     forever begin
       wait (tb_if.flip_sib >= 0);
+      $assertoff;
+      dut.u_fault_check.fault_injected = 1'b1;
+      tb_if.alarm_expected = 1'b1;
       flipped = dut.u_ijtag.update_r ^ (sc_ijtag_pkg::IJTAG_SIB_COUNT'(1) << tb_if.flip_sib);
       force dut.u_ijtag.update_r = flipped;
       tb_if.flip_done = 1'b1;
       wait (tb_if.flip_sib < 0);
       release dut.u_ijtag.update_r;
       tb_if.flip_done = 1'b0;
+      wait (!tb_if.alarm_expected);
+      dut.u_fault_check.fault_injected = 1'b0;
+      $asserton;
     end
   end
 

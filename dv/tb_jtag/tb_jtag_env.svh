@@ -1077,8 +1077,6 @@ class tb_jtag_env;
     int cycles;
     ijtag_check(vif.fault === 1'b0, "o_fault high before the flip");
     $display("ijtag_parity: flip the update cell of SIB %0d", sib);
-    $assertoff;
-    tb_jtag.dut.u_fault_check.fault_injected = 1'b1;
     @(negedge vif.clk);
     vif.flip_sib = sib;
     wait (vif.flip_done);
@@ -1116,8 +1114,7 @@ class tb_jtag_env;
     read_status(status);
     ijtag_check(!status.alarm && !status.fail, $sformatf(
                 "STATUS alarm %b fail %b after the core reset", status.alarm, status.fail));
-    tb_jtag.dut.u_fault_check.fault_injected = 1'b0;
-    $asserton;
+    vif.alarm_expected = 1'b0;
   endtask
 
   // Execute the operations that the retargeter plans for one PDL file

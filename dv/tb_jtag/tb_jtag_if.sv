@@ -17,6 +17,7 @@ interface tb_jtag_if #(
   logic [sc_ijtag_pkg::IJTAG_SIB_COUNT-1:0] sib_update;
   int flip_sib = -1;
   bit flip_done;
+  bit alarm_expected;
   bit clk_run;
 
   // Fault detection tests
