@@ -1149,6 +1149,8 @@ class tb_jtag_env;
         RT_MESSAGE: $display("%s: %s", name, sc_ijtag_rt_message());
         RT_IR: bfm.scan_ir(IR_WIDTH'(sc_ijtag_rt_value()), captured);
         RT_DR: begin
+          if (name != "ijtag_random")
+            $display("%s: line %0d, %s", name, sc_ijtag_rt_line(), sc_ijtag_rt_message());
           bfm.scan_dr(length, data_in, data_out);
           ijtag_compare_scan(length, data_out);
         end
