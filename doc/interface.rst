@@ -121,6 +121,45 @@ Top-level ports
      - 1
      - ``i_tck``
      - serial output of the boundary-scan register
+   * - ``o_ijtag_sel``
+     - out
+     - 8
+     - ``i_tck``
+     - bit k: the segment of SIB_INSTk is selected (IJTAG is the
+       instruction and SIB_EXT and SIB_INSTk are open)
+   * - ``o_ijtag_capture``
+     - out
+     - 1
+     - ``i_tck``
+     - IJTAG is the instruction and the state is Capture-DR, shared by every
+       instrument and qualified by its select
+   * - ``o_ijtag_shift``
+     - out
+     - 1
+     - ``i_tck``
+     - IJTAG is the instruction and the state is Shift-DR, shared
+   * - ``o_ijtag_update``
+     - out
+     - 1
+     - ``i_tck``
+     - IJTAG is the instruction and the state is Update-DR, shared
+   * - ``o_ijtag_si``
+     - out
+     - 8
+     - ``i_tck``
+     - bit k: scan data into instrument k (the scan input of SIB_INSTk)
+   * - ``i_ijtag_so``
+     - in
+     - 8
+     - ``i_tck``
+     - bit k: scan data out of instrument k, into the shift cell of SIB_INSTk
+       while that SIB is open. Tie it to 0 where no instrument is connected.
+   * - ``o_ijtag_reset``
+     - out
+     - 1
+     - ``i_tck``
+     - TAP reset for the instruments: high while ``i_trst_n`` is low or the
+       controller is in Test-Logic-Reset
    * - ``i_chan``
      - in
      - 4
@@ -1489,8 +1528,9 @@ its unit can reach. The lists form the constant table package
 registers, of the 12 dictionary entries, of the mask register and of the 33
 parity-protected registers of the LBIST register file (CTRL, TIMING,
 QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the seven stored words of each
-session descriptor), and it counts the CUT clock pulses of every capture
-window, as the section "Capture pulse check" describes.
+session descriptor), and the parity of the SIB update cells of the instrument
+network. It also counts the CUT clock pulses of every capture window, as the
+section "Capture pulse check" describes.
 
 An unlisted value, a parity error or a wrong capture pulse count sets the
 alarm. The alarm is set at the second rising edge of ``i_clk`` after the edge
@@ -1740,6 +1780,23 @@ which is the edge at which ``o_scan_en`` rises, ``o_quiesce_req`` falls or
 
 A capture that never starts opens no window, so the check does not see it. An
 LBIST session then waits for the capture until the watchdog aborts it.
+
+Instrument network parity
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The network keeps one parity bit over the update cells of all its SIBs. The
+bit is written with the parity of the new update cells at every Update-DR
+under IJTAG, and cleared with the cells by a TAP reset. At every rising edge of
+TCK the cells are compared with the bit, and the result is registered in the
+TCK domain. The registered error crosses into the core through a two-flop
+synchronizer and counts as a parity error: the alarm is set at the second
+rising edge of ``i_clk`` after the synchronizer output rises, about four core
+cycles after the TCK edge that registered the error. The check runs only while
+TCK runs, because the cells change only on TCK.
+
+The alarm has no cause field of its own for this check. STATUS bit 9, LBIST
+STATUS.ALARM and the RESULT cause ALARM report it as they report every other
+check, and the fault line rises with the alarm.
 
 CUT reset timers
 ~~~~~~~~~~~~~~~~

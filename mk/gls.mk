@@ -6,7 +6,7 @@ VVP ?= vvp
 GLS_DIR := $(BUILD)/gls
 GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_CELL_FILES := $(GLS_CELLS)/sg13g2_stdcell.v $(GLS_CELLS)/sg13g2_udp.v
-GLS_TB := rtl/sc_pkg.sv dv/common/sc_top_if.sv dv/gls/RM_IHPSG13_1P_256x64_c2_bm_bist.sv \
+GLS_TB := rtl/sc_pkg.sv rtl/sc_ijtag_pkg.sv dv/common/sc_top_if.sv dv/gls/RM_IHPSG13_1P_256x64_c2_bm_bist.sv \
 	dv/gls/tb_gls_cut.sv dv/gls/tb_gls.sv
 GLS_FLOP_MODELS := dv/gls/gls_sg13g2_dfrbpq_1.sv dv/gls/gls_sg13g2_dfrbpq_2.sv
 GLS_CHAIN_LEN := 4

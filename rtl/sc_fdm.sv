@@ -27,6 +27,9 @@ module sc_fdm
     // Disagreement of the two CUT reset timers
     input logic i_timer_error,
 
+    // Parity of the instrument network's update cells, synchronized
+    input logic i_ijtag_parity_error,
+
     output logic o_alarm
 );
 
@@ -235,7 +238,7 @@ module sc_fdm
     end else begin
       illegal_r <= ~legal;
       parity_error_r <= (|i_cfg_parity_error) | (|i_dict_parity_error) | i_mask_parity_error |
-          (|i_lbist_parity_error) | i_timer_error;
+          (|i_lbist_parity_error) | i_timer_error | i_ijtag_parity_error;
       alarm_r <= alarm_r | (|illegal_r) | parity_error_r | i_capture_error;
     end
   end

@@ -22,6 +22,13 @@ module sc_tap
     // High in Test-Logic-Reset and during TRST, registered
     output logic o_tap_reset,
 
+    // Instrument network as the IJTAG data register
+    output logic o_ijtag_select,
+    output logic o_ijtag_capture,
+    output logic o_ijtag_shift,
+    output logic o_ijtag_update,
+    input  logic i_ijtag_tdo,
+
     // Core state, synchronized into TCK
     input logic i_core_reset,
     input logic i_owned,
@@ -69,7 +76,8 @@ module sc_tap
     DR_IDCODE = 3'd2,
     DR_CWDATA = 3'd3,
     DR_ACCESS = 3'd4,
-    DR_STATUS = 3'd5
+    DR_STATUS = 3'd5,
+    DR_IJTAG  = 3'd6
   } dr_select_e;
 
   typedef struct packed {
@@ -265,6 +273,7 @@ module sc_tap
       IR_CWDATA:                    dr_select = DR_CWDATA;
       IR_CONFIG, IR_LBIST:          dr_select = DR_ACCESS;
       IR_STATUS:                    dr_select = DR_STATUS;
+      IR_IJTAG:                     dr_select = DR_IJTAG;
       default:                      dr_select = DR_BYPASS;
     endcase
   end
@@ -282,9 +291,17 @@ module sc_tap
       DR_IDCODE: dr_shifted[IDCODE_DR_WIDTH-1] = i_tdi;
       DR_CWDATA: dr_shifted[CWDATA_DR_WIDTH-1] = i_tdi;
       DR_ACCESS: dr_shifted[REG_DR_WIDTH-1] = i_tdi;
-      DR_BYPASS, DR_BSR, DR_STATUS: ;
+      DR_BYPASS, DR_BSR, DR_STATUS, DR_IJTAG: ;
     endcase
   end
+
+  // Drive the instrument network. The instruction changes on the falling edge
+  // in Test-Logic-Reset, so the select is also cut by the reset flag to keep
+  // every SIB off the path while the network is reset.
+  assign o_ijtag_select = (dr_select == DR_IJTAG) && !tap_reset_r;
+  assign o_ijtag_capture = o_ijtag_select && in_capture_dr;
+  assign o_ijtag_shift = o_ijtag_select && in_shift_dr;
+  assign o_ijtag_update = o_ijtag_select && in_update_dr;
 
   // Collect the capture values
   assign cwdata_flags = '{
@@ -313,7 +330,7 @@ module sc_tap
         DR_CWDATA: dr_nxt[CWDATA_DR_WIDTH-1:0] = cwdata_flags;
         DR_ACCESS: dr_nxt[REG_DR_WIDTH-1:0] = {2'b00, access_flags, rdata_r};
         DR_STATUS: dr_nxt = core_ready ? snap_r : '0;
-        DR_BSR:    ;
+        DR_BSR, DR_IJTAG: ;
       endcase
     end else if (in_shift_dr) begin
       dr_nxt     = dr_shifted;
@@ -470,6 +487,7 @@ module sc_tap
       unique case (dr_select)
         DR_BYPASS: tdo_nxt = bypass_r;
         DR_BSR:    tdo_nxt = i_bsr_tdo;
+        DR_IJTAG:  tdo_nxt = i_ijtag_tdo;
         DR_IDCODE, DR_CWDATA, DR_ACCESS, DR_STATUS: tdo_nxt = dr_r[0];
       endcase
     end
@@ -551,6 +569,20 @@ module sc_tap
   endproperty
   a_bsr_exclusive :
   assert property (p_bsr_exclusive);
+
+  property p_ijtag_exclusive;
+    @(posedge i_tck) disable iff (!checked_r) $onehot0(
+        {o_ijtag_capture, o_ijtag_shift, o_ijtag_update}
+    );
+  endproperty
+  a_ijtag_exclusive :
+  assert property (p_ijtag_exclusive);
+
+  property p_ijtag_only_with_instruction;
+    @(posedge i_tck) disable iff (!checked_r) o_ijtag_select |-> (ir_r == IR_IJTAG) && !in_reset;
+  endproperty
+  a_ijtag_only_with_instruction :
+  assert property (p_ijtag_only_with_instruction);
 `endif
 
 endmodule

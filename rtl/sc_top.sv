@@ -4,6 +4,7 @@ module sc_top
   import sc_pkg::*;
   import sc_lbist_pkg::*;
   import sc_fdm_pkg::*;
+  import sc_ijtag_pkg::*;
 #(
     parameter logic [31:0] IDCODE_VALUE = IDCODE_DEFAULT,
     parameter len_t CHAIN_LENGTHS[NUM_CHAINS] = '{default: len_t'(MAX_CHAIN_LEN)}
@@ -25,6 +26,15 @@ module sc_top
     output logic o_bsr_update,
     output logic o_bsr_extest,
     input  logic i_bsr_tdo,
+
+    // External instrument ports of the IEEE 1687 network
+    output logic [IJTAG_PORT_COUNT-1:0] o_ijtag_sel,
+    output logic                        o_ijtag_capture,
+    output logic                        o_ijtag_shift,
+    output logic                        o_ijtag_update,
+    output logic [IJTAG_PORT_COUNT-1:0] o_ijtag_si,
+    input  logic [IJTAG_PORT_COUNT-1:0] i_ijtag_so,
+    output logic                        o_ijtag_reset,
 
     // Low-pin-count channels
     input  logic [NUM_CHANNELS-1:0] i_chan,
@@ -122,6 +132,8 @@ module sc_top
   );
 
   // TAP controller
+  logic     ijtag_select;
+  logic     ijtag_tdo;
   logic     tap_nib_valid;
   nibble_t  tap_nib_data;
   logic     tap_nib_ready;
@@ -136,30 +148,72 @@ module sc_top
   sc_tap #(
       .IDCODE_VALUE(IDCODE_VALUE)
   ) u_tap (
-      .i_tck        (i_tck),
-      .i_trst_n     (i_trst_n),
-      .i_tms        (i_tms),
-      .i_tdi        (i_tdi),
-      .o_tdo        (o_tdo),
-      .o_tdo_en     (o_tdo_en),
-      .o_bsr_capture(o_bsr_capture),
-      .o_bsr_shift  (o_bsr_shift),
-      .o_bsr_update (o_bsr_update),
-      .o_bsr_extest (o_bsr_extest),
-      .i_bsr_tdo    (i_bsr_tdo),
-      .o_tap_reset  (tap_reset),
-      .i_core_reset (core_reset_tck),
-      .i_owned      (owned_tck),
-      .o_nib_valid  (tap_nib_valid),
-      .o_nib_data   (tap_nib_data),
-      .i_nib_ready  (tap_nib_ready),
-      .o_req_valid  (tap_req_valid),
-      .o_req        (tap_req),
-      .i_req_ready  (tap_req_ready),
-      .i_rsp_valid  (tap_rsp_valid),
-      .i_rsp        (tap_rsp),
-      .i_snap_valid (tap_snap_valid),
-      .i_snap       (tap_snap)
+      .i_tck          (i_tck),
+      .i_trst_n       (i_trst_n),
+      .i_tms          (i_tms),
+      .i_tdi          (i_tdi),
+      .o_tdo          (o_tdo),
+      .o_tdo_en       (o_tdo_en),
+      .o_bsr_capture  (o_bsr_capture),
+      .o_bsr_shift    (o_bsr_shift),
+      .o_bsr_update   (o_bsr_update),
+      .o_bsr_extest   (o_bsr_extest),
+      .i_bsr_tdo      (i_bsr_tdo),
+      .o_tap_reset    (tap_reset),
+      .o_ijtag_select (ijtag_select),
+      .o_ijtag_capture(o_ijtag_capture),
+      .o_ijtag_shift  (o_ijtag_shift),
+      .o_ijtag_update (o_ijtag_update),
+      .i_ijtag_tdo    (ijtag_tdo),
+      .i_core_reset   (core_reset_tck),
+      .i_owned        (owned_tck),
+      .o_nib_valid    (tap_nib_valid),
+      .o_nib_data     (tap_nib_data),
+      .i_nib_ready    (tap_nib_ready),
+      .o_req_valid    (tap_req_valid),
+      .o_req          (tap_req),
+      .i_req_ready    (tap_req_ready),
+      .i_rsp_valid    (tap_rsp_valid),
+      .i_rsp          (tap_rsp),
+      .i_snap_valid   (tap_snap_valid),
+      .i_snap         (tap_snap)
+  );
+
+  // Instrument network, the IJTAG data register
+  logic ijtag_parity_error;
+  logic ijtag_parity_error_core;
+
+  sc_ijtag u_ijtag (
+      .i_tck         (i_tck),
+      .i_trst_n      (i_trst_n),
+      .i_tap_reset   (tap_reset),
+      .i_select      (ijtag_select),
+      .i_capture     (o_ijtag_capture),
+      .i_shift       (o_ijtag_shift),
+      .i_update      (o_ijtag_update),
+      .i_tdi         (i_tdi),
+      .o_tdo         (ijtag_tdo),
+      .o_port_sel    (o_ijtag_sel),
+      .o_port_si     (o_ijtag_si),
+      .i_port_so     (i_ijtag_so),
+      .o_parity_error(ijtag_parity_error)
+  );
+
+  // The reset flop of the TAP is set by TRST at once and stays set in
+  // Test-Logic-Reset, so it is the instruments' reset as it stands
+  assign o_ijtag_reset = tap_reset;
+
+  // Bring the network's parity error into the core for the alarm
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(1'b0)
+  ) u_ijtag_parity_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_d    (ijtag_parity_error),
+      .o_q    (ijtag_parity_error_core)
   );
 
   // Compressed stream crossing
@@ -743,6 +797,7 @@ module sc_top
       .i_lbist_parity_error(lbist_parity_error),
       .i_capture_error     (capture_error),
       .i_timer_error       (occ_timer_error),
+      .i_ijtag_parity_error(ijtag_parity_error_core),
       .o_alarm             (alarm)
   );
 

@@ -3,6 +3,7 @@ rtl/sc_lbist_pkg.sv
 rtl/sc_fdm_pkg.sv
 rtl/sc_fdm_table_pkg.sv
 rtl/sc_tables_pkg.sv
+rtl/sc_ijtag_pkg.sv
 rtl/sc_sync.sv
 rtl/sc_sync_rst.sv
 rtl/sc_xside.sv
@@ -11,6 +12,8 @@ rtl/sc_crc16.sv
 rtl/sc_afifo.sv
 rtl/sc_xhs.sv
 rtl/sc_tap.sv
+rtl/sc_ijtag_sib.sv
+rtl/sc_ijtag.sv
 rtl/sc_ring.sv
 rtl/sc_xmask.sv
 rtl/sc_cmp.sv

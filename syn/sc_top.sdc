@@ -70,11 +70,25 @@ set_input_delay -clock tck -min 0.2 $bsr_inputs
 set_output_delay -clock tck -max 20.0 $bsr_outputs
 set_output_delay -clock tck -min 0.0 $bsr_outputs
 
+# The external instruments of the IEEE 1687 network are TCK registers on chip
+# and are timed like the boundary-scan register. The scan input of the first
+# instrument of a segment is TDI itself, a half-cycle path from the falling
+# edge, so the scan inputs get 10 ns on the far side instead of 20 ns.
+set ijtag_inputs [get_ports {i_ijtag_so[*]}]
+set ijtag_outputs [get_ports {o_ijtag_sel[*] o_ijtag_capture o_ijtag_shift o_ijtag_update o_ijtag_reset}]
+set ijtag_scan_outputs [get_ports {o_ijtag_si[*]}]
+set_input_delay -clock tck -max 20.0 $ijtag_inputs
+set_input_delay -clock tck -min 0.2 $ijtag_inputs
+set_output_delay -clock tck -max 20.0 $ijtag_outputs
+set_output_delay -clock tck -min 0.0 $ijtag_outputs
+set_output_delay -clock tck -max 10.0 $ijtag_scan_outputs
+set_output_delay -clock tck -min 0.0 $ijtag_scan_outputs
+
 # The core reset is synchronous to i_clk and enters only the two-flop reset
 # synchronizer in sc_top, so it is timed like any core input.
 set_input_delay -clock core_clk -max 5.0 [get_ports i_rst_n]
 set_input_delay -clock core_clk -min 0.2 [get_ports i_rst_n]
 
 # Drive every data input from a small buffer and load every output like a few gate inputs
-set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_inputs $cut_inputs $tap_inputs $bsr_inputs [get_ports i_rst_n]]
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_inputs $cut_inputs $tap_inputs $bsr_inputs $ijtag_inputs [get_ports i_rst_n]]
 set_load 0.02 [all_outputs]

@@ -50,8 +50,9 @@ module tb_campaign
       `include "sc_top_ports.svh"
   );
 
-  // No boundary-scan register and no channel traffic
+  // No boundary-scan register, no instruments and no channel traffic
   assign tb_if.bsr_tdo = 1'b0;
+  assign tb_if.ijtag_so = '0;
   assign tb_if.chan    = 4'h0;
 
   tb_campaign_cut u_cut (

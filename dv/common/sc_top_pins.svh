@@ -20,6 +20,15 @@
   logic                            bsr_extest;
   logic                            bsr_tdo;
 
+  // External instrument ports of the IEEE 1687 network
+  logic [sc_ijtag_pkg::IJTAG_PORT_COUNT-1:0] ijtag_sel;
+  logic                                      ijtag_capture;
+  logic                                      ijtag_shift;
+  logic                                      ijtag_update;
+  logic [sc_ijtag_pkg::IJTAG_PORT_COUNT-1:0] ijtag_si;
+  logic [sc_ijtag_pkg::IJTAG_PORT_COUNT-1:0] ijtag_so;
+  logic                                      ijtag_reset;
+
   // Low-pin-count channels
   logic [sc_pkg::NUM_CHANNELS-1:0] chan;
   logic [                     1:0] resp;

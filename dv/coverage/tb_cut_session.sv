@@ -107,6 +107,7 @@ module tb_cut_session
   assign tb_if.tms         = 1'b1;
   assign tb_if.tdi         = 1'b0;
   assign tb_if.bsr_tdo     = 1'b0;
+  assign tb_if.ijtag_so    = '0;
   assign tb_if.chan        = 4'h0;
   assign tb_if.wake_req    = 1'b0;
   assign tb_if.lbist_start = 1'b0;

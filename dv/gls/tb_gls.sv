@@ -125,8 +125,9 @@ module tb_gls #(
       `include "sc_top_ports.svh"
   );
 
-  // No boundary-scan register
+  // No boundary-scan register and no instruments
   assign tb_if.bsr_tdo = 1'b0;
+  assign tb_if.ijtag_so = '0;
 
   tb_gls_cut #(
       .CHAIN_LEN(CHAIN_LEN)

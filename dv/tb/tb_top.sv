@@ -48,8 +48,9 @@ module tb_top
       `include "sc_top_ports.svh"
   );
 
-  // No boundary-scan register
+  // No boundary-scan register and no instruments
   assign tb_if.bsr_tdo = 1'b0;
+  assign tb_if.ijtag_so = '0;
 
   sc_chan_bfm u_chan (
       .i_clk  (clk),

@@ -17,6 +17,7 @@ module tb_jtag;
   // Hold the channel, chain, functional and APB inputs idle
   assign tb_if.chan        = '0;
   assign tb_if.chain_so    = '0;
+  assign tb_if.ijtag_so    = '0;
   assign tb_if.wake_req    = 1'b0;
   assign tb_if.lbist_start = 1'b0;
   assign tb_if.psel        = 1'b0;

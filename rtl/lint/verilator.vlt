@@ -5,6 +5,7 @@
 // Shared packages
 lint_off -rule UNUSEDPARAM -file "*rtl/sc_pkg.sv"  // sc_pkg holds every width and encoding of the specification, not each is read by the RTL
 lint_off -rule UNUSEDPARAM -file "*rtl/sc_tables_pkg.sv"  // generated tables cover the whole specification, not each is read by the RTL
+lint_off -rule UNUSEDPARAM -file "*rtl/sc_ijtag_pkg.sv"  // the generated network table names every SIB, for the testbenches and the ICL
 
 // Synthesis variant
 lint_off -rule DECLFILENAME -file "*syn/sc_clkgate_sg13g2.sv"  // library mapping of sc_clkgate keeps the module name of the RTL wrapper

@@ -35,6 +35,7 @@ class Harness {
     top_->i_tms = 1;
     top_->i_tdi = 0;
     top_->i_bsr_tdo = 0;
+    top_->i_ijtag_so = 0;
     top_->i_chan = 0;
     top_->i_quiesce_ack = 0;
     top_->i_wake_req = 0;

@@ -14,7 +14,8 @@ module tb_fdm;
   localparam int unsigned DATA_SEED = 32'h5eed_fd01;
   localparam int unsigned LBIST_PARITY_FIRST = 6 + DICT_ENTRIES + 1;
   localparam int unsigned TIMER_INPUT = LBIST_PARITY_FIRST + LB_PARITY_BITS;
-  localparam int unsigned PARITY_INPUTS = TIMER_INPUT + 1;
+  localparam int unsigned IJTAG_INPUT = TIMER_INPUT + 1;
+  localparam int unsigned PARITY_INPUTS = IJTAG_INPUT + 1;
 
   logic                             clk = 1'b0;
   logic                             rst_n;
@@ -28,6 +29,7 @@ module tb_fdm;
   logic                             mask_parity_error;
   logic                             capture_error;
   logic                             timer_error;
+  logic                             ijtag_parity_error;
   logic                             alarm;
   int                               errors = 0;
   int unsigned                      random_state = DATA_SEED;
@@ -45,6 +47,7 @@ module tb_fdm;
       .i_lbist_parity_error(lbist_parity_error),
       .i_capture_error     (capture_error),
       .i_timer_error       (timer_error),
+      .i_ijtag_parity_error(ijtag_parity_error),
       .o_alarm             (alarm)
   );
 
@@ -198,6 +201,7 @@ module tb_fdm;
     lbist_parity_error = '0;
     capture_error      = 1'b0;
     timer_error        = 1'b0;
+    ijtag_parity_error = 1'b0;
   endtask
 
   task automatic set_parity(int unsigned input_index, logic value);
@@ -207,6 +211,7 @@ module tb_fdm;
     else if (input_index < TIMER_INPUT)
       lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
     else if (input_index == TIMER_INPUT) timer_error = value;
+    else if (input_index == IJTAG_INPUT) ijtag_parity_error = value;
     else capture_error = value;
   endtask
 

@@ -314,7 +314,7 @@ module tb_tap;
   endtask
 
   task automatic check_bypass();
-    logic [IR_WIDTH-1:0] codes[8] = '{8'hff, 8'h03, 8'h0f, 8'h14, 8'h20, 8'h55, 8'h80, 8'hfe};
+    logic [IR_WIDTH-1:0] codes[8] = '{8'hff, 8'h03, 8'h0f, 8'h1f, 8'h20, 8'h55, 8'h80, 8'hfe};
     bits_t in_bits;
     bits_t out_bits;
     foreach (codes[k]) begin
