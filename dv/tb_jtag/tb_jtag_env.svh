@@ -186,7 +186,7 @@ class tb_jtag_env;
         8'h03,
         8'h04,
         8'h0f,
-        8'h15,
+        8'h1f,
         8'h20,
         8'h55,
         8'h7f,
@@ -1076,17 +1076,28 @@ class tb_jtag_env;
     status_t status;
     int cycles;
     ijtag_check(vif.fault === 1'b0, "o_fault high before the flip");
-    $display("ijtag_parity: flip the update cell of SIB %0d", sib);
+    $display("ijtag_parity: flip the update cell of SIB %0d with TCK stopped", sib);
     @(negedge vif.clk);
     vif.flip_sib = sib;
     wait (vif.flip_done);
-    cycles = 0;
-    while (vif.fault !== 1'b1 && cycles < 4 * PARITY_ALARM_LIMIT) begin
-      @(posedge vif.clk);
-      #1;
-      cycles++;
-    end
-    $display("ijtag_parity: o_fault high %0d core cycles after the flip", cycles);
+    clk_cycles(20);
+
+    // The check registers its error on TCK, so count from the next rising edge
+    $display("ijtag_parity: one TCK cycle in Run-Test/Idle");
+    cycles = -1;
+    fork
+      bfm.idle(1);
+      begin
+        @(posedge vif.tck);
+        cycles = 0;
+        while (vif.fault !== 1'b1 && cycles < 4 * PARITY_ALARM_LIMIT) begin
+          @(posedge vif.clk);
+          #1;
+          cycles++;
+        end
+      end
+    join
+    $display("ijtag_parity: o_fault %b %0d core cycles after the TCK edge", vif.fault, cycles);
     ijtag_check(vif.fault === 1'b1 && cycles <= PARITY_ALARM_LIMIT, $sformatf(
                 "o_fault %b after %0d core cycles, limit %0d", vif.fault, cycles, PARITY_ALARM_LIMIT
                 ));
@@ -1096,13 +1107,16 @@ class tb_jtag_env;
     vif.flip_sib = -1;
     wait (!vif.flip_done);
     bfm.trst_pulse(TCK_PERIOD);
+    bfm.idle(10);
     clk_cycles(200);
-    ijtag_check(vif.fault === 1'b1, "o_fault dropped after the TAP reset");
+    ijtag_check(vif.fault === 1'b1 && vif.resp[1] === 1'b1, $sformatf(
+                "o_fault %b o_resp[1] %b after the TAP reset", vif.fault, vif.resp[1]));
     bfm.idle(20);
     read_status(status);
     ijtag_check(status.alarm && status.fail, $sformatf(
                 "STATUS alarm %b fail %b with the parity alarm latched", status.alarm, status.fail
                 ));
+    lbist_alarm_check(1'b1);
 
     $display("ijtag_parity: a core reset clears the alarm");
     core_reset_assert();
@@ -1114,6 +1128,7 @@ class tb_jtag_env;
     read_status(status);
     ijtag_check(!status.alarm && !status.fail, $sformatf(
                 "STATUS alarm %b fail %b after the core reset", status.alarm, status.fail));
+    lbist_alarm_check(1'b0);
     vif.alarm_expected = 1'b0;
   endtask
 
