@@ -11,6 +11,9 @@ class tb_jtag_bfm;
   bit count_mismatches;
   int mismatch_count;
 
+  // Set while a forced update cell makes the network differ from the model
+  bit ijtag_pins_off;
+
   function new(virtual tb_jtag_if vif);
     this.vif = vif;
   endfunction
@@ -97,7 +100,7 @@ class tb_jtag_bfm;
     check_pin("o_bsr_shift", vif.bsr_shift, EXP_BSR_SHIFT);
     check_pin("o_bsr_update", vif.bsr_update, EXP_BSR_UPDATE);
     check_pin("o_bsr_extest", vif.bsr_extest, EXP_BSR_EXTEST);
-    check_ijtag_pins();
+    if (!ijtag_pins_off) check_ijtag_pins();
   endfunction
 
   // Network port pins: selects, shared enables, reset, and scan data into selected ports

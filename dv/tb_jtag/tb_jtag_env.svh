@@ -1077,6 +1077,7 @@ class tb_jtag_env;
     int cycles;
     ijtag_check(vif.fault === 1'b0, "o_fault high before the flip");
     $display("ijtag_parity: flip the update cell of SIB %0d with TCK stopped", sib);
+    bfm.ijtag_pins_off = 1'b1;
     @(negedge vif.clk);
     vif.flip_sib = sib;
     wait (vif.flip_done);
@@ -1107,6 +1108,7 @@ class tb_jtag_env;
     vif.flip_sib = -1;
     wait (!vif.flip_done);
     bfm.trst_pulse(TCK_PERIOD);
+    bfm.ijtag_pins_off = 1'b0;
     bfm.idle(10);
     clk_cycles(200);
     ijtag_check(vif.fault === 1'b1 && vif.resp[1] === 1'b1, $sformatf(
