@@ -54,6 +54,10 @@ for {set updates 1} {$updates <= 2} {incr updates} {
 
 # Close SIB_INST6 and SIB_EXT in one scan; the path is one bit again
 set result [scan_inst6 0x0 $WRITE_VALUE]
+set expected [expr {$WRITE_VALUE ^ [capture_pattern 3]}]
+if {[lindex $result 0] != 0x5 || [lindex $result 1] != $expected} {
+  fail [format "closing scan captured %09x, expected %09x" [lindex $result 1] $expected]
+}
 set captured [hex [drscan $tap 1 0]]
 echo "ijtag: SIB_EXT captured $captured after closing"
 if {$captured != 0} { fail "SIB_EXT open after closing" }
