@@ -414,7 +414,12 @@ report them with the number of checks at the end and then fail.
        by a core reset, then a clean run of the ``ijtag_access`` case
    * - ``jtag-ijtag_random``
      - 300 random groups (seed 1687) of reads and writes of instruments and
-       SIBs, with instruction changes, resets and aborted scans
+       SIBs, with instruction changes, resets and aborted scans, every third
+       scan paused in Pause-DR half way
+   * - ``jtag-ijtag_walk``
+     - 16,000 cycles of random TMS and TDI with IJTAG as the main
+       instruction, so SIBs open and close at random, every pin checked
+       against the model and the instruments compared at the end
    * - ``jtag-openocd``
      - OpenOCD scans BYPASS, IDCODE, VERSION through CONFIG and STATUS, then
        opens SIB_EXT and SIB_INST6, writes the 33-bit instrument and reads it

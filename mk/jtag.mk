@@ -11,7 +11,7 @@ JTAG_TESTS := idcode tlr_walk random_walk bsr config status cwdata \
 	fdm_occ_owner fdm_occ_pulse fdm_cwdec fdm_slice fdm_lb_run fdm_lb_session fdm_lb_capture \
 	fdm_lb_load fdm_lb_compare fdm_lb_control fdm_lb_tap fdm_lb_prefetch fdm_lb_result_hi \
 	fdm_lb_result_lo fdm_lbist_parity ijtag_access ijtag_nested ijtag_close ijtag_sib_capture \
-	ijtag_reset ijtag_ir_change ijtag_parity ijtag_random
+	ijtag_reset ijtag_ir_change ijtag_parity ijtag_random ijtag_walk
 JTAG_OPENOCD_DIR := dv/tb_jtag/openocd
 JTAG_OPENOCD_TIMEOUT ?= 60
 JTAG_TEST_TIMEOUT ?= 120

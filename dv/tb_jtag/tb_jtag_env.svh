@@ -1168,7 +1168,10 @@ class tb_jtag_env;
         RT_DR: begin
           if (name != "ijtag_random")
             $display("%s: line %0d, %s", name, sc_ijtag_rt_line(), sc_ijtag_rt_message());
-          bfm.scan_dr(length, data_in, data_out);
+          // The paused scan leaves Shift-DR after its first half, so it needs two bits
+          if (name == "ijtag_random" && sc_ijtag_rt_scans() % 3 == 0 && length > 1)
+            bfm.scan_dr_paused(length, data_in, data_out);
+          else bfm.scan_dr(length, data_in, data_out);
           ijtag_compare_scan(length, data_out);
         end
         RT_DR_TRST, RT_DR_TMS_RESET: begin
@@ -1195,6 +1198,88 @@ class tb_jtag_env;
       endcase
     end
     $display("%s: %0d scans, %0d reads", name, sc_ijtag_rt_scans(), sc_ijtag_rt_reads());
+  endtask
+
+  // Random TMS and TDI with IJTAG as the main instruction, every pin checked against the model
+  task test_ijtag_walk();
+    logic [IR_WIDTH-1:0] codes[6] = '{IR_IJTAG, IR_IJTAG, IR_IJTAG, IR_IJTAG, IR_BYPASS, IR_IDCODE};
+    int unsigned walk_state = WALK_SEED ^ 32'h0000_1687;
+    int unsigned draw;
+    int captures;
+    int longest;
+    logic [IR_WIDTH-1:0] code;
+    int ir_bit;
+    int state;
+    bit tms;
+    bit tdi;
+    bit tdo;
+    status_t status;
+    bfm.count_mismatches = 1'b1;
+    captures = 0;
+    longest = 0;
+    code = IR_IJTAG;
+    ir_bit = 0;
+    for (int step = 0; step < 4 * WALK_CYCLES; step++) begin
+      walk_state ^= walk_state << 13;
+      walk_state ^= walk_state >> 17;
+      walk_state ^= walk_state << 5;
+      draw  = walk_state;
+      state = sc_tap_model_state();
+
+      // Rare TAP resets, so that segments stay open for long stretches
+      if (draw % 2903 == 0) begin
+        $display("ijtag_walk: TRST at step %0d in %s", step, state_name(state));
+        bfm.trst_pulse(TCK_PERIOD / 3);
+        state = sc_tap_model_state();
+      end
+      if (state == TAP_CAPTURE_IR) begin
+        code   = codes[(draw>>8)%6];
+        ir_bit = 0;
+      end
+      if (state == TAP_CAPTURE_DR && sc_tap_model_ir() == int'(IR_IJTAG)) begin
+        captures++;
+        if (sc_tap_model_dr_length() > longest) longest = sc_tap_model_dr_length();
+      end
+
+      // Whole instructions, long stays in Shift-DR, no path to Test-Logic-Reset by TMS
+      if (state == TAP_SHIFT_IR) tms = ir_bit % IR_WIDTH == IR_WIDTH - 1;
+      else if (state == TAP_SHIFT_DR) tms = (draw >> 4) % 40 == 0;
+      else if (state == TAP_PAUSE_DR || state == TAP_PAUSE_IR || state == TAP_RUN_IDLE)
+        tms = (draw >> 4) % 4 == 0;
+      else if (state == TAP_SELECT_IR) tms = 1'b0;
+      else tms = draw[4];
+      if (state == TAP_SHIFT_IR) begin
+        tdi = code[ir_bit%IR_WIDTH];
+        ir_bit++;
+      end else begin
+        tdi = draw[20];
+      end
+      bfm.cycle(tms, tdi, tdo);
+      if (step % 4000 == 3999)
+        $display(
+            "ijtag_walk: %0d steps, %0d network captures, longest path %0d bits",
+            step + 1,
+            captures,
+            longest
+        );
+    end
+
+    // The walk must have scanned the network with instruments on the path
+    ijtag_check(captures >= 50, $sformatf("only %0d captures under IJTAG", captures));
+    ijtag_check(longest > sc_ijtag_pkg::IJTAG_SIB_COUNT, $sformatf(
+                "longest path %0d bits, no instrument reached", longest));
+    bfm.goto_state(TAP_RUN_IDLE);
+    ijtag_compare_state();
+    bfm.idle(20);
+    read_status(status);
+    ijtag_check(vif.fault === 1'b0 && !status.alarm, $sformatf(
+                "o_fault %b, STATUS alarm %b at the end", vif.fault, status.alarm));
+    $display("ijtag_walk: %0d checks, %0d failed, %0d pin mismatches with the model", ijtag_checks,
+             ijtag_failures, bfm.mismatch_count);
+    if (ijtag_failures > 0 || bfm.mismatch_count > 0)
+      $fatal(
+          1, "ijtag_walk: %0d failed checks, %0d pin mismatches", ijtag_failures, bfm.mismatch_count
+      );
   endtask
 
   // Run one PDL case, then a clean access after a parity test; no alarm at the end
@@ -1287,6 +1372,7 @@ class tb_jtag_env;
       "ijtag_access", "ijtag_nested", "ijtag_close", "ijtag_sib_capture", "ijtag_reset",
           "ijtag_ir_change", "ijtag_parity", "ijtag_random":
       test_ijtag(test);
+      "ijtag_walk": test_ijtag_walk();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("%0d TCK cycles", vif.cycle_count);
