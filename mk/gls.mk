@@ -6,10 +6,12 @@ VVP ?= vvp
 GLS_DIR := $(BUILD)/gls
 GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_CELL_FILES := $(GLS_CELLS)/sg13g2_stdcell.v $(GLS_CELLS)/sg13g2_udp.v
-GLS_TB := rtl/sc_pkg.sv rtl/sc_ijtag_pkg.sv dv/common/sc_top_if.sv dv/gls/RM_IHPSG13_1P_256x64_c2_bm_bist.sv \
+GLS_TB := rtl/sc_pkg.sv dv/common/sc_top_if.sv dv/gls/RM_IHPSG13_1P_256x64_c2_bm_bist.sv \
 	dv/gls/tb_gls_cut.sv dv/gls/tb_gls.sv
 GLS_FLOP_MODELS := dv/gls/gls_sg13g2_dfrbpq_1.sv dv/gls/gls_sg13g2_dfrbpq_2.sv
 GLS_CHAIN_LEN := 4
+# Icarus does not read the table arrays of sc_ijtag_pkg, so take the port count from its text
+GLS_IJTAG_PORTS := $(shell sed -n 's/.*IJTAG_PORT_COUNT = \([0-9]*\);/\1/p' rtl/sc_ijtag_pkg.sv)
 GLS_TIMEOUT ?= 1800
 GLS_TESTS := tap linear codeword crc_resume lbist
 
@@ -54,7 +56,9 @@ define gls_compile
 	@test -f $(GLS_CELLS)/sg13g2_stdcell.v || { echo "gls: cell models not found in $(GLS_CELLS)"; exit 1; }
 	@mkdir -p $(1)
 	@echo "== gls: compile $(firstword $(2))"
-	$(IVERILOG) -g2012 -gno-specify -Idv/common -Ptb_gls.CHAIN_LEN=$(GLS_CHAIN_LEN) -s tb_gls \
+	@test -n "$(GLS_IJTAG_PORTS)" || { echo "gls: no IJTAG_PORT_COUNT in rtl/sc_ijtag_pkg.sv"; exit 1; }
+	$(IVERILOG) -g2012 -gno-specify -Idv/common -DSC_IJTAG_PORT_COUNT=$(GLS_IJTAG_PORTS) \
+		-Ptb_gls.CHAIN_LEN=$(GLS_CHAIN_LEN) -s tb_gls \
 		-o $(1)/sim.vvp $(GLS_TB) $(GLS_CELL_FILES) $(2) > $(1)/build.log 2>&1 || \
 		{ grep -v "sorry: ifnone" $(1)/build.log | tail -30; exit 1; }
 endef

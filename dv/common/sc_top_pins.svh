@@ -20,14 +20,19 @@
   logic                            bsr_extest;
   logic                            bsr_tdo;
 
-  // External instrument ports of the IEEE 1687 network
-  logic [sc_ijtag_pkg::IJTAG_PORT_COUNT-1:0] ijtag_sel;
-  logic                                      ijtag_capture;
-  logic                                      ijtag_shift;
-  logic                                      ijtag_update;
-  logic [sc_ijtag_pkg::IJTAG_PORT_COUNT-1:0] ijtag_si;
-  logic [sc_ijtag_pkg::IJTAG_PORT_COUNT-1:0] ijtag_so;
-  logic                                      ijtag_reset;
+  // External instrument ports of the IEEE 1687 network. Icarus Verilog does
+  // not read the table arrays of sc_ijtag_pkg, so the gate-level build passes
+  // the port count as a define.
+`ifndef SC_IJTAG_PORT_COUNT
+`define SC_IJTAG_PORT_COUNT sc_ijtag_pkg::IJTAG_PORT_COUNT
+`endif
+  logic [`SC_IJTAG_PORT_COUNT-1:0] ijtag_sel;
+  logic                            ijtag_capture;
+  logic                            ijtag_shift;
+  logic                            ijtag_update;
+  logic [`SC_IJTAG_PORT_COUNT-1:0] ijtag_si;
+  logic [`SC_IJTAG_PORT_COUNT-1:0] ijtag_so;
+  logic                            ijtag_reset;
 
   // Low-pin-count channels
   logic [sc_pkg::NUM_CHANNELS-1:0] chan;
