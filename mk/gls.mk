@@ -10,6 +10,8 @@ GLS_TB := rtl/sc_pkg.sv dv/common/sc_top_if.sv dv/gls/RM_IHPSG13_1P_256x64_c2_bm
 	dv/gls/tb_gls_cut.sv dv/gls/tb_gls.sv
 GLS_FLOP_MODELS := dv/gls/gls_sg13g2_dfrbpq_1.sv dv/gls/gls_sg13g2_dfrbpq_2.sv
 GLS_CHAIN_LEN := 4
+# Icarus does not read the table arrays of sc_ijtag_pkg, so take the port count from its text
+GLS_IJTAG_PORTS := $(shell sed -n 's/.*IJTAG_PORT_COUNT = \([0-9]*\);/\1/p' rtl/sc_ijtag_pkg.sv)
 GLS_TIMEOUT ?= 1800
 GLS_TESTS := tap linear codeword crc_resume lbist
 
@@ -21,7 +23,7 @@ GLS_LAYOUT_NETLIST = $(firstword $(wildcard $(GLS_PNR_RESULTS)/1_synth.v $(GLS_P
 GLS_FINAL_NETLIST = $(GLS_PNR_RESULTS)/6_final.v
 
 GLS_VECTORS_C := dv/gls/gls_vectors.c $(MODEL_SRCS) $(MODEL_DIR)/sc_lbist_model.c \
-	$(MODEL_DIR)/sc_tap_model.c
+	$(MODEL_DIR)/sc_tap_model.c $(MODEL_DIR)/sc_ijtag_model.c
 GLS_SVDPI := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
 GLS_SYNTH_TARGETS := $(addprefix gls-synth-,$(GLS_TESTS))
@@ -36,7 +38,7 @@ TEST_TARGETS += $(GLS_SYNTH_TARGETS)
 
 # Expected values from the reference model, one folder per test
 $(GLS_DIR)/gls_vectors: $(GLS_VECTORS_C) $(MODEL_DEPS) $(MODEL_DIR)/sc_lbist_model.h \
-		$(MODEL_DIR)/sc_tap_model.h
+		$(MODEL_DIR)/sc_tap_model.h $(MODEL_DIR)/sc_ijtag_model.h
 	@mkdir -p $(GLS_DIR)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(GLS_SVDPI) $(GLS_VECTORS_C) -o $@
 
@@ -55,7 +57,9 @@ define gls_compile
 	@test -f $(GLS_CELLS)/sg13g2_stdcell.v || { echo "gls: cell models not found in $(GLS_CELLS)"; exit 1; }
 	@mkdir -p $(1)
 	@echo "== gls: compile $(firstword $(2))"
-	$(IVERILOG) -g2012 -gno-specify -Idv/common -Ptb_gls.CHAIN_LEN=$(GLS_CHAIN_LEN) -s tb_gls \
+	@test -n "$(GLS_IJTAG_PORTS)" || { echo "gls: no IJTAG_PORT_COUNT in rtl/sc_ijtag_pkg.sv"; exit 1; }
+	$(IVERILOG) -g2012 -gno-specify -Idv/common -DSC_IJTAG_PORT_COUNT=$(GLS_IJTAG_PORTS) \
+		-Ptb_gls.CHAIN_LEN=$(GLS_CHAIN_LEN) -s tb_gls \
 		-o $(1)/sim.vvp $(GLS_TB) $(GLS_CELL_FILES) $(2) > $(1)/build.log 2>&1 || \
 		{ grep -v "sorry: ifnone" $(1)/build.log | tail -30; exit 1; }
 endef

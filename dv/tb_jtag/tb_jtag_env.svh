@@ -186,7 +186,7 @@ class tb_jtag_env;
         8'h03,
         8'h04,
         8'h0f,
-        8'h14,
+        8'h1f,
         8'h20,
         8'h55,
         8'h7f,
@@ -1003,6 +1003,303 @@ class tb_jtag_env;
     lbist_alarm_check(1'b0);
   endtask
 
+  // Network tests: PDL cases retargeted by the model
+
+  int ijtag_checks;
+  int ijtag_failures;
+
+  function void ijtag_check(input bit ok, input string message);
+    ijtag_checks++;
+    if (!ok) begin
+      if (ijtag_failures < 20) $display("  FAIL %s", message);
+      ijtag_failures++;
+    end
+  endfunction
+
+  // Compare the scanned-out bits that the retargeter cares about
+  function void ijtag_compare_scan(input int length, input dr_t data_out);
+    int wrong;
+    int first;
+    wrong = 0;
+    first = -1;
+    for (int i = 0; i < length; i++) begin
+      if (sc_ijtag_rt_care(i) != 0 && data_out[i] !== 1'(sc_ijtag_rt_expect(i))) begin
+        wrong++;
+        if (first < 0) first = i;
+      end
+    end
+    ijtag_check(wrong == 0, $sformatf(
+                "PDL line %0d: %0d of %0d scanned bits differ from the model, first at bit %0d",
+                sc_ijtag_rt_line(),
+                wrong,
+                length,
+                first
+                ));
+  endfunction
+
+  // Compare the instruments' update registers and counts and the SIB update cells
+  function void ijtag_compare_state();
+    logic [63:0] expected;
+    for (int k = 0; k < sc_ijtag_pkg::IJTAG_PORT_COUNT; k++) begin
+      expected = {32'(sc_ijtag_model_tdr_update(k, 1)), 32'(sc_ijtag_model_tdr_update(k, 0))};
+      ijtag_check(vif.instr_value[k] === expected, $sformatf(
+                  "PDL line %0d: instrument %0d holds %0h, model %0h",
+                  sc_ijtag_rt_line(),
+                  k,
+                  vif.instr_value[k],
+                  expected
+                  ));
+      ijtag_check(int'(vif.instr_count[k]) == sc_ijtag_model_tdr_count(k), $sformatf(
+                  "PDL line %0d: instrument %0d took %0d updates, model %0d",
+                  sc_ijtag_rt_line(),
+                  k,
+                  vif.instr_count[k],
+                  sc_ijtag_model_tdr_count(
+                      k
+                  )
+                  ));
+    end
+    for (int i = 0; i < sc_ijtag_pkg::IJTAG_SIB_COUNT; i++)
+    ijtag_check(vif.sib_update[i] === 1'(sc_ijtag_model_sib_update(i)), $sformatf(
+                "PDL line %0d: update cell of SIB %0d is %b, model %0d",
+                sc_ijtag_rt_line(),
+                i,
+                vif.sib_update[i],
+                sc_ijtag_model_sib_update(
+                    i
+                )
+                ));
+  endfunction
+
+  // Flip one SIB update cell: the alarm must rise, latch, and reach o_fault and STATUS
+  task ijtag_parity_alarm(input int sib);
+    status_t status;
+    int cycles;
+    ijtag_check(vif.fault === 1'b0, "o_fault high before the flip");
+    $display("ijtag_parity: flip the update cell of SIB %0d with TCK stopped", sib);
+    bfm.ijtag_pins_off = 1'b1;
+    @(negedge vif.clk);
+    vif.flip_sib = sib;
+    wait (vif.flip_done);
+    clk_cycles(20);
+
+    // The check registers its error on TCK, so count from the next rising edge
+    $display("ijtag_parity: one TCK cycle in Run-Test/Idle");
+    cycles = -1;
+    fork
+      bfm.idle(1);
+      begin
+        @(posedge vif.tck);
+        cycles = 0;
+        while (vif.fault !== 1'b1 && cycles < 4 * PARITY_ALARM_LIMIT) begin
+          @(posedge vif.clk);
+          #1;
+          cycles++;
+        end
+      end
+    join
+    $display("ijtag_parity: o_fault %b %0d core cycles after the TCK edge", vif.fault, cycles);
+    ijtag_check(vif.fault === 1'b1 && cycles <= PARITY_ALARM_LIMIT, $sformatf(
+                "o_fault %b after %0d core cycles, limit %0d", vif.fault, cycles, PARITY_ALARM_LIMIT
+                ));
+
+    $display("ijtag_parity: release the cell, reset the TAP; the alarm stays latched");
+    @(negedge vif.clk);
+    vif.flip_sib = -1;
+    wait (!vif.flip_done);
+    bfm.trst_pulse(TCK_PERIOD);
+    bfm.ijtag_pins_off = 1'b0;
+    bfm.idle(10);
+    clk_cycles(200);
+    ijtag_check(vif.fault === 1'b1 && vif.resp[1] === 1'b1, $sformatf(
+                "o_fault %b o_resp[1] %b after the TAP reset", vif.fault, vif.resp[1]));
+    bfm.idle(20);
+    read_status(status);
+    ijtag_check(status.alarm && status.fail, $sformatf(
+                "STATUS alarm %b fail %b with the parity alarm latched", status.alarm, status.fail
+                ));
+    lbist_alarm_check(1'b1);
+
+    $display("ijtag_parity: a core reset clears the alarm");
+    core_reset_assert();
+    clk_cycles(4);
+    core_reset_release();
+    clk_cycles(40);
+    ijtag_check(vif.fault === 1'b0, "o_fault high after the core reset");
+    bfm.idle(20);
+    read_status(status);
+    ijtag_check(!status.alarm && !status.fail, $sformatf(
+                "STATUS alarm %b fail %b after the core reset", status.alarm, status.fail));
+    lbist_alarm_check(1'b0);
+    vif.alarm_expected = 1'b0;
+  endtask
+
+  // Execute the operations that the retargeter plans for one PDL file
+  task ijtag_run_pdl(input string name);
+    string path;
+    int op;
+    int length;
+    dr_t data_in;
+    dr_t data_out;
+    logic [IR_WIDTH-1:0] captured;
+    if (name == "ijtag_random") begin
+      path =
+          $sformatf("random stream, seed %0d, %0d groups", IJTAG_RANDOM_SEED, IJTAG_RANDOM_GROUPS);
+      if (sc_ijtag_rt_open_random(IJTAG_RANDOM_SEED, IJTAG_RANDOM_GROUPS) != 0)
+        $fatal(1, "%s", sc_ijtag_rt_message());
+    end else begin
+      path = {IJTAG_CASES, "/", name, ".pdl"};
+      if (sc_ijtag_rt_open(path) != 0) $fatal(1, "%s", sc_ijtag_rt_message());
+    end
+    $display("%s: retargeting %s", name, path);
+    forever begin
+      op = sc_ijtag_rt_next();
+      if (op == RT_END) break;
+      length   = sc_ijtag_rt_length();
+      data_in  = '0;
+      data_out = '0;
+      if (op == RT_DR || op == RT_DR_TRST || op == RT_DR_TMS_RESET) begin
+        if (length > $bits(dr_t)) $fatal(1, "%0d-bit path is longer than the BFM's scans", length);
+        for (int i = 0; i < length; i++) data_in[i] = 1'(sc_ijtag_rt_tdi(i));
+      end
+      case (op)
+        RT_MESSAGE: $display("%s: %s", name, sc_ijtag_rt_message());
+        RT_IR: bfm.scan_ir(IR_WIDTH'(sc_ijtag_rt_value()), captured);
+        RT_DR: begin
+          if (name != "ijtag_random")
+            $display("%s: line %0d, %s", name, sc_ijtag_rt_line(), sc_ijtag_rt_message());
+          // The paused scan leaves Shift-DR after its first half, so it needs two bits
+          if (name == "ijtag_random" && sc_ijtag_rt_scans() % 3 == 0 && length > 1)
+            bfm.scan_dr_paused(length, data_in, data_out);
+          else bfm.scan_dr(length, data_in, data_out);
+          ijtag_compare_scan(length, data_out);
+        end
+        RT_DR_TRST, RT_DR_TMS_RESET: begin
+          $display("%s: %s after %0d of %0d bits", name,
+                   op == RT_DR_TRST ? "TRST" : "five TMS high", sc_ijtag_rt_abort_bit(), length);
+          bfm.goto_state(TAP_SHIFT_DR);
+          bfm.shift_bits(sc_ijtag_rt_abort_bit(), data_in, data_out, 1'b0);
+          ijtag_compare_scan(sc_ijtag_rt_abort_bit(), data_out);
+          if (op == RT_DR_TRST) bfm.trst_pulse(TCK_PERIOD);
+          else begin
+            bfm.tms_reset();
+            bfm.clock(1'b0);
+          end
+        end
+        RT_TMS_RESET: begin
+          bfm.tms_reset();
+          bfm.clock(1'b0);
+        end
+        RT_TRST: bfm.trst_pulse(TCK_PERIOD);
+        RT_OTHER_DR: bfm.scan_dr(length, random_dr(), data_out);
+        RT_CHECK: ijtag_compare_state();
+        RT_FLIP_UPDATE: ijtag_parity_alarm(sc_ijtag_rt_value());
+        default: $fatal(1, "%s", sc_ijtag_rt_message());
+      endcase
+    end
+    $display("%s: %0d scans, %0d reads", name, sc_ijtag_rt_scans(), sc_ijtag_rt_reads());
+  endtask
+
+  // Random TMS and TDI with IJTAG as the main instruction, every pin checked against the model
+  task test_ijtag_walk();
+    logic [IR_WIDTH-1:0] codes[6] = '{IR_IJTAG, IR_IJTAG, IR_IJTAG, IR_IJTAG, IR_BYPASS, IR_IDCODE};
+    int unsigned walk_state = WALK_SEED ^ 32'h0000_1687;
+    int unsigned draw;
+    int captures;
+    int longest;
+    logic [IR_WIDTH-1:0] code;
+    int ir_bit;
+    int state;
+    bit tms;
+    bit tdi;
+    bit tdo;
+    status_t status;
+    bfm.count_mismatches = 1'b1;
+    captures = 0;
+    longest = 0;
+    code = IR_IJTAG;
+    ir_bit = 0;
+    for (int step = 0; step < 4 * WALK_CYCLES; step++) begin
+      walk_state ^= walk_state << 13;
+      walk_state ^= walk_state >> 17;
+      walk_state ^= walk_state << 5;
+      draw  = walk_state;
+      state = sc_tap_model_state();
+
+      // Rare TAP resets, so that segments stay open for long stretches
+      if (draw % 2903 == 0) begin
+        $display("ijtag_walk: TRST at step %0d in %s", step, state_name(state));
+        bfm.trst_pulse(TCK_PERIOD / 3);
+        state = sc_tap_model_state();
+      end
+      if (state == TAP_CAPTURE_IR) begin
+        code   = codes[(draw>>8)%6];
+        ir_bit = 0;
+      end
+      if (state == TAP_CAPTURE_DR && sc_tap_model_ir() == int'(IR_IJTAG)) begin
+        captures++;
+        if (sc_tap_model_dr_length() > longest) longest = sc_tap_model_dr_length();
+      end
+
+      // Whole instructions, long stays in Shift-DR, no path to Test-Logic-Reset by TMS
+      if (state == TAP_SHIFT_IR) tms = ir_bit % IR_WIDTH == IR_WIDTH - 1;
+      else if (state == TAP_SHIFT_DR) tms = (draw >> 4) % 40 == 0;
+      else if (state == TAP_PAUSE_DR || state == TAP_PAUSE_IR || state == TAP_RUN_IDLE)
+        tms = (draw >> 4) % 4 == 0;
+      else if (state == TAP_SELECT_IR) tms = 1'b0;
+      else tms = draw[4];
+      if (state == TAP_SHIFT_IR) begin
+        tdi = code[ir_bit%IR_WIDTH];
+        ir_bit++;
+      end else begin
+        tdi = draw[20];
+      end
+      bfm.cycle(tms, tdi, tdo);
+      if (step % 4000 == 3999)
+        $display(
+            "ijtag_walk: %0d steps, %0d network captures, longest path %0d bits",
+            step + 1,
+            captures,
+            longest
+        );
+    end
+
+    // The walk must have scanned the network with instruments on the path
+    ijtag_check(captures >= 50, $sformatf("only %0d captures under IJTAG", captures));
+    ijtag_check(longest > sc_ijtag_pkg::IJTAG_SIB_COUNT, $sformatf(
+                "longest path %0d bits, no instrument reached", longest));
+    bfm.goto_state(TAP_RUN_IDLE);
+    ijtag_compare_state();
+    bfm.idle(20);
+    read_status(status);
+    ijtag_check(vif.fault === 1'b0 && !status.alarm, $sformatf(
+                "o_fault %b, STATUS alarm %b at the end", vif.fault, status.alarm));
+    $display("ijtag_walk: %0d checks, %0d failed, %0d pin mismatches with the model", ijtag_checks,
+             ijtag_failures, bfm.mismatch_count);
+    if (ijtag_failures > 0 || bfm.mismatch_count > 0)
+      $fatal(
+          1, "ijtag_walk: %0d failed checks, %0d pin mismatches", ijtag_failures, bfm.mismatch_count
+      );
+  endtask
+
+  // Run one PDL case, then a clean access after a parity test; no alarm at the end
+  task test_ijtag(input string name);
+    status_t status;
+    bfm.count_mismatches = 1'b1;
+    ijtag_run_pdl(name);
+    if (name == "ijtag_parity") ijtag_run_pdl("ijtag_access");
+    bfm.idle(20);
+    read_status(status);
+    ijtag_check(vif.fault === 1'b0 && !status.alarm, $sformatf(
+                "o_fault %b, STATUS alarm %b at the end", vif.fault, status.alarm));
+    $display("%s: %0d checks, %0d failed, %0d pin mismatches with the model", name, ijtag_checks,
+             ijtag_failures, bfm.mismatch_count);
+    if (ijtag_failures > 0 || bfm.mismatch_count > 0)
+      $fatal(
+          1, "%s: %0d failed checks, %0d pin mismatches", name, ijtag_failures, bfm.mismatch_count
+      );
+  endtask
+
   // Power up with both resets asserted, then run one test
   task run(input string test);
     vif.ack_enable = 1'b1;
@@ -1014,6 +1311,18 @@ class tb_jtag_env;
     #0.5;
     vif.rst_n = 1'b0;
     bfm.init(IDCODE_DEFAULT);
+    if (sc_ijtag_model_load(IJTAG_CASES) != 0) $fatal(1, "instrument descriptions not loaded");
+    foreach (IJTAG_TDR_LENGTH[k])
+      if (sc_ijtag_model_tdr_length(k) != IJTAG_TDR_LENGTH[k])
+        $fatal(
+            1,
+            "instrument %0d: %0d bits in the descriptions, %0d in the testbench",
+            k,
+            sc_ijtag_model_tdr_length(
+                k
+            ),
+            IJTAG_TDR_LENGTH[k]
+        );
     clk_cycles(10);
     core_reset_release();
     bfm.release_trst();
@@ -1060,6 +1369,10 @@ class tb_jtag_env;
         for (int bit_index = 0; bit_index < sc_lbist_pkg::LB_PARITY_BITS; bit_index++)
         test_fdm(sc_fdm_table_pkg::NUM_PARTITIONS + bit_index);
       end
+      "ijtag_access", "ijtag_nested", "ijtag_close", "ijtag_sib_capture", "ijtag_reset",
+          "ijtag_ir_change", "ijtag_parity", "ijtag_random":
+      test_ijtag(test);
+      "ijtag_walk": test_ijtag_walk();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("%0d TCK cycles", vif.cycle_count);
