@@ -12,6 +12,7 @@
 #define SC_IR_CONFIG          0x11u
 #define SC_IR_LBIST           0x12u
 #define SC_IR_STATUS          0x13u
+#define SC_IR_IJTAG           0x14u
 #define SC_IR_BYPASS          0xFFu
 #define SC_IDCODE_DEFAULT     0x1A5CC54Bu
 
@@ -20,6 +21,38 @@
 #define SC_DR_CWDATA_BITS     4u
 #define SC_DR_ACCESS_BITS     40u
 #define SC_DR_STATUS_BITS     192u
+
+/* Instrument network behind IJTAG: SIB indices, the bit of each SIB in
+   u_ijtag.update_r and u_ijtag.shift_r */
+#define SC_IJTAG_SIB_COUNT    9u
+#define SC_IJTAG_PORT_COUNT   8u
+#define SC_IJTAG_SIB_EXT      0u
+#define SC_IJTAG_SIB_INST0    1u
+#define SC_IJTAG_SIB_INST1    2u
+#define SC_IJTAG_SIB_INST2    3u
+#define SC_IJTAG_SIB_INST3    4u
+#define SC_IJTAG_SIB_INST4    5u
+#define SC_IJTAG_SIB_INST5    6u
+#define SC_IJTAG_SIB_INST6    7u
+#define SC_IJTAG_SIB_INST7    8u
+
+/* Instrument network scan lengths: after a TAP reset, and with SIB_EXT open
+   and every instrument SIB closed. An open SIB_INSTk adds the length of
+   instrument k. */
+#define SC_IJTAG_RESET_BITS     1u
+#define SC_IJTAG_EXT_OPEN_BITS  9u
+
+/* Bit of each SIB in the scan with SIB_EXT open and every instrument SIB
+   closed, bit 0 nearest TDO and shifted first */
+#define SC_IJTAG_POS_SIB_EXT    0u
+#define SC_IJTAG_POS_SIB_INST0  8u
+#define SC_IJTAG_POS_SIB_INST1  7u
+#define SC_IJTAG_POS_SIB_INST2  6u
+#define SC_IJTAG_POS_SIB_INST3  5u
+#define SC_IJTAG_POS_SIB_INST4  4u
+#define SC_IJTAG_POS_SIB_INST5  3u
+#define SC_IJTAG_POS_SIB_INST6  2u
+#define SC_IJTAG_POS_SIB_INST7  1u
 
 /* CONFIG and LBIST access register, shifted in */
 #define SC_ACC_WDATA_SHIFT    0u

@@ -9,7 +9,7 @@ import sys
 from pathlib import Path
 
 RTL_LIST = "rtl/sc_top.f"
-PACKAGES = ("sc_pkg", "sc_lbist_pkg")
+PACKAGES = ("sc_pkg", "sc_lbist_pkg", "sc_ijtag_pkg")
 
 # Register modules with their write data and the data they build for a read
 # or a capture
@@ -31,6 +31,9 @@ PAIRS = {
     "SC_IR_LBIST": "IR_LBIST",
     "SC_IR_STATUS": "IR_STATUS",
     "SC_IR_BYPASS": "IR_BYPASS",
+    "SC_IR_IJTAG": "IR_IJTAG",
+    "SC_IJTAG_SIB_COUNT": "IJTAG_SIB_COUNT",
+    "SC_IJTAG_PORT_COUNT": "IJTAG_PORT_COUNT",
     "SC_IDCODE_DEFAULT": "IDCODE_DEFAULT",
     "SC_DR_ACCESS_BITS": "REG_DR_WIDTH",
     "SC_DR_CWDATA_BITS": "CWDATA_DR_WIDTH",
@@ -346,6 +349,8 @@ class Design:
     @staticmethod
     def value(text):
         try:
+            if text.startswith("'{"):
+                return tuple(int(item, 0) for item in text[2:-1].split(","))
             return sv_number(text)
         except ValueError:
             return None
@@ -725,6 +730,50 @@ def check_lbist(check, design, spec_text):
             check.fail(f"  missing {hprefix}{code} in the header")
 
 
+def ijtag_ext_open_path(pkg):
+    """SIB indices of the scan with SIB_EXT open and every other SIB closed,
+    from the TDI end, as the package arrays give the topology."""
+    parent, count = pkg.get("IJTAG_PARENT"), pkg.get("IJTAG_SIB_COUNT")
+    opened = pkg.get("SIB_EXT")
+    if parent is None or count is None or opened is None or len(parent) != count:
+        return None
+    path = []
+    for sib in range(count):
+        if parent[sib] == -1:
+            path += [child for child in range(count) if parent[child] == opened] \
+                if sib == opened else []
+            path.append(sib)
+    return path
+
+
+def check_ijtag(check, design):
+    """Instrument network indices, scan positions and path lengths."""
+    hdr = check.values
+    pkg = design.constants
+    count = pkg.get("IJTAG_SIB_COUNT")
+    parent = pkg.get("IJTAG_PARENT")
+    names = sorted((value, name) for name, value in pkg.items()
+                   if name.startswith("SIB_") and isinstance(value, int))
+    path = ijtag_ext_open_path(pkg)
+
+    print("check_regs: instrument network")
+    if count is None or len(names) != count:
+        check.fail(f"  differ  sc_ijtag_pkg names {len(names)} SIBs, IJTAG_SIB_COUNT {count}")
+    for index, name in names:
+        check.compare(f"SC_IJTAG_{name}", hdr.get(f"SC_IJTAG_{name}"),
+                      [(f"sc_ijtag_pkg.{name}", index)])
+        position = None
+        if path is not None and index in path:
+            position = len(path) - 1 - path.index(index)
+        check.compare(f"SC_IJTAG_POS_{name}", hdr.get(f"SC_IJTAG_POS_{name}"),
+                      [("scan with SIB_EXT open, from IJTAG_PARENT", position)])
+    top_count = None if parent is None else sum(1 for value in parent if value == -1)
+    check.compare("SC_IJTAG_RESET_BITS", hdr.get("SC_IJTAG_RESET_BITS"),
+                  [("top-level SIBs of IJTAG_PARENT", top_count)])
+    check.compare("SC_IJTAG_EXT_OPEN_BITS", hdr.get("SC_IJTAG_EXT_OPEN_BITS"),
+                  [("scan with SIB_EXT open, from IJTAG_PARENT", path and len(path))])
+
+
 def check_coverage(check):
     """Every define must have been compared with the RTL or be excepted."""
     print("check_regs: defines without an RTL value")
@@ -770,6 +819,7 @@ def main():
 
     check_fields(check, design)
     check_lbist(check, design, Path(args.spec).read_text())
+    check_ijtag(check, design)
     check_coverage(check)
 
     if check.errors:
