@@ -259,6 +259,10 @@ is loaded on the falling edge of TCK in Test-Logic-Reset (at once on TRST).
      - ``8'h13``
      - snapshot of the results
      - 192
+   * - IJTAG
+     - ``8'h14``
+     - instrument network (section "Instrument network")
+     - 1 after a TAP reset, then set by the SIBs
    * - BYPASS
      - ``8'hff``, and every other code
      - BYPASS, captures 0
@@ -397,6 +401,240 @@ shifted in are ignored.
 The capture count and the control commit count wrap. Every other counter
 saturates at its maximum, and so does the count of compacted responses that
 gives the first failing index.
+
+Instrument network
+------------------
+
+While IJTAG (``8'h14``) is the current instruction, the data register between
+TDI and TDO is an IEEE 1687 network of segment insertion bits (SIBs). It
+reaches up to eight instrument test data registers (TDRs) outside the block,
+each through its own port. The network is built from one table, which also
+gives the package ``sc_ijtag_pkg``, the reference model's topology and the
+ICL that ships with the block (``icl/sc_ijtag.icl``). Every other instruction
+behaves as before, and TDO still changes on the falling edge of TCK.
+
+Topology
+~~~~~~~~
+
+``SIB_EXT`` is the only SIB at the top level. Its segment holds
+``SIB_INST0`` to ``SIB_INST7`` in that order from the TDI side, and
+``SIB_INSTk`` hosts instrument port ``k``. The index of a SIB is its bit in
+the update cells ``u_ijtag.update_r`` and the shift cells
+``u_ijtag.shift_r``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - SIB
+     - Placed in
+     - Hosts
+   * - 0
+     - ``SIB_EXT``
+     - top level, between TDI and TDO
+     - the segment ``SIB_INST0`` ... ``SIB_INST7``
+   * - 1 to 8
+     - ``SIB_INST0`` to ``SIB_INST7``
+     - segment of ``SIB_EXT``
+     - instrument port 0 to 7
+
+After a TAP reset the path is 1 bit long, the shift cell of ``SIB_EXT``.
+With ``SIB_EXT`` open and every instrument SIB closed, the path is 9 bits
+long, in this order from TDI: ``SIB_INST0``, ``SIB_INST1``, ..., ``SIB_INST7``,
+``SIB_EXT``. Bits are numbered from the TDO end, so bit 0 is the first bit
+that you shift out and the last that you shift in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit of the 9-bit scan
+     - Shift cell of
+   * - 0
+     - ``SIB_EXT``
+   * - 1 to 8
+     - ``SIB_INST7`` to ``SIB_INST0`` (bit ``8 - k`` is ``SIB_INSTk``)
+
+When ``SIB_INSTk`` is also open, the ``Lk`` bits of instrument ``k``'s TDR
+sit on the TDI side of the shift cell of ``SIB_INSTk``, and the path grows by
+``Lk`` bits: ``SIB_INSTk`` stays at bit ``8 - k``, the TDR takes bits
+``9 - k`` to ``8 - k + Lk`` (its TDO end at the lower bit) and the SIBs on the
+TDI side move up by ``Lk``. A path through several open instruments adds each
+length in the same way.
+
+SIB behavior
+~~~~~~~~~~~~
+
+Every SIB has a shift cell S and an update cell U (1 means open). A SIB is on
+the active path when IJTAG is the current instruction and the SIB is at the
+top level or inside a selected segment. The segment of a SIB is selected when
+the SIB is on the active path and its U is 1, so a segment needs IJTAG, its
+own SIB open and every SIB above it open. Every network flop is clocked by
+the rising edge of ``i_tck``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TAP state (SIB on the active path)
+     - At the rising edge that ends the state
+   * - Capture-DR
+     - S takes U
+   * - Shift-DR
+     - S takes the hosted segment's output when U is 1 (the last SIB of the
+       segment, or ``i_ijtag_so[k]``), and its scan input when U is 0
+   * - Update-DR
+     - U takes S
+   * - Test-Logic-Reset
+     - S and U take 0, on or off the path
+
+A SIB off the active path keeps S and U, and so does every SIB below it, so a
+closed segment keeps its contents. The scan input of a SIB is the shift cell
+of the SIB before it in its segment, or the segment's input for the first
+one: TDI at the top level, and the scan input of the enclosing SIB inside a
+segment. Because every scan captures U into S, you keep every SIB as it is by
+shifting the captured bits back in, and you open or close a SIB by shifting
+in a 1 or a 0 at its bit.
+
+To reach instrument ``k`` from reset, load IJTAG, scan 1 bit with value 1 to
+open ``SIB_EXT``, then scan 9 bits with bit 0 and bit ``8 - k`` set. The next
+scan is ``9 + Lk`` bits long and shifts the instrument's TDR.
+
+Instrument ports
+~~~~~~~~~~~~~~~~
+
+An instrument TDR is clocked by the chip's TCK. At a rising edge of TCK with
+``o_ijtag_sel[k]`` high it loads its capture value when ``o_ijtag_capture``
+is high, shifts when ``o_ijtag_shift`` is high (taking ``o_ijtag_si[k]`` at
+its TDI end and presenting its TDO-end bit on ``i_ijtag_so[k]``) and copies
+its shift register into its update register when ``o_ijtag_update`` is high.
+Note that this update is on the rising edge that ends Update-DR, unlike the
+boundary-scan register's update on the falling edge. ``o_ijtag_reset``
+resets the instrument. The ports are timed like the boundary-scan ports, with
+input and output delays to ``i_tck`` in the synthesis constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Changes or is sampled
+     - Description
+   * - ``o_ijtag_sel``
+     - out
+     - 8
+     - after the rising edge that ends Update-DR or enters
+       Test-Logic-Reset, after the falling edge in Update-IR, and at once
+       when ``i_trst_n`` falls
+     - bit ``k``: the segment of ``SIB_INSTk`` is selected
+   * - ``o_ijtag_capture``
+     - out
+     - 1
+     - after the rising edge into or out of Capture-DR
+     - IJTAG is the instruction and the TAP is in Capture-DR, shared by all
+       ports
+   * - ``o_ijtag_shift``
+     - out
+     - 1
+     - after the rising edge into or out of Shift-DR
+     - IJTAG and Shift-DR, shared
+   * - ``o_ijtag_update``
+     - out
+     - 1
+     - after the rising edge into or out of Update-DR
+     - IJTAG and Update-DR, shared
+   * - ``o_ijtag_si``
+     - out
+     - 8
+     - after the rising edge (bits 1 to 7, shift cells of ``SIB_INST0`` to
+       ``SIB_INST6``), follows ``i_tdi`` through logic only (bit 0)
+     - bit ``k``: scan data into instrument ``k``, the scan input of
+       ``SIB_INSTk``
+   * - ``i_ijtag_so``
+     - in
+     - 8
+     - sampled at the rising edge in Shift-DR
+     - bit ``k``: scan data out of instrument ``k``, into the shift cell of
+       ``SIB_INSTk``
+   * - ``o_ijtag_reset``
+     - out
+     - 1
+     - at once when ``i_trst_n`` falls, and after the rising edge into or out
+       of Test-Logic-Reset
+     - TAP reset, high while ``i_trst_n`` is low or the controller is in
+       Test-Logic-Reset
+
+The enables are shared, so an instrument must qualify them with its select.
+While a segment is not selected its instrument sees no enable, even though
+the shared enables pulse for the scans of other segments.
+
+Reset and parity
+~~~~~~~~~~~~~~~~
+
+``i_trst_n`` low resets every S and U at once, and the Test-Logic-Reset state
+resets them at the next rising edge of TCK. After either, every SIB is closed,
+every select is low and the path is the 1-bit top level.
+
+One parity bit covers all U cells. It is written with the parity of the new U
+cells at every Update-DR and cleared with them at a TAP reset, and it is
+compared with the U cells in every TCK cycle. A mismatch raises the fault
+detection alarm, as the section "Fault detection" gives. The check advances
+only while TCK runs, and a fault-free network never raises it.
+
+ICL
+~~~
+
+The ICL describes three modules: ``sc_ijtag_sib`` (the SIB, with a
+``ScanRegister`` cell that captures its own update stage, reset value 0, and a
+``ScanMux`` in front of it selected by that update stage), ``sc_ijtag`` (the
+SIBs in table order, with one host ``ScanInterface`` per instrument port) and
+``sc_top`` (the network and its ports, and an ``AccessLink`` to the TAP for
+the instruction IJTAG, opcode ``8'h14``). In ICL a ``ScanRegister`` read as a
+data signal stands for its update stage, so the cell of ``sc_ijtag_sib`` is
+both S and U. Instrument TDRs take TCK from the chip, so the port interfaces
+carry no TCK. ``make ijtag-tables-check`` compares the ICL with a fresh
+generation from the table, but no ICL parser or retargeter checks it.
+
+Concurrent events in the network
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting events
+     - Outcome
+   * - one Update-DR that opens some SIBs of the path and closes others
+     - every SIB on the path takes its new U at that edge, and the scan used
+       the path as it was before. An instrument whose SIB closes still sees
+       ``o_ijtag_update`` with its select and updates. An instrument whose SIB
+       opens sees no enable in this scan, and its first capture is in the
+       next scan.
+   * - one Update-DR that closes ``SIB_EXT`` and opens ``SIB_INSTk``
+     - ``SIB_INSTk`` keeps U = 1 behind the closed ``SIB_EXT``, so
+       ``o_ijtag_sel[k]`` stays low and the path is 1 bit. The scan that opens
+       ``SIB_EXT`` again selects instrument ``k`` at its Update-DR.
+   * - TRST in Shift-DR with segments open
+     - the scan is lost: S, U and the parity bit clear at once, every select
+       and enable falls, ``o_ijtag_reset`` rises, and no instrument sees
+       an update
+   * - five TCK with TMS high from Shift-DR with segments open
+     - the controller passes Update-DR, so the SIBs and the selected
+       instruments update with the bits shifted so far, and the next edge in
+       Test-Logic-Reset closes every SIB while ``o_ijtag_reset`` resets the
+       instruments. Use TRST when the partial update must not happen.
+   * - an instruction change while SIBs are open
+     - every U and S is kept. From the falling edge in Update-IR that loads
+       the other instruction, no SIB is on the active path, every select is
+       low and no enable reaches the network or a port. On return to IJTAG
+       the path is as it was left.
+   * - a scan of the wrong length
+     - the network has no length check, as IEEE 1687 has none, and the
+       retargeter must scan exactly the path length. After ``n`` shifts on a
+       path of ``L`` bits, the cell at bit ``p`` holds the bit captured at
+       bit ``p + n`` when ``p + n < L``, and otherwise the bit shifted in
+       ``p + n - L`` places after the first. Update-DR then loads every U on
+       the path from its cell (a 1-bit scan on the 9-bit path gives
+       ``SIB_EXT`` the state of ``SIB_INST7`` and ``SIB_INST0`` the bit
+       shifted in).
 
 Configuration registers
 -----------------------
