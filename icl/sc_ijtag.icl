@@ -5,43 +5,43 @@
 // cell is the shift cell while scanning and the update cell (1 = open) as
 // the mux select, the capture source and the select of the hosted segment.
 Module sc_ijtag_sib {
-  ScanInPort si;
-  ScanOutPort so { Source cell; }
-  SelectPort sel;
-  CaptureEnPort ce;
-  ShiftEnPort se;
-  UpdateEnPort ue;
-  ResetPort rst { ActivePolarity 1; }
-  TCKPort tck;
+  ScanInPort i_si;
+  ScanOutPort o_so { Source cell; }
+  SelectPort i_active;
+  CaptureEnPort i_capture;
+  ShiftEnPort i_shift;
+  UpdateEnPort i_update;
+  ResetPort i_tap_reset { ActivePolarity 1; }
+  TCKPort i_tck;
   ScanInterface client {
-    Port si;
-    Port so;
-    Port sel;
-    Port ce;
-    Port se;
-    Port ue;
-    Port rst;
-    Port tck;
+    Port i_si;
+    Port o_so;
+    Port i_active;
+    Port i_capture;
+    Port i_shift;
+    Port i_update;
+    Port i_tap_reset;
+    Port i_tck;
   }
 
   // Hosted segment
-  ScanOutPort to_si { Source si; }
-  ScanInPort from_so;
-  ToSelectPort to_sel { Source cell; }
-  ToCaptureEnPort to_ce { Source ce; }
-  ToShiftEnPort to_se { Source se; }
-  ToUpdateEnPort to_ue { Source ue; }
-  ToResetPort to_rst { Source rst; ActivePolarity 1; }
-  ToTCKPort to_tck;
+  ScanOutPort o_segment_si { Source i_si; }
+  ScanInPort i_segment_so;
+  ToSelectPort o_segment_sel { Source cell; }
+  ToCaptureEnPort o_segment_capture { Source i_capture; }
+  ToShiftEnPort o_segment_shift { Source i_shift; }
+  ToUpdateEnPort o_segment_update { Source i_update; }
+  ToResetPort o_segment_reset { Source i_tap_reset; ActivePolarity 1; }
+  ToTCKPort o_segment_tck;
   ScanInterface host {
-    Port to_si;
-    Port from_so;
-    Port to_sel;
-    Port to_ce;
-    Port to_se;
-    Port to_ue;
-    Port to_rst;
-    Port to_tck;
+    Port o_segment_si;
+    Port i_segment_so;
+    Port o_segment_sel;
+    Port o_segment_capture;
+    Port o_segment_shift;
+    Port o_segment_update;
+    Port o_segment_reset;
+    Port o_segment_tck;
   }
 
   ScanRegister cell {
@@ -50,214 +50,215 @@ Module sc_ijtag_sib {
     ResetValue 1'b0;
   }
   ScanMux segment SelectedBy cell {
-    1'b0 : si;
-    1'b1 : from_so;
+    1'b0 : i_si;
+    1'b1 : i_segment_so;
   }
 }
 
-// Network between the TAP and the instrument ports
+// Network between the TAP and the instrument ports. The shared enables
+// and the reset of the ports are wired from the TAP in sc_top.
 Module sc_ijtag {
-  ScanInPort tdi;
-  ScanOutPort tdo { Source SIB_EXT.so; }
-  SelectPort sel;
-  CaptureEnPort ce;
-  ShiftEnPort se;
-  UpdateEnPort ue;
-  ResetPort rst { ActivePolarity 1; }
-  TCKPort tck;
+  ScanInPort i_tdi;
+  ScanOutPort o_tdo { Source SIB_EXT.o_so; }
+  SelectPort i_select;
+  CaptureEnPort i_capture;
+  ShiftEnPort i_shift;
+  UpdateEnPort i_update;
+  ResetPort i_tap_reset { ActivePolarity 1; }
+  TCKPort i_tck;
   ScanInterface tap {
-    Port tdi;
-    Port tdo;
-    Port sel;
-    Port ce;
-    Port se;
-    Port ue;
-    Port rst;
-    Port tck;
+    Port i_tdi;
+    Port o_tdo;
+    Port i_select;
+    Port i_capture;
+    Port i_shift;
+    Port i_update;
+    Port i_tap_reset;
+    Port i_tck;
   }
 
   // Instrument ports
-  ScanOutPort o_ijtag_si[7:0] {
+  ScanOutPort o_port_si[7:0] {
     Source
-      SIB_INST7.to_si,
-      SIB_INST6.to_si,
-      SIB_INST5.to_si,
-      SIB_INST4.to_si,
-      SIB_INST3.to_si,
-      SIB_INST2.to_si,
-      SIB_INST1.to_si,
-      SIB_INST0.to_si;
+      SIB_INST7.o_segment_si,
+      SIB_INST6.o_segment_si,
+      SIB_INST5.o_segment_si,
+      SIB_INST4.o_segment_si,
+      SIB_INST3.o_segment_si,
+      SIB_INST2.o_segment_si,
+      SIB_INST1.o_segment_si,
+      SIB_INST0.o_segment_si;
   }
-  ToSelectPort o_ijtag_sel[7:0] {
+  ToSelectPort o_port_sel[7:0] {
     Source
-      SIB_INST7.to_sel,
-      SIB_INST6.to_sel,
-      SIB_INST5.to_sel,
-      SIB_INST4.to_sel,
-      SIB_INST3.to_sel,
-      SIB_INST2.to_sel,
-      SIB_INST1.to_sel,
-      SIB_INST0.to_sel;
+      SIB_INST7.o_segment_sel,
+      SIB_INST6.o_segment_sel,
+      SIB_INST5.o_segment_sel,
+      SIB_INST4.o_segment_sel,
+      SIB_INST3.o_segment_sel,
+      SIB_INST2.o_segment_sel,
+      SIB_INST1.o_segment_sel,
+      SIB_INST0.o_segment_sel;
   }
-  ScanInPort i_ijtag_so[7:0];
-  ToCaptureEnPort o_ijtag_capture { Source ce; }
-  ToShiftEnPort o_ijtag_shift { Source se; }
-  ToUpdateEnPort o_ijtag_update { Source ue; }
-  ToResetPort o_ijtag_reset { Source rst; ActivePolarity 1; }
+  ScanInPort i_port_so[7:0];
+  ToCaptureEnPort o_port_capture { Source i_capture; }
+  ToShiftEnPort o_port_shift { Source i_shift; }
+  ToUpdateEnPort o_port_update { Source i_update; }
+  ToResetPort o_port_reset { Source i_tap_reset; ActivePolarity 1; }
   ScanInterface port0 {
-    Port o_ijtag_si[0];
-    Port i_ijtag_so[0];
-    Port o_ijtag_sel[0];
-    Port o_ijtag_capture;
-    Port o_ijtag_shift;
-    Port o_ijtag_update;
-    Port o_ijtag_reset;
+    Port o_port_si[0];
+    Port i_port_so[0];
+    Port o_port_sel[0];
+    Port o_port_capture;
+    Port o_port_shift;
+    Port o_port_update;
+    Port o_port_reset;
   }
   ScanInterface port1 {
-    Port o_ijtag_si[1];
-    Port i_ijtag_so[1];
-    Port o_ijtag_sel[1];
-    Port o_ijtag_capture;
-    Port o_ijtag_shift;
-    Port o_ijtag_update;
-    Port o_ijtag_reset;
+    Port o_port_si[1];
+    Port i_port_so[1];
+    Port o_port_sel[1];
+    Port o_port_capture;
+    Port o_port_shift;
+    Port o_port_update;
+    Port o_port_reset;
   }
   ScanInterface port2 {
-    Port o_ijtag_si[2];
-    Port i_ijtag_so[2];
-    Port o_ijtag_sel[2];
-    Port o_ijtag_capture;
-    Port o_ijtag_shift;
-    Port o_ijtag_update;
-    Port o_ijtag_reset;
+    Port o_port_si[2];
+    Port i_port_so[2];
+    Port o_port_sel[2];
+    Port o_port_capture;
+    Port o_port_shift;
+    Port o_port_update;
+    Port o_port_reset;
   }
   ScanInterface port3 {
-    Port o_ijtag_si[3];
-    Port i_ijtag_so[3];
-    Port o_ijtag_sel[3];
-    Port o_ijtag_capture;
-    Port o_ijtag_shift;
-    Port o_ijtag_update;
-    Port o_ijtag_reset;
+    Port o_port_si[3];
+    Port i_port_so[3];
+    Port o_port_sel[3];
+    Port o_port_capture;
+    Port o_port_shift;
+    Port o_port_update;
+    Port o_port_reset;
   }
   ScanInterface port4 {
-    Port o_ijtag_si[4];
-    Port i_ijtag_so[4];
-    Port o_ijtag_sel[4];
-    Port o_ijtag_capture;
-    Port o_ijtag_shift;
-    Port o_ijtag_update;
-    Port o_ijtag_reset;
+    Port o_port_si[4];
+    Port i_port_so[4];
+    Port o_port_sel[4];
+    Port o_port_capture;
+    Port o_port_shift;
+    Port o_port_update;
+    Port o_port_reset;
   }
   ScanInterface port5 {
-    Port o_ijtag_si[5];
-    Port i_ijtag_so[5];
-    Port o_ijtag_sel[5];
-    Port o_ijtag_capture;
-    Port o_ijtag_shift;
-    Port o_ijtag_update;
-    Port o_ijtag_reset;
+    Port o_port_si[5];
+    Port i_port_so[5];
+    Port o_port_sel[5];
+    Port o_port_capture;
+    Port o_port_shift;
+    Port o_port_update;
+    Port o_port_reset;
   }
   ScanInterface port6 {
-    Port o_ijtag_si[6];
-    Port i_ijtag_so[6];
-    Port o_ijtag_sel[6];
-    Port o_ijtag_capture;
-    Port o_ijtag_shift;
-    Port o_ijtag_update;
-    Port o_ijtag_reset;
+    Port o_port_si[6];
+    Port i_port_so[6];
+    Port o_port_sel[6];
+    Port o_port_capture;
+    Port o_port_shift;
+    Port o_port_update;
+    Port o_port_reset;
   }
   ScanInterface port7 {
-    Port o_ijtag_si[7];
-    Port i_ijtag_so[7];
-    Port o_ijtag_sel[7];
-    Port o_ijtag_capture;
-    Port o_ijtag_shift;
-    Port o_ijtag_update;
-    Port o_ijtag_reset;
+    Port o_port_si[7];
+    Port i_port_so[7];
+    Port o_port_sel[7];
+    Port o_port_capture;
+    Port o_port_shift;
+    Port o_port_update;
+    Port o_port_reset;
   }
 
   // SIBs in table order
   Instance SIB_EXT Of sc_ijtag_sib {
-    InputPort si = tdi;
-    InputPort from_so = SIB_INST7.so;
-    InputPort sel = sel;
-    InputPort ce = ce;
-    InputPort se = se;
-    InputPort ue = ue;
-    InputPort rst = rst;
+    InputPort i_si = i_tdi;
+    InputPort i_segment_so = SIB_INST7.o_so;
+    InputPort i_active = i_select;
+    InputPort i_capture = i_capture;
+    InputPort i_shift = i_shift;
+    InputPort i_update = i_update;
+    InputPort i_tap_reset = i_tap_reset;
   }
   Instance SIB_INST0 Of sc_ijtag_sib {
-    InputPort si = SIB_EXT.to_si;
-    InputPort from_so = i_ijtag_so[0];
-    InputPort sel = SIB_EXT.to_sel;
-    InputPort ce = SIB_EXT.to_ce;
-    InputPort se = SIB_EXT.to_se;
-    InputPort ue = SIB_EXT.to_ue;
-    InputPort rst = SIB_EXT.to_rst;
+    InputPort i_si = SIB_EXT.o_segment_si;
+    InputPort i_segment_so = i_port_so[0];
+    InputPort i_active = SIB_EXT.o_segment_sel;
+    InputPort i_capture = SIB_EXT.o_segment_capture;
+    InputPort i_shift = SIB_EXT.o_segment_shift;
+    InputPort i_update = SIB_EXT.o_segment_update;
+    InputPort i_tap_reset = SIB_EXT.o_segment_reset;
   }
   Instance SIB_INST1 Of sc_ijtag_sib {
-    InputPort si = SIB_INST0.so;
-    InputPort from_so = i_ijtag_so[1];
-    InputPort sel = SIB_EXT.to_sel;
-    InputPort ce = SIB_EXT.to_ce;
-    InputPort se = SIB_EXT.to_se;
-    InputPort ue = SIB_EXT.to_ue;
-    InputPort rst = SIB_EXT.to_rst;
+    InputPort i_si = SIB_INST0.o_so;
+    InputPort i_segment_so = i_port_so[1];
+    InputPort i_active = SIB_EXT.o_segment_sel;
+    InputPort i_capture = SIB_EXT.o_segment_capture;
+    InputPort i_shift = SIB_EXT.o_segment_shift;
+    InputPort i_update = SIB_EXT.o_segment_update;
+    InputPort i_tap_reset = SIB_EXT.o_segment_reset;
   }
   Instance SIB_INST2 Of sc_ijtag_sib {
-    InputPort si = SIB_INST1.so;
-    InputPort from_so = i_ijtag_so[2];
-    InputPort sel = SIB_EXT.to_sel;
-    InputPort ce = SIB_EXT.to_ce;
-    InputPort se = SIB_EXT.to_se;
-    InputPort ue = SIB_EXT.to_ue;
-    InputPort rst = SIB_EXT.to_rst;
+    InputPort i_si = SIB_INST1.o_so;
+    InputPort i_segment_so = i_port_so[2];
+    InputPort i_active = SIB_EXT.o_segment_sel;
+    InputPort i_capture = SIB_EXT.o_segment_capture;
+    InputPort i_shift = SIB_EXT.o_segment_shift;
+    InputPort i_update = SIB_EXT.o_segment_update;
+    InputPort i_tap_reset = SIB_EXT.o_segment_reset;
   }
   Instance SIB_INST3 Of sc_ijtag_sib {
-    InputPort si = SIB_INST2.so;
-    InputPort from_so = i_ijtag_so[3];
-    InputPort sel = SIB_EXT.to_sel;
-    InputPort ce = SIB_EXT.to_ce;
-    InputPort se = SIB_EXT.to_se;
-    InputPort ue = SIB_EXT.to_ue;
-    InputPort rst = SIB_EXT.to_rst;
+    InputPort i_si = SIB_INST2.o_so;
+    InputPort i_segment_so = i_port_so[3];
+    InputPort i_active = SIB_EXT.o_segment_sel;
+    InputPort i_capture = SIB_EXT.o_segment_capture;
+    InputPort i_shift = SIB_EXT.o_segment_shift;
+    InputPort i_update = SIB_EXT.o_segment_update;
+    InputPort i_tap_reset = SIB_EXT.o_segment_reset;
   }
   Instance SIB_INST4 Of sc_ijtag_sib {
-    InputPort si = SIB_INST3.so;
-    InputPort from_so = i_ijtag_so[4];
-    InputPort sel = SIB_EXT.to_sel;
-    InputPort ce = SIB_EXT.to_ce;
-    InputPort se = SIB_EXT.to_se;
-    InputPort ue = SIB_EXT.to_ue;
-    InputPort rst = SIB_EXT.to_rst;
+    InputPort i_si = SIB_INST3.o_so;
+    InputPort i_segment_so = i_port_so[4];
+    InputPort i_active = SIB_EXT.o_segment_sel;
+    InputPort i_capture = SIB_EXT.o_segment_capture;
+    InputPort i_shift = SIB_EXT.o_segment_shift;
+    InputPort i_update = SIB_EXT.o_segment_update;
+    InputPort i_tap_reset = SIB_EXT.o_segment_reset;
   }
   Instance SIB_INST5 Of sc_ijtag_sib {
-    InputPort si = SIB_INST4.so;
-    InputPort from_so = i_ijtag_so[5];
-    InputPort sel = SIB_EXT.to_sel;
-    InputPort ce = SIB_EXT.to_ce;
-    InputPort se = SIB_EXT.to_se;
-    InputPort ue = SIB_EXT.to_ue;
-    InputPort rst = SIB_EXT.to_rst;
+    InputPort i_si = SIB_INST4.o_so;
+    InputPort i_segment_so = i_port_so[5];
+    InputPort i_active = SIB_EXT.o_segment_sel;
+    InputPort i_capture = SIB_EXT.o_segment_capture;
+    InputPort i_shift = SIB_EXT.o_segment_shift;
+    InputPort i_update = SIB_EXT.o_segment_update;
+    InputPort i_tap_reset = SIB_EXT.o_segment_reset;
   }
   Instance SIB_INST6 Of sc_ijtag_sib {
-    InputPort si = SIB_INST5.so;
-    InputPort from_so = i_ijtag_so[6];
-    InputPort sel = SIB_EXT.to_sel;
-    InputPort ce = SIB_EXT.to_ce;
-    InputPort se = SIB_EXT.to_se;
-    InputPort ue = SIB_EXT.to_ue;
-    InputPort rst = SIB_EXT.to_rst;
+    InputPort i_si = SIB_INST5.o_so;
+    InputPort i_segment_so = i_port_so[6];
+    InputPort i_active = SIB_EXT.o_segment_sel;
+    InputPort i_capture = SIB_EXT.o_segment_capture;
+    InputPort i_shift = SIB_EXT.o_segment_shift;
+    InputPort i_update = SIB_EXT.o_segment_update;
+    InputPort i_tap_reset = SIB_EXT.o_segment_reset;
   }
   Instance SIB_INST7 Of sc_ijtag_sib {
-    InputPort si = SIB_INST6.so;
-    InputPort from_so = i_ijtag_so[7];
-    InputPort sel = SIB_EXT.to_sel;
-    InputPort ce = SIB_EXT.to_ce;
-    InputPort se = SIB_EXT.to_se;
-    InputPort ue = SIB_EXT.to_ue;
-    InputPort rst = SIB_EXT.to_rst;
+    InputPort i_si = SIB_INST6.o_so;
+    InputPort i_segment_so = i_port_so[7];
+    InputPort i_active = SIB_EXT.o_segment_sel;
+    InputPort i_capture = SIB_EXT.o_segment_capture;
+    InputPort i_shift = SIB_EXT.o_segment_shift;
+    InputPort i_update = SIB_EXT.o_segment_update;
+    InputPort i_tap_reset = SIB_EXT.o_segment_reset;
   }
 }
 
@@ -265,13 +266,13 @@ Module sc_ijtag {
 // the instrument TDRs take the TCK of the chip.
 Module sc_top {
   Attribute IJTAG_OPCODE = 8'h14;
-  ScanOutPort o_ijtag_si[7:0] { Source u_ijtag.o_ijtag_si[7:0]; }
+  ScanOutPort o_ijtag_si[7:0] { Source u_ijtag.o_port_si[7:0]; }
   ScanInPort i_ijtag_so[7:0];
-  ToSelectPort o_ijtag_sel[7:0] { Source u_ijtag.o_ijtag_sel[7:0]; }
-  ToCaptureEnPort o_ijtag_capture { Source u_ijtag.o_ijtag_capture; }
-  ToShiftEnPort o_ijtag_shift { Source u_ijtag.o_ijtag_shift; }
-  ToUpdateEnPort o_ijtag_update { Source u_ijtag.o_ijtag_update; }
-  ToResetPort o_ijtag_reset { Source u_ijtag.o_ijtag_reset; ActivePolarity 1; }
+  ToSelectPort o_ijtag_sel[7:0] { Source u_ijtag.o_port_sel[7:0]; }
+  ToCaptureEnPort o_ijtag_capture { Source u_ijtag.o_port_capture; }
+  ToShiftEnPort o_ijtag_shift { Source u_ijtag.o_port_shift; }
+  ToUpdateEnPort o_ijtag_update { Source u_ijtag.o_port_update; }
+  ToResetPort o_ijtag_reset { Source u_ijtag.o_port_reset; ActivePolarity 1; }
   ScanInterface port0 {
     Port o_ijtag_si[0];
     Port i_ijtag_so[0];
@@ -346,7 +347,7 @@ Module sc_top {
   }
 
   Instance u_ijtag Of sc_ijtag {
-    InputPort i_ijtag_so[7:0] = i_ijtag_so[7:0];
+    InputPort i_port_so[7:0] = i_ijtag_so[7:0];
   }
   AccessLink tap Of STD_1149_1_2001 {
     BSDLEntity sc_top;
