@@ -793,8 +793,9 @@ the cover points are bound into it.
 Formal
 ------
 
-``make formal`` proves the clock-domain crossings, the clock controller and
-the stream nibble source with SymbiYosys at small sizes, and then runs the
+``make formal`` proves the clock-domain crossings, the clock controller, the
+stream nibble source and the instrument network with SymbiYosys at small
+sizes, and then runs the
 same properties as concurrent SVA in Verilator. It fails on any failed,
 undecided or timed-out proof (``FORMAL_TIMEOUT``, 1,800 s per task, because
 the progress proof of the FIFO takes close to 900 s on a loaded machine). The
@@ -811,6 +812,18 @@ holds one task per group of properties and a cover task (two for
 connects the ports by name and keeps the ghost state apart from the port
 list, so a new port needs one line in the instance and one input.
 
+The instrument network harness, ``formal/sc_ijtag_props.sv``, instantiates
+``sc_tap`` and ``sc_ijtag`` as ``sc_top`` wires them, because the enables of
+the network come from the TAP controller. It checks them against a reference
+TAP controller and instruction register of its own (``formal/sc_ijtag_ref.sv``)
+and against the active path that ``formal/sc_ijtag_path.sv`` derives from the
+update cells and the table, as the section "Instrument network" of the
+interface specification defines it. It reads the cells ``u_ijtag.shift_r`` and
+``u_ijtag.update_r`` and the enables inside each SIB by hierarchical name.
+The other inputs of ``sc_tap`` are free. ``formal/sc_ijtag_sva.sv`` holds the
+same properties as concurrent SVA, and ``formal/sim/tb_ijtag_sva.sv`` connects
+it to the same pair of units, since the SVA module needs both.
+
 Clock model
 ~~~~~~~~~~~
 
@@ -824,6 +837,9 @@ other domain included, which covers every order of edges. Metastability is
 not modelled. The clock controller has one clock, which its harness alternates
 from step to step so that the latch-based clock gate is part of the proof and
 every CUT pulse is seen on ``o_cut_clk``.
+The instrument network harness alternates TCK in the same way, so that the
+instruction register, which loads on the falling edge, and the network, which
+loads on the rising edge, see every edge in order. TRST is free in every step.
 
 Watched data
 ~~~~~~~~~~~~
@@ -885,6 +901,10 @@ each progress bound reached exactly, a change of owner each way, a
 launch-capture pair (also one with the LBIST request withdrawn between launch
 and capture), a CUT reset sequence of three cycles followed by the drop of
 ``o_quiesce_req``, and an LBIST release without a rise of scan enable.
+The cover task of the instrument network (``smtbmc``, 100 steps, which are
+50 TCK cycles) reaches an Update-DR with each instrument port selected, a
+capture on a path longer than 9 bits, a change of the path length at
+Update-DR, and a Shift-DR of another instruction with SIBs open.
 
 All 17 tasks passed on this release, the 12 proofs below and the five cover
 tasks. The times were measured inside the ``.ci/run`` of the release, where
@@ -902,6 +922,18 @@ enable, a sequence one cycle short, the request dropped during the CUT reset,
 no FALL_SETTLE wait before it, the CUT clock stopped in it, a pair split by a
 withdrawn request and a release that waits for a tester request before it
 ends.
+
+The five tasks of the instrument network were added after the release. They
+passed in a run of their own targets under ``make -j3`` on the shared 8-core
+machine, where the cover task took 55 s. A copy of the network whose SIBs
+shift or update off the active path fails ``hold`` and
+``formal-sva-ijtag``, a copy of ``sc_tap`` that raises ``o_ijtag_capture``
+under any instruction and a copy that selects a port from its own SIB alone
+fail ``enables`` and the simulation, a copy that loads the update cells in
+Shift-DR fails ``path`` and the simulation, and one that writes the parity of
+the old update cells fails ``parity`` and the simulation. A copy that loads
+the update cells at Capture-DR as well passes every task, because every shift
+cell equals its update cell at each Capture-DR.
 
 .. list-table::
    :header-rows: 1
@@ -994,6 +1026,30 @@ ends.
      - a live nibble on the selected channel path reaches the receiver within
        CHAN_FIFO_DEPTH - 1 = 3 ready cycles
      - 187 s
+   * - ``sc_ijtag enables``
+     - package table (9 SIBs, 8 ports), ``sc_tap`` and ``sc_ijtag`` as wired
+       in ``sc_top``
+     - ``o_ijtag_capture``, ``o_ijtag_shift`` and ``o_ijtag_update`` are high
+       exactly while IJTAG is the instruction of the reference TAP and it is
+       in Capture-DR, Shift-DR or Update-DR. The TAP reset flag is high
+       exactly in Test-Logic-Reset. ``o_ijtag_sel[k]`` is high only with
+       IJTAG and every SIB above port ``k`` and its own SIB open.
+     - 7 s
+   * - ``sc_ijtag hold``
+     - as above
+     - A SIB off the active path sees no capture, shift or update enable, and
+       both its cells keep their values except at a TAP reset.
+     - 20 s
+   * - ``sc_ijtag path``
+     - as above, instrument ``k`` counted as ``k + 1`` bits
+     - The update cells, and so the path length summed over the SIBs and
+       ports of the active path, change only at the rising edge that ends
+       Update-DR under IJTAG or one in Test-Logic-Reset, or at TRST.
+     - 13 s
+   * - ``sc_ijtag parity``
+     - as above
+     - the parity error of the update cells never rises
+     - 5 s
 
 The clock controller harness takes a CUT pulse with ``o_scan_en`` low under
 ``o_quiesce_req`` for a capture pulse only while ``o_cut_rst_n`` is high, and
@@ -1039,6 +1095,11 @@ if any property was never exercised. The counts below come from the
    * - ``formal-sva-lpct_src``
      - pass: 16,889 channel nibbles delivered, 23 overflows, 679 waiting
        cycles
+   * - ``formal-sva-ijtag``
+     - pass (``SEED=1``, 6,000 random TAP operations, run after the
+       release): 260 Update-DR with a port selected, 895 path changes,
+       18,155 enables with SIBs off the path, 1,774 Shift-DR of other
+       instructions with SIBs open, 38 TRST in Shift-DR, all 8 ports selected
 
 Fault detection flow
 --------------------
