@@ -547,60 +547,31 @@ its TDI end and presenting its TDO-end bit on ``i_ijtag_so[k]``) and copies
 its shift register into its update register when ``o_ijtag_update`` is high.
 Note that this update is on the rising edge that ends Update-DR, unlike the
 boundary-scan register's update on the falling edge. ``o_ijtag_reset``
-resets the instrument. The ports are timed like the boundary-scan ports, with
-input and output delays to ``i_tck`` in the synthesis constraints.
+resets the instrument. The ports are listed in the section "Top-level
+ports". They are timed like the boundary-scan ports, with input and output
+delays to ``i_tck`` in the synthesis constraints, and change or are sampled
+at these edges:
 
 .. list-table::
    :header-rows: 1
 
    * - Port
-     - Dir
-     - Width
-     - Changes or is sampled
-     - Description
+     - Changes, or is sampled
    * - ``o_ijtag_sel``
-     - out
-     - 8
-     - after the rising edge that ends Update-DR or enters
-       Test-Logic-Reset, after the falling edge in Update-IR, and at once
-       when ``i_trst_n`` falls
-     - bit ``k``: the segment of ``SIB_INSTk`` is selected
-   * - ``o_ijtag_capture``
-     - out
-     - 1
-     - after the rising edge into or out of Capture-DR
-     - IJTAG is the instruction and the TAP is in Capture-DR, shared by all
-       ports
-   * - ``o_ijtag_shift``
-     - out
-     - 1
-     - after the rising edge into or out of Shift-DR
-     - IJTAG and Shift-DR, shared
-   * - ``o_ijtag_update``
-     - out
-     - 1
-     - after the rising edge into or out of Update-DR
-     - IJTAG and Update-DR, shared
+     - after the rising edge that ends Update-DR or enters Test-Logic-Reset,
+       after the falling edge in Update-IR, and at once when ``i_trst_n``
+       falls
+   * - ``o_ijtag_capture``, ``o_ijtag_shift``, ``o_ijtag_update``
+     - after the rising edge into or out of Capture-DR, Shift-DR or
+       Update-DR
    * - ``o_ijtag_si``
-     - out
-     - 8
-     - after the rising edge (bits 1 to 7, shift cells of ``SIB_INST0`` to
-       ``SIB_INST6``), follows ``i_tdi`` through logic only (bit 0)
-     - bit ``k``: scan data into instrument ``k``, the scan input of
-       ``SIB_INSTk``
+     - bits 1 to 7 after the rising edge (the shift cells of ``SIB_INST0`` to
+       ``SIB_INST6``), bit 0 with ``i_tdi`` through logic only
    * - ``i_ijtag_so``
-     - in
-     - 8
-     - sampled at the rising edge in Shift-DR
-     - bit ``k``: scan data out of instrument ``k``, into the shift cell of
-       ``SIB_INSTk``
+     - sampled at the rising edge in Shift-DR while ``SIB_INSTk`` is open
    * - ``o_ijtag_reset``
-     - out
-     - 1
-     - at once when ``i_trst_n`` falls, and after the rising edge into or out
-       of Test-Logic-Reset
-     - TAP reset, high while ``i_trst_n`` is low or the controller is in
-       Test-Logic-Reset
+     - after the rising edge into or out of Test-Logic-Reset, and at once
+       when ``i_trst_n`` falls
 
 The enables are shared, so an instrument must qualify them with its select.
 While a segment is not selected its instrument sees no enable, even though
@@ -613,11 +584,9 @@ Reset and parity
 resets them at the next rising edge of TCK. After either, every SIB is closed,
 every select is low and the path is the 1-bit top level.
 
-One parity bit covers all U cells. It is written with the parity of the new U
-cells at every Update-DR and cleared with them at a TAP reset, and it is
-compared with the U cells in every TCK cycle. A mismatch raises the fault
-detection alarm, as the section "Fault detection" gives. The check advances
-only while TCK runs, and a fault-free network never raises it.
+The U cells carry a parity bit that raises the fault detection alarm on a
+mismatch, as the section "Instrument network parity" gives. A fault-free
+network never raises it.
 
 ICL
 ~~~
