@@ -599,8 +599,15 @@ SIBs in table order, with one host ``ScanInterface`` per instrument port) and
 the instruction IJTAG, opcode ``8'h14``). In ICL a ``ScanRegister`` read as a
 data signal stands for its update stage, so the cell of ``sc_ijtag_sib`` is
 both S and U. Instrument TDRs take TCK from the chip, so the port interfaces
-carry no TCK. ``make ijtag-tables-check`` compares the ICL with a fresh
-generation from the table, but no ICL parser or retargeter checks it.
+carry no TCK.
+
+The PDL procedures for ``sc_top`` (``icl/sc_ijtag.pdl``) follow the scans of
+the section "SIB behavior": ``close_all`` closes every SIB by a TAP reset,
+``open_portk`` writes 1 into every SIB from ``SIB_EXT`` down to
+``SIB_INSTk``, and ``close_portk`` writes 0 into ``SIB_INSTk`` alone.
+``make ijtag-tables-check`` compares the ICL and the PDL with a fresh
+generation from the table, but no ICL or PDL parser or retargeter checks
+them.
 
 Concurrent events in the network
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # Topology of the IEEE 1687 instrument network
-"""Writes rtl/sc_ijtag_pkg.sv, dv/model/sc_ijtag_net.h and icl/sc_ijtag.icl
-from one table.
+"""Writes rtl/sc_ijtag_pkg.sv, dv/model/sc_ijtag_net.h, icl/sc_ijtag.icl and
+the PDL procedures icl/sc_ijtag.pdl from one table.
 
 Run `python3 scripts/gen_ijtag.py` from the repository root. Pass --check to
 compare the committed files with a fresh generation instead of writing.
@@ -12,8 +12,8 @@ name it as parent, or ("port", N) for external instrument port N). Rows that
 share a parent form that segment in table order, from the TDI side to the TDO
 side, and the top-level rows form the path from TDI to TDO in the same way.
 
-The ICL takes the IJTAG opcode from rtl/sc_pkg.sv. No ICL parser is at hand,
-so the ICL is checked only against a fresh generation.
+The ICL takes the IJTAG opcode from rtl/sc_pkg.sv. No ICL or PDL parser is at
+hand, so both are checked only against a fresh generation.
 """
 
 import argparse
@@ -343,6 +343,38 @@ def emit_icl(net, opcode):
     return "\n".join(lines)
 
 
+def emit_pdl(net):
+    names = net["names"]
+    lines = [f"# {GENERATED}", "", "iProcsForModule sc_top", ""]
+
+    # SIBs from the top level down to the SIB of each port
+    def chain(sib):
+        path = []
+        while sib >= 0:
+            path.insert(0, names[sib])
+            sib = net["parent"][sib]
+        return path
+
+    port_sib = {net["port"][i]: i for i in range(len(names)) if net["port"][i] >= 0}
+    lines += [
+        "# Close every SIB through Test-Logic-Reset",
+        "iProc close_all {} {",
+        "  iReset",
+        "}",
+        "",
+    ]
+    for port in range(net["port_count"]):
+        sibs = chain(port_sib[port])
+        lines.append(f"# Open the segment of instrument port {port}")
+        lines.append(f"iProc open_port{port} {{}} {{")
+        lines += [f"  iWrite u_ijtag.{name}.cell 0b1" for name in sibs]
+        lines += ["  iApply", "}", ""]
+        lines.append(f"# Close the segment of instrument port {port}, leaving the SIBs above it open")
+        lines.append(f"iProc close_port{port} {{}} {{")
+        lines += [f"  iWrite u_ijtag.{sibs[-1]}.cell 0b0", "  iApply", "}", ""]
+    return "\n".join(lines)
+
+
 def icl_port_refs(k, names):
     return [
         f"Port {names['si']}[{k}];",
@@ -368,6 +400,7 @@ def main():
         root / "rtl" / "sc_ijtag_pkg.sv": emit_sv(net),
         root / "dv" / "model" / "sc_ijtag_net.h": emit_c(net),
         root / "icl" / "sc_ijtag.icl": emit_icl(net, opcode),
+        root / "icl" / "sc_ijtag.pdl": emit_pdl(net),
     }
     status = 0
     for path, text in targets.items():
