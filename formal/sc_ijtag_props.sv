@@ -153,6 +153,7 @@ module sc_ijtag_props
     started_r <= 1'b1;
   end
 
+  // Place the SIBs and add up the path from the update cells
   assign open = u_ijtag.update_r;
 
   sc_ijtag_path #(
