@@ -51,11 +51,21 @@ export PDN_TCL = $(PNR_DIR)/pdn.tcl
 # Keep the electrical rules of the library after routing. Repair buffers
 # nets to 80% of their capacitance and slew limits, because the routed wire of
 # a placed net is longer than its estimate (the RAM data outputs drive up to
-# 0.064 pF). Clock tree leaf buffers take at most 6 sinks against the
-# library's fanout limit of 8.
+# 0.064 pF).
 export CAP_MARGIN = 20
 export SLEW_MARGIN = 20
-export CTS_CLUSTER_SIZE = 6
+
+# Clock tree leaf buffers take at most 6 sinks against the library's fanout
+# limit of 8. The TCK sinks fill a small region, where the H-tree places no
+# buffer at its upper branching points and its root drove 16 buffers, so
+# branching points 10 um or more apart get a buffer of their own.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -sink_clustering_size 6 \
+	-distance_between_buffers 100 -branching_point_buffers_distance 10
+
+# Timing repair after global routing keeps the buffers that repair placed,
+# because removing one merges its loads into the driver's net and left nets
+# of up to 15 loads.
+export SKIP_BUFFER_REMOVAL = 1
 
 # Figures per corner and clock for the summary
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/report.tcl
