@@ -14,9 +14,13 @@ from the same ring, seeded as a PRPG, compares the final signature and
 re-runs a failing session against a checkpoint table to find the first
 failing window. A fault detection unit checks the subsystem's own control
 flops against their reachable values and raises the fault line.
+An IEEE 1687 network of segment-insertion bits behind a private TAP
+instruction reaches eight external instruments.
 
 ```
  TCK TMS TDI TRST                     i_chan[3:0]              o_quiesce_req / i_quiesce_ack
+        │                                  │                               │
+        ├─ IJTAG ─► sc_ijtag (SIB_EXT ► SIB_INST0..7) ◄──► o_ijtag_sel, o_ijtag_si, i_ijtag_so (8 instrument ports)
         │                                  │                               │
      sc_tap ──CWDATA nibbles (sc_afifo)──► sc_lpct ◄── CONFIG           sc_occ ──► o_cut_clk, o_scan_en,
         │  register access, status (sc_xhs)  │   ▲                         ▲          o_cut_rst_n
@@ -30,7 +34,8 @@ flops against their reachable values and raises the fault line.
  o_tdo ◄┴─── STATUS ◄──── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off) ◄──────┘
                                         └──► o_resp[1:0] (diagnostic mode)
 
- sc_fdm: 21 control-flop partitions, parity of sc_lpct, sc_cwdec, sc_xmask, sc_lbist, sc_occ reset timers, capture pulse count ──► o_fault, STATUS, RESULT
+ sc_fdm: 21 control-flop partitions, parity of sc_lpct, sc_cwdec, sc_xmask, sc_lbist and the SIB update cells, sc_occ reset timers,
+         capture pulse count ──► o_fault, STATUS, RESULT
 ```
 
 ## Features
@@ -49,18 +54,25 @@ flops against their reachable values and raises the fault line.
 | Codeword decoder (reloadable dictionary with parity, literal, run-length and control codewords, one codeword per cycle) | built |
 | CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
+| APB4 completer front end that registers the request and page decode in the setup phase, in front of the LBIST register page | built |
+| IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
+| Memory BIST with repair, toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
 | Fault detection over 21 partitions of 184 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
-## Release 1.0
+## Contents
 
-This is version 1.0 of Sciacca-LBIST, tagged `v1.0`. It contains the RTL of
-`sc_top` and its units, the verification environment and the synthesis and
-layout set-up listed below. Every unit of the requirements is built.
+Version 1.0 of Sciacca-LBIST is tagged `v1.0` and holds every unit of the
+requirements. Since then the APB4 slave has a front end of its own, the LBIST
+register file and sequencer are split into smaller units, and the IEEE 1687
+instrument network is the first of the later features. The RTL of `sc_top` and
+its units, the verification environment and the synthesis and layout set-up
+are listed below.
 
 | Unit | File | Function |
 | --- | --- | --- |
 | `sc_top` | rtl/sc_top.sv | top level, scan-path owner mux, response pins |
 | `sc_tap` | rtl/sc_tap.sv | IEEE 1149.1 TAP controller, instruction and data registers, boundary-scan control |
+| `sc_ijtag`, `sc_ijtag_sib` | rtl/sc_ijtag.sv, rtl/sc_ijtag_sib.sv | IEEE 1687 network built from the topology table, SIB cell, parity of the update cells |
 | `sc_afifo` | rtl/sc_afifo.sv | Gray-pointer FIFO carrying CWDATA nibbles from TCK to the core clock |
 | `sc_xhs` | rtl/sc_xhs.sv | toggle handshake with held data for register access and status |
 | `sc_xside`, `sc_sync`, `sc_sync_rst` | rtl/sc_xside.sv, rtl/sc_sync.sv, rtl/sc_sync_rst.sv | crossing side reset and realignment, synchronizers, reset indications |
@@ -81,13 +93,13 @@ layout set-up listed below. Every unit of the requirements is built.
 | `sc_fdm`, `sc_fdm_part`, `sc_fdm_capture` | rtl/sc_fdm.sv, rtl/sc_fdm_part.sv, rtl/sc_fdm_capture.sv | fault detection unit, partition check, capture pulse count |
 | `sc_ram_1p`, `sc_clkgate` | rtl/sc_ram_1p.sv, rtl/sc_clkgate.sv, syn/sc_ram_1p_sg13g2.sv, syn/sc_clkgate_sg13g2.sv | RAM and clock-gate wrappers, simulation models and SG13G2 mappings |
 | packages | rtl/sc_pkg.sv, rtl/sc_lbist_pkg.sv, rtl/sc_apb_pkg.sv, rtl/sc_fdm_pkg.sv | shared types and encodings |
-| generated tables | rtl/sc_tables_pkg.sv, rtl/sc_fdm_table_pkg.sv | ring, phase shifter and compactor constants (scripts/gen_tables.py), reachable values of the fault detection partitions (scripts/fdm_reach.py) |
+| generated tables | rtl/sc_tables_pkg.sv, rtl/sc_fdm_table_pkg.sv, rtl/sc_ijtag_pkg.sv | ring, phase shifter and compactor constants (scripts/gen_tables.py), reachable values of the fault detection partitions (scripts/fdm_reach.py), topology of the instrument network (scripts/gen_ijtag.py) |
 
 | Verification and flow | Location |
 | --- | --- |
-| C reference model over DPI, encoder, compressor, LBIST and TAP models | dv/model |
-| 17 unit testbenches | dv/unit |
-| top-level, TAP-level and LBIST testbenches, shared `sc_top` pin interface | dv/tb, dv/tb_jtag, dv/tb_lbist, dv/common |
+| C reference model over DPI, encoder, compressor, LBIST and TAP models, instrument network model and PDL retargeter | dv/model |
+| 18 unit testbenches | dv/unit |
+| top-level, TAP-level and LBIST testbenches, shared `sc_top` pin interface, PDL cases and instrument descriptions of the network tests | dv/tb, dv/tb_jtag, dv/tb_lbist, dv/common, dv/tests/cases |
 | SymbiYosys proofs | formal |
 | mutant table, waivers and eqy proofs | dv/mutants |
 | fault-injection campaign | dv/campaign |
@@ -114,16 +126,16 @@ layout set-up listed below. Every unit of the requirements is built.
 The test command, which CI runs on a clean clone through `.ci/run`, is:
 
 ```
-make -j8 lint elab test coverage formal mutants
+make -j8 formal mutants coverage test lint elab
 ```
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, with the waivers in rtl/lint |
 | `make elab` | Yosys reads the whole design and fails on any unintended latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the gate-level tests of the `make synth` netlist, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test, a short sample of its kyupy coverage flow, an LBIST session through `sc_top` on its netlist and a 200-flip sample of the fault-injection campaign |
+| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the instrument network model self-test and the network tests written in PDL, the gate-level tests of the `make synth` netlist, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test, a short sample of its kyupy coverage flow, an LBIST session through `sc_top` on its netlist and a 200-flip sample of the fault-injection campaign |
 | `make coverage` | the unit, top-level, TAP-level and LBIST testbenches rebuilt with Verilator line and branch coverage and merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases. It fails below 90% or on an unhit cover point |
-| `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller and the nibble source, and the same properties as SVA in Verilator |
+| `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller, the nibble source and the instrument network, and the same properties as SVA in Verilator |
 | `make mutants` | the committed mutant table, each row a target `mutant-<id>` that runs its catching test on its own copy of rtl/ in its own build folder, side by side under `make -j`, and the eqy proofs of the waived rows |
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
@@ -131,7 +143,7 @@ make -j8 lint elab test coverage formal mutants
 | `make gls` | the same tests on the synthesized netlist of `make pnr`, and on its routed netlist if the route has written it (`GLS_PNR_RESULTS` names another layout run) |
 | `make gls-final` | the same tests on the routed netlist of `make pnr` alone, failing when it does not exist |
 | `make pnr` | the OpenROAD flow for IHP SG13G2 on the whole `sc_top` at full size with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` |
-| `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, a DRC marker, an unrouted net or an unplaced macro |
+| `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, a DRC marker, an unrouted net, an unplaced macro, or a maximum slew, capacitance or fanout violation in the final report (a missing count fails too) |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
 | `make lbist-coverage` | kyupy stuck-at fault simulation of the range-FFT butterfly and decimation filter under 16,384 LBIST loads, writing dv/coverage/results.rst |
@@ -175,4 +187,4 @@ its row. The layout and gate-level details are in *Verification*, sections
 | Layout of the whole `sc_top` at full size, 1,500 um die | every net routed, no DRC violation, macro placed | 63,669 standard cells with 6,480 flops and the RAM macro, 985,602 um2 in 2,124,272 um2 of core (46.4%), 0 route violations, 0 unrouted nets, 1 of 1 macro placed; 130 min 52 s | `make pnr` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 5 of 5 | `make gls-synth` |
 | Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each | `make gls`, `make gls-final` |
-| .ci/run on a clean clone with an empty HOME, `make -j8 lint elab test coverage formal mutants` on an eight-core machine | half an hour for the six targets | passed in 74 min 21 s with `make test` at 123 targets, sharing the machine with the end of a layout run and the gate-level runs for its first 40 minutes; over the aim (known issue) | `.ci/run` |
+| .ci/run on a clean clone with an empty HOME, `make -j8 formal mutants coverage test lint elab` on an eight-core machine | half an hour for the six targets | passed in 74 min 21 s with `make test` at 123 targets, sharing the machine with the end of a layout run and the gate-level runs for its first 40 minutes; over the aim (known issue) | `.ci/run` |
