@@ -143,9 +143,10 @@ def results_page(rows, seed):
         "TABLE_TAG fields of the LBIST register file and LB_DESCRIPTOR the session "
         "descriptors, each with its parity bits. CAPTURE_CHECK holds the flops of the capture "
         "pulse check and CUT_RESET_TIMER the second CUT reset timer of the clock controller, "
-        "whose disagreement with the first sets the alarm. LB_APB holds the request flag that "
-        "the APB front end registers in the setup phase of a transfer to the LBIST page, "
-        "which no check watches. The other rows are the fault detection partitions.", 79))
+        "whose disagreement with the first sets the alarm. LB_APB holds the request that the "
+        "APB front end registers in the setup phase of a transfer (the page flag, the "
+        "unmapped flag and the write, word and strobe fields), which no check watches. The "
+        "other rows are the fault detection partitions.", 79))
     lines.append("")
     lines.append(table(["Partition", "Flips"] + OUTCOME_HEADERS, counts_by(rows, "partition")))
     lines.append("Misses")

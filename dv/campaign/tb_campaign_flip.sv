@@ -34,7 +34,7 @@ module tb_campaign_flip;
   import sc_fdm_pkg::RESULT_BITS;
   import sc_lbist_pkg::lbist_report_t;
 
-  localparam int NUM_TARGETS = 197;
+  localparam int NUM_TARGETS = 201;
   localparam int REPORT_RESULT_LOW = $bits(lbist_report_t) - RESULT_BITS;
 
   logic [63:0] old_value;
@@ -245,6 +245,10 @@ module tb_campaign_flip;
       `CAMPAIGN_REG(194, "CUT_RESET_TIMER", u_occ.cut_hold_r)
       `CAMPAIGN_REG(195, "CUT_RESET_TIMER", u_occ.cut_hold_lbist_r)
       `CAMPAIGN_REG(196, "LB_APB", u_apb_fe.valid_r)
+      `CAMPAIGN_REG(197, "LB_APB", u_apb_fe.unmapped_r)
+      `CAMPAIGN_REG(198, "LB_APB", u_apb_fe.req_r.write)
+      `CAMPAIGN_REG(199, "LB_APB", u_apb_fe.req_r.word)
+      `CAMPAIGN_REG(200, "LB_APB", u_apb_fe.req_r.strobe)
       default: $fatal(1, "flip: no target %0d", index);
     endcase
     if (apply && bit_index >= width) $fatal(1, "flip: bit %0d of the %0d-bit %s", bit_index, width, name);
