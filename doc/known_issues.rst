@@ -55,14 +55,19 @@ Limits and weaknesses
    * - Flops in no partition
      - The flops of the capture pulse check, the request flops of the APB4
        completer and the second CUT reset timer are in no partition. A flip
-       of the timer is caught by the timer comparison. The completer takes
-       the bus into its request flops in every setup phase, so a flip lasts
-       one transfer, as a corrupted bus transfer would. A flip of the request
-       flag outside an access phase changes no register, because
-       ``i_penable`` qualifies every access, and at most holds a TAP access
-       for a cycle. In an access phase it can drop a transfer to page 0 or
-       execute one that the completer refused. The fault-injection campaign
-       flips that flag.
+       of the timer is caught by the timer comparison. The completer loads
+       its request flops in every setup phase, so a flip outside an access
+       phase is overwritten before it is used, and a flip of the page flag
+       there at most holds a TAP access for a cycle. In an access phase the
+       page flag, the unmapped flag and the ``write`` and ``word`` fields
+       decide whether the transfer reaches the register file, whether it is
+       refused, which register it reads and whether it writes. A flip there
+       drops or refuses the transfer, turns a read into a refused write or
+       reads another register (a STATUS poll whose word bit 3 flips reads
+       TABLE_DATA_HI with a wait state). These flops are control state, and
+       the fault-injection campaign flips all of them and the ``strobe``
+       field, but not the write data. Nine of its 259 flips of these flops
+       changed the outcome, each by corrupting one STATUS poll.
    * - Capture that never starts
      - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
        capture request drops the capture. Scan enable stays high and no
@@ -78,12 +83,26 @@ Limits and weaknesses
        the reported failing window, because PASS and FAIL come from the
        session's expected signature.
    * - Flips that end in a reported pass
-     - ``make fault-campaign`` meets its target. The flips that changed the
-       outcome and still ended in a reported pass are listed with their
-       registers in *Fault-injection campaign results*. Each of them is on a
-       register whose flip changes only a report word or a status read, as
-       the section "Fault-injection campaign" of *Verification* describes,
-       and none turns a detected defect into a pass.
+     - ``make fault-campaign`` meets its target with 2 misses in 5,970
+       outcome-changing flips. They are listed with their registers in
+       *Fault-injection campaign results*. A flip of ``u_apb_fe.unmapped_r``
+       answers one STATUS poll with ``PSLVERR``, and a flip of
+       ``u_occ.gate_en_r`` after the last unload gives the CUT one extra
+       clock pulse that the capture pulse check does not see, because no
+       capture window is open. Both were on a fault-free CUT, and no flip
+       turned a detected defect into a pass.
+   * - Run that never ends after a flipped capture request
+     - A flip of the LBIST sequencer's ``capture_pending_r`` while no
+       capture is requested, in the quiesce state or between sessions,
+       leaves the sequencer in state NEXT waiting for the load side to
+       drain. The watchdog counts only within a session, and the capture
+       partition does not see the sequencer state, so the run never ends.
+       STATUS.BUSY, ``o_quiesce_req`` and ``o_scan_en`` stay high, the CUT
+       reset sequence never starts and, before the first session, no RESULT
+       is written and the alarm stays low. No pass is reported. The
+       fault-injection campaign had three such runs in 10,000 flips, which
+       ``make fault-campaign-replay CAMPAIGN_FLIP=71`` (also 8113 and 1417)
+       reproduces.
    * - Refusals during an LBIST run
      - The refused flag of STATUS is set both by a refused request for the
        path and by a refused tester command, so only the error bit of a

@@ -1440,9 +1440,11 @@ the alarm, and a core reset must clear it.
        disagreement with the first sets the alarm
      - ``cut_hold_count_r``, ``cut_hold_r`` and ``cut_hold_lbist_r`` of
        ``sc_occ`` (3 registers)
-   * - the request flag of a transfer to page 0, which the APB4 completer
-       registers in the setup phase
-     - ``valid_r`` of ``sc_apb_fe``, which no check watches (1 register)
+   * - the request that the APB4 completer registers in the setup phase,
+       which no check watches
+     - ``valid_r`` (page flag) and ``unmapped_r`` of ``sc_apb_fe`` and the
+       ``write``, ``word`` and ``strobe`` fields of its ``req_r``. The write
+       data is not flipped (5 registers)
 
 Outcomes
 ~~~~~~~~
@@ -1495,8 +1497,8 @@ Running the campaign
      - 10,000 flips on the seed ``flips``, outside CI, in
        ``CAMPAIGN_JOBS`` processes (2 by default). It writes the page
        *Fault-injection campaign results* (dv/campaign/results.rst) and
-       fails when the figure is above 1%. It takes about three minutes with
-       two processes.
+       fails when the figure is above 1%. It takes about four and a half
+       minutes with three processes (``CAMPAIGN_JOBS=3``) after the build.
    * - ``make fault-campaign-replay CAMPAIGN_FLIP=<flip>``
      - one flip of the full campaign with its golden run, both printed, and
        the pins 2,000 cycles after the run
@@ -1504,13 +1506,14 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign`` measured 4 misses in 6,104 outcome-changing flips of
-10,000, which is 0.07% against the target of at most 1%. The alarm decided
-5,761 of the 6,100 detections. Counted over the 343 outcome-changing flips
-that did not set the alarm, the 4 misses are 1.17%. Every miss is on a
+``make fault-campaign`` measured 2 misses in 5,970 outcome-changing flips of
+10,000, which is 0.03% against the target of at most 1%. The alarm decided
+5,597 of the 5,960 detections. Counted over the 373 outcome-changing flips
+that did not set the alarm, the 2 misses are 0.54%. Both misses are on a
 fault-free CUT, so no single flip turned a detected defect into a reported
-pass. The results page lists every miss and the counts by partition and
-register.
+pass. Five runs ended without a verdict and three never ended. The results
+page lists every miss and every run that never ended, with the counts by
+partition and register.
 
 .. list-table::
    :header-rows: 1
@@ -1520,25 +1523,25 @@ register.
      - Outcome changed
      - Misses
    * - fault detection partitions
-     - 7,202
-     - 3,765
-     - 2
+     - 6,977
+     - 3,637
+     - 1
    * - parity-protected registers of the LBIST register file
-     - 2,224
-     - 2,224
+     - 2,189
+     - 2,189
      - 0
    * - capture pulse check
-     - 367
-     - 67
+     - 417
+     - 81
      - 0
    * - second CUT reset timer
-     - 148
-     - 46
+     - 158
+     - 54
      - 0
-   * - wait-state flag of TABLE_DATA reads
-     - 59
-     - 2
-     - 2
+   * - registered request of the APB4 completer
+     - 259
+     - 9
+     - 1
 
 .. list-table::
    :header-rows: 1
@@ -1546,20 +1549,37 @@ register.
    * - Register
      - Misses
      - What changed
-   * - ``u_lbist.u_regs.apb_table_read_r``
-     - 2
-     - A flip in the access phase of a STATUS poll adds a wait state and
-       answers the poll from the TABLE_DATA read register. The run and its
-       report are those of the golden run.
-   * - ``u_lbist.u_regs.done_r``
+   * - ``u_occ.gate_en_r``
      - 1
-     - A flip in the cycle that ends the run clears STATUS.DONE. The RESULT
-       words read PASS as in the golden run.
-   * - ``u_lpct.u_regs.clear_r``
+     - A flip 25 cycles before the end of the run gives the CUT one extra
+       clock pulse with scan enable low after the last unload and before the
+       CUT reset sequence. The signature, the RESULT words and STATUS are
+       those of the golden run (flip 6806).
+   * - ``u_apb_fe.unmapped_r``
      - 1
-     - The configuration register clear, flipped after the compare, sets the
-       MISR and SIGNATURE to 0 while the LBIST manager owns the path. The
-       sessions had already passed.
+     - A flip in the access phase of a STATUS poll answers the poll with
+       ``PSLVERR``. The run and its report are those of the golden run
+       (flip 9207).
+
+The nine outcome-changing flips of the APB4 request all act on one STATUS poll.
+A flipped ``write`` or ``word`` field or a dropped page flag answers the poll
+with an error, with zero or with another register, so BUSY reads 0. The
+testbench then stops polling and reads RESULT while the session still runs, so
+five of these runs end without a verdict and two with the FAIL of an earlier
+session. A flipped unmapped flag answers one poll with ``PSLVERR`` and changes
+nothing else, which is the miss above on a fault-free CUT and a detection on a
+defective one. The ``strobe`` field only matters for writes, and no flip of it
+changed the outcome.
+
+Every run that never ended is a flip of the sequencer's ``capture_pending_r``
+while no capture was requested, in the quiesce state (flips 71 and 8113) or
+after the last session had reported (flip 1417). The sequencer then waits in
+state NEXT for the load side to drain, which never happens. The watchdog counts
+only within a session, so nothing ends the wait: STATUS.BUSY stays set,
+``o_quiesce_req`` and ``o_scan_en`` stay high, and the CUT reset sequence never
+starts. In flips 71 and 8113 no RESULT is written and the alarm stays low.
+In flip 1417 both sessions had already reported FAIL. No pass is reported in
+any of them.
 
 A run of the same campaign before the final compare of the sequencer was
 cleared at every seed load had 8 further misses, all on a defective CUT: a
@@ -1571,14 +1591,15 @@ clearing at the seed load, its second case reads PASS and the test fails. When
 the reset value also reads "equal", as it did before, its first case fails.
 
 The CUT captures once per capture window whatever the number of pulses, as the
-LBIST session model does, so the pulse count is the only trace of a split or
-an extra pulse. Every flip of ``u_occ.second_pulse_r`` and every flip of the
-sequencer's ``capture_start_r`` that changed the outcome set the alarm, as did
-every flip of ``u_occ.cut_rst_n_r``. The campaign flips only the registers in
-the table. Counters other than the shift count of the capture pulse check and
-the count of the second CUT reset timer, datapath registers, the checkpoint
-table and the other flops outside the partitions are not flipped, and each
-flip is a single inversion, never a stuck flop.
+LBIST session model does, so the pulse count is the only trace of a split or an
+extra pulse. Every flip of ``u_occ.second_pulse_r`` and of
+``u_occ.cut_rst_n_r`` that changed the outcome set the alarm. Of the 41 flips
+of the sequencer's ``capture_start_r`` that changed the outcome, 38 set the
+alarm and the other three ended in ABORTED or FAIL. The campaign flips only the
+registers in the table. Counters other than the shift count of the capture
+pulse check and the count of the second CUT reset timer, datapath registers,
+the checkpoint table and the other flops outside the partitions are not
+flipped, and each flip is a single inversion, never a stuck flop.
 
 Gate-level simulation
 ---------------------
