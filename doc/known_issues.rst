@@ -93,7 +93,7 @@ Limits and weaknesses
        turned a detected defect into a pass.
    * - Run that never ends after a flipped capture request
      - A flip of the LBIST sequencer's ``capture_pending_r`` while no
-       capture is requested, in the quiesce state or between sessions,
+       capture is requested, in the quiesce state or after a session,
        leaves the sequencer in state NEXT waiting for the load side to
        drain. The watchdog counts only within a session, and the capture
        partition does not see the sequencer state, so the run never ends.
