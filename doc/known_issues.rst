@@ -129,10 +129,11 @@ Limits and weaknesses
        redundancy.
    * - Proof time of the FIFO progress property
      - The unbounded proof of the FIFO's progress bound took 889 s in the
-       ``.ci/run`` of this release, where the machine was shared with the
-       other targets and the end of a layout run, and ran past 900 s once
-       before. Each proof is allowed 1,800 s, so a slower machine can still
-       time it out, which fails ``make formal``.
+       ``.ci/run`` of release 1.0 and ran past 1,800 s in a ``.ci/run`` that
+       shared the machine with a layout run and other builds (load average
+       about 22 on eight cores), where the clock controller's ownership proof
+       took 1,202 s. Each proof is now allowed 3,600 s. A machine loaded more
+       than that can still time it out, which fails ``make formal``.
    * - Size of the top level and the LBIST sequencer
      - ``sc_top`` has more than 700 lines of logic, nearly all of them port
        connections of its unit instances and the scan-path owner

@@ -868,8 +868,9 @@ Formal
 stream nibble source and the instrument network with SymbiYosys at small
 sizes, and then runs the
 same properties as concurrent SVA in Verilator. It fails on any failed,
-undecided or timed-out proof (``FORMAL_TIMEOUT``, 1,800 s per task, because
-the progress proof of the FIFO takes close to 900 s on a loaded machine). The
+undecided or timed-out proof (``FORMAL_TIMEOUT``, 3,600 s per task, because
+the progress proof of the FIFO took more than 1,800 s on a heavily loaded
+machine). The
 proofs run in parallel under ``make -j``.
 
 Each unit has a proof harness, ``formal/<unit>_props.sv``, which instantiates

@@ -1,7 +1,7 @@
 # Formal proofs with SymbiYosys, and the same properties as SVA in Verilator
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 
 # Proofs as unit-task pairs of formal/<unit>.sby
 FORMAL_PROOFS := \
