@@ -8,7 +8,10 @@ before you use it.
 Features not built
 ------------------
 
-Every feature of the requirements is built.
+Every unit of the requirements is built, and so is the IEEE 1687 instrument
+network, the first of the later hardware features. Memory BIST with repair,
+toggle-limited low-power shift, launch-on-shift transition test and
+deterministic top-up reseeding are not built.
 
 Failing tests and missed targets
 --------------------------------
@@ -134,6 +137,18 @@ Limits and weaknesses
        about 22 on eight cores), where the clock controller's ownership proof
        took 1,202 s. Each proof is now allowed 3,600 s. A machine loaded more
        than that can still time it out, which fails ``make formal``.
+   * - Internal register-access TDRs in the instrument network
+     - The topology table has two kinds of hosted segment, a chain of SIBs
+       and an external instrument port. A SIB that hosts a TDR inside the
+       block, as SIB_MBIST of the memory BIST will, needs a third segment kind
+       in scripts/gen_ijtag.py, its ICL and model output, and one more branch
+       in the hosted-segment multiplexer of ``sc_ijtag``. Until then such a
+       SIB is more than a table row.
+   * - ICL and PDL of the instrument network
+     - icl/sc_ijtag.icl and icl/sc_ijtag.pdl are compared with a fresh
+       generation by ``make ijtag-tables-check``, but no ICL or PDL tool reads
+       them. The network tests use the project's own retargeter in the C
+       model, which reads the generated topology header, not the ICL.
    * - Size of the top level and the LBIST sequencer
      - ``sc_top`` has more than 700 lines of logic, nearly all of them port
        connections of its unit instances and the scan-path owner
