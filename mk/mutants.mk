@@ -23,6 +23,17 @@ MUTANT_SECOND_SINCE := e9cc14a
 MUTANT_SECOND_SINCE_FILES := rtl/sc_occ.sv rtl/sc_misr.sv
 MUTANT_LINES_PER_ROW := 150
 
+# Third draw, over the instrument network and the IJTAG lines of the TAP. These
+# are 349 lines with 23 that an operator applies to, so one row per 150 lines
+# would leave the network three rows; one per 34 gives 11.
+MUTANT_NETWORK_SEED := dv/mutants/draw_seed_network.txt
+MUTANT_NETWORK_FILES := rtl/sc_ijtag.sv rtl/sc_ijtag_sib.sv rtl/sc_tap.sv
+MUTANT_NETWORK_SINCE := 35d9e65
+MUTANT_NETWORK_SINCE_FILES := rtl/sc_tap.sv
+MUTANT_NETWORK_LINES_PER_ROW := 34
+# The network testbench drives the TAP pins, so it also catches the TAP rows
+MUTANT_NETWORK_TEST := unit-ijtag
+
 # Units whose rows run, each added in the landing where its own tests first pass
 MUTANT_UNITS :=
 MUTANT_UNITS += tap  # unit-tap passes
@@ -43,6 +54,7 @@ MUTANT_UNITS += lbist_regs  # unit-lbist_regs passes
 MUTANT_UNITS += fdm_capture  # unit-fdm_capture passes
 MUTANT_UNITS += xside  # unit-afifo and unit-xhs pass
 MUTANT_UNITS += lbist  # the LBIST testbench passes
+MUTANT_UNITS += ijtag ijtag_sib  # unit-ijtag passes
 
 # Waived rows, each proved equivalent by the eqy file of its module
 EQY ?= eqy
@@ -68,7 +80,7 @@ MUTANT_SLOW_TESTS := unit-lbist_seq $(MUTANT_LBIST_TEST) $(MUTANT_TOP_TEST)
 MUTANT_SLOW_TARGETS := $(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_SLOW_TESTS), \
 	$(subst +, ,$(word 2,$(subst =, ,$(row))))),mutant-$(firstword $(subst =, ,$(row)))))
 
-.PHONY: mutants mutants-draw mutants-draw-second mutants-eqy $(MUTANT_ROW_TARGETS)
+.PHONY: mutants mutants-draw mutants-draw-second mutants-draw-network mutants-eqy $(MUTANT_ROW_TARGETS)
 
 # Every row is its own target, so make -j runs the rows side by side
 mutants: $(filter $(addprefix mutants-eqy-,$(MUTANT_ROW_IDS)),$(MUTANT_EQY_TARGETS)) $(MUTANT_SLOW_TARGETS) $(filter-out $(MUTANT_SLOW_TARGETS),$(MUTANT_ROW_TARGETS))
@@ -102,6 +114,13 @@ mutants-draw-second:
 		--lines-per-row $(MUTANT_LINES_PER_ROW) --top-test $(MUTANT_LBIST_TEST) \
 		--files $(MUTANT_SECOND_FILES) --since $(MUTANT_SECOND_SINCE) \
 		--since-files $(MUTANT_SECOND_SINCE_FILES)
+
+# Add the third draw to the table; it stops when its rows are already there
+mutants-draw-network:
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --seed $(MUTANT_NETWORK_SEED) \
+		--lines-per-row $(MUTANT_NETWORK_LINES_PER_ROW) --top-test $(MUTANT_NETWORK_TEST) \
+		--test $(MUTANT_NETWORK_TEST) --files $(MUTANT_NETWORK_FILES) \
+		--since $(MUTANT_NETWORK_SINCE) --since-files $(MUTANT_NETWORK_SINCE_FILES)
 
 # Short-chain top-level tests as one catching target
 .PHONY: mutants-top-short

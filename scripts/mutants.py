@@ -39,9 +39,11 @@ UNITS = [
     "crc16",
     "clkgate",
     "ram_1p",
+    "ijtag",
+    "ijtag_sib",
 ]
 # Units whose own tests sit in a testbench of another name
-UNIT_TESTS = {"sync_rst": "unit-sync", "clkgate": "unit-sync"}
+UNIT_TESTS = {"sync_rst": "unit-sync", "clkgate": "unit-sync", "ijtag_sib": "unit-ijtag"}
 SKIPPED_FILES = {"rtl/sc_pkg.sv", "rtl/sc_tables_pkg.sv", "rtl/sc_top.sv"}
 
 # Name parts that mark a signal as control logic or as datapath
@@ -609,7 +611,7 @@ def draw(args):
                 "line": number,
                 "old": code,
                 "new": new,
-                "test": catching_test(unit, path, args.top_test),
+                "test": args.test or catching_test(unit, path, args.top_test),
             }
             if not builds(row):
                 print(f"draw: {path}:{number} '{new}' does not build, line skipped")
@@ -836,6 +838,7 @@ def main():
     draw_parser.add_argument("--since", help="commit of the earlier draw, for --since-files")
     draw_parser.add_argument("--since-files", nargs="+", help="files drawn only on lines added after --since")
     draw_parser.add_argument("--lines-per-row", type=int, help="one row per this many drawn lines, instead of --count")
+    draw_parser.add_argument("--test", help="catching test of every row of the draw, instead of the unit's own")
     row_parser = commands.add_parser("row")
     row_parser.add_argument("--table", required=True)
     row_parser.add_argument("--work", required=True)
