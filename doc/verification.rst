@@ -1241,8 +1241,9 @@ build. The rows of the tests in MUTANT_OPTIMIZED_TESTS (``unit-lbist_seq``)
 keep the optimized build, because their simulation takes longer than the
 build and a row that hangs runs to the testbench watchdog of 2,000,000
 cycles. The eqy proofs and the rows of the slowest catching tests
-(``unit-lbist_seq``, ``mutants-lbist``, ``mutants-top-short``) are started
-first, so that they do not form the tail of the run.
+(``unit-ijtag``, ``unit-lbist_seq``, ``mutants-lbist``,
+``mutants-top-short``) are started first, so that they do not form the tail
+of the run.
 
 ``make -j4 mutants`` from an empty build folder passed in 27 min 50 s on the
 eight-core machine, which other jobs kept at a load average of 14 to 29. That
@@ -1272,16 +1273,30 @@ same 55 rows ran one at a time and took 49 minutes.
      - 19
      - 16 s to 37 s
 
-The lines were drawn with ``shuf`` in two draws, each from a seed file of
-SHA-256 digests, and half of the rows of each draw are control logic. The
-first draw (M01 to M33) covers the units that existed before the LBIST
-manager. The second draw (M34 to M57, ``make mutants-draw-second``) covers
+The lines were drawn with ``shuf`` in three draws, each from a seed file of
+SHA-256 digests, and half of the rows of the first two draws are control
+logic. The first draw (M01 to M33) covers the units that existed before the
+LBIST manager. The second draw (M34 to M57, ``make mutants-draw-second``) covers
 sc_lbist, sc_lbist_seq, sc_lbist_regs, sc_fdm, sc_fdm_capture and sc_xside,
 and those lines of sc_occ and sc_misr that git blame places after the commit
 that added the table. It takes one row per 150 lines of that code (3,460
 lines, so 24 rows) and at least one row per unit. Rows of sc_lbist run against
 the whole LBIST testbench (``make mutants-lbist``), and rows of sc_xside
 against the afifo and xhs testbenches.
+
+The third draw (M58 to M68, ``make mutants-draw-network``) covers the
+instrument network: sc_ijtag, sc_ijtag_sib and the lines of sc_tap that git
+blame places after commit 35d9e65, the last one before the network. Those are
+349 lines, and an operator applies to 23 of them. It takes one row per 34
+lines, so 11 rows, because one row per 150 lines would leave the network
+three. Nine of its rows are control logic, because the only datapath lines of
+the network write the parity of the update cells, and the draw moves a slot
+that a unit cannot fill to the other class. Every row of this draw, the two on
+sc_tap included, runs against the network testbench ``unit-ijtag``
+(dv/unit/ijtag), since ``unit-tap`` never loads the IJTAG instruction. That
+testbench drives ``sc_top`` through its TAP pins and compares every SIB cell,
+instrument register and network pin with a reference of the network that it
+keeps itself.
 
 .. list-table::
    :header-rows: 1
@@ -1301,6 +1316,11 @@ against the afifo and xhs testbenches.
      - 23
      - M46
      - none
+   * - third, M58 to M68
+     - 11
+     - 10
+     - none
+     - M60
 
 A waived row must be proved equivalent. ``make mutants-eqy-<id>`` copies
 rtl/ as gold, applies the row to a second copy as gate and runs eqy with the
@@ -1337,6 +1357,27 @@ clock controller has taken it. The wait is required by the interface
 cycle is refused and flagged also when the run is aborted in that cycle.
 ``unit-lbist_seq`` places a wake and a stop in that cycle and fails on the
 mutant because the clock controller never refuses the request.
+
+The rows of the third draw were run on their own, at most three side by side,
+on the shared machine at a load average of about 15. Each took 542 s to
+658 s, build included. Nearly all of it is the Verilator build of
+``sc_top`` inside the network testbench, whose simulation takes about a
+second, so these rows come close to MUTANT_TIMEOUT on a loaded machine.
+Five rows fail a check of the testbench: the comparison of the SIB cells
+after the first scan that follows TRST (M58, M59, M63) and the check of the
+network pins in Update-IR (M65, M67). The others stop first at a
+concurrent assertion of the design:
+``a_parity_holds`` of sc_ijtag (M64, M66, M68), ``a_hold_off_path`` of
+sc_ijtag_sib (M61) and ``a_ijtag_only_with_instruction`` of sc_tap (M62).
+
+M60 survives and is listed in dv/mutants/known_survivors.tsv and in *Known
+issues*. It changes the start value of the search in the constant function
+of sc_ijtag that finds the SIB hosting each instrument port, from -1 to -2.
+Every port of the network table has a SIB, so the search always replaces the
+start value, and a port without one stops the elaboration with either value.
+``make mutants-eqy-M60`` proves sc_ijtag equivalent with and without the
+change (dv/mutants/sc_ijtag.eqy, 31 s), but M10 and M46 already take the two
+waivers that the requirements allow, so the row cannot be waived.
 
 Protocol models
 ---------------
