@@ -40,13 +40,6 @@ Failing tests and missed targets
        ``make -j`` (27 min 50 s for ``make -j4 mutants`` from an empty build
        folder on the shared machine), and ``.ci/run`` has not been timed
        again since.
-   * - ``make mutants``, row M60
-     - The row changes the start value of the search for the SIB of each
-       instrument port in sc_ijtag from -1 to -2. Every port of the network
-       table has a SIB, so the value is always replaced and the design is
-       the same. ``make mutants-eqy-M60`` proves sc_ijtag equivalent, but the
-       two waivers that the requirements allow are taken by M10 and M46, so
-       the row survives as a listed known survivor.
 
 Limits and weaknesses
 ---------------------

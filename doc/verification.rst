@@ -1214,7 +1214,7 @@ The mutant table (dv/mutants/mutants.tsv) holds deliberate design faults.
 Each row is a one-line change of the RTL that ``make mutants`` applies to a
 copy of rtl/ and runs against the row's catching test. A row is killed when
 that test fails, and the cycle watchdog of a testbench counts as a failure. A
-build error or a run longer than MUTANT_TIMEOUT (900 s, build included) is no
+build error or a run longer than MUTANT_TIMEOUT (1,800 s, build included) is no
 kill. ``make mutants`` fails on every row that is neither killed nor waived.
 
 Every row is a make target of its own, ``mutant-<id>``, which make defines from
@@ -1313,15 +1313,15 @@ keeps itself.
      - M10
      - none
    * - second, M34 to M57
-     - 24
-     - 23
+     - 22
+     - 21
      - M46
      - none
    * - third, M58 to M68
-     - 11
+     - 10
      - 10
      - none
-     - M60
+     - none
 
 A waived row must be proved equivalent. ``make mutants-eqy-<id>`` copies
 rtl/ as gold, applies the row to a second copy as gate and runs eqy with the
@@ -1363,7 +1363,7 @@ The rows of the third draw were run on their own, at most three side by side,
 on the shared machine at a load average of about 15. Each took 542 s to
 658 s, build included. Nearly all of it is the Verilator build of
 ``sc_top`` inside the network testbench, whose simulation takes about a
-second, so these rows come close to MUTANT_TIMEOUT on a loaded machine.
+second, so MUTANT_TIMEOUT is 1,800 s to leave room on a loaded machine.
 Five rows fail a check of the testbench: the comparison of the SIB cells
 after the first scan that follows TRST (M58, M59, M63) and the check of the
 network pins in Update-IR (M65, M67). The others stop first at a
@@ -1371,14 +1371,13 @@ concurrent assertion of the design:
 ``a_parity_holds`` of sc_ijtag (M64, M66, M68), ``a_hold_off_path`` of
 sc_ijtag_sib (M61) and ``a_ijtag_only_with_instruction`` of sc_tap (M62).
 
-M60 survives and is listed in dv/mutants/known_survivors.tsv and in *Known
-issues*. It changes the start value of the search in the constant function
-of sc_ijtag that finds the SIB hosting each instrument port, from -1 to -2.
-Every port of the network table has a SIB, so the search always replaces the
-start value, and a port without one stops the elaboration with either value.
-``make mutants-eqy-M60`` proves sc_ijtag equivalent with and without the
-change (dv/mutants/sc_ijtag.eqy, 31 s), but M10 and M46 already take the two
-waivers that the requirements allow, so the row cannot be waived.
+M60 has left the table because its line is gone. It changed the start value
+of a constant function of sc_ijtag that searched the topology table for the
+SIB of each instrument port. The port outputs are now driven inside the loop
+over the SIBs, from the port index of each row, so the function is gone. The
+rows M44 and M45 of the second draw left the table for the same reason, when
+the setup-phase decode of the LBIST register file moved into the APB4
+completer.
 
 Protocol models
 ---------------

@@ -5,7 +5,7 @@ MUTANT_SEED := dv/mutants/draw_seed_first.txt
 MUTANT_COUNT := 30
 MUTANT_DIR := $(BUILD)/mutants
 # Wall-clock limit of one mutant run in seconds, build included
-MUTANT_TIMEOUT := 900
+MUTANT_TIMEOUT := 1800
 # Catching tests whose simulation takes longer than their build. Their rows keep
 # the optimized C++ of the plain build, because a row that hangs runs to the
 # testbench watchdog about six times slower without optimization.

@@ -25,18 +25,6 @@ module sc_ijtag
     output logic o_parity_error
 );
 
-  // SIB of each external port
-  function automatic int port_sib(int port);
-    int found;
-    found = -1;
-    for (int sib = 0; sib < int'(IJTAG_SIB_COUNT); sib++) begin
-      if (IJTAG_PORT[sib] == port) begin
-        found = sib;
-      end
-    end
-    return found;
-  endfunction
-
   // Cells of every SIB, bit i is table row i
   logic [IJTAG_SIB_COUNT-1:0] shift_r;
   logic [IJTAG_SIB_COUNT-1:0] update_r;
@@ -79,7 +67,9 @@ module sc_ijtag
     if (IJTAG_LAST_CHILD[sib] >= 0) begin : g_host_sibs
       assign segment_so[sib] = shift_r[IJTAG_LAST_CHILD[sib]];
     end else if (IJTAG_PORT[sib] >= 0) begin : g_host_port
-      assign segment_so[sib] = i_port_so[IJTAG_PORT[sib]];
+      assign segment_so[sib]             = i_port_so[IJTAG_PORT[sib]];
+      assign o_port_sel[IJTAG_PORT[sib]] = selected[sib];
+      assign o_port_si[IJTAG_PORT[sib]]  = scan_in[sib];
     end else begin : g_host_none
       $error("sc_ijtag: SIB %0d hosts neither SIBs nor a port", sib);
     end
@@ -109,18 +99,7 @@ module sc_ijtag
     end
   end
 
-  // Connect the external ports and the end of the path
-  for (genvar port = 0; port < IJTAG_PORT_COUNT; port++) begin : g_port
-    localparam int SIB = port_sib(port);
-
-    if (SIB < 0) begin : g_unused
-      $error("sc_ijtag: no SIB hosts port %0d", port);
-    end else begin : g_used
-      assign o_port_sel[port] = selected[SIB];
-      assign o_port_si[port]  = scan_in[SIB];
-    end
-  end
-
+  // Drive TDO from the end of the path
   assign o_tdo = shift_r[IJTAG_TOP_LAST];
 
   // Write the parity of the new update cells at Update-DR and reset

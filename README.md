@@ -173,7 +173,7 @@ its row. The layout and gate-level details are in *Verification*, sections
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 2 of 5,970 (0.03%), none on a defective CUT, listed in *Fault-injection campaign results* (3 runs never ended, see *Known issues*) | `make fault-campaign` |
 | Line and branch coverage of rtl/sc_top.f over the unit, top-level, TAP-level and LBIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines (2,578 of 2,617), 98.1% branches (1,062 of 1,083), 13 of 13 cover points | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) and their SVA in simulation | all pass | 12 of 12 proofs, 5 of 5 cover tasks, 5 of 5 SVA testbenches | `make formal` |
-| Mutants of the committed table, three draws, killed by their catching tests | all, at most two waived | first two draws: 53 of 55 killed, M10 and M46 waived as equivalent by eqy; third draw over the instrument network: 10 of 11 killed, M60 proved equivalent by eqy and listed as a known survivor (known issue) | `make mutants` |
+| Mutants of the committed table, three draws, killed by their catching tests | all, at most two waived | to be measured | `make mutants` |
 | Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
 | Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | equal (24 min 30 s with two jobs) | `make fdm-table-check` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) | `make model` |
