@@ -53,6 +53,13 @@ module sc_lbist_seq_abort
   localparam logic [REQUEST_AGE_WIDTH-1:0] REQUEST_AGE_MAX = REQUEST_AGE_WIDTH'(REQUEST_SETTLE);
   localparam logic [TIMEOUT_WIDTH-1:0] QUIESCE_EDGE_FIRST = TIMEOUT_WIDTH'(1);
 
+  // The wait in NEXT for the load side to drain ends within one capture window
+  // and a few shifts, far below this limit. Reaching it takes a corrupted
+  // control flop, so the run is aborted as by the watchdog.
+  localparam int unsigned NEXT_LIMIT = 255;
+  localparam int unsigned NEXT_WAIT_WIDTH = $clog2(NEXT_LIMIT + 1);
+  localparam logic [NEXT_WAIT_WIDTH-1:0] NEXT_WAIT_MAX = NEXT_WAIT_WIDTH'(NEXT_LIMIT);
+
   logic         [REQUEST_AGE_WIDTH-1:0] request_age_r;
   logic         [REQUEST_AGE_WIDTH-1:0] request_age_nxt;
   logic         [    TIMEOUT_WIDTH-1:0] quiesce_edge_r;
@@ -61,6 +68,8 @@ module sc_lbist_seq_abort
   logic                                 ack_seen_nxt;
   logic         [   WATCHDOG_WIDTH-1:0] watchdog_count_r;
   logic         [   WATCHDOG_WIDTH-1:0] watchdog_count_nxt;
+  logic         [  NEXT_WAIT_WIDTH-1:0] next_wait_r;
+  logic         [  NEXT_WAIT_WIDTH-1:0] next_wait_nxt;
   logic                                 abort_pending_r;
   logic                                 abort_pending_nxt;
   lbist_cause_e                         cause_r;
@@ -79,6 +88,7 @@ module sc_lbist_seq_abort
   logic                                 quiesce_timeout;
   logic                                 ack_lost;
   logic                                 watchdog_hit;
+  logic                                 next_overrun;
   logic                                 path_lost;
   logic                                 abort_event;
   lbist_cause_e                         abort_cause;
@@ -104,6 +114,7 @@ module sc_lbist_seq_abort
       ~i_quiesce_ack & (quiesce_edge_r >= i_quiesce_timeout);
   assign ack_lost = (i_state == LB_ST_QUIESCE) & ack_seen_r & ~path_ours & ~i_quiesce_ack;
   assign watchdog_hit = in_session & (watchdog_count_r == i_watchdog);
+  assign next_overrun = (i_state == LB_ST_NEXT) & (next_wait_r == NEXT_WAIT_MAX);
   assign path_lost = i_owned & ~path_ours & ((i_state == LB_ST_NEXT) | in_session);
 
   always_comb begin
@@ -117,7 +128,7 @@ module sc_lbist_seq_abort
       abort_cause = CAUSE_WAKE;
     end else if (i_stop) begin
       abort_cause = CAUSE_STOP;
-    end else if (watchdog_hit) begin
+    end else if (watchdog_hit || next_overrun) begin
       abort_cause = CAUSE_WATCHDOG;
     end else if (quiesce_timeout || ack_lost || path_lost) begin
       abort_cause = CAUSE_QUIESCE;
@@ -132,6 +143,7 @@ module sc_lbist_seq_abort
     quiesce_edge_nxt   = quiesce_edge_r;
     ack_seen_nxt       = ack_seen_r;
     watchdog_count_nxt = watchdog_count_r;
+    next_wait_nxt      = '0;
     abort_pending_nxt  = abort_pending_r | abort_event;
     cause_nxt          = cause_r;
 
@@ -141,6 +153,9 @@ module sc_lbist_seq_abort
     end
     if (in_session) begin
       watchdog_count_nxt = watchdog_count_r + 1'b1;
+    end
+    if (i_state == LB_ST_NEXT) begin
+      next_wait_nxt = next_overrun ? next_wait_r : next_wait_r + 1'b1;
     end
     if (quiesce_watch) begin
       if (!request_settled) begin
@@ -173,6 +188,7 @@ module sc_lbist_seq_abort
       quiesce_edge_r     <= QUIESCE_EDGE_FIRST;
       ack_seen_r         <= 1'b0;
       watchdog_count_r   <= '0;
+      next_wait_r        <= '0;
       abort_pending_r    <= 1'b0;
       cause_r            <= CAUSE_NONE;
       lbist_start_prev_r <= 1'b1;
@@ -181,6 +197,7 @@ module sc_lbist_seq_abort
       quiesce_edge_r     <= quiesce_edge_nxt;
       ack_seen_r         <= ack_seen_nxt;
       watchdog_count_r   <= watchdog_count_nxt;
+      next_wait_r        <= next_wait_nxt;
       abort_pending_r    <= i_run_end ? 1'b0 : abort_pending_nxt;
       cause_r            <= cause_nxt;
       lbist_start_prev_r <= i_lbist_start;

@@ -69,8 +69,9 @@ module tb_lbist_fdm (
 
   // Upset one capture flop by a write that it keeps until its next update:
   // flip the second-pulse flop at the first pulse of a window, raise the
-  // sequencer's capture start in the cycle a capture completes, or clear it
-  // in the cycle of a capture request
+  // sequencer's capture start in the cycle a capture completes, clear it in
+  // the cycle of a capture request, or raise the capture pending flag while
+  // no capture is requested (in QUIESCE, or in NEXT after a given session)
   bit capture_pulse_last = 1'b0;
   bit upset_applied;
 
@@ -100,6 +101,25 @@ module tb_lbist_fdm (
             upset_applied = 1'b1;
           end
         end
+        tb_lbist_pkg::UPSET_PENDING_QUIESCE: begin
+          if (tb_lbist.u_dut.u_lbist.u_seq.state_r == sc_lbist_pkg::LB_ST_QUIESCE &&
+              tb_lbist.u_dut.u_lbist.u_seq.request_r) begin
+            $assertoff;
+            tb_lbist.u_dut.u_lbist.u_seq.u_load.capture_pending_r = 1'b1;
+            upset_applied = 1'b1;
+          end
+        end
+        tb_lbist_pkg::UPSET_PENDING_NEXT: begin
+          if (tb_lbist.u_dut.u_lbist.u_seq.state_r == sc_lbist_pkg::LB_ST_NEXT &&
+              tb_lbist.u_dut.u_lbist.u_seq.session_started_r &&
+              tb_lbist.u_dut.u_lbist.u_seq.session_r == 2'(tb_lbist_pkg::upset_session)) begin
+            if (tb_lbist.u_dut.u_lbist.u_seq.u_load.capture_pending_r)
+              $fatal(1, "fdm: capture pending already high in NEXT before the upset");
+            $assertoff;
+            tb_lbist.u_dut.u_lbist.u_seq.u_load.capture_pending_r = 1'b1;
+            upset_applied = 1'b1;
+          end
+        end
         default: ;
       endcase
     end
@@ -108,11 +128,18 @@ module tb_lbist_fdm (
     if (upset_applied) begin
       $display("fdm: upset %s at cycle %0d", tb_lbist_pkg::upset_request.name(),
                tb_lbist_pkg::pins.cycle);
-      tb_lbist_pkg::cut.upset_seen = 1'b1;
-      if (tb_lbist_pkg::upset_request == tb_lbist_pkg::UPSET_CAPTURE_DROP) begin
+      if (tb_lbist_pkg::upset_request inside {tb_lbist_pkg::UPSET_PENDING_QUIESCE,
+                                              tb_lbist_pkg::UPSET_PENDING_NEXT}) begin
+        // Leave the CUT checks strict, as the flag starts no capture
+        tb_lbist_pkg::upset_cycle = tb_lbist_pkg::pins.cycle;
+        repeat (2) @(negedge i_clk);
+        $asserton;
+      end else if (tb_lbist_pkg::upset_request == tb_lbist_pkg::UPSET_CAPTURE_DROP) begin
+        tb_lbist_pkg::cut.upset_seen = 1'b1;
         repeat (2) @(negedge i_clk);
         $asserton;
       end else begin
+        tb_lbist_pkg::cut.upset_seen = 1'b1;
         tb_lbist_pkg::alarm_injected = 1'b1;
         check_alarm_after_window(tb_lbist_pkg::upset_request == tb_lbist_pkg::UPSET_SECOND_PULSE);
         $asserton;

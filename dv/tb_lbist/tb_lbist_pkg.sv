@@ -583,10 +583,17 @@ package tb_lbist_pkg;
     UPSET_NONE,
     UPSET_SECOND_PULSE,
     UPSET_CAPTURE_ADD,
-    UPSET_CAPTURE_DROP
+    UPSET_CAPTURE_DROP,
+    UPSET_PENDING_QUIESCE,
+    UPSET_PENDING_NEXT
   } upset_e;
 
   upset_e upset_request = UPSET_NONE;
+
+  // Session whose drain in NEXT the capture pending upset waits for, and the
+  // cycle of that upset
+  int upset_session;
+  longint upset_cycle;
   bit upset_done;
   longint upset_alarm_cycle;
 

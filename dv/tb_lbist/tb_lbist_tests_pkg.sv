@@ -46,6 +46,11 @@ package tb_lbist_tests_pkg;
   localparam int unsigned PACING_SLACK = 8;
   localparam int unsigned WATCHDOG_MARGIN = 96;
 
+  // Drain limit of the sequencer in cycles, and the cycles that the report,
+  // the CUT reset and the release may add after it
+  localparam int unsigned NEXT_LIMIT = 255;
+  localparam int unsigned DRAIN_END_SLACK = 64;
+
   typedef struct {
     int result;
     int cause;
@@ -1945,6 +1950,71 @@ package tb_lbist_tests_pkg;
                test_name);
     endtask
 
+    // The run ends within the drain limit after a capture pending upset: the
+    // abort comes at the limit, then the report, the CUT reset and the release
+    task check_drain_limit_end();
+      longint waited;
+      waited = pins.req_fall_cycle - upset_cycle;
+      $display("%s: o_quiesce_req fell %0d cycles after the upset", test_name, waited);
+      if (waited < NEXT_LIMIT || waited > NEXT_LIMIT + DRAIN_END_SLACK)
+        $fatal(
+            1,
+            "%s: o_quiesce_req fell %0d cycles after the upset, expected %0d to %0d",
+            test_name,
+            waited,
+            NEXT_LIMIT,
+            NEXT_LIMIT + DRAIN_END_SLACK
+        );
+      if (pins.cut_resets != 1)
+        $fatal(1, "%s: %0d CUT reset sequences after the upset", test_name, pins.cut_resets);
+      if (vif.fault !== 1'b0 || alarm_set)
+        $fatal(1, "%s: fault line or alarm after the capture pending upset", test_name);
+    endtask
+
+    // A capture pending flag raised while no capture is requested keeps the
+    // sequencer waiting in NEXT for a capture that never comes. The drain
+    // limit aborts the run with cause WATCHDOG: in QUIESCE every session is
+    // ABORTED, between sessions the ones not yet run are, and after the last
+    // session the results stay as taken and only the run ends.
+    task test_fdm_capture_pending();
+      setup_three(10, 10, 10, 1'b1);
+      expect_abort(0, CAUSE_WATCHDOG);
+      start_by_ctrl();
+      $display("%s: raising the capture pending flag in QUIESCE", test_name);
+      inject_upset(UPSET_PENDING_QUIESCE);
+      wait_run_end();
+      if (cut.shifts != 0 || cut.captures != 0)
+        $fatal(1, "%s: %0d shifts and %0d captures after an upset before the first session",
+               test_name, cut.shifts, cut.captures);
+      check_drain_limit_end();
+      expected_session = 0;
+      check_end();
+
+      start_test();
+      setup_three(10, 10, 10, 1'b1);
+      expect_abort(1, CAUSE_WATCHDOG);
+      upset_session = 0;
+      start_by_ctrl();
+      $display("%s: raising the capture pending flag in NEXT after session 0", test_name);
+      inject_upset(UPSET_PENDING_NEXT);
+      wait_run_end();
+      check_stopped(upset_cycle, "the capture pending upset");
+      check_drain_limit_end();
+      expected_session = 0;
+      check_end();
+
+      start_test();
+      setup_three(10, 10, 10, 1'b1);
+      upset_session = 2;
+      start_by_ctrl();
+      $display("%s: raising the capture pending flag in NEXT after the last session", test_name);
+      inject_upset(UPSET_PENDING_NEXT);
+      wait_run_end();
+      check_drain_limit_end();
+      expected_session = 2;
+      check_end();
+    endtask
+
     // Raise the sequencer's final compare flag in the load of pattern p of
     // plan entry e, after the given number of its shifts
     task force_final_compare(input int e, input int p, input int shifts);
@@ -3741,6 +3811,7 @@ package tb_lbist_tests_pkg;
         "alarm_at_start": test_alarm_at_start();
         "fdm_second_pulse": test_fdm_second_pulse();
         "fdm_capture_start": test_fdm_capture_start();
+        "fdm_capture_pending": test_fdm_capture_pending();
         "stale_final_compare": test_stale_final_compare();
         "refused": test_refused();
         "ate_en_during_run": test_ate_en_during_run();
