@@ -277,3 +277,18 @@ found the cases from DR-17 on.
        seed load, so a compare flag raised too early gives FAIL.
      - ``make lbist-stale_final_compare``, ``make fault-campaign``
        (replay of the flips with ``make fault-campaign-replay``)
+   * - DR-28
+     - A flip of the sequencer's ``capture_pending_r`` while no capture is
+       requested, in the quiesce state or after a session, leaves the run in
+       NEXT waiting for a capture that never completes. The watchdog counts
+       only within a session and LB_CAPTURE does not see the state, so the
+       run never ends, with ``o_scan_en`` high and no CUT reset.
+     - high
+     - The wait in NEXT is limited to 255 cycles, far above the longest
+       drain of a fault-free run. At the limit the run aborts with cause
+       WATCHDOG. A partition of the flag with the state bits was not taken,
+       because a re-run stopped at a checkpoint mismatch enters NEXT with its
+       capture still in flight. The flag is legal there, so the partition
+       would catch only the quiesce case.
+     - ``make lbist-fdm_capture_pending``, ``make fault-campaign``
+       (replay of flips 71, 8113 and 1417)

@@ -1434,6 +1434,10 @@ Aborts
    * - session cycle count reaches WATCHDOG
      - WATCHDOG
      - ABORTED
+   * - the wait for the load side to drain before a session or the release
+       reaches 255 cycles
+     - WATCHDOG
+     - ABORTED
    * - no ``i_quiesce_ack`` within the quiesce timeout
      - QUIESCE
      - ABORTED
@@ -1515,6 +1519,15 @@ DIAG = UNKNOWN. Then the path is released as above, with the controlled reset
 sequence only if ``o_scan_en`` rose. A run started while the alarm is set
 does not request the path and reports every enabled session as FAIL with cause
 ALARM. A run with no enabled session ends at once with IRQ.DONE set.
+
+Before each session, and before the release at the end of the run, the
+manager waits until the last capture and unload of the previous session have
+drained. In a fault-free run that wait ends within one capture window and a
+few shifts. It is limited to 255 cycles, so that a corrupted capture or load
+flag cannot hold the run. In the 256th cycle of the wait the run is aborted
+with cause WATCHDOG, as by the watchdog, whatever the WATCHDOG register
+holds. A session that has already ended keeps its result, so a limit
+reached after the last session ends the run without changing any RESULT.
 
 Register file
 ~~~~~~~~~~~~~
@@ -1983,9 +1996,9 @@ did not decide within the flow's limit.
 Datapath registers are not part of any partition: the ring, slices, CRC
 registers, MISR, compactor, shift and field data, FIFO contents and pointers,
 the values of the wide counters (among them the pattern, slice, window,
-watchdog and quiesce counts of the LBIST sequencer), and the CAUSE, DIAG and
-WINDOW fields of a stored LBIST result. Configuration and descriptor fields
-are covered by their parity bits.
+watchdog, drain wait and quiesce counts of the LBIST sequencer), and the
+CAUSE, DIAG and WINDOW fields of a stored LBIST result. Configuration and
+descriptor fields are covered by their parity bits.
 
 Reachable values
 ~~~~~~~~~~~~~~~~

@@ -83,7 +83,7 @@ Limits and weaknesses
        the reported failing window, because PASS and FAIL come from the
        session's expected signature.
    * - Flips that end in a reported pass
-     - ``make fault-campaign`` meets its target with 2 misses in 5,970
+     - ``make fault-campaign`` meets its target with 2 misses in 5,969
        outcome-changing flips. They are listed with their registers in
        *Fault-injection campaign results*. A flip of ``u_apb_fe.unmapped_r``
        answers one STATUS poll with ``PSLVERR``, and a flip of
@@ -91,18 +91,14 @@ Limits and weaknesses
        clock pulse that the capture pulse check does not see, because no
        capture window is open. Both were on a fault-free CUT, and no flip
        turned a detected defect into a pass.
-   * - Run that never ends after a flipped capture request
+   * - Capture request flag flipped between sessions
      - A flip of the LBIST sequencer's ``capture_pending_r`` while no
-       capture is requested, in the quiesce state or after a session,
-       leaves the sequencer in state NEXT waiting for the load side to
-       drain. The watchdog counts only within a session, and the capture
-       partition does not see the sequencer state, so the run never ends.
-       STATUS.BUSY, ``o_quiesce_req`` and ``o_scan_en`` stay high, the CUT
-       reset sequence never starts and, before the first session, no RESULT
-       is written and the alarm stays low. No pass is reported. The
-       fault-injection campaign had three such runs in 10,000 flips, which
-       ``make fault-campaign-replay CAMPAIGN_FLIP=71`` (also 8113 and 1417)
-       reproduces.
+       capture is requested, in the quiesce state or after a session, holds
+       the run in state NEXT until the drain limit of 255 cycles aborts it
+       with cause WATCHDOG. The alarm stays low, because the flag is legal in
+       NEXT after a re-run stopped at a checkpoint mismatch. After the last
+       session the abort changes no RESULT, as every session has ended, and
+       only the later end of the run and its CUT reset show the flip.
    * - Refusals during an LBIST run
      - The refused flag of STATUS is set both by a refused request for the
        path and by a refused tester command, so only the error bit of a

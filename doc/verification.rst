@@ -435,7 +435,7 @@ LBIST testbench
 The LBIST manager is verified at the pins of ``sc_top`` by its own testbench
 in dv/tb_lbist, built once with Verilator (``make lbist-build``) and run once
 per test with ``+test=<name>``. Every test is a make target ``lbist-<name>``,
-and ``make lbist`` runs all 44 of them and prints the number passed and
+and ``make lbist`` runs all 45 of them and prints the number passed and
 failed. The build uses 128 unequal chains of 16 to 28 cells, and sessions load
 them with L from 28 to 32, so the per-chain cut-off of the unload is exercised
 in every session.
@@ -517,7 +517,8 @@ Tests
 ~~~~~
 
 The ``lbist-dr5_*`` and ``lbist-dr6_*`` tests cover the findings DR-5 and DR-6
-of *Design review*, and ``lbist-stale_final_compare`` covers DR-27.
+of *Design review*, ``lbist-stale_final_compare`` covers DR-27 and
+``lbist-fdm_capture_pending`` covers DR-28.
 
 .. list-table::
    :header-rows: 1
@@ -592,6 +593,15 @@ of *Design review*, and ``lbist-stale_final_compare`` covers DR-27.
        the window closes, and the run aborts with cause ALARM. The capture
        start cleared in the cycle of its request stops the session until the
        watchdog aborts it, with the alarm low.
+   * - ``lbist-fdm_capture_pending``
+     - the sequencer's capture pending flag raised while no capture is
+       requested: in QUIESCE, in NEXT after the first of three sessions and
+       in NEXT after the last. The drain limit aborts the run with cause
+       WATCHDOG. Every session not yet run reads ABORTED, a session that has
+       ended keeps PASS, and ``o_quiesce_req`` falls 255 to 319 cycles after
+       the flip, after exactly one CUT reset sequence, with the alarm and
+       ``o_fault`` low. On the RTL without the limit the first case never
+       ends and the test fails.
    * - ``lbist-stale_final_compare``
      - the sequencer's ``final_equal_valid_r`` forced high for one edge
        between the seed load and the final compare of a session that the
@@ -1205,6 +1215,9 @@ files it was made from.
        ``lbist-fdm_second_pulse``, ``lbist-fdm_capture_start``
      - the alarm during and before an LBIST run, and from the capture pulse
        check (see `LBIST testbench`_)
+   * - ``lbist-fdm_capture_pending``
+     - a flipped capture pending flag between sessions ends the run at the
+       drain limit (see `LBIST testbench`_)
 
 Mutants
 -------
@@ -1506,12 +1519,12 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign`` measured 2 misses in 5,970 outcome-changing flips of
+``make fault-campaign`` measured 2 misses in 5,969 outcome-changing flips of
 10,000, which is 0.03% against the target of at most 1%. The alarm decided
-5,597 of the 5,960 detections. Counted over the 373 outcome-changing flips
+5,597 of the 5,962 detections. Counted over the 372 outcome-changing flips
 that did not set the alarm, the 2 misses are 0.54%. Both misses are on a
 fault-free CUT, so no single flip turned a detected defect into a reported
-pass. Five runs ended without a verdict and three never ended. The results
+pass. Five runs ended without a verdict, and no run hung. The results
 page lists every miss and every run that never ended, with the counts by
 partition and register.
 
@@ -1524,7 +1537,7 @@ partition and register.
      - Misses
    * - fault detection partitions
      - 6,977
-     - 3,637
+     - 3,636
      - 1
    * - parity-protected registers of the LBIST register file
      - 2,189
@@ -1571,15 +1584,15 @@ nothing else, which is the miss above on a fault-free CUT and a detection on a
 defective one. The ``strobe`` field only matters for writes, and no flip of it
 changed the outcome.
 
-Every run that never ended is a flip of the sequencer's ``capture_pending_r``
-while no capture was requested, in the quiesce state (flips 71 and 8113) or
-after the last session had reported (flip 1417). The sequencer then waits in
-state NEXT for the load side to drain, which never happens. The watchdog counts
-only within a session, so nothing ends the wait: STATUS.BUSY stays set,
-``o_quiesce_req`` and ``o_scan_en`` stay high, and the CUT reset sequence never
-starts. In flips 71 and 8113 no RESULT is written and the alarm stays low.
-In flip 1417 both sessions had already reported FAIL. No pass is reported in
-any of them.
+A run of the campaign before the drain limit of the sequencer had three runs
+that never ended, all flips of ``capture_pending_r`` while no capture was
+requested: in the quiesce state (flips 71 and 8113) and after the last
+session had reported (flip 1417). The sequencer waited in state NEXT for a
+capture that never completed. With the limit, flips 71 and 8113 end at the
+limit with every session ABORTED and cause WATCHDOG, and flip 1417 ends with
+the FAIL results of its golden run 252 cycles later, which the campaign counts
+as no effect. ``lbist-fdm_capture_pending`` forces the flag in the quiesce
+state and in NEXT, and it fails on the RTL without the limit.
 
 A run of the same campaign before the final compare of the sequencer was
 cleared at every seed load had 8 further misses, all on a defective CUT: a

@@ -170,7 +170,7 @@ its row. The layout and gate-level details are in *Verification*, sections
 | Backpressure cycles of the decoder and the receiver on worst-case continuous CODEWORD streams | 0 | 0 (decoder), 0 (receiver) | `make unit-cwframe` |
 | Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) |  | 4.66 and 1.36 | `make compress-sample` |
 | LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in *LBIST stuck-at coverage results*) | `make lbist-coverage` |
-| Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 2 of 5,970 (0.03%), none on a defective CUT, listed in *Fault-injection campaign results* (3 runs never ended, see *Known issues*) | `make fault-campaign` |
+| Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 2 of 5,969 (0.03%), none on a defective CUT, listed in *Fault-injection campaign results*, and every run ended | `make fault-campaign` |
 | Line and branch coverage of rtl/sc_top.f over the unit, top-level, TAP-level and LBIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines (2,578 of 2,617), 98.1% branches (1,062 of 1,083), 13 of 13 cover points | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) and their SVA in simulation | all pass | 12 of 12 proofs, 5 of 5 cover tasks, 5 of 5 SVA testbenches | `make formal` |
 | Mutants of the committed table, two draws, killed by their catching tests | all, at most two waived | 53 of 55 killed, M10 and M46 waived as equivalent by eqy | `make mutants` |
