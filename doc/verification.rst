@@ -1873,13 +1873,59 @@ comments of the SDC give. It has no false path.
 ``make pnr-check`` (run by ``make pnr``) reads the flow's reports with
 syn/pnr/summary.py and fails on a missing report or section, an unparsed line,
 negative setup or hold slack in any path group at either corner, a DRC marker
-or detailed-route violation, an unrouted net, an unplaced macro, or a TDO path
-that does not start at the falling edge of TCK.
+or detailed-route violation, an unrouted net, an unplaced macro, a TDO path
+that does not start at the falling edge of TCK, or a maximum slew,
+capacitance or fanout violation in the flow's final report. A final report
+without one of the three violation counts fails as well.
 
-Results
-~~~~~~~
+The flow keeps the library's electrical rules with four settings. Repair after
+placement and after global routing buffers each net to 80% of its capacitance
+and slew limits (``CAP_MARGIN`` and ``SLEW_MARGIN`` of 20), because a routed
+wire is longer than its estimate. The clock tree synthesis clusters at most 6
+sinks per leaf buffer and places a buffer at every branching point of its
+H-tree that is 10 um or more from the next (``CTS_ARGS``), because the TCK
+sinks fill a small region where the tree had no buffer at its upper branching
+points and its root drove 16 buffers. The timing repair after global routing
+keeps the buffers of the placement repair (``SKIP_BUFFER_REMOVAL``), because
+removing one merged its loads into the driver's net and left nets of up to 15
+loads. The library's limits are used as they are.
 
-The figures below come from ``make pnr`` on the RTL of this release, after
+Runs of the current version
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two layout runs were made for the electrical rules, neither of them to the
+end, so the routed figures below are still those of release 1.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - RTL and set-up
+     - Where it ended
+     - Electrical rule violations
+     - Setup WNS of the core clock, slow corner
+   * - 1
+     - release 1.0 RTL, repair margins of 20% and at most 6 sinks per leaf
+       buffer
+     - stopped in the first iteration of the detailed route (about 28,000
+       violations at 90%), after 1 h 50 min on a machine shared with seven
+       other jobs
+     - after clock tree synthesis 1 (TCK root buffer, 16 loads), after
+       global routing 4 (the TCK root buffer and three data nets of 12 to
+       15 loads), no slew or capacitance violation
+     - -0.11 ns after global routing (two endpoints, the worst at
+       ``o_prdata[13]``)
+   * - 2
+     - RTL with the APB4 front end, the split LBIST units and the instrument
+       network (commit 9687535), all four settings
+     - RUN2_END
+     - 0 after clock tree synthesis, 0 after global routing
+     - RUN2_WNS
+
+Results of release 1.0
+~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make pnr`` on the RTL of release 1.0, after
 detailed routing, with the parasitics that the flow extracts from the routed
 design. ``make pnr-check`` passed. The run was started before the
 reachable-value table was regenerated for the last RTL change, so its RTL
@@ -1985,12 +2031,11 @@ after the flow's hold repair. The TDO path starts at the falling edge of TCK
    * - RAM macros placed
      - 1 of 1
 
-The final report of the flow also lists electrical rule violations that
-``make pnr-check`` does not count: one maximum capacitance violation, at
+The final report of that run also lists electrical rule violations, which
+``make pnr-check`` did not count then: one maximum capacitance violation, at
 ``A_DOUT[21]`` of the RAM macro (0.067 pF against 0.064 pF), and 441 maximum
 fanout violations, mostly leaf buffers of the clock trees with up to 21 loads
-against the library's limit of 8. There is no maximum slew violation. The
-known issues list them.
+against the library's limit of 8. There was no maximum slew violation.
 
 Earlier runs, on versions before this release, missed the core clock on
 ``o_prdata``: by 1.6 ns with the RAM output feeding it in the cycle of the
