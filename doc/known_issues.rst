@@ -29,6 +29,18 @@ Failing tests and missed targets
        layout flow repairs these paths, and after the route of ``make pnr``
        the worst hold slack at the macro inputs is +0.04 ns at the fast
        corner.
+   * - ``make pnr`` on the current version
+     - Neither layout run of this version finished (section "Layout" of
+       *Verification*), so the routed timing, DRC and electrical rule
+       figures of the README are those of release 1.0, and the network, the
+       APB4 completer, the split LBIST units and the bound on the sequencer's
+       wait in NEXT have no routed figures. Run 2, with every setting for the
+       electrical rules, had no maximum slew, capacitance or fanout violation
+       after clock tree synthesis and after global routing, where its worst
+       setup slack was -0.02 ns (``o_prdata``). Release 1.0 ended with one
+       maximum capacitance and 441 maximum fanout violations in its final
+       report. ``make gls`` and ``make gls-final`` need the netlists of a new
+       layout run, because those of release 1.0 lack the network ports.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The ``.ci/run`` of this release passed in 74 min
@@ -156,23 +168,14 @@ Limits and weaknesses
        with a generate branch and two ``always_ff`` blocks. One small
        register unit with the reset style as a parameter would serve all of
        them. The crossing proofs must be rerun after that change.
-   * - Electrical rules of the layout
-     - The final report of ``make pnr`` lists one maximum capacitance
-       violation, at ``A_DOUT[21]`` of the RAM macro (0.067 pF against
-       0.064 pF), and 441 maximum fanout violations, mostly clock tree leaf
-       buffers with up to 21 loads against the library's limit of 8. There
-       is no maximum slew violation, and ``make pnr-check`` does not count
-       these rules.
-   * - Layout figures of the APB inputs
-     - The routed figures of the README and of the verification document,
-       section "Layout", were measured on release 1.0, whose worst setup
-       path (+0.345 ns) ran from ``i_penable`` (5.0 ns of input delay)
-       through the address decode to the RESULT registers. The APB4
-       completer registers the request in the setup phase, and ``make
-       synth`` gives the worst path from an APB input +5.30 ns before
-       placement, from ``i_penable`` to the enable of the checkpoint RAM.
-       ``make pnr`` has not been rerun since, so there is no routed figure
-       for it.
+   * - APB read data after global routing
+     - With the request registered by the APB4 completer, the worst setup
+       path of the core clock after global routing in layout run 2 is the
+       read path from the registered word through the read multiplexer of
+       the LBIST register file to ``o_prdata`` (5.0 ns of output delay), at
+       -0.02 ns. The layout was not finished, so the routed slack is not
+       known. Registering a one-hot word select in the setup phase, beside
+       the word, would take the decoder out of this path.
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.

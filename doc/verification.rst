@@ -1918,9 +1918,12 @@ end, so the routed figures below are still those of release 1.0.
    * - 2
      - RTL with the APB4 front end, the split LBIST units and the instrument
        network (commit 9687535), all four settings
-     - RUN2_END
+     - stopped at 10% of the first iteration of the detailed route, about
+       1 h 25 min after its start, to free the machine for the test command
      - 0 after clock tree synthesis, 0 after global routing
-     - RUN2_WNS
+     - -0.02 ns after global routing (one endpoint, from the registered word
+       of the APB4 completer through the read multiplexer of the register
+       file to ``o_prdata[16]``, which has 5.0 ns of output delay)
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
