@@ -25,7 +25,7 @@ Failing tests and missed targets
      - The checkpoint RAM macro needs about 0.85 ns of hold time at its
        inputs at the slow corner. Before placement no hold buffers drive
        them, so the hold slack of the core clock in ``make synth`` is
-       -0.56 ns, all of it at the macro's data, address and enable pins. The
+       -0.50 ns, all of it at the macro's data, address and enable pins. The
        layout flow repairs these paths, and after the route of ``make pnr``
        the worst hold slack at the macro inputs is +0.04 ns at the fast
        corner.
@@ -43,15 +43,16 @@ Failing tests and missed targets
        layout run, because those of release 1.0 lack the network ports.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
-       eight-core machine. The ``.ci/run`` of this release passed in 74 min
-       21 s, and the CI run of the version before took 52 min. ``make
-       mutants`` ran its 55 rows one at a time in that run (49 minutes,
-       where some rows wait for the testbench watchdog), ``make coverage``
-       takes about 20 minutes and ``make test`` includes ``make synth`` and
-       the gate-level tests. The mutant rows now run side by side under
-       ``make -j`` (27 min 50 s for ``make -j4 mutants`` from an empty build
-       folder on the shared machine), and ``.ci/run`` has not been timed
-       again since.
+       eight-core machine. The ``.ci/run`` of this version passed in 54 min
+       19 s on a clean clone with an empty HOME, sharing the machine with a
+       layout run for its first 21 minutes (release 1.0 took 74 min 21 s).
+       The mutant rows run side by side under ``make -j``, but the longest
+       single job is the coverage run of the network testbench
+       ``unit-ijtag`` (2,234 s), which builds the whole of ``sc_top`` with
+       coverage, and ``make coverage`` as a whole took 2,356 s. The ten rows
+       of the third mutant draw also build ``sc_top`` each, 8,961 s of row
+       runs for all 63 rows. A network testbench that builds only the TAP,
+       the network and the fault detection unit would shorten both.
 
 Limits and weaknesses
 ---------------------

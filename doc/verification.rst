@@ -773,7 +773,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` inside the ``.ci/run``
-of this release.
+of the current version.
 
 .. list-table::
    :header-rows: 1
@@ -783,21 +783,22 @@ of this release.
      - Measured by ``make coverage``
    * - Lines of rtl/sc_top.f
      - at least 90%
-     - 2,578 of 2,617 (98.5%)
+     - 2,629 of 2,668 (98.5%)
    * - Branches of rtl/sc_top.f
      - at least 90%
-     - 1,062 of 1,083 (98.1%)
+     - 1,097 of 1,117 (98.2%)
    * - Excluded points
      -
-     - 72 (assertion blocks, constant functions and four unreachable
+     - 89 (assertion blocks, constant functions and four unreachable
        default arms, each listed with its reason in dv/coverage_waivers.txt)
    * - Cover points hit
      - all
      - 13 of 13
    * - Run time from a clean build folder
      - ten minutes with ``-j8``
-     - 20 min 34 s, inside ``.ci/run`` beside the other five targets with
-       ``-j8`` on an 8-core machine
+     - 39 min 16 s, inside ``.ci/run`` beside the other five targets with
+       ``-j8`` on an 8-core machine, of which the network testbench took
+       37 min 14 s
 
 The missed lines and arms were in the LBIST register file (sc_lbist_regs,
 39 lines and 16 arms) and the LBIST sequencer (5 arms), and the report lists
@@ -2049,5 +2050,10 @@ which the separate APB read port removed.
 Not run yet
 -----------
 
-Every measuring target that the README names was run on the RTL of this
-release, and the README gives each figure with its make target.
+These measuring targets were run on the RTL of release 1.0 and not on the
+current RTL: ``make encoder-full``, ``make lbist-coverage``, ``make model``,
+``make gls`` and ``make gls-final``. The
+README marks their figures (1.0). ``make pnr`` was started twice on this
+version and finished neither time (section "Layout"). ``make fdm-table-check``
+was not run, but ``make fdm-table`` rebuilt the table from the current RTL
+with every value set unchanged.

@@ -158,33 +158,35 @@ also needs Rumur, and `make pnr` the OpenROAD flow under `$FLOW_HOME`.
 
 ## Measured results
 
-Every figure was measured on the RTL of this release with the make target in
-its row. The layout and gate-level details are in *Verification*, sections
+Each figure names the make target that measured it. Figures marked (1.0) were
+measured on the RTL of release 1.0 and have not been rerun on the current
+RTL. The layout and gate-level details are in *Verification*, sections
 "Layout" and "Gate-level simulation".
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Patterns encoded at 2% care bits, L = 1,200, W = 8 | at least 95% | 500 of 500 (100.0%) | `make encoder-full` |
-| Patterns encoded at 3% care bits | at least 80% | 445 of 500 (89.0%) | `make encoder-full` |
+| Patterns encoded at 2% care bits, L = 1,200, W = 8 | at least 95% | 500 of 500 (100.0%) (1.0) | `make encoder-full` |
+| Patterns encoded at 3% care bits | at least 80% | 445 of 500 (89.0%) (1.0) | `make encoder-full` |
 | Linear pattern period with continuous channels, L = 1,200, C = 5, W = 8 | at most L + C + 8 = 1,213 shift cycles | 1,213 shift cycles | `make top-long-period` |
 | Backpressure cycles of the decoder and the receiver on worst-case continuous CODEWORD streams | 0 | 0 (decoder), 0 (receiver) | `make unit-cwframe` |
 | Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) |  | 4.66 and 1.36 | `make compress-sample` |
-| LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in *LBIST stuck-at coverage results*) | `make lbist-coverage` |
+| LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in *LBIST stuck-at coverage results*) (1.0) | `make lbist-coverage` |
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 2 of 5,969 (0.03%), none on a defective CUT, listed in *Fault-injection campaign results*, and every run ended | `make fault-campaign` |
-| Line and branch coverage of rtl/sc_top.f over the unit, top-level, TAP-level and LBIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines (2,578 of 2,617), 98.1% branches (1,062 of 1,083), 13 of 13 cover points | `make coverage` |
-| SymbiYosys proofs of the FIFO, handshakes, clock controller and nibble source (abc pdr, unbounded) and their SVA in simulation | all pass | 12 of 12 proofs, 5 of 5 cover tasks, 5 of 5 SVA testbenches | `make formal` |
-| Mutants of the committed table, three draws, killed by their catching tests | all, at most two waived | to be measured | `make mutants` |
-| Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
-| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | equal (24 min 30 s with two jobs) | `make fdm-table-check` |
-| Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) | `make model` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +2.02 ns (LBIST session register to `o_prdata`); hold -0.56 ns at the RAM macro inputs, which have no hold buffers before placement (known issue), +0.27 ns elsewhere | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.91 ns, hold +0.27 ns | `make synth` |
-| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +6.67 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro |  | 39,603 (6,480), 758,003 um2 | `make synth` |
-| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group | `make pnr` |
-| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.419 ns, CUT clock +5.026 ns, TCK +3.496 ns, crossings +9.371 ns, reset recovery +6.650 ns; TNS 0 in every group | `make pnr` |
-| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 | `make pnr` |
-| Layout of the whole `sc_top` at full size, 1,500 um die | every net routed, no DRC violation, macro placed | 63,669 standard cells with 6,480 flops and the RAM macro, 985,602 um2 in 2,124,272 um2 of core (46.4%), 0 route violations, 0 unrouted nets, 1 of 1 macro placed; 130 min 52 s | `make pnr` |
+| Line and branch coverage of rtl/sc_top.f over the unit, top-level, TAP-level and LBIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines (2,629 of 2,668), 98.2% branches (1,097 of 1,117), 13 of 13 cover points; the network and the APB4 completer 100% of both | `make coverage` |
+| SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source and instrument network (abc pdr, unbounded) and their SVA in simulation | all pass | 16 of 16 proofs, 6 of 6 cover tasks, 6 of 6 SVA testbenches | `make formal` |
+| Mutants of the committed table, three draws, killed by their catching tests | all, at most two waived | 61 of 63 killed, M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
+| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | every value set unchanged, only the RTL hash line rewritten (1,372 s with three jobs) | `make fdm-table` |
+| Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +2.52 ns (LBIST session register to `o_prdata`); hold -0.50 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.53 ns (instruction register to `o_ijtag_sel`), hold +0.27 ns | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +6.14 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro |  | 39,639 (6,512), 761,343 um2 | `make synth` |
+| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group (1.0); the layout of the current RTL did not finish (known issue) | `make pnr` |
+| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.419 ns, CUT clock +5.026 ns, TCK +3.496 ns, crossings +9.371 ns, reset recovery +6.650 ns; TNS 0 in every group (1.0) | `make pnr` |
+| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 (1.0) | `make pnr` |
+| Layout of the whole `sc_top` at full size, 1,500 um die | every net routed, no DRC violation, macro placed | 63,669 standard cells with 6,480 flops and the RAM macro, 985,602 um2 in 2,124,272 um2 of core (46.4%), 0 route violations, 0 unrouted nets, 1 of 1 macro placed; 130 min 52 s (1.0) | `make pnr` |
+| Maximum slew, capacitance and fanout violations of the layout | none | release 1.0: 0, 1 and 441 in its final report; current RTL with the new flow settings: 0, 0 and 0 after clock tree synthesis and after global routing, final report not reached (known issue) | `make pnr` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 5 of 5 | `make gls-synth` |
-| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each | `make gls`, `make gls-final` |
-| .ci/run on a clean clone with an empty HOME, `make -j8 formal mutants coverage test lint elab` on an eight-core machine | half an hour for the six targets | passed in 74 min 21 s with `make test` at 123 targets, sharing the machine with the end of a layout run and the gate-level runs for its first 40 minutes; over the aim (known issue) | `.ci/run` |
+| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each (1.0) | `make gls`, `make gls-final` |
+| Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
+| .ci/run on a clean clone with an empty HOME, `make -j8 formal mutants coverage test lint elab` on an eight-core machine | half an hour for the six targets | passed in 54 min 19 s with `make test` at 175 targets, sharing the machine with a layout run for its first 21 minutes; over the aim (known issue) | `.ci/run` |
