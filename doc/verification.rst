@@ -989,11 +989,14 @@ The cover task of the instrument network (``smtbmc``, 100 steps, which are
 capture on a path longer than 9 bits, a change of the path length at
 Update-DR, and a Shift-DR of another instruction with SIBs open.
 
-All 17 tasks passed on this release, the 12 proofs below and the five cover
-tasks. The times were measured inside the ``.ci/run`` of the release, where
-``make formal`` shared the 8-core machine with the other five targets. The
-cover tasks took 93 s and 19 s for the two directions of ``sc_xhs``, 16 s for
-``sc_afifo``, 21 s for ``sc_occ`` and 2 s for ``sc_lpct_src``.
+All 22 tasks passed in the ``.ci/run`` of the current version, the 16 proofs
+and the six cover tasks, and so did the six SVA testbenches. The times in the
+table below were measured inside the ``.ci/run`` of release 1.0, where ``make
+formal`` shared the 8-core machine with the other five targets, and those of
+the network proofs by their own run before they joined ``make formal``. In
+that release run the cover tasks took 93 s and 19 s for the two directions of
+``sc_xhs``, 16 s for ``sc_afifo``, 21 s for ``sc_occ`` and 2 s for
+``sc_lpct_src``.
 
 As a hand-run check, a copy of the FIFO without the read pointer realignment
 fails ``entries`` and ``formal-sva-afifo``, and a copy of the clock controller
