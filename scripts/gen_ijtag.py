@@ -21,6 +21,8 @@ import re
 import sys
 from pathlib import Path
 
+from generated import write_or_check
+
 NETWORK = (
     ("SIB_EXT", None, "sibs"),
     ("SIB_INST0", "SIB_EXT", ("port", 0)),
@@ -402,18 +404,7 @@ def main():
         root / "icl" / "sc_ijtag.icl": emit_icl(net, opcode),
         root / "icl" / "sc_ijtag.pdl": emit_pdl(net),
     }
-    status = 0
-    for path, text in targets.items():
-        if args.check:
-            if not path.exists() or path.read_text() != text:
-                print(f"mismatch: {path}")
-                status = 1
-            else:
-                print(f"match: {path}")
-        else:
-            path.parent.mkdir(parents=True, exist_ok=True)
-            path.write_text(text)
-            print(f"wrote {path}")
+    status = write_or_check(targets, args.check)
     print(f"{len(net['names'])} SIBs, {net['port_count']} external ports, IJTAG opcode {opcode}")
     return status
 

@@ -12,6 +12,8 @@ import random
 import sys
 from pathlib import Path
 
+from generated import write_or_check
+
 RING_BITS = 64
 FEEDBACK_COUNT = 8
 PS_MAX_SHARED = 2
@@ -272,18 +274,7 @@ def main():
         Path(args.root) / "rtl" / "sc_tables_pkg.sv": emit_sv(feedback, ring_poly, ps_taps, columns),
         Path(args.root) / "dv" / "model" / "sc_tables.h": emit_c(feedback, ring_poly, ps_taps, columns),
     }
-    status = 0
-    for path, text in targets.items():
-        if args.check:
-            if not path.exists() or path.read_text() != text:
-                print(f"mismatch: {path}")
-                status = 1
-            else:
-                print(f"match: {path}")
-        else:
-            path.parent.mkdir(parents=True, exist_ok=True)
-            path.write_text(text)
-            print(f"wrote {path}")
+    status = write_or_check(targets, args.check)
     print(f"ring feedback {feedback}, char poly 0x{ring_poly:017x}")
     return status
 
