@@ -7,7 +7,7 @@ MODEL_CFLAGS := -std=c11 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
 MODEL_SRCS := $(MODEL_DIR)/sc_model.c $(MODEL_DIR)/sc_model_build.c $(MODEL_DIR)/sc_encoder.c \
 	$(MODEL_DIR)/sc_compress.c $(MODEL_DIR)/sc_rate_check.c
 MODEL_DEPS := $(MODEL_SRCS) $(MODEL_DIR)/sc_model.h $(MODEL_DIR)/sc_model_internal.h \
-	$(MODEL_DIR)/sc_tables.h
+	$(MODEL_DIR)/sc_tables.h $(MODEL_DIR)/sc_test_check.h
 
 # Encoder target: 4 channels, L = 1,200, W = 8
 ENCODER_SAMPLE_PATTERNS := 40
@@ -76,7 +76,8 @@ model-lbist: $(MODEL_BUILD)/test_lbist_model
 
 # IEEE 1687 network model and PDL retargeter: hand-worked paths, refusals and every PDL case
 IJTAG_MODEL_SRCS := $(MODEL_DIR)/sc_ijtag_model.c $(MODEL_DIR)/sc_ijtag_retarget.c
-IJTAG_MODEL_DEPS := $(IJTAG_MODEL_SRCS) $(MODEL_DIR)/sc_ijtag_model.h $(MODEL_DIR)/sc_ijtag_net.h
+IJTAG_MODEL_DEPS := $(IJTAG_MODEL_SRCS) $(MODEL_DIR)/sc_ijtag_model.h $(MODEL_DIR)/sc_ijtag_net.h \
+	$(MODEL_DIR)/sc_test_check.h
 IJTAG_CASES := dv/tests/cases
 IJTAG_SVDPI := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 

@@ -10,28 +10,12 @@
 
 #include "sc_ijtag_model.h"
 #include "sc_tap_model.h"
+#include "sc_test_check.h"
 
 #define IDCODE_VALUE 0x1a5cc54b
 #define MAX_FILES 64
 #define RANDOM_SEED 1687
 #define RANDOM_GROUPS 400
-
-static int checks;
-
-#define CHECK(cond, ...)                          \
-  do {                                            \
-    checks++;                                     \
-    if (!(cond)) {                                \
-      printf("FAIL %s:%d: ", __FILE__, __LINE__); \
-      printf(__VA_ARGS__);                        \
-      printf("\n");                               \
-      exit(1);                                    \
-    }                                             \
-  } while (0)
-
-#define CHECK_EQ(actual, expected)                                                     \
-  CHECK((long long)(actual) == (long long)(expected), "%s = 0x%llx, expected 0x%llx", \
-        #actual, (unsigned long long)(actual), (unsigned long long)(expected))
 
 /* Scan a vector through the cycle-level network; bit i leaves and lands at position i */
 static void net_scan(struct sc_ijtag_net *net, int length, uint64_t tdi, uint64_t *tdo) {

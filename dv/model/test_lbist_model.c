@@ -7,27 +7,11 @@
 #include "sc_lbist_model.h"
 #include "sc_model_internal.h"
 #include "sc_tables.h"
+#include "sc_test_check.h"
 
 #define SEED_A 0x5c1acca1b15700d1LL
 #define SEED_B 0x0000000000000001LL
 #define TABLE_SIZE SC_LBIST_MAX_WINDOWS
-
-static int checks;
-
-#define CHECK(cond, ...)                          \
-  do {                                            \
-    checks++;                                     \
-    if (!(cond)) {                                \
-      printf("FAIL %s:%d: ", __FILE__, __LINE__); \
-      printf(__VA_ARGS__);                        \
-      printf("\n");                               \
-      exit(1);                                    \
-    }                                             \
-  } while (0)
-
-#define CHECK_EQ(actual, expected)                                                     \
-  CHECK((long long)(actual) == (long long)(expected), "%s = 0x%llx, expected 0x%llx", \
-        #actual, (unsigned long long)(actual), (unsigned long long)(expected))
 
 /* Good CUT with every chain of one length */
 static void setup(int length) {

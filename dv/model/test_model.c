@@ -6,23 +6,7 @@
 
 #include "sc_model_internal.h"
 #include "sc_tables.h"
-
-static int checks;
-
-#define CHECK(cond, ...)                           \
-  do {                                             \
-    checks++;                                      \
-    if (!(cond)) {                                 \
-      printf("FAIL %s:%d: ", __FILE__, __LINE__);  \
-      printf(__VA_ARGS__);                         \
-      printf("\n");                                \
-      exit(1);                                     \
-    }                                              \
-  } while (0)
-
-#define CHECK_EQ(actual, expected)                                                     \
-  CHECK((long long)(actual) == (long long)(expected), "%s = 0x%llx, expected 0x%llx", \
-        #actual, (unsigned long long)(actual), (unsigned long long)(expected))
+#include "sc_test_check.h"
 
 /* Push the built stream into the model and return the OR of its events */
 static int push_stream(void) {
