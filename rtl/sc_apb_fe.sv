@@ -36,6 +36,9 @@ module sc_apb_fe
   logic      [     APB_PAGES-1:0] page_error;
   apb_data_t                      page_rdata;
 
+  apb_word_t                      setup_word;
+  logic      [     APB_WORDS-1:0] setup_word_select;
+
   logic      [APB_PROT_WIDTH-1:0] unused_pprot;
 
   assign unused_pprot = i_pprot;
@@ -44,6 +47,12 @@ module sc_apb_fe
   assign setup = i_psel & ~i_penable;
   assign setup_page = i_paddr[APB_PAGE_LSB+:APB_PAGE_WIDTH];
   assign setup_aligned = i_paddr[APB_WORD_LSB-1:0] == '0;
+
+  assign setup_word = i_paddr[APB_WORD_LSB+:APB_WORD_WIDTH];
+
+  for (genvar w = 0; w < APB_WORDS; w++) begin : g_word_select
+    assign setup_word_select[w] = setup_word == apb_word_t'(w);
+  end
 
   for (genvar p = 0; p < APB_PAGES; p++) begin : g_select
     assign setup_select[p] = setup_aligned & (setup_page == apb_page_t'(p));
@@ -58,7 +67,8 @@ module sc_apb_fe
     if (setup) begin
       req_r <= '{
           write: i_pwrite,
-          word: i_paddr[APB_WORD_LSB+:APB_WORD_WIDTH],
+          word: setup_word,
+          word_select: setup_word_select,
           strobe: i_pstrb,
           wdata: i_pwdata
       };
@@ -123,6 +133,11 @@ module sc_apb_fe
   // Check the completer: one page per request, only in an access phase, at
   // most one wait state with the request held, every transfer refused in
   // reset
+  a_word_select :
+  assert property (disable iff (!i_rst_n) |o_page_valid |-> $onehot(
+      o_page_req.word_select
+  ) && o_page_req.word_select[o_page_req.word]);
+
   a_page_one_hot :
   assert property (disable iff (!i_rst_n) $onehot0(valid_r) && !(unmapped_r && |valid_r));
 

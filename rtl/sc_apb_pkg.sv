@@ -18,14 +18,19 @@ package sc_apb_pkg;
   localparam int unsigned APB_PAGES = 1;
   localparam int unsigned APB_PAGE_LBIST = 0;
 
+  localparam int unsigned APB_WORDS = 2 ** APB_WORD_WIDTH;
+
   typedef logic [APB_PAGE_WIDTH-1:0] apb_page_t;
   typedef logic [APB_WORD_WIDTH-1:0] apb_word_t;
   typedef logic [APB_DATA_WIDTH-1:0] apb_data_t;
 
-  // Request registered in the setup phase
+  // Request registered in the setup phase. The word comes twice: as a
+  // number for the write decode and one-hot for the read data, so that the
+  // read data of the access phase passes no address decoder.
   typedef struct packed {
     logic                      write;
     apb_word_t                 word;
+    logic [APB_WORDS-1:0]      word_select;
     logic [APB_STRB_WIDTH-1:0] strobe;
     apb_data_t                 wdata;
   } apb_req_t;

@@ -223,13 +223,12 @@ module sc_lbist_regs
   logic                                clear_commit;
   logic                                irq_commit;
 
-  // Read side: one port for the APB access, one for the TAP access, so that
-  // the APB read data never passes the TAP request selection
-  localparam int unsigned READ_PORTS = 2;
-  localparam int unsigned READ_APB = 0;
-  localparam int unsigned READ_TAP = 1;
-  word_t       read_word          [READ_PORTS];
-  data_t       read_data          [READ_PORTS];
+  // Read side: the data of every word, selected by the one-hot APB word or
+  // by the TAP address, so that the APB read data never passes the TAP
+  // request selection
+  localparam int unsigned REG_WORDS = 2 ** REG_ADDR_WIDTH;
+  data_t       word_data          [REG_WORDS];
+  data_t       apb_read_data;
 
   // Checkpoint table and the wait state of an APB TABLE_DATA read
   window_t     table_index;
@@ -406,102 +405,108 @@ module sc_lbist_regs
       .o_fdm_state    (o_fdm_state.prefetch)
   );
 
-  // Read the register that the APB request or the TAP access names
-  assign read_word[READ_APB] = apb_word;
-  assign read_word[READ_TAP] = tap_req.addr;
-
-  for (genvar p = 0; p < READ_PORTS; p++) begin : g_read
+  // Read data of every word but TABLE_DATA, one copy per word number, so
+  // that the APB read selects it by the one-hot word of its setup phase and
+  // passes no address decoder
+  function automatic data_t read_value(word_t word);
     session_index_t session;
     offset_t        offset;
     lbist_report_t  report;
     data_t          data;
 
-    assign session = word_session(read_word[p]);
-    assign offset  = word_offset(read_word[p]);
+    session = word_session(word);
+    offset  = word_offset(word);
 
     // The alarm makes every RESULT read FAIL with cause ALARM
-    always_comb begin
-      report = result_r[session];
-      if (i_alarm) begin
-        report.result = RES_FAIL;
-        report.cause  = CAUSE_ALARM;
-      end
+    report  = result_r[session];
+    if (i_alarm) begin
+      report.result = RES_FAIL;
+      report.cause  = CAUSE_ALARM;
     end
 
-    // Read every word but TABLE_DATA
-    always_comb begin
-      data = '0;
-      if (is_descriptor(read_word[p])) begin
-        unique case (offset)
-          LB_SEED_LO:   data = sessions[session].seed[HALF_WIDTH-1:0];
-          LB_SEED_HI:   data = sessions[session].seed[SEED_WIDTH-1:HALF_WIDTH];
-          LB_PATTERNS:  data[PATTERN_WIDTH-1:0] = sessions[session].patterns_m1;
-          LB_MODE: begin
-            data[LB_MODE_LEN+:LEN_WIDTH] = sessions[session].chain_len;
-            data[LB_MODE_DOUBLE]         = sessions[session].double_pulse;
-            data[LB_MODE_ENABLE]         = sessions[session].enable;
-          end
-          LB_MASK:      data[MASK_WIDTH-1:0] = sessions[session].mask;
-          LB_EXPECT_LO: data = sessions[session].expected[HALF_WIDTH-1:0];
-          LB_EXPECT_HI: data = sessions[session].expected[MISR_WIDTH-1:HALF_WIDTH];
-          LB_RESULT: begin
-            data[LB_RESULT_RESULT+:RESULT_WIDTH]     = report.result;
-            data[LB_RESULT_CAUSE+:CAUSE_WIDTH]       = report.cause;
-            data[LB_RESULT_DIAG+:DIAG_WIDTH]         = report.diag;
-            data[LB_RESULT_WINDOW+:TABLE_ADDR_WIDTH] = report.window;
-          end
-        endcase
-      end else begin
-        unique case (read_word[p])
-          LB_CTRL: begin
-            data[LB_CTRL_IRQ_EN]  = irq_en;
-            data[LB_CTRL_DIAG_EN] = diag_en;
-          end
-          LB_STATUS: begin
-            data[LB_STATUS_BUSY]                         = i_busy;
-            data[LB_STATUS_DONE]                         = done_r;
-            data[LB_STATUS_FAIL]                         = stored_fail | i_alarm;
-            data[LB_STATUS_ABORTED]                      = stored_aborted;
-            data[LB_STATUS_ALARM]                        = i_alarm;
-            data[LB_STATUS_RERUN]                        = i_rerun;
-            data[LB_STATUS_SESSION+:SESSION_INDEX_WIDTH] = i_session;
-            data[LB_STATUS_STATE+:STATE_WIDTH]           = i_state;
-          end
-          LB_IRQ:             data[LB_IRQ_DONE] = irq_done_r;
-          LB_TIMING: begin
-            data[LB_TIMING_FALL+:LB_SETTLE_WIDTH]            = timing.fall_settle;
-            data[LB_TIMING_RISE+:LB_SETTLE_WIDTH]            = timing.rise_settle;
-            data[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] = timing.reset_cycles;
-          end
-          LB_QUIESCE_TIMEOUT: data[TIMEOUT_WIDTH-1:0] = quiesce_timeout;
-          LB_WATCHDOG:        data[WATCHDOG_WIDTH-1:0] = watchdog;
-          LB_TABLE_TAG: begin
-            data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = table_session;
-            data[LB_TAG_VALID]                        = table_valid;
-          end
-          LB_TABLE_INDEX:     data[TABLE_ADDR_WIDTH-1:0] = table_index;
-          LB_CHECKPOINT_LO:   data = i_checkpoint[HALF_WIDTH-1:0];
-          LB_CHECKPOINT_HI:   data = i_checkpoint[MISR_WIDTH-1:HALF_WIDTH];
-          LB_SIGNATURE_LO:    data = i_misr_signature[HALF_WIDTH-1:0];
-          LB_SIGNATURE_HI:    data = i_misr_signature[MISR_WIDTH-1:HALF_WIDTH];
-          LB_PROGRESS: begin
-            data[LB_PROGRESS_PATTERNS+:PATTERN_WIDTH]  = i_progress_patterns;
-            data[LB_PROGRESS_WINDOW+:TABLE_ADDR_WIDTH] = i_progress_window;
-          end
-          LB_VERSION:         data = LB_VERSION_VALUE;
-          default:            ;
-        endcase
-      end
+    data = '0;
+    if (is_descriptor(word)) begin
+      unique case (offset)
+        LB_SEED_LO:   data = sessions[session].seed[HALF_WIDTH-1:0];
+        LB_SEED_HI:   data = sessions[session].seed[SEED_WIDTH-1:HALF_WIDTH];
+        LB_PATTERNS:  data[PATTERN_WIDTH-1:0] = sessions[session].patterns_m1;
+        LB_MODE: begin
+          data[LB_MODE_LEN+:LEN_WIDTH] = sessions[session].chain_len;
+          data[LB_MODE_DOUBLE]         = sessions[session].double_pulse;
+          data[LB_MODE_ENABLE]         = sessions[session].enable;
+        end
+        LB_MASK:      data[MASK_WIDTH-1:0] = sessions[session].mask;
+        LB_EXPECT_LO: data = sessions[session].expected[HALF_WIDTH-1:0];
+        LB_EXPECT_HI: data = sessions[session].expected[MISR_WIDTH-1:HALF_WIDTH];
+        LB_RESULT: begin
+          data[LB_RESULT_RESULT+:RESULT_WIDTH]     = report.result;
+          data[LB_RESULT_CAUSE+:CAUSE_WIDTH]       = report.cause;
+          data[LB_RESULT_DIAG+:DIAG_WIDTH]         = report.diag;
+          data[LB_RESULT_WINDOW+:TABLE_ADDR_WIDTH] = report.window;
+        end
+      endcase
+    end else begin
+      unique case (word)
+        LB_CTRL: begin
+          data[LB_CTRL_IRQ_EN]  = irq_en;
+          data[LB_CTRL_DIAG_EN] = diag_en;
+        end
+        LB_STATUS: begin
+          data[LB_STATUS_BUSY]                         = i_busy;
+          data[LB_STATUS_DONE]                         = done_r;
+          data[LB_STATUS_FAIL]                         = stored_fail | i_alarm;
+          data[LB_STATUS_ABORTED]                      = stored_aborted;
+          data[LB_STATUS_ALARM]                        = i_alarm;
+          data[LB_STATUS_RERUN]                        = i_rerun;
+          data[LB_STATUS_SESSION+:SESSION_INDEX_WIDTH] = i_session;
+          data[LB_STATUS_STATE+:STATE_WIDTH]           = i_state;
+        end
+        LB_IRQ:             data[LB_IRQ_DONE] = irq_done_r;
+        LB_TIMING: begin
+          data[LB_TIMING_FALL+:LB_SETTLE_WIDTH]            = timing.fall_settle;
+          data[LB_TIMING_RISE+:LB_SETTLE_WIDTH]            = timing.rise_settle;
+          data[LB_TIMING_RESET_CYCLES+:RESET_CYCLES_WIDTH] = timing.reset_cycles;
+        end
+        LB_QUIESCE_TIMEOUT: data[TIMEOUT_WIDTH-1:0] = quiesce_timeout;
+        LB_WATCHDOG:        data[WATCHDOG_WIDTH-1:0] = watchdog;
+        LB_TABLE_TAG: begin
+          data[LB_TAG_SESSION+:SESSION_INDEX_WIDTH] = table_session;
+          data[LB_TAG_VALID]                        = table_valid;
+        end
+        LB_TABLE_INDEX:     data[TABLE_ADDR_WIDTH-1:0] = table_index;
+        LB_CHECKPOINT_LO:   data = i_checkpoint[HALF_WIDTH-1:0];
+        LB_CHECKPOINT_HI:   data = i_checkpoint[MISR_WIDTH-1:HALF_WIDTH];
+        LB_SIGNATURE_LO:    data = i_misr_signature[HALF_WIDTH-1:0];
+        LB_SIGNATURE_HI:    data = i_misr_signature[MISR_WIDTH-1:HALF_WIDTH];
+        LB_PROGRESS: begin
+          data[LB_PROGRESS_PATTERNS+:PATTERN_WIDTH]  = i_progress_patterns;
+          data[LB_PROGRESS_WINDOW+:TABLE_ADDR_WIDTH] = i_progress_window;
+        end
+        LB_VERSION:         data = LB_VERSION_VALUE;
+        default:            ;
+      endcase
     end
+    return data;
+  endfunction
 
-    assign read_data[p] = data;
+  always_comb begin
+    for (int unsigned w = 0; w < REG_WORDS; w++) begin
+      word_data[w] = read_value(word_t'(w));
+    end
+  end
+
+  always_comb begin
+    apb_read_data = '0;
+    for (int unsigned w = 0; w < REG_WORDS; w++) begin
+      apb_read_data |= word_data[w] & {LB_DATA_WIDTH{i_req.word_select[w]}};
+    end
   end
 
   // Let the TAP read the table entry directly
   always_comb begin
-    tap_read_data = read_data[READ_TAP];
-    if (is_table_data(read_word[READ_TAP])) begin
-      tap_read_data = entry_half(current_value, read_word[READ_TAP]);
+    tap_read_data = word_data[tap_req.addr];
+    if (is_table_data(tap_req.addr)) begin
+      tap_read_data = entry_half(current_value, tap_req.addr);
     end
   end
 
@@ -528,15 +533,7 @@ module sc_lbist_regs
   assign o_rsp = '{
           wait_state: apb_wait,
           error: apb_slot & apb_refused,
-          rdata:
-          table_answer_r
-          ?
-          table_rdata_r
-          : (
-          apb_slot & ~i_req.write
-          ) ?
-          read_data[READ_APB]
-          : '0
+          rdata: table_answer_r ? table_rdata_r : (apb_slot & ~i_req.write) ? apb_read_data : '0
       };
 
   // Answer the TAP access in the next cycle, or one cycle later when the
@@ -709,18 +706,23 @@ module sc_lbist_regs
       !table_hi_commit && !table_lo_commit && !table_index_commit);
 
   // The alarm never lets a RESULT or STATUS read show a pass
-  for (genvar p = 0; p < READ_PORTS; p++) begin : g_read_check
-    a_alarm_result :
-    assert property (disable iff (!i_rst_n) i_alarm && is_descriptor(
-        read_word[p]
-    ) && word_offset(
-        read_word[p]
-    ) == LB_RESULT |-> read_data[p][LB_RESULT_RESULT+:RESULT_WIDTH] == RES_FAIL);
-
-    a_alarm_status :
-    assert property (disable iff (!i_rst_n) i_alarm && read_word[p] == LB_STATUS |->
-        read_data[p][LB_STATUS_FAIL] && read_data[p][LB_STATUS_ALARM]);
+  for (genvar w = 0; w < REG_WORDS; w++) begin : g_read_check
+    if (is_descriptor(word_t'(w)) && word_offset(word_t'(w)) == LB_RESULT) begin : g_result
+      a_alarm_result :
+      assert property (disable iff (!i_rst_n) i_alarm |->
+          word_data[w][LB_RESULT_RESULT+:RESULT_WIDTH] == RES_FAIL);
+    end
+    if (word_t'(w) == LB_STATUS) begin : g_status
+      a_alarm_status :
+      assert property (disable iff (!i_rst_n) i_alarm |->
+          word_data[w][LB_STATUS_FAIL] && word_data[w][LB_STATUS_ALARM]);
+    end
   end
+
+  // The one-hot APB word reads the same data as the word number
+  a_apb_read_word :
+  assert property (disable iff (!i_rst_n) apb_slot && !i_req.write && !table_answer_r |->
+      o_rsp.rdata == word_data[apb_word]);
 
   // Pulses last one cycle
   a_start_pulse :

@@ -34,7 +34,7 @@ module tb_campaign_flip;
   import sc_fdm_pkg::RESULT_BITS;
   import sc_lbist_pkg::lbist_report_t;
 
-  localparam int NUM_TARGETS = 201;
+  localparam int NUM_TARGETS = 202;
   localparam int REPORT_RESULT_LOW = $bits(lbist_report_t) - RESULT_BITS;
 
   logic [63:0] old_value;
@@ -249,6 +249,7 @@ module tb_campaign_flip;
       `CAMPAIGN_REG(198, "LB_APB", u_apb_fe.req_r.write)
       `CAMPAIGN_REG(199, "LB_APB", u_apb_fe.req_r.word)
       `CAMPAIGN_REG(200, "LB_APB", u_apb_fe.req_r.strobe)
+      `CAMPAIGN_REG(201, "LB_APB", u_apb_fe.req_r.word_select)
       default: $fatal(1, "flip: no target %0d", index);
     endcase
     if (apply && bit_index >= width) $fatal(1, "flip: bit %0d of the %0d-bit %s", bit_index, width, name);
