@@ -1,0 +1,1 @@
+rtl/sc_mbist_pkg.sv
