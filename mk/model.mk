@@ -94,3 +94,22 @@ model-ijtag: $(MODEL_BUILD)/test_ijtag_model
 	@echo "== IEEE 1687 model and retargeter self-test"
 	$(MODEL_BUILD)/test_ijtag_model $(IJTAG_CASES) | tee $(MODEL_BUILD)/test_ijtag_model.log
 	@grep -q "TEST PASSED" $(MODEL_BUILD)/test_ijtag_model.log
+
+# Memory BIST model: streams, detection table, BIRA against the exhaustive search, fuse record
+MBIST_MODEL_SRCS := $(MODEL_DIR)/sc_mbist_model.c $(MODEL_DIR)/sc_mbist_mem.c \
+	$(MODEL_DIR)/sc_mbist_bira.c
+MBIST_MODEL_DEPS := $(MBIST_MODEL_SRCS) $(MODEL_DIR)/sc_mbist_model.h \
+	$(MODEL_DIR)/sc_mbist_internal.h $(MODEL_DIR)/sc_test_check.h
+
+TEST_TARGETS += model-mbist
+
+.PHONY: model-mbist
+
+$(MODEL_BUILD)/test_mbist_model: $(MODEL_DIR)/test_mbist_model.c $(MBIST_MODEL_DEPS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) $(MBIST_MODEL_SRCS) $< -o $@
+
+model-mbist: $(MODEL_BUILD)/test_mbist_model
+	@echo "== memory BIST model self-test"
+	$(MODEL_BUILD)/test_mbist_model | tee $(MODEL_BUILD)/test_mbist_model.log
+	@grep -q "TEST PASSED" $(MODEL_BUILD)/test_mbist_model.log
