@@ -3,6 +3,7 @@
 MODEL_DIR := dv/model
 MODEL_BUILD := $(BUILD)/model
 MODEL_CC ?= gcc
+MODEL_CXX ?= g++
 MODEL_CFLAGS := -std=c11 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
 MODEL_SRCS := $(MODEL_DIR)/sc_model.c $(MODEL_DIR)/sc_model_build.c $(MODEL_DIR)/sc_encoder.c \
 	$(MODEL_DIR)/sc_compress.c $(MODEL_DIR)/sc_rate_check.c
@@ -105,8 +106,10 @@ TEST_TARGETS += model-mbist
 
 .PHONY: model-mbist
 
+# Verilator compiles the model as C++, so check that too
 $(MODEL_BUILD)/test_mbist_model: $(MODEL_DIR)/test_mbist_model.c $(MBIST_MODEL_DEPS)
 	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) -x c++ -std=c++17 -Wall -Wextra -Werror -I$(MODEL_DIR) -fsyntax-only $(MBIST_MODEL_SRCS)
 	$(MODEL_CC) $(MODEL_CFLAGS) $(MBIST_MODEL_SRCS) $< -o $@
 
 model-mbist: $(MODEL_BUILD)/test_mbist_model

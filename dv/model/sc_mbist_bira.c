@@ -51,8 +51,11 @@ void sc_mbist_bira_init(struct sc_mbist_bira *bira, int mem, uint64_t initial) {
 
 static void analyzer_take(struct sc_mbist_bira *bira, int k, int row, uint64_t mask) {
   if (bira->overflow[k] || contains(bira->new_rows[k], bira->new_row_count[k], row)) return;
-  for (int b = 0; b < 64; b++) {
-    if (!((mask >> b) & 1) || contains(bira->new_ios[k], bira->new_io_count[k], b)) continue;
+  uint64_t uncovered = mask;
+  for (int j = 0; j < bira->new_io_count[k]; j++) uncovered &= ~(1ull << bira->new_ios[k][j]);
+  while (uncovered) {
+    int b = __builtin_ctzll(uncovered);
+    uncovered &= uncovered - 1;
 
     /* Next unused position of the order */
     int position = 0;
@@ -232,8 +235,8 @@ int sc_mbist_exhaustive(int mem, uint64_t initial, long long count, const int *r
 int sc_mbist_exhaustive_last(int mem, long long initial) {
   const struct sc_mbist_result *result = sc_mbist_last_result();
   long long count = 0;
-  int *rows = malloc(((size_t)result->stored + 1) * sizeof(int));
-  uint64_t *masks = malloc(((size_t)result->stored + 1) * sizeof(uint64_t));
+  int *rows = (int *)malloc(((size_t)result->stored + 1) * sizeof(int));
+  uint64_t *masks = (uint64_t *)malloc(((size_t)result->stored + 1) * sizeof(uint64_t));
   if (!rows || !masks) {
     free(rows);
     free(masks);

@@ -120,7 +120,7 @@ int sc_mbist_mem_create(int mem) {
   while (handle < MAX_HANDLES && memories[handle]) handle++;
   if (handle == MAX_HANDLES) return -1;
 
-  struct memory *m = calloc(1, sizeof(*m));
+  struct memory *m = (struct memory *)calloc(1, sizeof(*m));
   if (!m) return -1;
   m->mem = mem;
   m->rows = sc_mbist_rows(mem);
@@ -130,13 +130,13 @@ int sc_mbist_mem_create(int mem) {
   m->width = sc_mbist_width(mem);
   m->data_mask = (uint64_t)sc_mbist_data_mask(mem);
   size_t n = (size_t)words_of(m);
-  m->main = calloc(n, sizeof(uint64_t));
-  m->spare = calloc(n, 1);
-  m->stuck_mask = calloc(n, sizeof(uint64_t));
-  m->stuck_value = calloc(n, sizeof(uint64_t));
-  m->stuck_spare_mask = calloc(n, 1);
-  m->stuck_spare_value = calloc(n, 1);
-  m->marked = calloc(n, 1);
+  m->main = (uint64_t *)calloc(n, sizeof(uint64_t));
+  m->spare = (uint8_t *)calloc(n, 1);
+  m->stuck_mask = (uint64_t *)calloc(n, sizeof(uint64_t));
+  m->stuck_value = (uint64_t *)calloc(n, sizeof(uint64_t));
+  m->stuck_spare_mask = (uint8_t *)calloc(n, 1);
+  m->stuck_spare_value = (uint8_t *)calloc(n, 1);
+  m->marked = (uint8_t *)calloc(n, 1);
   if (!m->main || !m->spare || !m->stuck_mask || !m->stuck_value || !m->stuck_spare_mask ||
       !m->stuck_spare_value || !m->marked) {
     free_memory(m);

@@ -247,12 +247,31 @@ long long sc_mbist_op_data(int mem, int background, int row, int col, int value)
   return (long long)data;
 }
 
+/* Stream: per-memory constants of the current memory */
+static void stream_cache(struct sc_mbist_stream *s) {
+  int mem = s->mem;
+  int rows = sc_mbist_rows(mem);
+  s->data_mask = (uint64_t)sc_mbist_data_mask(mem);
+  s->row_bits = 0;
+  while ((1 << s->row_bits) < rows) s->row_bits++;
+  for (int parity = 0; parity < 4; parity++)
+    s->background_mask[parity] =
+        (uint64_t)sc_mbist_background_word(mem, s->background, parity >> 1, parity & 1);
+  s->first_element = 0;
+  while (s->first_element < algorithm_elements(&s->algorithm) &&
+         element_ops(&s->algorithm.elements[s->first_element]) == 0)
+    s->first_element++;
+}
+
 /* Stream: find the next non-empty element from (mem, element), across memories */
 static int stream_settle(struct sc_mbist_stream *s) {
   while (s->mem < SC_MBIST_NUM_MEMS) {
     if ((s->config.mem_select >> s->mem) & 1) {
       while (s->element < algorithm_elements(&s->algorithm)) {
-        if (element_ops(&s->algorithm.elements[s->element]) > 0) return 1;
+        if (element_ops(&s->algorithm.elements[s->element]) > 0) {
+          stream_cache(s);
+          return 1;
+        }
         s->element++;
       }
     }
@@ -281,15 +300,15 @@ int sc_mbist_stream_next(struct sc_mbist_stream *s, struct sc_mbist_op *op) {
   int mem = s->mem;
   int words = geometry_words[mem];
   int col_bits = geometry_col_bits[mem];
-  int rows = words >> col_bits;
   int down = element->down ^ (s->config.addr_down & 1);
   int index = down ? words - 1 - s->position : s->position;
   int row, col;
 
   /* Map the sequence index to a word */
   if (s->config.row_fast) {
-    row = index % rows;
-    col = index / rows;
+    int rows = words >> col_bits;
+    row = index & (rows - 1);
+    col = index >> (s->row_bits);
   } else {
     row = index >> col_bits;
     col = index & ((1 << col_bits) - 1);
@@ -299,13 +318,12 @@ int sc_mbist_stream_next(struct sc_mbist_stream *s, struct sc_mbist_op *op) {
   op->col = col;
   op->addr = (row << col_bits) | col;
   op->write = element->write[s->op];
-  op->data = (uint64_t)sc_mbist_op_data(mem, s->background, row, col, element->value[s->op]);
+  op->data = s->background_mask[(row & 1) * 2 + (col & 1)];
+  if (element->value[s->op]) op->data ^= s->data_mask;
   op->element = s->element;
   op->op = s->op;
   op->pause_before = element->pause && s->position == 0 && s->op == 0;
-  op->mem_first = s->position == 0 && s->op == 0;
-  for (int e = 0; e < s->element; e++)
-    if (element_ops(&s->algorithm.elements[e]) > 0) op->mem_first = 0;
+  op->mem_first = s->position == 0 && s->op == 0 && s->element == s->first_element;
 
   /* Advance: op, address, element, memory */
   if (++s->op >= element_ops(element)) {
@@ -407,8 +425,11 @@ int sc_mbist_march(const int *handles, const struct sc_mbist_config *config,
   sc_mbist_stream_init(&stream, config);
   while (sc_mbist_stream_next(&stream, &op)) {
     int handle = handles[op.mem];
+
+    /* Each access advances its memory one cycle, so only a new memory or a pause idles */
     if (op.pause_before) cycle += config->retention;
-    sc_mbist_mem_idle(handle, base[op.mem] + cycle - sc_mbist_mem_time(handle));
+    if (op.pause_before || op.mem_first)
+      sc_mbist_mem_idle(handle, base[op.mem] + cycle - sc_mbist_mem_time(handle));
     cycle++;
     if (op.write) {
       sc_mbist_mem_write(handle, op.addr, (long long)op.data);
@@ -446,7 +467,7 @@ static int run_keep_all(const int *handles, const struct sc_mbist_config *config
   reads *= 32;
   if (dpi_result.capacity < reads) {
     free(dpi_result.fails);
-    dpi_result.fails = malloc((size_t)reads * sizeof(struct sc_mbist_fail));
+    dpi_result.fails = (struct sc_mbist_fail *)malloc((size_t)reads * sizeof(struct sc_mbist_fail));
     dpi_result.capacity = dpi_result.fails ? reads : 0;
   }
   return sc_mbist_march(handles, config, &dpi_result);

@@ -170,6 +170,10 @@ struct sc_mbist_stream {
   int position;
   int op;
   int done;
+  int first_element;
+  int row_bits;
+  uint64_t data_mask;
+  uint64_t background_mask[4];
 };
 
 /* One fail word */

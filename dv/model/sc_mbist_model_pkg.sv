@@ -32,11 +32,11 @@ package sc_mbist_model_pkg;
   import "DPI-C" function int sc_mbist_rows(input int mem);
   import "DPI-C" function longint sc_mbist_data_mask(input int mem);
   import "DPI-C" function int sc_mbist_neighbour(
-    input int mem,
-    input int row,
-    input int col,
-    input int bit_index,
-    input int direction,
+    input  int mem,
+    input  int row,
+    input  int col,
+    input  int bit_index,
+    input  int direction,
     output int neighbour_row,
     output int neighbour_col,
     output int neighbour_bit
@@ -53,12 +53,18 @@ package sc_mbist_model_pkg;
     input int io_valid1,
     input int io1
   );
-  import "DPI-C" function int sc_mbist_repair_field(input longint word, input int field);
+  import "DPI-C" function int sc_mbist_repair_field(
+    input longint word,
+    input int field
+  );
 
   // Algorithms, elements and backgrounds
   import "DPI-C" function int sc_mbist_algorithm_count(input int algorithm);
   import "DPI-C" function int sc_mbist_algorithm_checkerboard(input int algorithm);
-  import "DPI-C" function int sc_mbist_algorithm_element(input int algorithm, input int element);
+  import "DPI-C" function int sc_mbist_algorithm_element(
+    input int algorithm,
+    input int element
+  );
   import "DPI-C" function int sc_mbist_algorithm_ops_per_word(input int algorithm);
   import "DPI-C" function int sc_mbist_algorithm_pauses(input int algorithm);
   import "DPI-C" function void sc_mbist_user_set(
@@ -112,7 +118,10 @@ package sc_mbist_model_pkg;
   import "DPI-C" function int sc_mbist_mem_create(input int mem);
   import "DPI-C" function void sc_mbist_mem_destroy(input int handle);
   import "DPI-C" function void sc_mbist_mem_reset(input int handle);
-  import "DPI-C" function void sc_mbist_mem_randomize(input int handle, input longint seed);
+  import "DPI-C" function void sc_mbist_mem_randomize(
+    input int handle,
+    input longint seed
+  );
   import "DPI-C" function int sc_mbist_mem_inject_fault(
     input int handle,
     input int kind,
@@ -127,15 +136,24 @@ package sc_mbist_model_pkg;
     input longint hold
   );
   import "DPI-C" function void sc_mbist_mem_clear_faults(input int handle);
-  import "DPI-C" function void sc_mbist_mem_set_repair(input int handle, input longint repair);
+  import "DPI-C" function void sc_mbist_mem_set_repair(
+    input int handle,
+    input longint repair
+  );
   import "DPI-C" function longint sc_mbist_mem_repair(input int handle);
   import "DPI-C" function void sc_mbist_mem_write(
     input int handle,
     input int addr,
     input longint data
   );
-  import "DPI-C" function longint sc_mbist_mem_read(input int handle, input int addr);
-  import "DPI-C" function void sc_mbist_mem_idle(input int handle, input longint cycles);
+  import "DPI-C" function longint sc_mbist_mem_read(
+    input int handle,
+    input int addr
+  );
+  import "DPI-C" function void sc_mbist_mem_idle(
+    input int handle,
+    input longint cycles
+  );
   import "DPI-C" function longint sc_mbist_mem_time(input int handle);
   import "DPI-C" function int sc_mbist_mem_cell(
     input int handle,
@@ -166,13 +184,26 @@ package sc_mbist_model_pkg;
   import "DPI-C" function int sc_mbist_run_fail_count(input int mem);
 
   // Redundancy analysis
-  import "DPI-C" function void sc_mbist_bira_clear(input int mem, input longint initial_repair);
-  import "DPI-C" function void sc_mbist_bira_fail(input int mem, input int row, input longint mask);
+  import "DPI-C" function void sc_mbist_bira_clear(
+    input int mem,
+    input longint initial_repair
+  );
+  import "DPI-C" function void sc_mbist_bira_fail(
+    input int mem,
+    input int row,
+    input longint mask
+  );
   import "DPI-C" function int sc_mbist_bira_overflow(input int mem);
-  import "DPI-C" function int sc_mbist_bira_analyzer_overflow(input int mem, input int analyzer);
+  import "DPI-C" function int sc_mbist_bira_analyzer_overflow(
+    input int mem,
+    input int analyzer
+  );
   import "DPI-C" function longint sc_mbist_bira_repair(input int mem);
   import "DPI-C" function int sc_mbist_bira_new_spares(input int mem);
-  import "DPI-C" function int sc_mbist_exhaustive_last(input int mem, input longint initial_repair);
+  import "DPI-C" function int sc_mbist_exhaustive_last(
+    input int mem,
+    input longint initial_repair
+  );
 
   // Random fail maps
   import "DPI-C" function longint sc_mbist_failmap_generate(
@@ -184,10 +215,16 @@ package sc_mbist_model_pkg;
     input int algorithm
   );
   import "DPI-C" function longint sc_mbist_failmap_initial();
-  import "DPI-C" function longint sc_mbist_failmap_verify(input longint repair, input int algorithm);
+  import "DPI-C" function longint sc_mbist_failmap_verify(
+    input longint repair,
+    input int algorithm
+  );
 
   // Fuse record
-  import "DPI-C" function int sc_mbist_crc16_word(input int crc, input int word);
+  import "DPI-C" function int sc_mbist_crc16_word(
+    input int crc,
+    input int word
+  );
   import "DPI-C" function void sc_mbist_fuse_build(
     input longint repairs[MBIST_NUM_MEMS],
     output int words[MBIST_FUSE_WORDS]

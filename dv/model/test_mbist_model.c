@@ -473,7 +473,10 @@ static void test_repair_maps(void) {
   CHECK(rows && masks && result.fails, "out of memory");
   for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) handles[m] = sc_mbist_mem_create(m);
 
-  for (int mem = 0; mem < SC_MBIST_NUM_MEMS; mem++) {
+  /* Memory 1 has the geometry of memory 0 */
+  static const int geometry_mems[] = {0, 2, 3};
+  for (int g = 0; g < 3; g++) {
+    int mem = geometry_mems[g];
     int repairable[SC_MBIST_MAP_KINDS] = {0}, maps[SC_MBIST_MAP_KINDS] = {0};
     int fused = 0, spares = 0, verified = 0, reordered = 0, analyzer_used[SC_MBIST_ANALYZERS] = {0};
     uint64_t state = 0x6d617073ull + (uint64_t)mem;
@@ -544,7 +547,7 @@ static void test_repair_maps(void) {
       verified++;
     }
 
-    printf("repair maps, memory %d (%dx%d): %d maps, %d from a fuse repair, %d with faulty spares, "
+    printf("repair maps, geometry of memory %d (%dx%d): %d maps, %d from a fuse repair, %d with faulty spares, "
            "%d reversed\n",
            mem, sc_mbist_words(mem), sc_mbist_width(mem), MAPS_PER_MEMORY, fused, spares, reordered);
     for (int kind = 0; kind < SC_MBIST_MAP_KINDS; kind++)
@@ -560,7 +563,7 @@ static void test_repair_maps(void) {
   free(rows);
   free(masks);
   free(result.fails);
-  printf("repair maps: %lld maps agree, %lld verify runs pass\n", total_maps, total_verify);
+  printf("repair maps: %lld maps over 3 geometries agree, %lld verify runs pass\n", total_maps, total_verify);
 }
 
 /* Hand-worked analyses */
