@@ -256,7 +256,6 @@ static void test_memory_faults(void) {
   sc_mbist_mem_write(h, 0, 4);
   sc_mbist_mem_idle(h, 998);
   CHECK_EQ(sc_mbist_mem_read(h, 0), 4);
-  sc_mbist_mem_idle(h, 1);
   CHECK_EQ(sc_mbist_mem_read(h, 0), 0);
 
   /* Repair: spare row and spare IO carry the data */
@@ -271,7 +270,30 @@ static void test_memory_faults(void) {
   CHECK_EQ(sc_mbist_mem_cell(h, 512, 0, 0), 1);
   CHECK_EQ(sc_mbist_mem_cell(h, 512, 0, 32), 0);
   CHECK_EQ(sc_mbist_mem_cell(h, 513, 0, 0), 0);
+
+  /* Both IO slots name bit 6: slot 0 wins */
+  sc_mbist_mem_set_repair(h, sc_mbist_repair_make(0, 0, 0, 0, 1, 6, 1, 6));
+  sc_mbist_mem_write(h, 10 << 3, 0x40);
+  CHECK_EQ(sc_mbist_mem_read(h, 10 << 3), 0x40);
+  CHECK_EQ(sc_mbist_mem_cell(h, 10, 0, 32), 1);
+  CHECK_EQ(sc_mbist_mem_cell(h, 10, 0, 33), 0);
   sc_mbist_mem_destroy(h);
+
+  /* A cell of memory 3 is read 256 + RETENTION cycles after its write in the checkerboard run */
+  int handles[SC_MBIST_NUM_MEMS] = {-1, -1, -1, sc_mbist_mem_create(3)};
+  struct sc_mbist_config config;
+  struct sc_mbist_result result;
+  memset(&result, 0, sizeof(result));
+  config_for(&config, 1 << 3, SC_MBIST_ALG_CHECKERBOARD, SC_MBIST_BG_SOLID, 0, 0, 700);
+  for (int extra = 0; extra < 2; extra++) {
+    sc_mbist_mem_reset(handles[3]);
+    sc_mbist_mem_inject_fault(handles[3], SC_MBIST_FAULT_RETENTION, 5, 1, 9, 0, 0, 0, 0, 0,
+                              256 + 700 + extra);
+    sc_mbist_march(handles, &config, &result);
+    CHECK_EQ(result.fail_words, extra ? 0 : 1);
+    CHECK_EQ(sc_mbist_mem_time(handles[3]), 4 * 256 + 2 * 700);
+  }
+  sc_mbist_mem_destroy(handles[3]);
   printf("memory model: every fault kind and the repair checked on hand-worked accesses\n");
 }
 
