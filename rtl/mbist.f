@@ -1,2 +1,5 @@
 rtl/sc_mbist_pkg.sv
+rtl/sc_mbist_fuse_pkg.sv
+rtl/sc_crc16.sv
 rtl/sc_mbist_collar.sv
+rtl/sc_mbist_fuse.sv
