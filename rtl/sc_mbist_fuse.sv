@@ -152,8 +152,8 @@ module sc_mbist_fuse
   assign o_fuse_req  = request_r;
   assign o_fuse_addr = addr_r;
 
-  // Check the registered word. The CRC takes one word per cycle, so its XOR
-  // tree is 32 inputs deep at most.
+  // Check the registered word. The CRC takes one word per cycle, so each CRC
+  // bit is an XOR of at most 32 flops.
   sc_crc16 #(
       .DATA_WIDTH(FUSE_WORD_WIDTH)
   ) u_read_crc (
