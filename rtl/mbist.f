@@ -1,1 +1,3 @@
 rtl/sc_mbist_pkg.sv
+rtl/sc_mbist_seq_pkg.sv
+rtl/sc_mbist_seq.sv
