@@ -36,6 +36,7 @@ module sc_mbist_seq
 );
 
   typedef logic [NUM_MEMS-1:0] mem_mask_t;
+  typedef logic [MAX_ELEMENTS-1:0] element_mask_t;
   typedef row_t [NUM_MEMS-1:0] row_table_t;
   typedef col_t [NUM_MEMS-1:0] col_table_t;
   typedef logic [NUM_MEMS-1:0][1:0] col_bits_table_t;
@@ -83,7 +84,6 @@ module sc_mbist_seq
   localparam data_table_t DATA_MASK = data_mask_table();
 
   localparam op_index_t OP_INDEX_LAST = op_index_t'(MAX_OPS - 1);
-  localparam element_index_t ELEMENT_INDEX_LAST = element_index_t'(MAX_ELEMENTS - 1);
 
   // Lowest memory of a select mask
   function automatic mem_index_t lowest_mem(mem_mask_t mask);
@@ -93,6 +93,21 @@ module sc_mbist_seq
       if (mask[k]) m = mem_index_t'(k);
     end
     return m;
+  endfunction
+
+  // Lowest element of a mask
+  function automatic element_index_t lowest_element(element_mask_t mask);
+    element_index_t e;
+    e = '0;
+    for (int k = MAX_ELEMENTS - 1; k >= 0; k--) begin
+      if (mask[k]) e = element_index_t'(k);
+    end
+    return e;
+  endfunction
+
+  // Elements above an index
+  function automatic element_mask_t above(element_index_t e);
+    return element_mask_t'({element_mask_t'('1), 1'b0} << e);
   endfunction
 
   // Word address of a row and column
@@ -128,6 +143,10 @@ module sc_mbist_seq
   march_element_t elem_nxt;
   march_element_t next_elem_r;
   march_element_t next_elem_nxt;
+  element_index_t next_element_r;
+  element_index_t next_element_nxt;
+  logic           has_next_r;
+  logic           has_next_nxt;
   logic           down_r;
   logic           down_nxt;
   row_t           row_r;
@@ -166,6 +185,13 @@ module sc_mbist_seq
   // Decoded configuration and step conditions
   algorithm_t     algorithm;
   background_e    background;
+  element_mask_t  element_valid;
+  element_index_t first_element;
+  element_mask_t  second_mask;
+  element_index_t second_element;
+  element_mask_t  following_mask;
+  element_index_t following_element;
+  logic           run_empty;
   march_element_t first_elem;
   march_op_t      op;
   logic           start;
@@ -178,30 +204,56 @@ module sc_mbist_seq
   logic           next_down;
   logic           first_down;
   logic           pause_last;
+  logic           retention_on;
   logic           background_bit;
   row_t           row_step;
   col_t           col_step;
 
   // Select the algorithm
-  assign algorithm = (i_algorithm == ALG_USER) ? i_user : builtin(i_algorithm);
+  // The user algorithm has no checkerboard flag
+  always_comb begin
+    if (i_algorithm == ALG_USER) begin
+      algorithm = i_user;
+      algorithm.checkerboard = 1'b0;
+    end else begin
+      algorithm = builtin(i_algorithm);
+    end
+  end
   assign background = algorithm.checkerboard ? BG_CHECKERBOARD : i_background;
-  assign first_elem = algorithm.elements[0];
 
-  // Decode the current step. Counts beyond the table run as the largest
-  // legal count, and a count of 0 as 1, so that no encoding can hang a run.
+  // Find the elements that have operations. Counts of 0 skip an element,
+  // counts beyond the table run as the largest legal count.
+  always_comb begin
+    for (int unsigned e = 0; e < MAX_ELEMENTS; e++) begin
+      element_valid[e] = (ELEMENT_COUNT_WIDTH'(e) < algorithm.count) &
+          (algorithm.elements[e].count != '0);
+    end
+  end
+
+  assign run_empty = element_valid == '0;
+  assign first_element = lowest_element(element_valid);
+  assign first_elem = algorithm.elements[first_element];
+  assign second_mask = element_valid & above(first_element);
+  assign second_element = lowest_element(second_mask);
+  assign following_mask = element_valid & above(next_element_r);
+  assign following_element = lowest_element(following_mask);
+
+  // Decode the current step
   assign start = (state_r == SEQ_IDLE) & ~busy_r & i_start & ~i_abort;
   assign issue = (state_r == SEQ_RUN) & ~i_abort;
   assign op = elem_r.ops[op_r];
   assign op_last = (op_r == OP_INDEX_LAST) | ((OP_COUNT_WIDTH'(op_r) + 1'b1) >= elem_r.count);
   assign addr_last = down_r ? ((row_r == '0) & (col_r == '0)) :
       ((row_r == row_last_r) & (col_r == col_last_r));
-  assign element_last = (element_r == ELEMENT_INDEX_LAST) |
-      ((ELEMENT_COUNT_WIDTH'(element_r) + 1'b1) >= algorithm.count);
+  assign element_last = ~has_next_r;
   assign more_mems = |remaining_r;
   assign next_mem = lowest_mem(remaining_r);
   assign next_down = next_elem_r.down ^ i_addr_down;
   assign first_down = first_elem.down ^ i_addr_down;
   assign pause_last = pause_left_r[RETENTION_WIDTH-1:1] == '0;
+
+  // A retention length of 0 runs the pause elements without a pause
+  assign retention_on = i_retention != '0;
 
   // Step the address in the element's direction
   always_comb begin
@@ -247,37 +299,41 @@ module sc_mbist_seq
 
   // Advance to the next operation, address, element or memory
   always_comb begin
-    state_nxt      = state_r;
-    mem_nxt        = mem_r;
-    remaining_nxt  = remaining_r;
-    mem_first_nxt  = mem_first_r;
-    element_nxt    = element_r;
-    op_nxt         = op_r;
-    pause_left_nxt = pause_left_r;
-    elem_nxt       = elem_r;
-    next_elem_nxt  = next_elem_r;
-    down_nxt       = down_r;
-    row_nxt        = row_r;
-    col_nxt        = col_r;
-    row_last_nxt   = row_last_r;
-    col_last_nxt   = col_last_r;
+    state_nxt        = state_r;
+    mem_nxt          = mem_r;
+    remaining_nxt    = remaining_r;
+    mem_first_nxt    = mem_first_r;
+    element_nxt      = element_r;
+    op_nxt           = op_r;
+    pause_left_nxt   = pause_left_r;
+    elem_nxt         = elem_r;
+    next_elem_nxt    = next_elem_r;
+    next_element_nxt = next_element_r;
+    has_next_nxt     = has_next_r;
+    down_nxt         = down_r;
+    row_nxt          = row_r;
+    col_nxt          = col_r;
+    row_last_nxt     = row_last_r;
+    col_last_nxt     = col_last_r;
 
-    if (start && i_mem_select != '0) begin
+    if (start && i_mem_select != '0 && !run_empty) begin
       // Enter the first memory
-      mem_nxt        = lowest_mem(i_mem_select);
-      remaining_nxt  = i_mem_select & (i_mem_select - 1'b1);
-      mem_first_nxt  = 1'b1;
-      element_nxt    = '0;
-      op_nxt         = '0;
-      elem_nxt       = first_elem;
-      next_elem_nxt  = algorithm.elements[1];
-      down_nxt       = first_down;
-      row_last_nxt   = ROW_LAST[mem_nxt];
-      col_last_nxt   = COL_LAST[mem_nxt];
-      row_nxt        = first_down ? row_last_nxt : '0;
-      col_nxt        = first_down ? col_last_nxt : '0;
-      pause_left_nxt = i_retention;
-      state_nxt      = first_elem.pause ? SEQ_PAUSE : SEQ_RUN;
+      mem_nxt          = lowest_mem(i_mem_select);
+      remaining_nxt    = i_mem_select & (i_mem_select - 1'b1);
+      mem_first_nxt    = 1'b1;
+      element_nxt      = first_element;
+      op_nxt           = '0;
+      elem_nxt         = first_elem;
+      next_elem_nxt    = algorithm.elements[second_element];
+      next_element_nxt = second_element;
+      has_next_nxt     = second_mask != '0;
+      down_nxt         = first_down;
+      row_last_nxt     = ROW_LAST[mem_nxt];
+      col_last_nxt     = COL_LAST[mem_nxt];
+      row_nxt          = first_down ? row_last_nxt : '0;
+      col_nxt          = first_down ? col_last_nxt : '0;
+      pause_left_nxt   = i_retention;
+      state_nxt        = (first_elem.pause && retention_on) ? SEQ_PAUSE : SEQ_RUN;
     end else if (state_r != SEQ_IDLE && i_abort) begin
       state_nxt = SEQ_IDLE;
     end else if (state_r == SEQ_PAUSE) begin
@@ -294,31 +350,35 @@ module sc_mbist_seq
         col_nxt = col_step;
       end else if (!element_last) begin
         // Enter the next element of this memory
-        op_nxt         = '0;
-        element_nxt    = element_r + 1'b1;
-        elem_nxt       = next_elem_r;
-        next_elem_nxt  = algorithm.elements[element_r+2'd2];
-        down_nxt       = next_down;
-        row_nxt        = next_down ? row_last_r : '0;
-        col_nxt        = next_down ? col_last_r : '0;
-        pause_left_nxt = i_retention;
-        state_nxt      = next_elem_r.pause ? SEQ_PAUSE : SEQ_RUN;
+        op_nxt           = '0;
+        element_nxt      = next_element_r;
+        elem_nxt         = next_elem_r;
+        next_elem_nxt    = algorithm.elements[following_element];
+        next_element_nxt = following_element;
+        has_next_nxt     = following_mask != '0;
+        down_nxt         = next_down;
+        row_nxt          = next_down ? row_last_r : '0;
+        col_nxt          = next_down ? col_last_r : '0;
+        pause_left_nxt   = i_retention;
+        state_nxt        = (next_elem_r.pause && retention_on) ? SEQ_PAUSE : SEQ_RUN;
       end else if (more_mems) begin
         // Enter the next selected memory
-        mem_nxt        = next_mem;
-        remaining_nxt  = remaining_r & (remaining_r - 1'b1);
-        mem_first_nxt  = 1'b1;
-        element_nxt    = '0;
-        op_nxt         = '0;
-        elem_nxt       = first_elem;
-        next_elem_nxt  = algorithm.elements[1];
-        down_nxt       = first_down;
-        row_last_nxt   = ROW_LAST[next_mem];
-        col_last_nxt   = COL_LAST[next_mem];
-        row_nxt        = first_down ? row_last_nxt : '0;
-        col_nxt        = first_down ? col_last_nxt : '0;
-        pause_left_nxt = i_retention;
-        state_nxt      = first_elem.pause ? SEQ_PAUSE : SEQ_RUN;
+        mem_nxt          = next_mem;
+        remaining_nxt    = remaining_r & (remaining_r - 1'b1);
+        mem_first_nxt    = 1'b1;
+        element_nxt      = first_element;
+        op_nxt           = '0;
+        elem_nxt         = first_elem;
+        next_elem_nxt    = algorithm.elements[second_element];
+        next_element_nxt = second_element;
+        has_next_nxt     = second_mask != '0;
+        down_nxt         = first_down;
+        row_last_nxt     = ROW_LAST[next_mem];
+        col_last_nxt     = COL_LAST[next_mem];
+        row_nxt          = first_down ? row_last_nxt : '0;
+        col_nxt          = first_down ? col_last_nxt : '0;
+        pause_left_nxt   = i_retention;
+        state_nxt        = (first_elem.pause && retention_on) ? SEQ_PAUSE : SEQ_RUN;
       end else begin
         state_nxt = SEQ_IDLE;
       end
@@ -353,40 +413,44 @@ module sc_mbist_seq
   assign mem_end_nxt = issue & op_last & addr_last & element_last;
   assign last_nxt = mem_end_nxt & ~more_mems;
   assign busy_nxt = (state_nxt != SEQ_IDLE) | last_nxt;
-  assign done_nxt = last_r | ((state_r != SEQ_IDLE) & i_abort) | (start & (i_mem_select == '0));
+  assign done_nxt = last_r | ((state_r != SEQ_IDLE) & i_abort) | (start & ((i_mem_select == '0) | run_empty));
 
   // Register the control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= SEQ_IDLE;
-      mem_r        <= '0;
-      remaining_r  <= '0;
-      mem_first_r  <= 1'b0;
-      element_r    <= '0;
-      op_r         <= '0;
-      pause_left_r <= '0;
-      elem_r       <= '0;
-      next_elem_r  <= '0;
-      down_r       <= 1'b0;
-      row_r        <= '0;
-      col_r        <= '0;
-      row_last_r   <= '0;
-      col_last_r   <= '0;
+      state_r        <= SEQ_IDLE;
+      mem_r          <= '0;
+      remaining_r    <= '0;
+      mem_first_r    <= 1'b0;
+      element_r      <= '0;
+      op_r           <= '0;
+      pause_left_r   <= '0;
+      elem_r         <= '0;
+      next_elem_r    <= '0;
+      next_element_r <= '0;
+      has_next_r     <= 1'b0;
+      down_r         <= 1'b0;
+      row_r          <= '0;
+      col_r          <= '0;
+      row_last_r     <= '0;
+      col_last_r     <= '0;
     end else begin
-      state_r      <= state_nxt;
-      mem_r        <= mem_nxt;
-      remaining_r  <= remaining_nxt;
-      mem_first_r  <= mem_first_nxt;
-      element_r    <= element_nxt;
-      op_r         <= op_nxt;
-      pause_left_r <= pause_left_nxt;
-      elem_r       <= elem_nxt;
-      next_elem_r  <= next_elem_nxt;
-      down_r       <= down_nxt;
-      row_r        <= row_nxt;
-      col_r        <= col_nxt;
-      row_last_r   <= row_last_nxt;
-      col_last_r   <= col_last_nxt;
+      state_r        <= state_nxt;
+      mem_r          <= mem_nxt;
+      remaining_r    <= remaining_nxt;
+      mem_first_r    <= mem_first_nxt;
+      element_r      <= element_nxt;
+      op_r           <= op_nxt;
+      pause_left_r   <= pause_left_nxt;
+      elem_r         <= elem_nxt;
+      next_elem_r    <= next_elem_nxt;
+      next_element_r <= next_element_nxt;
+      has_next_r     <= has_next_nxt;
+      down_r         <= down_nxt;
+      row_r          <= row_nxt;
+      col_r          <= col_nxt;
+      row_last_r     <= row_last_nxt;
+      col_last_r     <= col_last_nxt;
     end
   end
 

@@ -12,6 +12,7 @@ module tb_mbist_seq;
   localparam int ABORT_RUNS = 160;
   localparam int CHAIN_RUNS = 12;
   localparam int RESET_RUNS = 12;
+  localparam int ENCODING_RUNS = 120;
 
   // Stop a hung test. A passing test takes about 4 million cycles.
   localparam int unsigned CYCLE_LIMIT = 20000000;
@@ -117,6 +118,9 @@ module tb_mbist_seq;
   int unsigned cover_pause_runs = 0;
   int unsigned cover_long_retention = 0;
   int unsigned cover_leading_pause = 0;
+  int unsigned cover_empty_runs = 0;
+  int unsigned cover_skipped_elements = 0;
+  int unsigned cover_long_elements = 0;
   string context_name = "";
 
   task automatic fail(string what);
@@ -459,10 +463,10 @@ module tb_mbist_seq;
             (m % 2 == 0) ? 1 : 37
         );
         @(negedge clk);
-        run_check($sformatf("%s on memories %b", a.name(), mask), cfg, NEVER);
+        run_check($sformatf("%s on memory mask 0x%h", a.name(), mask), cfg, NEVER);
         words = 0;
         for (int k = 0; k < NUM_MEMS; k++) if (mask[k]) words += longint'(sc_mbist_words(k));
-        $display("%-17s memories %b: %7d operations (%0d per word), %0d pauses, %7d cycles",
+        $display("%-17s memory mask 0x%h: %7d operations (%0d per word), %0d pauses, %7d cycles",
                  a.name(), mask, stream.size(), sc_mbist_algorithm_ops_per_word(alg), pause_count,
                  stream[$].cycle + 1);
         if (longint'(stream.size()) != words * longint'(sc_mbist_algorithm_ops_per_word(alg)))
@@ -564,6 +568,49 @@ module tb_mbist_seq;
              aborts, aborts_at_start, aborts_before_first, aborts_in_pause);
   endtask
 
+  // A user algorithm with any register contents: counts of 0 and beyond the
+  // table, the reserved bit, the checkerboard flag and the unused fields
+  function automatic algorithm_t random_encoding();
+    algorithm_t a;
+    int pick;
+    a = '0;
+    pick = $urandom_range(9, 0);
+    if (pick == 0) a.count = '0;
+    else if (pick < 3) a.count = ELEMENT_COUNT_WIDTH'($urandom_range(15, MAX_ELEMENTS + 1));
+    else a.count = ELEMENT_COUNT_WIDTH'($urandom_range(MAX_ELEMENTS, 1));
+    a.checkerboard = 1'($urandom_range(1, 0));
+    for (int e = 0; e < MAX_ELEMENTS; e++) begin
+      a.elements[e] = march_element_t'($urandom());
+      pick = $urandom_range(7, 0);
+      if (pick < 2) a.elements[e].count = '0;
+      else if (pick == 2) a.elements[e].count = OP_COUNT_WIDTH'(MAX_OPS + 1);
+      if (e < int'(a.count) && a.elements[e].count == '0) cover_skipped_elements++;
+      if (e < int'(a.count) && int'(a.elements[e].count) > MAX_OPS) cover_long_elements++;
+    end
+    return a;
+  endfunction
+
+  task automatic test_encodings();
+    $display("-- register contents outside the legal ranges");
+    for (int r = 0; r < ENCODING_RUNS; r++) begin
+      run_cfg_t cfg;
+      cfg = random_cfg(1'b1);
+      if (r % 10 == 9) begin
+        cfg.algorithm = algorithm_e'($urandom_range(7, 5));
+      end else begin
+        cfg.algorithm = ALG_USER;
+        cfg.user = random_encoding();
+      end
+      cfg.retention = $urandom_range(5, 0);
+      @(negedge clk);
+      run_check($sformatf("encoding run %0d", r), cfg, NEVER);
+      if (stream.size() == 0) cover_empty_runs++;
+      idle_check(1);
+    end
+    $display("%0d runs passed: %0d without operations, %0d empty and %0d long elements",
+             ENCODING_RUNS, cover_empty_runs, cover_skipped_elements, cover_long_elements);
+  endtask
+
   // A second run started in the done cycle of the first
   task automatic test_chain();
     $display("-- runs started in the done cycle of the previous run");
@@ -634,6 +681,7 @@ module tb_mbist_seq;
     test_orders();
     test_user();
     test_abort();
+    test_encodings();
     test_chain();
     test_reset();
 
@@ -652,7 +700,8 @@ module tb_mbist_seq;
       end
     end
     if (aborts_in_pause == 0 || aborts_at_start == 0 || aborts_before_first == 0 ||
-        cover_long_retention == 0 || cover_leading_pause == 0) begin
+        cover_long_retention == 0 || cover_leading_pause == 0 || cover_empty_runs == 0 ||
+        cover_skipped_elements == 0 || cover_long_elements == 0) begin
       $display("ERROR: abort or pause cases not reached");
       ok = 1'b0;
     end
