@@ -110,16 +110,10 @@ module sc_mbist_seq
     return element_mask_t'({element_mask_t'('1), 1'b0} << e);
   endfunction
 
-  // Word address of a row and column
+  // Word address of a row and column. The column never exceeds the
+  // memory's last column, so its upper bits are 0.
   function automatic mem_addr_t word_addr(row_t row, col_t col, logic [1:0] col_bits);
-    mem_addr_t a;
-    unique case (col_bits)
-      2'd0: a = mem_addr_t'(row);
-      2'd1: a = mem_addr_t'({row, col[0]});
-      2'd2: a = mem_addr_t'({row, col[1:0]});
-      default: a = mem_addr_t'({row, col});
-    endcase
-    return a;
+    return mem_addr_t'({row, {COL_WIDTH{1'b0}}} >> (2'(COL_WIDTH) - col_bits)) | mem_addr_t'(col);
   endfunction
 
   // Control state
