@@ -16,3 +16,4 @@ lint_off -rule DECLFILENAME -file "*syn/sc_ram_1p_sg13g2.sv"  // macro mapping o
 lint_off -rule DECLFILENAME -file "*syn/sg13g2_sram_bb.sv"  // black box of the RAM macro under the macro's own name
 lint_off -rule UNDRIVEN -file "*syn/sg13g2_sram_bb.sv"  // black box of the RAM macro, the body is in the PDK
 lint_off -rule UNUSEDSIGNAL -file "*syn/sg13g2_sram_bb.sv"  // black box of the RAM macro, the body is in the PDK
+lint_off -rule UNUSEDPARAM -file "*rtl/sc_mbist_pkg.sv"  // sc_mbist_pkg holds every memory BIST type and table, not each is read by every unit
