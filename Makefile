@@ -30,6 +30,7 @@ all: lint elab test
 
 include mk/unit.mk
 include mk/model.mk
+include mk/mbist.mk
 include mk/top.mk
 include mk/lint.mk
 include mk/syn.mk

@@ -1,5 +1,6 @@
 # Unit testbenches: dv/unit/<name>/tb_<name>.sv with its file list files.f.
 # A unit test passes when the simulation exits 0 and prints "TEST PASSED".
+# UNIT_LINK_<name> names object files or libraries that a testbench links.
 
 UNIT_NAMES := $(notdir $(wildcard dv/unit/*))
 UNIT_TARGETS := $(addprefix unit-,$(UNIT_NAMES))
@@ -12,7 +13,7 @@ units: $(UNIT_TARGETS)
 $(UNIT_TARGETS): unit-%:
 	@echo "== unit $*"
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(SIM_FLAGS) -Irtl -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -f dv/unit/$*/files.f $(UNIT_LINK_$*) --top-module tb_$* \
 		-Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*/build.log 2>&1 || \
 		{ tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	$(BUILD)/unit/$*/sim $(SIM_RUN_FLAGS) 2>&1 | tee $(BUILD)/unit/$*/sim.log

@@ -75,6 +75,15 @@ module sc_mbist_bira_sub
     return next;
   endfunction
 
+  // Bits whose index has bit k set
+  function automatic mask_t index_bit(int unsigned k);
+    mask_t bits;
+    for (int unsigned i = 0; i < DATA_WIDTH; i++) begin
+      bits[i] = ((i >> k) & 1) != 0;
+    end
+    return bits;
+  endfunction
+
   logic                                  overflow_r;
   logic                                  overflow_nxt;
   logic   [SPARE_ROWS-1:0]               row_new_r;
@@ -95,6 +104,8 @@ module sc_mbist_bira_sub
   logic                                  row_initial;
   mask_t                                 io_covered;
   mask_t                                 uncovered;
+  mask_t                                 prefix_any;
+  mask_t                                 prefix_many;
   mask_t                                 below_any;
   mask_t                                 below_many;
   mask_t                                 first_bit;
@@ -141,49 +152,35 @@ module sc_mbist_bira_sub
 
   assign uncovered = row_covered ? '0 : (i_fail_mask & ~io_covered);
 
-  // Count the uncovered bits below each bit, saturated at two, with a
-  // parallel prefix so that the depth grows with the log of the width
-  for (genvar level = 0; level <= IO_BITS; level++) begin : g_prefix
-    mask_t any;
-    mask_t many;
-    if (level == 0) begin : g_leaf
-      assign any  = uncovered;
-      assign many = '0;
-    end else begin : g_node
-      localparam int unsigned DISTANCE = 1 << (level - 1);
-      for (genvar i = 0; i < DATA_WIDTH; i++) begin : g_bit
-        if (i >= DISTANCE) begin : g_merge
-          assign any[i] = g_prefix[level-1].any[i] | g_prefix[level-1].any[i-DISTANCE];
-          assign many[i] = g_prefix[level-1].many[i] | g_prefix[level-1].many[i-DISTANCE] |
-              (g_prefix[level-1].any[i] & g_prefix[level-1].any[i-DISTANCE]);
-        end else begin : g_pass
-          assign any[i]  = g_prefix[level-1].any[i];
-          assign many[i] = g_prefix[level-1].many[i];
-        end
-      end
+  // Count the uncovered bits up to each bit, saturated at two, with a
+  // parallel prefix whose depth grows with the log of the width
+  always_comb begin
+    prefix_any  = uncovered;
+    prefix_many = '0;
+    for (int unsigned level = 0; level < IO_BITS; level++) begin
+      prefix_many = prefix_many | (prefix_many << (1 << level)) |
+          (prefix_any & (prefix_any << (1 << level)));
+      prefix_any = prefix_any | (prefix_any << (1 << level));
     end
   end
 
-  assign below_any = {g_prefix[IO_BITS].any[DATA_WIDTH-2:0], 1'b0};
-  assign below_many = {g_prefix[IO_BITS].many[DATA_WIDTH-2:0], 1'b0};
+  assign below_any = prefix_any << 1;
+  assign below_many = prefix_many << 1;
 
   // Pick the two lowest uncovered bits
   assign first_bit = uncovered & ~below_any;
   assign second_bit = uncovered & below_any & ~below_many;
-  assign any_fail = g_prefix[IO_BITS].any[DATA_WIDTH-1];
-  assign two_fails = g_prefix[IO_BITS].many[DATA_WIDTH-1];
+  assign any_fail = prefix_any[DATA_WIDTH-1];
+  assign two_fails = prefix_many[DATA_WIDTH-1];
   assign three_fails = |(uncovered & below_many);
   assign first_initial = |(first_bit & i_initial_io_mask);
   assign second_initial = |(second_bit & i_initial_io_mask);
 
   // Encode the one-hot bits
-  always_comb begin
-    first_io  = '0;
-    second_io = '0;
-    for (int unsigned i = 0; i < DATA_WIDTH; i++) begin
-      first_io |= first_bit[i] ? IO_BITS'(i) : '0;
-      second_io |= second_bit[i] ? IO_BITS'(i) : '0;
-    end
+  for (genvar k = 0; k < IO_BITS; k++) begin : g_encode
+    localparam mask_t INDEX_BIT = index_bit(k);
+    assign first_io[k]  = |(first_bit & INDEX_BIT);
+    assign second_io[k] = |(second_bit & INDEX_BIT);
   end
 
   // Walk the next positions of the order. After two new IOs only a row

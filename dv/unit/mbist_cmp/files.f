@@ -1,0 +1,4 @@
+rtl/sc_mbist_pkg.sv
+rtl/sc_mbist_cmp.sv
+dv/model/sc_mbist_model_pkg.sv
+dv/unit/mbist_cmp/tb_mbist_cmp.sv
