@@ -1,3 +1,4 @@
+rtl/sc_pkg.sv
 rtl/sc_mbist_pkg.sv
 rtl/sc_mbist_fuse_pkg.sv
 rtl/sc_crc16.sv
@@ -9,3 +10,6 @@ rtl/sc_mbist_bira_pkg.sv
 rtl/sc_mbist_cmp.sv
 rtl/sc_mbist_bira_sub.sv
 rtl/sc_mbist_bira.sv
+rtl/sc_mbist_ctl_pkg.sv
+rtl/sc_mbist_ctl.sv
+rtl/sc_mbist_core.sv
