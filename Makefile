@@ -31,6 +31,7 @@ all: lint elab test
 include mk/unit.mk
 include mk/model.mk
 include mk/mbist.mk
+include mk/mbist_sys.mk
 include mk/top.mk
 include mk/lint.mk
 include mk/syn.mk

@@ -150,6 +150,7 @@ module sc_mbist_ctl
   logic                                   run_drained;
   mem_mask_t                              mem_end;
   mem_mask_t                              mem_fail;
+  mem_mask_t                              overflow_now;
   mem_mask_t                              unrepairable;
   mem_mask_t                              need_repair;
   logic                                   go_soft;
@@ -182,8 +183,10 @@ module sc_mbist_ctl
 
   // Decide the soft repair after run 1: only when every memory that failed
   // can be repaired
-  assign unrepairable = selected_r & failed_r & (overflow_r | ~i_bira_new_spares);
-  assign need_repair = selected_r & failed_r & i_bira_new_spares & ~overflow_r;
+  // The analyzers are one cycle ahead of the latched overflow
+  assign overflow_now = overflow_r | i_bira_overflow;
+  assign unrepairable = selected_r & failed_r & (overflow_now | ~i_bira_new_spares);
+  assign need_repair = selected_r & failed_r & i_bira_new_spares & ~overflow_now;
   assign go_soft = i_repair_en & (need_repair != '0) & (unrepairable == '0);
 
   // Give each memory its result at the end of the run. A FAIL is kept.
@@ -359,8 +362,8 @@ module sc_mbist_ctl
           verify_nxt       = 1'b1;
           soft_written_nxt = 1'b1;
           start_pulse_nxt  = 1'b1;
-          tested_nxt       = '0;
-          failed_nxt       = '0;
+          tested_nxt       = tested_r & ~verify_select_r;
+          failed_nxt       = failed_r & ~verify_select_r;
         end
       end
 

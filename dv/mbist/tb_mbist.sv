@@ -1,0 +1,951 @@
+// Memory BIST subsystem testbench
+
+module tb_mbist;
+  import sc_mbist_pkg::*;
+  import sc_mbist_seq_pkg::*;
+  import sc_mbist_fuse_pkg::*;
+  import sc_mbist_ctl_pkg::*;
+  import sc_mbist_model_pkg::*;
+
+  localparam int ALL_MEMS = (1 << NUM_MEMS) - 1;
+  localparam longint RUN_LIMIT = 2_000_000;
+
+  // Run control latency as specified: the first operation comes 4 cycles
+  // after the grant (apply, start, sequencer), and done rises when the path
+  // has been handed back after the last operation
+  localparam int FIRST_OP_LATENCY = 4;
+
+  // From the last operation to done: the read latency and the compare, the
+  // report, the release request and the hand-back of the stub
+  function automatic int done_latency();
+    return READ_LATENCY + 4 + release_delay;
+  endfunction
+
+  typedef enum int {
+    STUB_NORMAL,
+    STUB_NO_ACK,
+    STUB_REFUSE
+  } stub_mode_e;
+
+  // Clocks and resets
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic por_n = 1'b0;
+
+  always #6.25 clk = ~clk;
+
+  // Register side
+  logic                         start = 1'b0;
+  logic                         stop = 1'b0;
+  logic                         clear = 1'b0;
+  logic        [  NUM_MEMS-1:0] mem_select = '1;
+  algorithm_e                   algorithm = ALG_MARCH_C;
+  algorithm_t                   user = '0;
+  background_e                  background = BG_SOLID;
+  logic                         row_fast = 1'b0;
+  logic                         addr_down = 1'b0;
+  logic                         repair_en = 1'b1;
+  retention_t                   retention = 24'd16;
+  logic        [WATCHDOG_WIDTH-1:0] watchdog = 24'd64;
+  logic        [ TIMEOUT_WIDTH-1:0] quiesce_timeout = 16'd200;
+  logic                         irq_en = 1'b1;
+  logic                         irq_clear = 1'b0;
+  logic                         stage_write = 1'b0;
+  mem_index_t                   stage_mem = '0;
+  repair_t                      stage_repair = '0;
+  logic        [  NUM_MEMS-1:0] staged_valid;
+  logic                         busy;
+  logic                         done;
+  logic                         fail;
+  logic                         aborted;
+  logic                         verify;
+  logic                         refused;
+  mem_index_t                   current_mem;
+  mem_result_e                  result       [  NUM_MEMS];
+  logic        [  NUM_MEMS-1:0] new_repair;
+  logic        [  NUM_MEMS-1:0] overflow;
+  fail_count_t                  count_run    [  NUM_MEMS];
+  fail_count_t                  count_verify [  NUM_MEMS];
+  logic                         first_fail_valid;
+  fail_word_t                   first_fail;
+  logic                         first_fail_verify;
+  fuse_status_e                 fuse_status;
+  logic                         fuse_crc_error;
+  fuse_word_t                   fuse_record  [FUSE_WORDS];
+
+  // Functional side
+  logic                         mbist_start = 1'b0;
+  logic                         wake_req = 1'b0;
+  logic                         alarm = 1'b0;
+
+  // Clock controller stub
+  stub_mode_e                   stub_mode = STUB_NORMAL;
+  int                           ack_delay = 6;
+  int                           release_delay = 3;
+  logic                         occ_req;
+  logic                         occ_grant;
+  logic                         occ_held;
+  logic                         occ_refused;
+  logic                         quiesce_ack;
+  int                           stub_count;
+
+  // Collars, memories and the sc_top flops around them
+  mem_req_t                     test_req;
+  logic        [  NUM_MEMS-1:0] test_select;
+  mem_data_t   [  NUM_MEMS-1:0] test_rdata;
+  repair_t                      repair       [  NUM_MEMS];
+  mem_req_t                     req_q;
+  logic        [  NUM_MEMS-1:0] select_q;
+  mem_data_t   [  NUM_MEMS-1:0] collar_rdata;
+
+  // Fuse box
+  logic                         fuse_req;
+  fuse_addr_t                   fuse_addr;
+  logic                         fuse_valid;
+  fuse_word_t                   fuse_rdata;
+  int                           fuse_words   [FUSE_WORDS];
+  int                           fuse_wait = 3;
+  int                           fuse_count;
+
+  logic                         irq;
+  logic                         fault;
+  logic                         parity_error;
+  fdm_mbist_t                   fdm_state;
+
+  sc_mbist_core u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_por_n            (por_n),
+      .i_start            (start),
+      .i_stop             (stop),
+      .i_clear            (clear),
+      .i_mem_select       (mem_select),
+      .i_algorithm        (algorithm),
+      .i_user             (user),
+      .i_background       (background),
+      .i_row_fast         (row_fast),
+      .i_addr_down        (addr_down),
+      .i_repair_en        (repair_en),
+      .i_retention        (retention),
+      .i_watchdog         (watchdog),
+      .i_quiesce_timeout  (quiesce_timeout),
+      .i_irq_en           (irq_en),
+      .i_irq_clear        (irq_clear),
+      .i_stage_write      (stage_write),
+      .i_stage_mem        (stage_mem),
+      .i_stage_repair     (stage_repair),
+      .o_staged_valid     (staged_valid),
+      .o_busy             (busy),
+      .o_done             (done),
+      .o_fail             (fail),
+      .o_aborted          (aborted),
+      .o_verify           (verify),
+      .o_refused          (refused),
+      .o_mem              (current_mem),
+      .o_result           (result),
+      .o_new_repair       (new_repair),
+      .o_overflow         (overflow),
+      .o_count_run        (count_run),
+      .o_count_verify     (count_verify),
+      .o_first_fail_valid (first_fail_valid),
+      .o_first_fail       (first_fail),
+      .o_first_fail_verify(first_fail_verify),
+      .o_fuse_status      (fuse_status),
+      .o_fuse_crc_error   (fuse_crc_error),
+      .o_fuse_record      (fuse_record),
+      .i_mbist_start      (mbist_start),
+      .i_wake_req         (wake_req),
+      .i_quiesce_ack      (quiesce_ack),
+      .i_alarm            (alarm),
+      .o_occ_req          (occ_req),
+      .i_occ_grant        (occ_grant),
+      .i_occ_held         (occ_held),
+      .i_occ_refused      (occ_refused),
+      .o_test_req         (test_req),
+      .o_test_select      (test_select),
+      .i_test_rdata       (test_rdata),
+      .o_repair           (repair),
+      .o_fuse_req         (fuse_req),
+      .o_fuse_addr        (fuse_addr),
+      .i_fuse_valid       (fuse_valid),
+      .i_fuse_rdata       (fuse_rdata),
+      .o_irq              (irq),
+      .o_fault            (fault),
+      .o_parity_error     (parity_error),
+      .o_fdm_state        (fdm_state)
+  );
+
+  // Register the test ports as sc_top does
+  always_ff @(posedge clk) begin
+    req_q     <= test_req;
+    select_q  <= test_select;
+    test_rdata <= collar_rdata;
+  end
+
+  // Collars and memories
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
+    logic                          mem_en;
+    logic                          mem_we;
+    logic      [MEM_ADDR_WIDTH-1:0] mem_addr;
+    logic      [MEM_DATA_WIDTH-1:0] mem_wdata;
+    logic      [MEM_DATA_WIDTH-1:0] mem_rdata;
+    repair_t                       mem_repair;
+    logic      [MEM_DATA_WIDTH-1:0] func_rdata;
+
+    sc_mbist_collar u_collar (
+        .i_clk        (clk),
+        .i_rst_n      (rst_n),
+        .i_func_en    (1'b0),
+        .i_func_we    (1'b0),
+        .i_func_addr  ('0),
+        .i_func_wdata ('0),
+        .o_func_rdata (func_rdata),
+        .i_test_select(select_q[m]),
+        .i_test_req   (req_q),
+        .o_test_rdata (collar_rdata[m]),
+        .i_repair     (repair[m]),
+        .o_mem_en     (mem_en),
+        .o_mem_we     (mem_we),
+        .o_mem_addr   (mem_addr),
+        .o_mem_wdata  (mem_wdata),
+        .i_mem_rdata  (mem_rdata),
+        .o_mem_repair (mem_repair)
+    );
+
+    tb_mbist_mem #(
+        .MEM(m)
+    ) u_mem (
+        .i_clk   (clk),
+        .i_en    (mem_en),
+        .i_we    (mem_we),
+        .i_addr  (mem_addr),
+        .i_wdata (mem_wdata),
+        .o_rdata (mem_rdata),
+        .i_repair(mem_repair)
+    );
+  end
+
+  // Answer fuse reads after a wait
+  always_ff @(posedge clk) begin
+    fuse_valid <= 1'b0;
+    if (!por_n) begin
+      fuse_count <= 0;
+    end else if (fuse_req && !fuse_valid) begin
+      if (fuse_count == fuse_wait) begin
+        fuse_valid <= 1'b1;
+        fuse_rdata <= fuse_word_t'(fuse_words[fuse_addr]);
+        fuse_count <= 0;
+      end else begin
+        fuse_count <= fuse_count + 1;
+      end
+    end
+  end
+
+  // Clock controller and functional side: hold, acknowledge, grant, refuse
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occ_held    <= 1'b0;
+      occ_grant   <= 1'b0;
+      occ_refused <= 1'b0;
+      quiesce_ack <= 1'b0;
+      stub_count  <= 0;
+    end else if (stub_mode == STUB_REFUSE) begin
+      occ_refused <= occ_req;
+    end else if (!occ_req) begin
+      occ_grant   <= 1'b0;
+      quiesce_ack <= 1'b0;
+      if (occ_held) begin
+        if (stub_count >= release_delay) begin
+          occ_held <= 1'b0;
+        end else begin
+          stub_count <= stub_count + 1;
+        end
+      end
+    end else if (!occ_held) begin
+      occ_held   <= 1'b1;
+      stub_count <= 0;
+    end else begin
+      if (stub_mode == STUB_NORMAL) begin
+        if (stub_count >= ack_delay) begin
+          quiesce_ack <= 1'b1;
+        end else begin
+          stub_count <= stub_count + 1;
+        end
+      end
+      occ_grant <= quiesce_ack;
+      if (quiesce_ack) stub_count <= 0;
+    end
+  end
+
+  // Monitor the operations
+  longint cycle = 0;
+  longint op_count = 0;
+  longint op_first = -1;
+  longint op_last = -1;
+  longint mem_ops[NUM_MEMS];
+  longint grant_rise = -1;
+  longint done_rise = -1;
+  longint fail_seen_cycle[NUM_MEMS];
+  logic   busy_at_fail[NUM_MEMS];
+  logic   grant_q = 1'b0;
+  logic   done_q = 1'b0;
+  int     errors = 0;
+
+  always @(posedge clk) begin
+    if (occ_grant && !grant_q && grant_rise < 0) grant_rise = cycle;
+    if (done && !done_q) done_rise = cycle;
+    if (test_req.enable) begin
+      op_count++;
+      if (op_first < 0) op_first = cycle;
+      op_last = cycle;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        if (test_select[m]) mem_ops[m]++;
+      end
+      if (!$onehot(test_select)) begin
+        $display("ERROR operation without exactly one test select");
+        errors++;
+      end
+    end
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (result[m] == MEM_FAIL && fail_seen_cycle[m] < 0) begin
+        fail_seen_cycle[m] = cycle;
+        busy_at_fail[m] = busy;
+      end
+    end
+    grant_q = occ_grant;
+    done_q = done;
+    cycle++;
+  end
+
+  // Reference memories of the model
+  int ref_handle[NUM_MEMS];
+  longint exp_repair[NUM_MEMS];
+  int exp_count[NUM_MEMS];
+  int exp_verify_count[NUM_MEMS];
+  int exp_overflow[NUM_MEMS];
+  int exp_new[NUM_MEMS];
+  mem_result_e exp_result[NUM_MEMS];
+  string test_name;
+
+  function automatic void check(input bit condition, input string what);
+    if (!condition) begin
+      $display("ERROR %0s: %0s", test_name, what);
+      errors++;
+    end
+  endfunction
+
+  // Inject one fault into the RTL memory and its reference
+  function automatic void inject(input int mem, input int kind, input int row, input int col,
+                                 input int bit_index, input int value);
+    int status;
+    case (mem)
+      0: status = g_mem[0].u_mem.inject(kind, row, col, bit_index, value);
+      1: status = g_mem[1].u_mem.inject(kind, row, col, bit_index, value);
+      2: status = g_mem[2].u_mem.inject(kind, row, col, bit_index, value);
+      default: status = g_mem[3].u_mem.inject(kind, row, col, bit_index, value);
+    endcase
+    check(status >= 0, $sformatf("inject into memory %0d", mem));
+    status = sc_mbist_mem_inject_fault(ref_handle[mem], kind, row, col, bit_index, value, 0, 0, 0,
+                                       0, 0);
+    check(status >= 0, $sformatf("inject into reference %0d", mem));
+  endfunction
+
+  // Build the fuse record of four repair words with the model
+  function automatic void program_fuse(input longint repairs[NUM_MEMS]);
+    sc_mbist_fuse_build(repairs, fuse_words);
+  endfunction
+
+  // Run the model on the reference memories and feed its analyzers
+  function automatic void model_run(input int select, input longint initial_repair[NUM_MEMS],
+                                    output int counts[NUM_MEMS]);
+    longint words;
+    int mem, row, col, element, op;
+    longint mask;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      sc_mbist_mem_set_repair(ref_handle[m], initial_repair[m]);
+      sc_mbist_bira_clear(m, initial_repair[m]);
+    end
+    words = sc_mbist_run(ref_handle, select, int'(algorithm), int'(background), int'(row_fast),
+                         int'(addr_down), longint'(retention));
+    check(words >= 0, "model run");
+    for (longint i = 0; i < words; i++) begin
+      void'(sc_mbist_run_fail(i, mem, row, col, mask, element, op));
+      sc_mbist_bira_fail(mem, row, mask);
+    end
+    for (int m = 0; m < NUM_MEMS; m++) counts[m] = sc_mbist_run_fail_count(m);
+  endfunction
+
+  // Expected outcome of a complete run: run 1, soft repair and verify
+  function automatic void model_expect(input int select, input longint initial_repair[NUM_MEMS]);
+    int counts[NUM_MEMS];
+    int verify_select = 0;
+    bit any_unrepairable = 0;
+    longint next_repair[NUM_MEMS];
+    model_run(select, initial_repair, counts);
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      exp_count[m] = counts[m];
+      exp_verify_count[m] = 0;
+      exp_overflow[m] = sc_mbist_bira_overflow(m);
+      exp_new[m] = 0;
+      next_repair[m] = initial_repair[m];
+      if (select[m] && counts[m] != 0) begin
+        if (exp_overflow[m] != 0 || sc_mbist_bira_new_spares(m) == 0) any_unrepairable = 1;
+        else verify_select |= 1 << m;
+      end
+    end
+    if (repair_en && verify_select != 0 && !any_unrepairable) begin
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        if (verify_select[m]) begin
+          next_repair[m] = sc_mbist_bira_repair(m);
+          exp_new[m] = 1;
+        end
+      end
+      model_run(verify_select, next_repair, counts);
+      for (int m = 0; m < NUM_MEMS; m++) exp_verify_count[m] = verify_select[m] ? counts[m] : 0;
+    end else begin
+      verify_select = 0;
+    end
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      exp_repair[m] = next_repair[m];
+      if (!select[m]) exp_result[m] = MEM_NOT_RUN;
+      else if (exp_overflow[m] != 0) exp_result[m] = MEM_FAIL;
+      else if (verify_select[m]) exp_result[m] = exp_verify_count[m] != 0 ? MEM_FAIL : MEM_REPAIRED;
+      else if (exp_count[m] != 0) exp_result[m] = MEM_FAIL;
+      else exp_result[m] = MEM_PASS;
+    end
+  endfunction
+
+  function automatic string result_name(input mem_result_e r);
+    return r.name();
+  endfunction
+
+  // Compare results, counts and repair words with the expected ones
+  function automatic void check_run(input bit counts_too);
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      check(result[m] == exp_result[m], $sformatf("memory %0d result %0s, expected %0s", m,
+                                                   result[m].name(), exp_result[m].name()));
+      if (counts_too) begin
+        check(int'(count_run[m]) == exp_count[m], $sformatf(
+              "memory %0d run 1 fails %0d, expected %0d", m, count_run[m], exp_count[m]));
+        check(int'(count_verify[m]) == exp_verify_count[m], $sformatf(
+              "memory %0d verify fails %0d, expected %0d", m, count_verify[m], exp_verify_count[m]));
+        check(longint'(repair[m]) == exp_repair[m], $sformatf(
+              "memory %0d repair word %09h, expected %09h", m, repair[m], exp_repair[m]));
+        check(int'(new_repair[m]) == exp_new[m], $sformatf("memory %0d new repair flag", m));
+        check(int'(overflow[m]) == (exp_overflow[m] != 0 && mem_select[m]), $sformatf(
+              "memory %0d overflow flag", m));
+      end
+    end
+  endfunction
+
+  function automatic bit any_fault_result();
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (exp_result[m] == MEM_FAIL || exp_result[m] == MEM_ABORTED_FAILS) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Reset both domains and wait for the fuse load
+  task automatic power_on();
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    wait_fuse();
+  endtask
+
+  task automatic wait_fuse();
+    int n = 0;
+    while (fuse_status == FUSE_READING && n < 10000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(fuse_status != FUSE_READING, "fuse load did not end");
+  endtask
+
+  task automatic clear_monitor();
+    op_count = 0;
+    op_first = -1;
+    op_last = -1;
+    grant_rise = -1;
+    done_rise = -1;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      mem_ops[m] = 0;
+      fail_seen_cycle[m] = -1;
+      busy_at_fail[m] = 1'b0;
+    end
+  endtask
+
+  // Start a run from the register or the pin
+  task automatic start_run(input bit by_pin = 0);
+    clear_monitor();
+    @(posedge clk);
+    #1;
+    if (by_pin) mbist_start = 1'b1;
+    else start = 1'b1;
+    @(posedge clk);
+    #1;
+    start = 1'b0;
+    $display("[%0d] %0s: run started (select %b, %0s)", cycle, test_name, mem_select,
+             algorithm.name());
+  endtask
+
+  task automatic wait_done();
+    longint n = 0;
+    while (!done && n < RUN_LIMIT) begin
+      @(posedge clk);
+      n++;
+    end
+    #1;
+    mbist_start = 1'b0;
+    check(done, "run did not finish");
+    $display("[%0d] %0s: run done", cycle, test_name);
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic wait_until_fail(input int mem);
+    longint n = 0;
+    while (result[mem] != MEM_FAIL && n < RUN_LIMIT) begin
+      @(posedge clk);
+      n++;
+    end
+    #1;
+  endtask
+
+  task automatic wait_verify();
+    longint n = 0;
+    while (!verify && n < RUN_LIMIT) begin
+      @(posedge clk);
+      n++;
+    end
+    #1;
+    check(verify, "verify run did not start");
+  endtask
+
+  // Common end-of-run checks of the path and the interrupt
+  task automatic check_released();
+    check(!occ_req, "path request still high after done");
+    check(test_select == '0, "test select high after done");
+    check(!busy, "busy after done");
+  endtask
+
+  // Tests
+  longint no_repair[NUM_MEMS] = '{default: 0};
+
+  task automatic test_fault_free();
+    longint ops;
+    longint ops_mem;
+    power_on();
+    check(fuse_status == FUSE_BLANK, "blank box status");
+    model_expect(ALL_MEMS, no_repair);
+    start_run();
+    wait_done();
+    check_released();
+    check_run(1);
+    check(!fault, "fault line after a passing run");
+    check(irq, "interrupt after done");
+    ops = sc_mbist_stream_ops(ALL_MEMS, int'(algorithm), int'(background), int'(row_fast),
+                              int'(addr_down));
+    check(op_count == ops, $sformatf("%0d operations, model %0d", op_count, ops));
+    check(op_last - op_first + 1 == ops, $sformatf("operations span %0d cycles, model %0d",
+                                                   op_last - op_first + 1, ops));
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      ops_mem = sc_mbist_stream_ops(1 << m, int'(algorithm), int'(background), int'(row_fast),
+                                    int'(addr_down));
+      check(mem_ops[m] == ops_mem, $sformatf("memory %0d: %0d operations, model %0d", m,
+                                             mem_ops[m], ops_mem));
+      check(ops_mem == 10 * sc_mbist_words(m), $sformatf("memory %0d: March C- is 10N", m));
+    end
+    check(op_first - grant_rise == FIRST_OP_LATENCY, $sformatf(
+          "first operation %0d cycles after the grant", op_first - grant_rise));
+    check(done_rise - op_last == done_latency(), $sformatf(
+          "done %0d cycles after the last operation, specified %0d", done_rise - op_last,
+          done_latency()));
+    $display("%0s: %0d operations in %0d cycles from grant to done", test_name, ops,
+             done_rise - grant_rise);
+    irq_clear = 1'b1;
+    wait_cycles(1);
+    irq_clear = 1'b0;
+    wait_cycles(1);
+    check(!irq, "interrupt cleared");
+  endtask
+
+  task automatic test_keyon_repair();
+    longint fuse_repair[NUM_MEMS] = '{default: 0};
+    longint parsed[NUM_MEMS];
+    fuse_repair[1] = sc_mbist_repair_make(1, 37, 0, 0, 0, 0, 0, 0);
+    program_fuse(fuse_repair);
+    check(sc_mbist_fuse_parse(fuse_words, parsed) >= 0, "model parses the record");
+    power_on();
+    check(fuse_status == FUSE_LOADED, "programmed box loaded");
+    check(longint'(repair[1]) == fuse_repair[1], "fuse repair word in use");
+    inject(1, FAULT_STUCK_AT, 100, 3, 5, 1);
+    model_expect(ALL_MEMS, fuse_repair);
+    check(exp_result[1] == MEM_REPAIRED, "model expects a repair");
+    start_run(1);
+    wait_done();
+    check_released();
+    check_run(1);
+    check(!fault, "fault line after a repaired run");
+  endtask
+
+  task automatic test_overflow_fail();
+    power_on();
+    inject(2, FAULT_STUCK_AT, -1, -1, 3, 1);
+    inject(2, FAULT_STUCK_AT, -1, -1, 7, 0);
+    inject(2, FAULT_STUCK_AT, -1, -1, 11, 1);
+    inject(0, FAULT_STUCK_AT, 5, 1, 2, 1);
+    model_expect(ALL_MEMS, no_repair);
+    check(exp_result[2] == MEM_FAIL && exp_overflow[2] != 0, "model expects an overflow");
+    start_run();
+    wait_done();
+    check_run(1);
+    check(fail_seen_cycle[2] >= 0 && busy_at_fail[2], "FAIL latched while the run was busy");
+    check(fail_seen_cycle[2] < op_last, "FAIL latched before the last operation");
+    check(fault, "fault line after FAIL");
+  endtask
+
+  task automatic test_lw5_fuse_row();
+    longint fuse_repair[NUM_MEMS] = '{default: 0};
+    fuse_repair[0] = sc_mbist_repair_make(1, 37, 0, 0, 0, 0, 0, 0);
+    program_fuse(fuse_repair);
+    power_on();
+    // A cell of spare row 0, which stands in for row 37
+    inject(0, FAULT_STUCK_AT, sc_mbist_rows(0), 2, 4, 1);
+    model_expect(1, fuse_repair);
+    mem_select = 4'b0001;
+    start_run();
+    wait_done();
+    check_run(1);
+    check(exp_count[0] != 0, "model sees the field fail");
+    check(result[0] == MEM_REPAIRED, "memory 0 repaired");
+  endtask
+
+  task automatic test_faulty_spare();
+    power_on();
+    inject(3, FAULT_STUCK_AT, 10, 1, 0, 1);
+    inject(3, FAULT_STUCK_AT, sc_mbist_rows(3), -1, 9, 1);
+    mem_select = 4'b1000;
+    model_expect(8, no_repair);
+    check(exp_result[3] == MEM_FAIL && exp_verify_count[3] != 0, "model expects a failing verify");
+    start_run();
+    wait_done();
+    check_run(1);
+    check(fault, "fault line after a failing verify");
+  endtask
+
+  task automatic test_fuse_blank();
+    for (int k = 0; k < FUSE_WORDS; k++) fuse_words[k] = 0;
+    power_on();
+    check(fuse_status == FUSE_BLANK, "blank status");
+    check(!fuse_crc_error, "no CRC error on a blank box");
+    for (int m = 0; m < NUM_MEMS; m++) check(repair[m] == '0, "no repair from a blank box");
+    wait_cycles(2);
+    check(!fault, "no fault line on a blank box");
+  endtask
+
+  task automatic test_fuse_corrupt();
+    longint fuse_repair[NUM_MEMS] = '{default: 0};
+    longint parsed[NUM_MEMS];
+    fuse_repair[2] = sc_mbist_repair_make(1, 5, 1, 9, 1, 3, 0, 0);
+    program_fuse(fuse_repair);
+    fuse_words[3] ^= 16'h0100;
+    check(sc_mbist_fuse_parse(fuse_words, parsed) < 0 || parsed[2] != fuse_repair[2],
+          "model rejects the record");
+    power_on();
+    check(fuse_status == FUSE_CRC_ERROR, "CRC error status");
+    check(fuse_crc_error, "CRC error flag");
+    for (int m = 0; m < NUM_MEMS; m++) check(repair[m] == '0, "no repair from a corrupt record");
+    wait_cycles(2);
+    check(fault, "fault line on a corrupt record");
+  endtask
+
+  task automatic test_wake_overflow();
+    power_on();
+    inject(0, FAULT_STUCK_AT, 5, 1, 2, 1);
+    inject(2, FAULT_STUCK_AT, -1, -1, 3, 1);
+    inject(2, FAULT_STUCK_AT, -1, -1, 7, 0);
+    inject(2, FAULT_STUCK_AT, -1, -1, 11, 1);
+    mem_select = 4'b0101;
+    model_expect(5, no_repair);
+    check(exp_overflow[2] != 0, "model expects an overflow");
+    start_run();
+    wait_until_fail(2);
+    check(busy, "overflow seen during the run");
+    wake_req = 1'b1;
+    wait_done();
+    wake_req = 1'b0;
+    check_released();
+    check(aborted, "aborted flag");
+    check(result[2] == MEM_FAIL, "FAIL kept through the abort");
+    check(result[0] == MEM_ABORTED_FAILS, "fails of memory 0 reported under the abort");
+    check(fault, "fault line");
+    check(op_last < op_first + sc_mbist_stream_ops(5, int'(algorithm), 0, 0, 0) - 1,
+          "run stopped early");
+  endtask
+
+  task automatic test_wake_fails();
+    power_on();
+    inject(0, FAULT_STUCK_AT, 5, 1, 2, 1);
+    mem_select = 4'b0011;
+    start_run();
+    while (count_run[0] == 0) @(posedge clk);
+    #1;
+    wake_req = 1'b1;
+    wait_done();
+    wake_req = 1'b0;
+    check_released();
+    check(aborted, "aborted flag");
+    check(result[0] == MEM_ABORTED_FAILS, $sformatf("memory 0 %0s", result[0].name()));
+    check(result[1] == MEM_ABORTED, $sformatf("memory 1 %0s", result[1].name()));
+    check(fault, "fault line after fails under an abort");
+  endtask
+
+  task automatic test_wake_verify();
+    power_on();
+    inject(1, FAULT_STUCK_AT, 100, 3, 5, 1);
+    mem_select = 4'b0011;
+    model_expect(3, no_repair);
+    check(exp_result[1] == MEM_REPAIRED, "model expects a repair");
+    start_run();
+    wait_verify();
+    wait_cycles(100);
+    wake_req = 1'b1;
+    wait_done();
+    wake_req = 1'b0;
+    check_released();
+    check(aborted, "aborted flag");
+    check(result[0] == MEM_PASS, $sformatf("memory 0 %0s", result[0].name()));
+    check(result[1] == MEM_ABORTED_FAILS, $sformatf("memory 1 %0s", result[1].name()));
+    check(int'(count_run[1]) == exp_count[1], "run 1 fail count kept");
+    check(fault, "fault line after an unverified repair");
+  endtask
+
+  task automatic test_quiesce_timeout();
+    power_on();
+    stub_mode = STUB_NO_ACK;
+    quiesce_timeout = 16'd40;
+    mem_select = 4'b0110;
+    start_run();
+    wait_done();
+    check_released();
+    check(!occ_held, "path handed back");
+    check(aborted, "aborted flag");
+    check(op_count == 0, "no operation without the acknowledge");
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      check(result[m] == ((m == 1 || m == 2) ? MEM_ABORTED : MEM_NOT_RUN), $sformatf(
+            "memory %0d %0s", m, result[m].name()));
+    end
+    check(!fault, "no fault line for an abort without fails");
+  endtask
+
+  task automatic test_refused();
+    power_on();
+    stub_mode = STUB_REFUSE;
+    start_run();
+    wait_done();
+    check_released();
+    check(refused, "refused flag");
+    check(op_count == 0, "no operation when refused");
+    for (int m = 0; m < NUM_MEMS; m++) check(result[m] == MEM_NOT_RUN, "no result when refused");
+    check(!fault, "no fault line for a refusal");
+    clear = 1'b1;
+    wait_cycles(1);
+    clear = 1'b0;
+    wait_cycles(1);
+    check(!refused, "refused flag cleared");
+  endtask
+
+  task automatic test_core_reset();
+    longint kept;
+    power_on();
+    inject(1, FAULT_STUCK_AT, 100, 3, 5, 1);
+    mem_select = 4'b0010;
+    model_expect(2, no_repair);
+    start_run();
+    wait_done();
+    check_run(1);
+    kept = longint'(repair[1]);
+    check(result[1] == MEM_REPAIRED, "memory 1 repaired");
+
+    // Reset the core alone while the repaired memory is in use
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    check(longint'(repair[1]) == kept, "repair word kept through a core reset");
+    check(result[1] == MEM_NOT_RUN, "results reset with the core");
+    check(!parity_error, "no parity error after a core reset");
+
+    // The kept repair covers the fail in the next run
+    exp_repair[1] = kept;
+    model_expect(2, '{0, kept, 0, 0});
+    check(exp_result[1] == MEM_PASS, "model passes with the kept repair");
+    start_run();
+    wait_done();
+    check_run(1);
+  endtask
+
+  task automatic test_staged_write();
+    longint staged_word;
+    power_on();
+    mem_select = 4'b0001;
+    staged_word = sc_mbist_repair_make(0, 0, 1, 7, 0, 0, 1, 9);
+    start_run();
+    wait_cycles(200);
+    check(busy, "run in progress");
+    stage_mem = 2'd2;
+    stage_repair = repair_t'(staged_word);
+    stage_write = 1'b1;
+    wait_cycles(1);
+    stage_write = 1'b0;
+    wait_cycles(1);
+    check(staged_valid[2], "staged word pending");
+    check(repair[2] == '0, "staged word not applied during the run");
+    wait_done();
+    check(repair[2] == '0, "staged word not applied at the end of the run");
+    mem_select = 4'b0100;
+    model_expect(4, '{0, 0, staged_word, 0});
+    start_run();
+    wait_cycles(20);
+    check(longint'(repair[2]) == staged_word, "staged word applied at the run start");
+    check(!staged_valid[2], "staged word taken");
+    wait_done();
+    check_run(1);
+  endtask
+
+  task automatic set_user(input int count, input int elements[MBIST_MAX_ELEMENTS]);
+    user = '0;
+    user.count = 4'(count);
+    for (int e = 0; e < MAX_ELEMENTS; e++) user.elements[e] = march_element_t'(elements[e]);
+    sc_mbist_user_set(count, elements);
+    algorithm = ALG_USER;
+  endtask
+
+  function automatic int encode(input bit down, input bit pause, input int count, input int ops);
+    return (int'(pause) << 17) | (int'(down) << 16) | (count << 12) | ops;
+  endfunction
+
+  task automatic test_user_algorithm();
+    int elements[MBIST_MAX_ELEMENTS] = '{default: 0};
+    longint ops;
+    int verify_select;
+    // up(w1); down(r1, w0, r0); up(r0, w1); down(r1)
+    elements[0] = encode(0, 0, 1, 'b11);
+    elements[1] = encode(1, 0, 3, 'b00_10_01);
+    elements[2] = encode(0, 0, 2, 'b11_00);
+    elements[3] = encode(1, 0, 1, 'b01);
+    set_user(4, elements);
+    background = BG_ROW_STRIPE;
+    row_fast = 1'b1;
+    power_on();
+    inject(2, FAULT_STUCK_AT, 33, 2, 17, 0);
+    inject(3, FAULT_TRANSITION, 4, 0, 40, 1);
+    model_expect(ALL_MEMS, no_repair);
+    start_run();
+    wait_done();
+    check_run(1);
+    // Run 1 over every memory, then the verify run over the repaired ones
+    ops = sc_mbist_stream_ops(ALL_MEMS, int'(ALG_USER), int'(background), 1, 0);
+    verify_select = 0;
+    for (int m = 0; m < NUM_MEMS; m++) verify_select |= exp_new[m] << m;
+    check(verify_select == 'b1100, "model repairs memories 2 and 3");
+    ops += sc_mbist_stream_ops(verify_select, int'(ALG_USER), int'(background), 1, 0);
+    check(op_count == ops, $sformatf("%0d operations, model %0d", op_count, ops));
+  endtask
+
+  task automatic test_all_reads_fail();
+    int elements[MBIST_MAX_ELEMENTS] = '{default: 0};
+    longint ops;
+    // up(w1); up(r0 x6): every read fails
+    elements[0] = encode(0, 0, 1, 'b11);
+    elements[1] = encode(0, 0, 6, 0);
+    set_user(2, elements);
+    mem_select = 4'b1001;
+    power_on();
+    model_expect(9, no_repair);
+    check(exp_count[0] == 6 * sc_mbist_words(0) && exp_count[3] == 6 * sc_mbist_words(3),
+          "model fails every read");
+    start_run();
+    wait_done();
+    check_run(1);
+    ops = sc_mbist_stream_ops(9, int'(ALG_USER), 0, 0, 0);
+    check(op_count == ops && op_last - op_first + 1 == ops, "no stall with a fail on every read");
+  endtask
+
+  task automatic test_alarm();
+    power_on();
+    inject(0, FAULT_STUCK_AT, 5, 1, 2, 1);
+    start_run();
+    while (mem_ops[1] < 100) @(posedge clk);
+    #1;
+    alarm = 1'b1;
+    wait_done();
+    check_released();
+    check(aborted, "aborted flag");
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      check(result[m] != MEM_PASS && result[m] != MEM_REPAIRED, $sformatf(
+            "memory %0d %0s under the alarm", m, result[m].name()));
+    end
+    check(result[0] == MEM_ABORTED_FAILS, "memory 0 failed before the alarm");
+    check(fault, "fault line on the alarm");
+  endtask
+
+  task automatic test_stop();
+    power_on();
+    start_run();
+    wait_cycles(300);
+    stop = 1'b1;
+    wait_cycles(1);
+    stop = 1'b0;
+    wait_done();
+    check_released();
+    check(aborted, "aborted flag");
+    check(result[0] == MEM_ABORTED, "memory 0 aborted");
+    check(result[3] == MEM_ABORTED, "memory 3 aborted");
+    check(!fault, "no fault line for a stop without fails");
+  endtask
+
+  initial begin
+    for (int m = 0; m < NUM_MEMS; m++) ref_handle[m] = sc_mbist_mem_create(m);
+    for (int k = 0; k < FUSE_WORDS; k++) fuse_words[k] = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "fault_free";
+    $display("tb_mbist: test %0s", test_name);
+    case (test_name)
+      "fault_free": test_fault_free();
+      "keyon_repair": test_keyon_repair();
+      "overflow_fail": test_overflow_fail();
+      "lw5_fuse_row": test_lw5_fuse_row();
+      "faulty_spare": test_faulty_spare();
+      "fuse_blank": test_fuse_blank();
+      "fuse_corrupt": test_fuse_corrupt();
+      "wake_overflow": test_wake_overflow();
+      "wake_fails": test_wake_fails();
+      "wake_verify": test_wake_verify();
+      "quiesce_timeout": test_quiesce_timeout();
+      "refused": test_refused();
+      "core_reset": test_core_reset();
+      "staged_write": test_staged_write();
+      "user_algorithm": test_user_algorithm();
+      "all_reads_fail": test_all_reads_fail();
+      "alarm": test_alarm();
+      "stop": test_stop();
+      default: begin
+        $display("ERROR unknown test %0s", test_name);
+        errors++;
+      end
+    endcase
+    wait_cycles(4);
+    if (errors == 0) $display("TEST PASSED: %0s", test_name);
+    else $display("TEST FAILED: %0s, %0d errors", test_name, errors);
+    if (errors != 0) $fatal(1, "tb_mbist: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

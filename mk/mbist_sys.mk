@@ -1,0 +1,47 @@
+# Memory BIST subsystem testbench: the memory BIST core, four collars and
+# model memories, the fuse box and a clock controller stub, one build and
+# one run per test selected with +test=
+
+MBIST_SYS_DIR := $(BUILD)/mbist
+MBIST_SYS_TB_F := dv/mbist/files.f
+MBIST_RTL_F := rtl/mbist.f
+MBIST_SYS_SRC := $(shell cat $(MBIST_RTL_F)) dv/model/sc_mbist_model_pkg.sv dv/mbist/tb_mbist_mem.sv \
+	dv/mbist/tb_mbist.sv $(MBIST_SYS_TB_F) $(MBIST_RTL_F)
+MBIST_TEST_TIMEOUT ?= 600
+
+MBIST_TESTS := fault_free keyon_repair overflow_fail lw5_fuse_row faulty_spare fuse_blank \
+	fuse_corrupt wake_overflow wake_fails wake_verify quiesce_timeout refused core_reset \
+	staged_write user_algorithm all_reads_fail alarm stop
+
+MBIST_TARGETS := $(addprefix mbist-,$(MBIST_TESTS))
+TEST_TARGETS += $(MBIST_TARGETS)
+
+.PHONY: mbist mbist-build mbist-lint mbist-syn $(MBIST_TARGETS)
+
+mbist-build: $(MBIST_SYS_DIR)/sim
+
+$(MBIST_SYS_DIR)/sim: $(MBIST_SYS_SRC) $(MBIST_MODEL_LIB)
+	@echo "== mbist: build testbench"
+	@mkdir -p $(MBIST_SYS_DIR)
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -f $(MBIST_SYS_TB_F) $(abspath $(MBIST_MODEL_LIB)) \
+		--top-module tb_mbist -Mdir $(MBIST_SYS_DIR) -o sim > $(MBIST_SYS_DIR)/build.log 2>&1 || \
+		{ tail -40 $(MBIST_SYS_DIR)/build.log; exit 1; }
+
+# Run one test; it passes on exit 0 with "TEST PASSED"
+$(MBIST_TARGETS): mbist-%: mbist-build
+	@echo "== mbist: $*"
+	@timeout $(MBIST_TEST_TIMEOUT) $(MBIST_SYS_DIR)/sim $(SIM_RUN_FLAGS) +test=$* \
+		> $(MBIST_SYS_DIR)/$*.log 2>&1 && status=0 || status=$$?; cat $(MBIST_SYS_DIR)/$*.log; \
+		[ $$status -eq 0 ] && grep -q "TEST PASSED" $(MBIST_SYS_DIR)/$*.log || \
+		{ echo "mbist: $* FAILED (exit $$status)"; exit 1; }
+
+# Run every test, then list the failures
+mbist: mbist-build
+	@failed=""; \
+	for t in $(MBIST_TESTS); do \
+		$(MAKE) --no-print-directory mbist-$$t > /dev/null 2>&1 && echo "mbist-$$t passed" || \
+		{ echo "mbist-$$t FAILED"; failed="$$failed $$t"; }; \
+	done; \
+	total=$(words $(MBIST_TESTS)); count=$$(echo $$failed | wc -w); \
+	echo "mbist: $$((total - count)) passed, $$count failed"; \
+	[ -z "$$failed" ] || { echo "mbist: failed:$$failed"; exit 1; }
