@@ -1,0 +1,305 @@
+// Memory BIST register-access TDR
+
+module sc_mbist_tdr
+  import sc_mbist_regs_pkg::*;
+(
+    // Instrument port of the network, TCK domain
+    input  logic i_tck,
+    input  logic i_tap_reset,
+    input  logic i_select,
+    input  logic i_capture,
+    input  logic i_shift,
+    input  logic i_update,
+    input  logic i_si,
+    output logic o_so,
+
+    // Register access, core domain
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    output logic           o_req_valid,
+    output mb_access_req_t o_req,
+    input  logic           i_rsp_valid,
+    input  mb_access_rsp_t i_rsp
+);
+
+  // The crossings resume a few TCK cycles after the core reset indication
+  // falls, once the core side has realigned. Report the core as ready only
+  // after the indication has been low for READY_DELAY cycles, as the TAP's
+  // access register does.
+  localparam int unsigned READY_DELAY = 8;
+  localparam int unsigned READY_COUNT_WIDTH = $clog2(READY_DELAY + 1);
+  localparam logic [READY_COUNT_WIDTH-1:0] READY_LAST = READY_COUNT_WIDTH'(READY_DELAY);
+  localparam int unsigned SYNC_STAGES = 3;
+
+  typedef logic [MB_TDR_WIDTH-1:0] tdr_t;
+
+  typedef struct packed {
+    logic [2:0] zero;
+    logic       dropped;
+    logic       core_ready;
+    logic       error;
+    logic       done;
+  } flags_t;
+
+  // Reset indications across the domains
+  logic                                   tap_reset_n;
+  logic                                   core_reset_tck;
+  logic                                   tap_reset_core;
+
+  // Scan and access state
+  tdr_t                                   shift_r;
+  tdr_t                                   shift_nxt;
+  logic                                   tag_r;
+  logic                                   tag_nxt;
+  logic                                   awaiting_r;
+  logic                                   awaiting_nxt;
+  logic                                   done_r;
+  logic                                   done_nxt;
+  logic                                   error_r;
+  logic                                   error_nxt;
+  logic                                   dropped_r;
+  logic                                   dropped_nxt;
+  mb_data_t                               rdata_r;
+  mb_data_t                               rdata_nxt;
+  logic           [READY_COUNT_WIDTH-1:0] ready_count_r;
+  logic           [READY_COUNT_WIDTH-1:0] ready_count_nxt;
+  logic                                   core_ready;
+  flags_t                                 flags;
+  logic                                   capture;
+  logic                                   shift;
+  logic                                   update;
+  logic                                   access_wanted;
+  logic                                   access_issue;
+  logic                                   access_drop;
+  logic                                   rsp_take;
+
+  // Crossings
+  logic                                   req_ready;
+  mb_access_req_t                         tck_req;
+  logic                                   tck_rsp_valid;
+  mb_access_rsp_t                         tck_rsp;
+  logic                                   core_rsp_ready;
+
+  assign tap_reset_n = ~i_tap_reset;
+
+  // Bring each side's reset into the other domain
+  sc_sync_rst #(
+      .STAGES     (2),
+      .ASYNC_RESET(1'b0)
+  ) u_tap_reset_sync (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_peer_rst_n(tap_reset_n),
+      .o_peer_reset(tap_reset_core)
+  );
+
+  sc_sync_rst #(
+      .STAGES     (2),
+      .ASYNC_RESET(1'b1)
+  ) u_core_reset_sync (
+      .i_clk       (i_tck),
+      .i_rst_n     (tap_reset_n),
+      .i_peer_rst_n(i_rst_n),
+      .o_peer_reset(core_reset_tck)
+  );
+
+  // Count TCK cycles since the core left reset
+  always_comb begin
+    ready_count_nxt = ready_count_r;
+    if (core_reset_tck) begin
+      ready_count_nxt = '0;
+    end else if (ready_count_r != READY_LAST) begin
+      ready_count_nxt = ready_count_r + 1'b1;
+    end
+  end
+
+  // Drop readiness in the same cycle the indication rises
+  assign core_ready = (ready_count_r == READY_LAST) && !core_reset_tck;
+
+  // Qualify the shared enables with the select
+  assign capture = i_select & i_capture;
+  assign shift = i_select & i_shift;
+  assign update = i_select & i_update;
+
+  // Capture the result of the last access, or shift toward the TDO end
+  assign flags = '{
+          zero: '0,
+          dropped: dropped_r,
+          core_ready: core_ready,
+          error: error_r,
+          done: done_r
+      };
+
+  always_comb begin
+    shift_nxt = shift_r;
+    if (capture) begin
+      shift_nxt = {tag_r, flags, rdata_r};
+    end else if (shift) begin
+      shift_nxt = {i_si, shift_r[MB_TDR_WIDTH-1:1]};
+    end
+  end
+
+  assign o_so = shift_r[0];
+
+  // Issue an access at Update-DR only for a new tag, so that a scan that
+  // shifts the last value back in repeats nothing
+  assign access_wanted = update && (shift_r[MB_TDR_TAG] != tag_r);
+  assign access_issue = access_wanted && !awaiting_r && core_ready && req_ready;
+  assign access_drop = access_wanted && !access_issue;
+  assign rsp_take = tck_rsp_valid && awaiting_r;
+
+  assign tck_req = '{
+          write: shift_r[MB_TDR_WRITE],
+          word: shift_r[MB_TDR_WORD+:MB_WORD_WIDTH],
+          wdata: shift_r[MB_DATA_WIDTH-1:0]
+      };
+
+  // Track the access in flight and its result
+  always_comb begin
+    tag_nxt      = tag_r;
+    awaiting_nxt = awaiting_r;
+    done_nxt     = done_r;
+    error_nxt    = error_r;
+    dropped_nxt  = dropped_r;
+    rdata_nxt    = rdata_r;
+    if (access_issue) begin
+      tag_nxt      = shift_r[MB_TDR_TAG];
+      awaiting_nxt = 1'b1;
+      done_nxt     = 1'b0;
+    end
+    if (rsp_take) begin
+      awaiting_nxt = 1'b0;
+      done_nxt     = 1'b1;
+      error_nxt    = tck_rsp.error;
+      rdata_nxt    = tck_rsp.rdata;
+    end
+    if (access_drop) begin
+      dropped_nxt = 1'b1;
+    end else if (capture) begin
+      dropped_nxt = 1'b0;
+    end
+
+    // A core reset loses the access in flight, so stop waiting for it
+    if (core_reset_tck) begin
+      awaiting_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_tck) begin
+    if (i_tap_reset) begin
+      shift_r       <= '0;
+      tag_r         <= 1'b0;
+      awaiting_r    <= 1'b0;
+      done_r        <= 1'b0;
+      error_r       <= 1'b0;
+      dropped_r     <= 1'b0;
+      rdata_r       <= '0;
+      ready_count_r <= '0;
+    end else begin
+      shift_r       <= shift_nxt;
+      tag_r         <= tag_nxt;
+      awaiting_r    <= awaiting_nxt;
+      done_r        <= done_nxt;
+      error_r       <= error_nxt;
+      dropped_r     <= dropped_nxt;
+      rdata_r       <= rdata_nxt;
+      ready_count_r <= ready_count_nxt;
+    end
+  end
+
+  // Cross the request to the core and the response back. The TAP reset
+  // clears the TCK sides at once, as TRST does for the TAP's own crossings,
+  // so that the core side can realign to them.
+  sc_xhs #(
+      .WIDTH          ($bits(mb_access_req_t)),
+      .SYNC_STAGES    (SYNC_STAGES),
+      .SRC_ASYNC_RESET(1'b1),
+      .DST_ASYNC_RESET(1'b0)
+  ) u_req_xhs (
+      .i_src_clk       (i_tck),
+      .i_src_rst_n     (tap_reset_n),
+      .i_src_sync_rst_n(tap_reset_n),
+      .i_src_peer_reset(core_reset_tck),
+      .i_src_valid     (access_issue),
+      .i_src_data      (tck_req),
+      .o_src_ready     (req_ready),
+      .i_dst_clk       (i_clk),
+      .i_dst_rst_n     (i_rst_n),
+      .i_dst_sync_rst_n(1'b1),
+      .i_dst_peer_reset(tap_reset_core),
+      .o_dst_valid     (o_req_valid),
+      .o_dst_data      (o_req)
+  );
+
+  sc_xhs #(
+      .WIDTH          ($bits(mb_access_rsp_t)),
+      .SYNC_STAGES    (SYNC_STAGES),
+      .SRC_ASYNC_RESET(1'b0),
+      .DST_ASYNC_RESET(1'b1)
+  ) u_rsp_xhs (
+      .i_src_clk       (i_clk),
+      .i_src_rst_n     (i_rst_n),
+      .i_src_sync_rst_n(1'b1),
+      .i_src_peer_reset(tap_reset_core),
+      .i_src_valid     (i_rsp_valid),
+      .i_src_data      (i_rsp),
+      .o_src_ready     (core_rsp_ready),
+      .i_dst_clk       (i_tck),
+      .i_dst_rst_n     (tap_reset_n),
+      .i_dst_sync_rst_n(tap_reset_n),
+      .i_dst_peer_reset(core_reset_tck),
+      .o_dst_valid     (tck_rsp_valid),
+      .o_dst_data      (tck_rsp)
+  );
+
+`ifndef SYNTHESIS
+  // Check the TCK side: an access goes only with a new tag and nothing in
+  // flight, the accepted tag moves only with it, and a response comes only
+  // for an access in flight
+  property p_issue_new_tag;
+    @(posedge i_tck) disable iff (i_tap_reset) access_issue |-> update && !awaiting_r &&
+        shift_r[MB_TDR_TAG] != tag_r;
+  endproperty
+  a_issue_new_tag :
+  assert property (p_issue_new_tag);
+
+  property p_tag_with_issue;
+    @(posedge i_tck) disable iff (i_tap_reset) !access_issue |=> $stable(
+        tag_r
+    );
+  endproperty
+  a_tag_with_issue :
+  assert property (p_tag_with_issue);
+
+  property p_same_tag_silent;
+    @(posedge i_tck) disable iff (i_tap_reset) update && shift_r[MB_TDR_TAG] == tag_r |->
+        !access_issue && !access_drop;
+  endproperty
+  a_same_tag_silent :
+  assert property (p_same_tag_silent);
+
+  property p_response_awaited;
+    @(posedge i_tck) disable iff (i_tap_reset) tck_rsp_valid |-> awaiting_r;
+  endproperty
+  a_response_awaited :
+  assert property (p_response_awaited);
+
+  // The enables come one at a time
+  property p_one_enable;
+    @(posedge i_tck) $onehot0(
+        {i_capture, i_shift, i_update}
+    );
+  endproperty
+  a_one_enable :
+  assert property (p_one_enable);
+
+  // Check the core side: the response crossing is free for every response,
+  // since one access at a time is in flight
+  property p_response_taken;
+    @(posedge i_clk) disable iff (!i_rst_n || tap_reset_core) i_rsp_valid |-> core_rsp_ready;
+  endproperty
+  a_response_taken :
+  assert property (p_response_taken);
+`endif
+
+endmodule
