@@ -5,7 +5,7 @@
 MBIST_SYS_DIR := $(BUILD)/mbist
 MBIST_SYS_TB_F := dv/mbist/files.f
 MBIST_RTL_F := rtl/mbist.f
-MBIST_SYS_SRC := $(shell cat $(MBIST_RTL_F)) dv/model/sc_mbist_model_pkg.sv dv/mbist/tb_mbist_mem.sv \
+MBIST_SYS_SRC := $(shell cat $(MBIST_RTL_F)) rtl/sc_apb_fe.sv dv/model/sc_mbist_model_pkg.sv dv/mbist/tb_mbist_mem.sv \
 	dv/mbist/tb_mbist.sv $(MBIST_SYS_TB_F) $(MBIST_RTL_F)
 MBIST_TEST_TIMEOUT ?= 600
 

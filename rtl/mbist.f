@@ -19,3 +19,4 @@ rtl/sc_mbist_tdr.sv
 rtl/sc_mbist_ctl_pkg.sv
 rtl/sc_mbist_ctl.sv
 rtl/sc_mbist_core.sv
+rtl/sc_mbist.sv

@@ -23,8 +23,6 @@ module sc_mbist_core
     input retention_t                       i_retention,
     input logic        [WATCHDOG_WIDTH-1:0] i_watchdog,
     input logic        [ TIMEOUT_WIDTH-1:0] i_quiesce_timeout,
-    input logic                             i_irq_en,
-    input logic                             i_irq_clear,
 
     // Register file: staged repair words
     input  logic                      i_stage_write,
@@ -34,6 +32,7 @@ module sc_mbist_core
 
     // Register file: status and results
     output logic                        o_busy,
+    output logic                        o_started,
     output logic                        o_done,
     output logic                        o_fail,
     output logic                        o_aborted,
@@ -76,11 +75,10 @@ module sc_mbist_core
     input  logic       i_fuse_valid,
     input  fuse_word_t i_fuse_rdata,
 
-    // Interrupt, fault line and fault detection
-    output logic       o_irq,
-    output logic       o_fault,
-    output logic       o_parity_error,
-    output fdm_mbist_t o_fdm_state
+    // Fault line and fault detection
+    output logic            o_fault,
+    output logic            o_parity_error,
+    output fdm_mbist_core_t o_fdm_state
 );
 
   // Run control
@@ -129,9 +127,8 @@ module sc_mbist_core
       .i_retention      (i_retention),
       .i_watchdog       (i_watchdog),
       .i_quiesce_timeout(i_quiesce_timeout),
-      .i_irq_en         (i_irq_en),
-      .i_irq_clear      (i_irq_clear),
       .o_busy           (o_busy),
+      .o_started        (o_started),
       .o_done           (o_done),
       .o_fail           (o_fail),
       .o_aborted        (o_aborted),
@@ -175,7 +172,6 @@ module sc_mbist_core
       .i_fuse_ready     (o_fuse_status != FUSE_READING),
       .i_fuse_crc_error (o_fuse_crc_error),
       .o_select         (o_test_select),
-      .o_irq            (o_irq),
       .o_fault          (o_fault),
       .o_fdm_state      (o_fdm_state.ctl)
   );

@@ -17,9 +17,8 @@ module sc_mbist_ctl
     input  logic        [RETENTION_WIDTH-1:0] i_retention,
     input  logic        [ WATCHDOG_WIDTH-1:0] i_watchdog,
     input  logic        [  TIMEOUT_WIDTH-1:0] i_quiesce_timeout,
-    input  logic                              i_irq_en,
-    input  logic                              i_irq_clear,
     output logic                              o_busy,
+    output logic                              o_started,
     output logic                              o_done,
     output logic                              o_fail,
     output logic                              o_aborted,
@@ -78,8 +77,7 @@ module sc_mbist_ctl
     // Collars
     output logic [NUM_MEMS-1:0] o_select,
 
-    // Interrupt, fault line and fault detection partitions
-    output logic           o_irq,
+    // Fault line and fault detection partitions
     output logic           o_fault,
     output fdm_mbist_ctl_t o_fdm_state
 );
@@ -109,8 +107,8 @@ module sc_mbist_ctl
   logic                                   done_nxt;
   logic                                   refused_r;
   logic                                   refused_nxt;
-  logic                                   irq_pending_r;
-  logic                                   irq_pending_nxt;
+  logic                                   started_r;
+  logic                                   started_nxt;
   logic                                   mbist_start_prev_r;
   logic                                   fault_r;
   logic                                   fault_nxt;
@@ -226,9 +224,9 @@ module sc_mbist_ctl
     verify_nxt         = verify_r;
     start_pulse_nxt    = 1'b0;
     soft_written_nxt   = soft_written_r;
-    done_nxt           = done_r;
+    done_nxt           = 1'b0;
+    started_nxt        = 1'b0;
     refused_nxt        = refused_r;
-    irq_pending_nxt    = irq_pending_r & ~i_irq_clear;
     selected_nxt       = selected_r;
     tested_nxt         = tested_r;
     failed_nxt         = failed_r;
@@ -267,7 +265,6 @@ module sc_mbist_ctl
     unique case (state_r)
       CTL_IDLE: begin
         if (i_clear) begin
-          done_nxt          = 1'b0;
           refused_nxt       = 1'b0;
           aborting_nxt      = 1'b0;
           overflow_nxt      = '0;
@@ -283,12 +280,12 @@ module sc_mbist_ctl
           state_nxt         = CTL_QUIESCE;
           request_nxt       = 1'b1;
           busy_nxt          = 1'b1;
+          started_nxt       = 1'b1;
           aborting_nxt      = 1'b0;
           alarm_abort_nxt   = 1'b0;
           drain_nxt         = 1'b0;
           verify_nxt        = 1'b0;
           soft_written_nxt  = 1'b0;
-          done_nxt          = 1'b0;
           refused_nxt       = 1'b0;
           selected_nxt      = i_mem_select;
           tested_nxt        = '0;
@@ -385,10 +382,9 @@ module sc_mbist_ctl
       CTL_RELEASE: begin
         request_nxt = 1'b0;
         if (!i_occ_held) begin
-          state_nxt       = CTL_IDLE;
-          busy_nxt        = 1'b0;
-          done_nxt        = 1'b1;
-          irq_pending_nxt = 1'b1;
+          state_nxt = CTL_IDLE;
+          busy_nxt  = 1'b0;
+          done_nxt  = 1'b1;
         end
       end
 
@@ -426,7 +422,7 @@ module sc_mbist_ctl
       soft_written_r     <= 1'b0;
       done_r             <= 1'b0;
       refused_r          <= 1'b0;
-      irq_pending_r      <= 1'b0;
+      started_r          <= 1'b0;
       mbist_start_prev_r <= 1'b1;
       fault_r            <= 1'b0;
       selected_r         <= '0;
@@ -452,7 +448,7 @@ module sc_mbist_ctl
       soft_written_r     <= soft_written_nxt;
       done_r             <= done_nxt;
       refused_r          <= refused_nxt;
-      irq_pending_r      <= irq_pending_nxt;
+      started_r          <= started_nxt;
       mbist_start_prev_r <= i_mbist_start;
       fault_r            <= fault_nxt;
       selected_r         <= selected_nxt;
@@ -484,6 +480,7 @@ module sc_mbist_ctl
 
   // Drive the status
   assign o_busy = busy_r;
+  assign o_started = started_r;
   assign o_done = done_r;
   assign o_fail = any_fail_result;
   assign o_aborted = aborting_r;
@@ -492,7 +489,6 @@ module sc_mbist_ctl
   assign o_refused = refused_r;
   assign o_overflow = overflow_r;
   assign o_new_repair = verify_select_r & {NUM_MEMS{soft_written_r}};
-  assign o_irq = irq_pending_r & i_irq_en;
   assign o_fault = fault_r;
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_status
@@ -514,7 +510,7 @@ module sc_mbist_ctl
           soft_written: soft_written_r,
           done: done_r,
           refused: refused_r,
-          irq_pending: irq_pending_r
+          started: started_r
       };
   assign o_fdm_state.mem = '{
           selected: selected_r,

@@ -39,7 +39,7 @@ package sc_mbist_ctl_pkg;
     logic       soft_written;
     logic       done;
     logic       refused;
-    logic       irq_pending;
+    logic       started;
   } fdm_mbist_ctl_run_t;
 
   // Memory partition: what a run has seen of each memory
@@ -62,12 +62,17 @@ package sc_mbist_ctl_pkg;
     fdm_mbist_ctl_result_t result;
   } fdm_mbist_ctl_t;
 
-  // Control flops of the whole memory BIST core
+  // Control flops of the memory BIST core and of the whole block
   typedef struct packed {
     fdm_mbist_ctl_t                                    ctl;
     sc_mbist_seq_pkg::fdm_mbist_seq_t                  seq;
     sc_mbist_bira_pkg::bira_fdm_state_t [NUM_MEMS-1:0] bira;
     sc_mbist_fuse_pkg::fdm_fuse_t                      fuse;
+  } fdm_mbist_core_t;
+
+  typedef struct packed {
+    fdm_mbist_core_t                 core;
+    sc_mbist_regs_pkg::mb_regs_fdm_t regs;
   } fdm_mbist_t;
 
 endpackage

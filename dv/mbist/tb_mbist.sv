@@ -5,6 +5,8 @@ module tb_mbist;
   import sc_mbist_seq_pkg::*;
   import sc_mbist_fuse_pkg::*;
   import sc_mbist_ctl_pkg::*;
+  import sc_mbist_regs_pkg::*;
+  import sc_apb_pkg::*;
   import sc_mbist_model_pkg::*;
 
   localparam int ALL_MEMS = (1 << NUM_MEMS) - 1;
@@ -15,10 +17,11 @@ module tb_mbist;
   // has been handed back after the last operation
   localparam int FIRST_OP_LATENCY = 4;
 
-  // From the last operation to done: the read latency and the compare, the
-  // report, the release request and the hand-back of the stub
+  // From the last operation to the interrupt: the read latency and the
+  // compare, the report, the release request, the hand-back of the stub and
+  // the interrupt flop of the register file
   function automatic int done_latency();
-    return READ_LATENCY + 4 + release_delay;
+    return READ_LATENCY + 5 + release_delay;
   endfunction
 
   typedef enum int {
@@ -34,163 +37,163 @@ module tb_mbist;
 
   always #6.25 clk = ~clk;
 
-  // Register side
-  logic                         start = 1'b0;
-  logic                         stop = 1'b0;
-  logic                         clear = 1'b0;
-  logic        [  NUM_MEMS-1:0] mem_select = '1;
-  algorithm_e                   algorithm = ALG_MARCH_C;
-  algorithm_t                   user = '0;
-  background_e                  background = BG_SOLID;
-  logic                         row_fast = 1'b0;
-  logic                         addr_down = 1'b0;
-  logic                         repair_en = 1'b1;
-  retention_t                   retention = 24'd16;
-  logic        [WATCHDOG_WIDTH-1:0] watchdog = 24'd64;
-  logic        [ TIMEOUT_WIDTH-1:0] quiesce_timeout = 16'd200;
-  logic                         irq_en = 1'b1;
-  logic                         irq_clear = 1'b0;
-  logic                         stage_write = 1'b0;
-  mem_index_t                   stage_mem = '0;
-  repair_t                      stage_repair = '0;
-  logic        [  NUM_MEMS-1:0] staged_valid;
-  logic                         busy;
-  logic                         done;
-  logic                         fail;
-  logic                         aborted;
-  logic                         verify;
-  logic                         refused;
-  mem_index_t                   current_mem;
-  mem_result_e                  result       [  NUM_MEMS];
-  logic        [  NUM_MEMS-1:0] new_repair;
-  logic        [  NUM_MEMS-1:0] overflow;
-  fail_count_t                  count_run    [  NUM_MEMS];
-  fail_count_t                  count_verify [  NUM_MEMS];
-  logic                         first_fail_valid;
-  fail_word_t                   first_fail;
-  logic                         first_fail_verify;
-  fuse_status_e                 fuse_status;
-  logic                         fuse_crc_error;
-  fuse_word_t                   fuse_record  [FUSE_WORDS];
+  // Run configuration, written to the registers at each start
+  logic         [      NUM_MEMS-1:0] mem_select = '1;
+  algorithm_e                        algorithm = ALG_MARCH_C;
+  algorithm_t                        user = '0;
+  background_e                       background = BG_SOLID;
+  logic                              row_fast = 1'b0;
+  logic                              addr_down = 1'b0;
+  logic                              repair_en = 1'b1;
+  retention_t                        retention = 24'd16;
+  logic         [WATCHDOG_WIDTH-1:0] watchdog = 24'd64;
+  logic         [ TIMEOUT_WIDTH-1:0] quiesce_timeout = 16'd200;
+
+  // Register contents read back over APB
+  logic                              busy;
+  logic                              done;
+  logic                              fail;
+  logic                              aborted;
+  logic                              verify;
+  logic                              refused;
+  mem_result_e                       result                    [  NUM_MEMS];
+  logic         [      NUM_MEMS-1:0] new_repair;
+  logic         [      NUM_MEMS-1:0] overflow;
+  fail_count_t                       count_run                 [  NUM_MEMS];
+  fail_count_t                       count_verify              [  NUM_MEMS];
+  logic         [      NUM_MEMS-1:0] staged_valid;
+  repair_t                           repair_reg                [  NUM_MEMS];
+  fuse_status_e                      fuse_status;
+  logic                              fuse_crc_error;
+
+  // APB4
+  logic                              psel = 1'b0;
+  logic                              penable = 1'b0;
+  logic                              pwrite = 1'b0;
+  logic         [APB_ADDR_WIDTH-1:0] paddr = '0;
+  apb_data_t                         pwdata = '0;
+  logic                              pready;
+  apb_data_t                         prdata;
+  logic                              pslverr;
+  logic         [     APB_PAGES-1:0] page_valid;
+  logic                              page_enable;
+  apb_req_t                          page_req;
+  apb_rsp_t                          page_rsp                  [ APB_PAGES];
 
   // Functional side
-  logic                         mbist_start = 1'b0;
-  logic                         wake_req = 1'b0;
-  logic                         alarm = 1'b0;
+  logic                              mbist_start = 1'b0;
+  logic                              wake_req = 1'b0;
+  logic                              alarm = 1'b0;
 
   // Clock controller stub
-  stub_mode_e                   stub_mode = STUB_NORMAL;
-  int                           ack_delay = 6;
-  int                           release_delay = 3;
-  logic                         occ_req;
-  logic                         occ_grant;
-  logic                         occ_held;
-  logic                         occ_refused;
-  logic                         quiesce_ack;
-  int                           stub_count;
+  stub_mode_e                        stub_mode = STUB_NORMAL;
+  int                                ack_delay = 6;
+  int                                release_delay = 3;
+  logic                              occ_req;
+  logic                              occ_grant;
+  logic                              occ_held;
+  logic                              occ_refused;
+  logic                              quiesce_ack;
+  int                                stub_count;
 
   // Collars, memories and the sc_top flops around them
-  mem_req_t                     test_req;
-  logic        [  NUM_MEMS-1:0] test_select;
-  mem_data_t   [  NUM_MEMS-1:0] test_rdata;
-  repair_t                      repair       [  NUM_MEMS];
-  mem_req_t                     req_q;
-  logic        [  NUM_MEMS-1:0] select_q;
-  mem_data_t   [  NUM_MEMS-1:0] collar_rdata;
+  mem_req_t                          test_req;
+  logic         [      NUM_MEMS-1:0] test_select;
+  mem_data_t    [      NUM_MEMS-1:0] test_rdata;
+  repair_t                           repair                    [  NUM_MEMS];
+  mem_req_t                          req_q;
+  logic         [      NUM_MEMS-1:0] select_q;
+  mem_data_t    [      NUM_MEMS-1:0] collar_rdata;
 
   // Fuse box
-  logic                         fuse_req;
-  fuse_addr_t                   fuse_addr;
-  logic                         fuse_valid;
-  fuse_word_t                   fuse_rdata;
-  int                           fuse_words   [FUSE_WORDS];
-  int                           fuse_wait = 3;
-  int                           fuse_count;
+  logic                              fuse_req;
+  fuse_addr_t                        fuse_addr;
+  logic                              fuse_valid;
+  fuse_word_t                        fuse_rdata;
+  int                                fuse_words                [FUSE_WORDS];
+  int                                fuse_wait = 3;
+  int                                fuse_count;
 
-  logic                         irq;
-  logic                         fault;
-  logic                         parity_error;
-  fdm_mbist_t                   fdm_state;
+  logic                              irq;
+  logic                              fault;
+  logic         [  MB_PARITY_BITS:0] parity_error;
+  fdm_mbist_t                        fdm_state;
+  logic                              tdr_so;
 
-  sc_mbist_core u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_por_n            (por_n),
-      .i_start            (start),
-      .i_stop             (stop),
-      .i_clear            (clear),
-      .i_mem_select       (mem_select),
-      .i_algorithm        (algorithm),
-      .i_user             (user),
-      .i_background       (background),
-      .i_row_fast         (row_fast),
-      .i_addr_down        (addr_down),
-      .i_repair_en        (repair_en),
-      .i_retention        (retention),
-      .i_watchdog         (watchdog),
-      .i_quiesce_timeout  (quiesce_timeout),
-      .i_irq_en           (irq_en),
-      .i_irq_clear        (irq_clear),
-      .i_stage_write      (stage_write),
-      .i_stage_mem        (stage_mem),
-      .i_stage_repair     (stage_repair),
-      .o_staged_valid     (staged_valid),
-      .o_busy             (busy),
-      .o_done             (done),
-      .o_fail             (fail),
-      .o_aborted          (aborted),
-      .o_verify           (verify),
-      .o_refused          (refused),
-      .o_mem              (current_mem),
-      .o_result           (result),
-      .o_new_repair       (new_repair),
-      .o_overflow         (overflow),
-      .o_count_run        (count_run),
-      .o_count_verify     (count_verify),
-      .o_first_fail_valid (first_fail_valid),
-      .o_first_fail       (first_fail),
-      .o_first_fail_verify(first_fail_verify),
-      .o_fuse_status      (fuse_status),
-      .o_fuse_crc_error   (fuse_crc_error),
-      .o_fuse_record      (fuse_record),
-      .i_mbist_start      (mbist_start),
-      .i_wake_req         (wake_req),
-      .i_quiesce_ack      (quiesce_ack),
-      .i_alarm            (alarm),
-      .o_occ_req          (occ_req),
-      .i_occ_grant        (occ_grant),
-      .i_occ_held         (occ_held),
-      .i_occ_refused      (occ_refused),
-      .o_test_req         (test_req),
-      .o_test_select      (test_select),
-      .i_test_rdata       (test_rdata),
-      .o_repair           (repair),
-      .o_fuse_req         (fuse_req),
-      .o_fuse_addr        (fuse_addr),
-      .i_fuse_valid       (fuse_valid),
-      .i_fuse_rdata       (fuse_rdata),
-      .o_irq              (irq),
-      .o_fault            (fault),
-      .o_parity_error     (parity_error),
-      .o_fdm_state        (fdm_state)
+  // The block sits on page 0 of the testbench's APB front end
+  sc_apb_fe u_apb (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      ('1),
+      .i_pprot      ('0),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .o_page_valid (page_valid),
+      .o_page_enable(page_enable),
+      .o_page_req   (page_req),
+      .i_page_rsp   (page_rsp)
+  );
+
+  sc_mbist u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_por_n       (por_n),
+      .i_req_valid   (page_valid[0]),
+      .i_req_enable  (page_enable),
+      .i_req         (page_req),
+      .o_rsp         (page_rsp[0]),
+      .i_tck         (1'b0),
+      .i_tap_reset   (1'b1),
+      .i_tdr_select  (1'b0),
+      .i_tdr_capture (1'b0),
+      .i_tdr_shift   (1'b0),
+      .i_tdr_update  (1'b0),
+      .i_tdr_si      (1'b0),
+      .o_tdr_so      (tdr_so),
+      .i_mbist_start (mbist_start),
+      .i_wake_req    (wake_req),
+      .i_quiesce_ack (quiesce_ack),
+      .i_alarm       (alarm),
+      .o_occ_req     (occ_req),
+      .i_occ_grant   (occ_grant),
+      .i_occ_held    (occ_held),
+      .i_occ_refused (occ_refused),
+      .o_test_req    (test_req),
+      .o_test_select (test_select),
+      .i_test_rdata  (test_rdata),
+      .o_repair      (repair),
+      .o_fuse_req    (fuse_req),
+      .o_fuse_addr   (fuse_addr),
+      .i_fuse_valid  (fuse_valid),
+      .i_fuse_rdata  (fuse_rdata),
+      .o_irq         (irq),
+      .o_fault       (fault),
+      .o_parity_error(parity_error),
+      .o_fdm_state   (fdm_state)
   );
 
   // Register the test ports as sc_top does
   always_ff @(posedge clk) begin
-    req_q     <= test_req;
-    select_q  <= test_select;
+    req_q      <= test_req;
+    select_q   <= test_select;
     test_rdata <= collar_rdata;
   end
 
   // Collars and memories
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
-    logic                          mem_en;
-    logic                          mem_we;
-    logic      [MEM_ADDR_WIDTH-1:0] mem_addr;
-    logic      [MEM_DATA_WIDTH-1:0] mem_wdata;
-    logic      [MEM_DATA_WIDTH-1:0] mem_rdata;
-    repair_t                       mem_repair;
-    logic      [MEM_DATA_WIDTH-1:0] func_rdata;
+    logic                         mem_en;
+    logic                         mem_we;
+    logic    [MEM_ADDR_WIDTH-1:0] mem_addr;
+    logic    [MEM_DATA_WIDTH-1:0] mem_wdata;
+    logic    [MEM_DATA_WIDTH-1:0] mem_rdata;
+    repair_t                      mem_repair;
+    logic    [MEM_DATA_WIDTH-1:0] func_rdata;
 
     sc_mbist_collar u_collar (
         .i_clk        (clk),
@@ -282,18 +285,16 @@ module tb_mbist;
   longint op_count = 0;
   longint op_first = -1;
   longint op_last = -1;
-  longint mem_ops[NUM_MEMS];
+  longint mem_ops         [NUM_MEMS];
   longint grant_rise = -1;
-  longint done_rise = -1;
-  longint fail_seen_cycle[NUM_MEMS];
-  logic   busy_at_fail[NUM_MEMS];
+  longint irq_rise = -1;
   logic   grant_q = 1'b0;
-  logic   done_q = 1'b0;
+  logic   irq_q = 1'b0;
   int     errors = 0;
 
   always @(posedge clk) begin
     if (occ_grant && !grant_q && grant_rise < 0) grant_rise = cycle;
-    if (done && !done_q) done_rise = cycle;
+    if (irq && !irq_q) irq_rise = cycle;
     if (test_req.enable) begin
       op_count++;
       if (op_first < 0) op_first = cycle;
@@ -306,14 +307,8 @@ module tb_mbist;
         errors++;
       end
     end
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      if (result[m] == MEM_FAIL && fail_seen_cycle[m] < 0) begin
-        fail_seen_cycle[m] = cycle;
-        busy_at_fail[m] = busy;
-      end
-    end
     grant_q = occ_grant;
-    done_q = done;
+    irq_q   = irq;
     cycle++;
   end
 
@@ -345,8 +340,8 @@ module tb_mbist;
       default: status = g_mem[3].u_mem.inject(kind, row, col, bit_index, value);
     endcase
     check(status >= 0, $sformatf("inject into memory %0d", mem));
-    status = sc_mbist_mem_inject_fault(ref_handle[mem], kind, row, col, bit_index, value, 0, 0, 0,
-                                       0, 0);
+    status =
+        sc_mbist_mem_inject_fault(ref_handle[mem], kind, row, col, bit_index, value, 0, 0, 0, 0, 0);
     check(status >= 0, $sformatf("inject into reference %0d", mem));
   endfunction
 
@@ -365,8 +360,15 @@ module tb_mbist;
       sc_mbist_mem_set_repair(ref_handle[m], initial_repair[m]);
       sc_mbist_bira_clear(m, initial_repair[m]);
     end
-    words = sc_mbist_run(ref_handle, select, int'(algorithm), int'(background), int'(row_fast),
-                         int'(addr_down), longint'(retention));
+    words = sc_mbist_run(
+        ref_handle,
+        select,
+        int'(algorithm),
+        int'(background),
+        int'(row_fast),
+        int'(addr_down),
+        longint'(retention)
+    );
     check(words >= 0, "model run");
     for (longint i = 0; i < words; i++) begin
       void'(sc_mbist_run_fail(i, mem, row, col, mask, element, op));
@@ -415,28 +417,128 @@ module tb_mbist;
     end
   endfunction
 
-  function automatic string result_name(input mem_result_e r);
-    return r.name();
-  endfunction
+  // One APB transfer on page 0
+  task automatic apb(input bit write, input mb_word_t word, input apb_data_t wdata,
+                     output apb_data_t rdata, output bit error);
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = APB_ADDR_WIDTH'(word) << APB_WORD_LSB;
+    pwdata  = wdata;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    while (!pready) begin
+      @(posedge clk);
+      #1;
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_write(input mb_word_t word, input apb_data_t wdata, input bit refused = 0);
+    apb_data_t rdata;
+    bit error;
+    apb(1'b1, word, wdata, rdata, error);
+    check(error == refused, $sformatf(
+          "write of word %02h %0s", word, refused ? "not refused" : "refused"));
+  endtask
+
+  task automatic reg_read(input mb_word_t word, output apb_data_t rdata);
+    bit error;
+    apb(1'b0, word, '0, rdata, error);
+    check(!error, $sformatf("read of word %02h refused", word));
+  endtask
+
+  // Read the status, results, counts and repair words
+  task automatic read_status();
+    apb_data_t data;
+    apb_data_t high;
+    reg_read(MB_STATUS, data);
+    busy    = data[MB_STATUS_BUSY];
+    done    = data[MB_STATUS_DONE];
+    fail    = data[MB_STATUS_FAIL];
+    aborted = data[MB_STATUS_ABORTED];
+    verify  = data[MB_STATUS_VERIFY];
+    refused = data[MB_STATUS_REFUSED];
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      reg_read(MB_RESULT + mb_word_t'(m), data);
+      result[m]     = mem_result_e'(data[MB_RESULT_RESULT+:3]);
+      new_repair[m] = data[MB_RESULT_REPAIRED];
+      overflow[m]   = data[MB_RESULT_OVERFLOW];
+      reg_read(MB_FAIL_COUNT + mb_word_t'(m), data);
+      count_run[m]    = data[15:0];
+      count_verify[m] = data[31:16];
+      reg_read(MB_REPAIR + mb_word_t'(2 * m), data);
+      reg_read(MB_REPAIR + mb_word_t'(2 * m + 1), high);
+      repair_reg[m]   = repair_t'({high[MB_REPAIR_HI_WIDTH-1:0], data});
+      staged_valid[m] = high[MB_REPAIR_HI_PENDING];
+    end
+    reg_read(MB_FUSE_STATUS, data);
+    fuse_status    = fuse_status_e'(data[1:0]);
+    fuse_crc_error = data[MB_FUSE_STATUS_CRC];
+  endtask
+
+  task automatic read_result(input int mem);
+    apb_data_t data;
+    reg_read(MB_RESULT + mb_word_t'(mem), data);
+    result[mem] = mem_result_e'(data[MB_RESULT_RESULT+:3]);
+    reg_read(MB_STATUS, data);
+    busy   = data[MB_STATUS_BUSY];
+    verify = data[MB_STATUS_VERIFY];
+  endtask
+
+  // Write the run configuration and the user algorithm
+  task automatic configure();
+    apb_data_t data;
+    data = '0;
+    data[MB_CONFIG_SELECT+:NUM_MEMS] = mem_select;
+    data[MB_CONFIG_ALGORITHM+:3] = algorithm;
+    data[MB_CONFIG_BACKGROUND+:2] = background;
+    data[MB_CONFIG_ROW_FAST] = row_fast;
+    data[MB_CONFIG_ADDR_DOWN] = addr_down;
+    data[MB_CONFIG_REPAIR_EN] = repair_en;
+    reg_write(MB_CONFIG, data);
+    reg_write(MB_RETENTION, apb_data_t'(retention));
+    reg_write(MB_WATCHDOG, apb_data_t'(watchdog));
+    reg_write(MB_QUIESCE_TIMEOUT, apb_data_t'(quiesce_timeout));
+    if (algorithm == ALG_USER) begin
+      reg_write(MB_USER_COUNT, apb_data_t'(user.count));
+      for (int e = 0; e < int'(user.count); e++) begin
+        reg_write(MB_USER_ELEMENT + mb_word_t'(e), apb_data_t'(user.elements[e]));
+      end
+    end
+  endtask
 
   // Compare results, counts and repair words with the expected ones
-  function automatic void check_run(input bit counts_too);
+  task automatic check_run(input bit counts_too);
+    read_status();
     for (int m = 0; m < NUM_MEMS; m++) begin
-      check(result[m] == exp_result[m], $sformatf("memory %0d result %0s, expected %0s", m,
-                                                   result[m].name(), exp_result[m].name()));
+      check(result[m] == exp_result[m], $sformatf(
+            "memory %0d result %0s, expected %0s", m, result[m].name(), exp_result[m].name()));
       if (counts_too) begin
         check(int'(count_run[m]) == exp_count[m], $sformatf(
               "memory %0d run 1 fails %0d, expected %0d", m, count_run[m], exp_count[m]));
         check(int'(count_verify[m]) == exp_verify_count[m], $sformatf(
-              "memory %0d verify fails %0d, expected %0d", m, count_verify[m], exp_verify_count[m]));
+              "memory %0d verify fails %0d, expected %0d", m, count_verify[m], exp_verify_count[m]
+              ));
         check(longint'(repair[m]) == exp_repair[m], $sformatf(
               "memory %0d repair word %09h, expected %09h", m, repair[m], exp_repair[m]));
+        check(repair_reg[m] == repair[m], $sformatf("memory %0d repair register", m));
         check(int'(new_repair[m]) == exp_new[m], $sformatf("memory %0d new repair flag", m));
         check(int'(overflow[m]) == (exp_overflow[m] != 0 && mem_select[m]), $sformatf(
               "memory %0d overflow flag", m));
       end
     end
-  endfunction
+    check(fail == any_fault_result(), "status FAIL");
+    check(fault == any_fault_result(), "fault line");
+  endtask
 
   function automatic bit any_fault_result();
     for (int m = 0; m < NUM_MEMS; m++) begin
@@ -457,11 +559,14 @@ module tb_mbist;
   endtask
 
   task automatic wait_fuse();
+    apb_data_t data;
     int n = 0;
-    while (fuse_status == FUSE_READING && n < 10000) begin
-      @(posedge clk);
+    do begin
+      reg_read(MB_FUSE_STATUS, data);
       n++;
-    end
+    end while (fuse_status_e'(data[1:0]) == FUSE_READING && n < 1000);
+    fuse_status    = fuse_status_e'(data[1:0]);
+    fuse_crc_error = data[MB_FUSE_STATUS_CRC];
     check(fuse_status != FUSE_READING, "fuse load did not end");
   endtask
 
@@ -470,38 +575,46 @@ module tb_mbist;
     op_first = -1;
     op_last = -1;
     grant_rise = -1;
-    done_rise = -1;
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      mem_ops[m] = 0;
-      fail_seen_cycle[m] = -1;
-      busy_at_fail[m] = 1'b0;
-    end
+    irq_rise = -1;
+    for (int m = 0; m < NUM_MEMS; m++) mem_ops[m] = 0;
   endtask
 
   // Start a run from the register or the pin
   task automatic start_run(input bit by_pin = 0);
+    apb_data_t ctrl;
+    configure();
     clear_monitor();
-    @(posedge clk);
-    #1;
-    if (by_pin) mbist_start = 1'b1;
-    else start = 1'b1;
-    @(posedge clk);
-    #1;
-    start = 1'b0;
-    $display("[%0d] %0s: run started (select %b, %0s)", cycle, test_name, mem_select,
-             algorithm.name());
+    ctrl = '0;
+    ctrl[MB_CTRL_IRQ_EN] = 1'b1;
+    if (by_pin) begin
+      reg_write(MB_CTRL, ctrl);
+      @(posedge clk);
+      #1;
+      mbist_start = 1'b1;
+    end else begin
+      ctrl[MB_CTRL_START] = 1'b1;
+      reg_write(MB_CTRL, ctrl);
+    end
+    $display("[%0d] %0s: run started (select %b, %0s, %0s)", cycle, test_name, mem_select,
+             algorithm.name(), by_pin ? "pin" : "register");
   endtask
 
+  // Wait for the interrupt, then check DONE
   task automatic wait_done();
     longint n = 0;
-    while (!done && n < RUN_LIMIT) begin
+    while (!irq && n < RUN_LIMIT) begin
       @(posedge clk);
       n++;
     end
     #1;
     mbist_start = 1'b0;
-    check(done, "run did not finish");
+    check(irq, "no interrupt at the end of the run");
+    read_status();
+    check(done, "DONE not set after the interrupt");
     $display("[%0d] %0s: run done", cycle, test_name);
+    reg_write(MB_IRQ, apb_data_t'(1) << MB_IRQ_DONE);
+    wait_cycles(2);
+    check(!irq, "interrupt cleared");
   endtask
 
   task automatic wait_cycles(input int n);
@@ -511,24 +624,30 @@ module tb_mbist;
 
   task automatic wait_until_fail(input int mem);
     longint n = 0;
-    while (result[mem] != MEM_FAIL && n < RUN_LIMIT) begin
-      @(posedge clk);
+    do begin
+      read_result(mem);
       n++;
-    end
-    #1;
+    end while (result[mem] != MEM_FAIL && n < RUN_LIMIT / 16);
   endtask
 
   task automatic wait_verify();
     longint n = 0;
-    while (!verify && n < RUN_LIMIT) begin
-      @(posedge clk);
+    do begin
+      read_result(0);
       n++;
-    end
-    #1;
+    end while (!verify && n < RUN_LIMIT / 16);
     check(verify, "verify run did not start");
   endtask
 
-  // Common end-of-run checks of the path and the interrupt
+  task automatic pulse_ctrl(input int field);
+    apb_data_t ctrl;
+    ctrl = '0;
+    ctrl[MB_CTRL_IRQ_EN] = 1'b1;
+    ctrl[field] = 1'b1;
+    reg_write(MB_CTRL, ctrl);
+  endtask
+
+  // Common end-of-run checks of the path
   task automatic check_released();
     check(!occ_req, "path request still high after done");
     check(test_select == '0, "test select high after done");
@@ -549,31 +668,27 @@ module tb_mbist;
     check_released();
     check_run(1);
     check(!fault, "fault line after a passing run");
-    check(irq, "interrupt after done");
     ops = sc_mbist_stream_ops(ALL_MEMS, int'(algorithm), int'(background), int'(row_fast),
                               int'(addr_down));
     check(op_count == ops, $sformatf("%0d operations, model %0d", op_count, ops));
-    check(op_last - op_first + 1 == ops, $sformatf("operations span %0d cycles, model %0d",
-                                                   op_last - op_first + 1, ops));
+    check(op_last - op_first + 1 == ops, $sformatf(
+          "operations span %0d cycles, model %0d", op_last - op_first + 1, ops));
     for (int m = 0; m < NUM_MEMS; m++) begin
       ops_mem = sc_mbist_stream_ops(1 << m, int'(algorithm), int'(background), int'(row_fast),
                                     int'(addr_down));
-      check(mem_ops[m] == ops_mem, $sformatf("memory %0d: %0d operations, model %0d", m,
-                                             mem_ops[m], ops_mem));
+      check(mem_ops[m] == ops_mem, $sformatf(
+            "memory %0d: %0d operations, model %0d", m, mem_ops[m], ops_mem));
       check(ops_mem == 10 * sc_mbist_words(m), $sformatf("memory %0d: March C- is 10N", m));
     end
     check(op_first - grant_rise == FIRST_OP_LATENCY, $sformatf(
           "first operation %0d cycles after the grant", op_first - grant_rise));
-    check(done_rise - op_last == done_latency(), $sformatf(
-          "done %0d cycles after the last operation, specified %0d", done_rise - op_last,
-          done_latency()));
-    $display("%0s: %0d operations in %0d cycles from grant to done", test_name, ops,
-             done_rise - grant_rise);
-    irq_clear = 1'b1;
-    wait_cycles(1);
-    irq_clear = 1'b0;
-    wait_cycles(1);
-    check(!irq, "interrupt cleared");
+    check(irq_rise - op_last == done_latency(), $sformatf(
+          "interrupt %0d cycles after the last operation, specified %0d",
+          irq_rise - op_last,
+          done_latency()
+          ));
+    $display("%0s: %0d operations in %0d cycles from grant to interrupt", test_name, ops,
+             irq_rise - grant_rise);
   endtask
 
   task automatic test_keyon_repair();
@@ -604,10 +719,12 @@ module tb_mbist;
     model_expect(ALL_MEMS, no_repair);
     check(exp_result[2] == MEM_FAIL && exp_overflow[2] != 0, "model expects an overflow");
     start_run();
+    wait_until_fail(2);
+    check(result[2] == MEM_FAIL && busy, "FAIL latched while the run was busy");
+    check(mem_ops[2] < sc_mbist_stream_ops(4, int'(algorithm), 0, 0, 0),
+          "FAIL latched before the last operation of memory 2");
     wait_done();
     check_run(1);
-    check(fail_seen_cycle[2] >= 0 && busy_at_fail[2], "FAIL latched while the run was busy");
-    check(fail_seen_cycle[2] < op_last, "FAIL latched before the last operation");
     check(fault, "fault line after FAIL");
   endtask
 
@@ -695,8 +812,10 @@ module tb_mbist;
     inject(0, FAULT_STUCK_AT, 5, 1, 2, 1);
     mem_select = 4'b0011;
     start_run();
-    while (count_run[0] == 0) @(posedge clk);
-    #1;
+    begin
+      apb_data_t data;
+      do reg_read(MB_FAIL_COUNT, data); while (data[15:0] == 0);
+    end
     wake_req = 1'b1;
     wait_done();
     wake_req = 1'b0;
@@ -755,10 +874,8 @@ module tb_mbist;
     check(op_count == 0, "no operation when refused");
     for (int m = 0; m < NUM_MEMS; m++) check(result[m] == MEM_NOT_RUN, "no result when refused");
     check(!fault, "no fault line for a refusal");
-    clear = 1'b1;
-    wait_cycles(1);
-    clear = 1'b0;
-    wait_cycles(1);
+    pulse_ctrl(MB_CTRL_CLEAR);
+    read_status();
     check(!refused, "refused flag cleared");
   endtask
 
@@ -780,8 +897,10 @@ module tb_mbist;
     rst_n = 1'b1;
     wait_cycles(2);
     check(longint'(repair[1]) == kept, "repair word kept through a core reset");
+    read_status();
+    check(repair_reg[1] == repair[1], "repair register kept through a core reset");
     check(result[1] == MEM_NOT_RUN, "results reset with the core");
-    check(!parity_error, "no parity error after a core reset");
+    check(parity_error == '0, "no parity error after a core reset");
 
     // The kept repair covers the fail in the next run
     exp_repair[1] = kept;
@@ -795,17 +914,15 @@ module tb_mbist;
   task automatic test_staged_write();
     longint staged_word;
     power_on();
-    mem_select = 4'b0001;
+    mem_select  = 4'b0001;
     staged_word = sc_mbist_repair_make(0, 0, 1, 7, 0, 0, 1, 9);
     start_run();
     wait_cycles(200);
+    read_status();
     check(busy, "run in progress");
-    stage_mem = 2'd2;
-    stage_repair = repair_t'(staged_word);
-    stage_write = 1'b1;
-    wait_cycles(1);
-    stage_write = 1'b0;
-    wait_cycles(1);
+    reg_write(MB_REPAIR + 4, apb_data_t'(staged_word));
+    reg_write(MB_REPAIR + 5, apb_data_t'(staged_word >> 32));
+    read_status();
     check(staged_valid[2], "staged word pending");
     check(repair[2] == '0, "staged word not applied during the run");
     wait_done();
@@ -815,6 +932,7 @@ module tb_mbist;
     start_run();
     wait_cycles(20);
     check(longint'(repair[2]) == staged_word, "staged word applied at the run start");
+    read_status();
     check(!staged_valid[2], "staged word taken");
     wait_done();
     check_run(1);
@@ -843,7 +961,7 @@ module tb_mbist;
     elements[3] = encode(1, 0, 1, 'b01);
     set_user(4, elements);
     background = BG_ROW_STRIPE;
-    row_fast = 1'b1;
+    row_fast   = 1'b1;
     power_on();
     inject(2, FAULT_STUCK_AT, 33, 2, 17, 0);
     inject(3, FAULT_TRANSITION, 4, 0, 40, 1);
@@ -901,9 +1019,7 @@ module tb_mbist;
     power_on();
     start_run();
     wait_cycles(300);
-    stop = 1'b1;
-    wait_cycles(1);
-    stop = 1'b0;
+    pulse_ctrl(MB_CTRL_STOP);
     wait_done();
     check_released();
     check(aborted, "aborted flag");
