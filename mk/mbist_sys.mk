@@ -45,3 +45,38 @@ mbist: mbist-build
 	total=$(words $(MBIST_TESTS)); count=$$(echo $$failed | wc -w); \
 	echo "mbist: $$((total - count)) passed, $$count failed"; \
 	[ -z "$$failed" ] || { echo "mbist: failed:$$failed"; exit 1; }
+
+# Lint of the memory BIST file list with sc_mbist on top
+MBIST_LINT_DIR := $(BUILD)/mbist/lint
+
+mbist-lint:
+	@echo "== mbist-lint: verilator, $(MBIST_RTL_F)"
+	@mkdir -p $(MBIST_LINT_DIR)
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module sc_mbist $(VERILATOR_WAIVERS) rtl/lint/verilator_mbist.vlt -f $(MBIST_RTL_F) \
+		> $(MBIST_LINT_DIR)/verilator.log 2>&1 || { cat $(MBIST_LINT_DIR)/verilator.log; exit 1; }
+	@grep -E "^%(Warning|Error)" $(MBIST_LINT_DIR)/verilator.log && exit 1 || test $$? -eq 1
+	@echo "== mbist-lint: slang, $(MBIST_RTL_F)"
+	@rm -f $(MBIST_LINT_DIR)/slang.json
+	$(SLANG) -f $(MBIST_RTL_F) --top sc_mbist -Weverything --diag-json $(MBIST_LINT_DIR)/slang.json \
+		> $(MBIST_LINT_DIR)/slang.log 2>&1 || { cat $(MBIST_LINT_DIR)/slang.log; exit 1; }
+	$(PYTHON) scripts/slang_lint.py --label mbist-slang --waivers rtl/lint/slang_waivers_mbist.txt $(MBIST_LINT_DIR)/slang.json
+
+# Synthesis of sc_mbist with its cell count, and its timing at the slow corner
+MBIST_SYN_DIR := $(BUILD)/mbist/syn
+
+mbist-syn:
+	@echo "== mbist-syn: yosys, $(notdir $(LIBERTY))"
+	@test -f $(LIBERTY) || { echo "mbist-syn: liberty file $(LIBERTY) not found"; exit 1; }
+	@mkdir -p $(MBIST_SYN_DIR)
+	@rm -f $(MBIST_SYN_DIR)/*.rpt $(MBIST_SYN_DIR)/sc_mbist.v
+	TERM=xterm LIBERTY=$(LIBERTY) SYN_DIR=$(MBIST_SYN_DIR) SYN_F=$(MBIST_RTL_F) CLOCK_PS=$(CLOCK_PS) \
+		$(YOSYS) -q -l $(MBIST_SYN_DIR)/yosys.log -c syn/mbist_synth.tcl > /dev/null 2>&1 || \
+		{ tail -30 $(MBIST_SYN_DIR)/yosys.log; exit 1; }
+	@grep -E "^ +[0-9]+ +[0-9.E+-]* *cells$$|Chip area" $(MBIST_SYN_DIR)/stat.rpt
+	@echo "== mbist-syn: opensta"
+	LIBERTY=$(LIBERTY) SYN_DIR=$(MBIST_SYN_DIR) $(STA) -no_init -no_splash -exit syn/mbist_sta.tcl \
+		> $(MBIST_SYN_DIR)/sta.log 2>&1 || { tail -30 $(MBIST_SYN_DIR)/sta.log; exit 1; }
+	@grep -n -i "^error\|^warning" $(MBIST_SYN_DIR)/sta.log && { echo "mbist-syn: OpenSTA reported problems"; exit 1; } || test $$? -eq 1
+	@grep "^SLACK" $(MBIST_SYN_DIR)/sta.log
+	@awk '/^SLACK/ && $$NF ~ /^-/ { bad = 1 } END { exit bad }' $(MBIST_SYN_DIR)/sta.log || \
+		{ echo "mbist-syn: negative slack"; exit 1; }

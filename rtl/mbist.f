@@ -14,6 +14,8 @@ rtl/sc_mbist_bira.sv
 rtl/sc_mbist_regs_pkg.sv
 rtl/sc_mbist_regs.sv
 rtl/sc_sync.sv
+rtl/sc_sync_rst.sv
+rtl/sc_xside.sv
 rtl/sc_xhs.sv
 rtl/sc_mbist_tdr.sv
 rtl/sc_mbist_ctl_pkg.sv
