@@ -6,12 +6,12 @@ MBIST_SYS_DIR := $(BUILD)/mbist
 MBIST_SYS_TB_F := dv/mbist/files.f
 MBIST_RTL_F := rtl/mbist.f
 MBIST_SYS_SRC := $(shell cat $(MBIST_RTL_F)) rtl/sc_apb_fe.sv dv/model/sc_mbist_model_pkg.sv dv/mbist/tb_mbist_mem.sv \
-	dv/mbist/tb_mbist.sv $(MBIST_SYS_TB_F) $(MBIST_RTL_F)
+	dv/mbist/tb_mbist.sv dv/mbist/tb_mbist_map.c $(MBIST_SYS_TB_F) $(MBIST_RTL_F)
 MBIST_TEST_TIMEOUT ?= 600
 
 MBIST_TESTS := fault_free keyon_repair overflow_fail lw5_fuse_row faulty_spare fuse_blank \
 	fuse_corrupt wake_overflow wake_fails wake_verify quiesce_timeout refused core_reset \
-	staged_write user_algorithm all_reads_fail alarm stop
+	staged_write user_algorithm all_reads_fail alarm stop random_maps watchdog ack_lost wake_quiesce
 
 MBIST_TARGETS := $(addprefix mbist-,$(MBIST_TESTS))
 TEST_TARGETS += $(MBIST_TARGETS)
@@ -23,7 +23,7 @@ mbist-build: $(MBIST_SYS_DIR)/sim
 $(MBIST_SYS_DIR)/sim: $(MBIST_SYS_SRC) $(MBIST_MODEL_LIB)
 	@echo "== mbist: build testbench"
 	@mkdir -p $(MBIST_SYS_DIR)
-	$(VERILATOR) $(SIM_FLAGS) -Irtl -f $(MBIST_SYS_TB_F) $(abspath $(MBIST_MODEL_LIB)) \
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -f $(MBIST_SYS_TB_F) $(abspath $(MBIST_MODEL_LIB)) -CFLAGS "-I$(CURDIR)/dv/model" \
 		--top-module tb_mbist -Mdir $(MBIST_SYS_DIR) -o sim > $(MBIST_SYS_DIR)/build.log 2>&1 || \
 		{ tail -40 $(MBIST_SYS_DIR)/build.log; exit 1; }
 

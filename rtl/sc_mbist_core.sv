@@ -106,6 +106,7 @@ module sc_mbist_core
   logic        [NUM_MEMS-1:0] bira_new_spares;
   repair_t                    bira_repair      [NUM_MEMS];
   logic                       hold_path;
+  mem_req_t                   test_req;
   logic                       apply_staged;
   logic                       soft_write;
   logic                       verify_run;
@@ -206,7 +207,7 @@ module sc_mbist_core
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_clear           (cmp_clear),
-      .i_expect_valid    (expect_valid),
+      .i_expect_valid    (expect_valid & hold_path),
       .i_expect          (expect_word),
       .i_rdata           (i_test_rdata),
       .o_fail_valid      (fail_valid),
@@ -268,7 +269,14 @@ module sc_mbist_core
   assign unused_fail_word = fail_word;
 
   // Drive the collars and the status
-  assign o_test_req = seq_req;
+  // A request in the cycle in which the path is lost is dropped, and so is
+  // its compare, because the collars no longer take it
+  always_comb begin
+    test_req        = seq_req;
+    test_req.enable = seq_req.enable & hold_path;
+  end
+
+  assign o_test_req = test_req;
   assign o_repair = repair;
   assign o_mem = seq_mem;
   assign o_first_fail_verify = verify_run;

@@ -44,5 +44,9 @@ set_input_delay -clock tck -min 0.2 $tck_inputs
 set_output_delay -clock tck -max 20.0 [get_ports o_tdr_so]
 set_output_delay -clock tck -min 0.0 [get_ports o_tdr_so]
 
+# The Test-Logic-Reset indication enters the core domain only through the
+# reset synchronizer of the TDR, so no clock relation is timed from it
+set_false_path -from [get_ports i_tap_reset] -to [get_clocks core_clk]
+
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_inputs $tck_inputs]
 set_load 0.02 [all_outputs]

@@ -9,6 +9,16 @@ module tb_mbist;
   import sc_apb_pkg::*;
   import sc_mbist_model_pkg::*;
 
+  import "DPI-C" function longint tb_mbist_map_apply(
+    input int mem,
+    input int kind,
+    input int fuse,
+    input int faulty_spares,
+    input longint seed,
+    input int rtl_handle,
+    input int ref_handle
+  );
+
   localparam int ALL_MEMS = (1 << NUM_MEMS) - 1;
   localparam longint RUN_LIMIT = 2_000_000;
 
@@ -89,6 +99,7 @@ module tb_mbist;
   stub_mode_e                        stub_mode = STUB_NORMAL;
   int                                ack_delay = 6;
   int                                release_delay = 3;
+  logic                              ack_drop = 1'b0;
   logic                              occ_req;
   logic                              occ_grant;
   logic                              occ_held;
@@ -268,29 +279,33 @@ module tb_mbist;
       occ_held   <= 1'b1;
       stub_count <= 0;
     end else begin
-      if (stub_mode == STUB_NORMAL) begin
+      if (ack_drop) begin
+        quiesce_ack <= 1'b0;
+      end else if (stub_mode == STUB_NORMAL) begin
         if (stub_count >= ack_delay) begin
           quiesce_ack <= 1'b1;
         end else begin
           stub_count <= stub_count + 1;
         end
       end
-      occ_grant <= quiesce_ack;
+      occ_grant <= quiesce_ack & ~ack_drop;
       if (quiesce_ack) stub_count <= 0;
     end
   end
 
   // Monitor the operations
-  longint cycle = 0;
-  longint op_count = 0;
-  longint op_first = -1;
-  longint op_last = -1;
-  longint mem_ops         [NUM_MEMS];
-  longint grant_rise = -1;
-  longint irq_rise = -1;
-  logic   grant_q = 1'b0;
-  logic   irq_q = 1'b0;
-  int     errors = 0;
+  longint     cycle = 0;
+  longint     op_count = 0;
+  longint     op_first = -1;
+  longint     op_last = -1;
+  longint     mem_ops         [NUM_MEMS];
+  longint     grant_rise = -1;
+  longint     irq_rise = -1;
+  fail_word_t rtl_fails       [       $];
+  fail_word_t exp_fails       [       $];
+  logic       grant_q = 1'b0;
+  logic       irq_q = 1'b0;
+  int         errors = 0;
 
   always @(posedge clk) begin
     if (occ_grant && !grant_q && grant_rise < 0) grant_rise = cycle;
@@ -306,6 +321,9 @@ module tb_mbist;
         $display("ERROR operation without exactly one test select");
         errors++;
       end
+    end
+    if (u_dut.u_core.fail_valid && u_dut.u_core.bira_enable) begin
+      rtl_fails.push_back(u_dut.u_core.fail_word);
     end
     grant_q = occ_grant;
     irq_q   = irq;
@@ -370,9 +388,13 @@ module tb_mbist;
         longint'(retention)
     );
     check(words >= 0, "model run");
+    exp_fails.delete();
     for (longint i = 0; i < words; i++) begin
       void'(sc_mbist_run_fail(i, mem, row, col, mask, element, op));
       sc_mbist_bira_fail(mem, row, mask);
+      exp_fails.push_back('{mem: mem_index_t'(mem), row: row_t'(row), col: col_t'(col),
+                          mask: mem_data_t'(mask), element: element_index_t'(element),
+                          op: op_index_t'(op)});
     end
     for (int m = 0; m < NUM_MEMS; m++) counts[m] = sc_mbist_run_fail_count(m);
   endfunction
@@ -383,7 +405,9 @@ module tb_mbist;
     int verify_select = 0;
     bit any_unrepairable = 0;
     longint next_repair[NUM_MEMS];
+    fail_word_t run_fails[$];
     model_run(select, initial_repair, counts);
+    run_fails = exp_fails;
     for (int m = 0; m < NUM_MEMS; m++) begin
       exp_count[m] = counts[m];
       exp_verify_count[m] = 0;
@@ -415,6 +439,7 @@ module tb_mbist;
       else if (exp_count[m] != 0) exp_result[m] = MEM_FAIL;
       else exp_result[m] = MEM_PASS;
     end
+    exp_fails = run_fails;
   endfunction
 
   // One APB transfer on page 0
@@ -518,7 +543,18 @@ module tb_mbist;
 
   // Compare results, counts and repair words with the expected ones
   task automatic check_run(input bit counts_too);
+    int shown = 0;
     read_status();
+    if (counts_too) begin
+      check(rtl_fails.size() == exp_fails.size(), $sformatf(
+            "%0d fail words into the analyzers, model %0d", rtl_fails.size(), exp_fails.size()));
+      for (int i = 0; i < rtl_fails.size() && i < exp_fails.size(); i++) begin
+        if (rtl_fails[i] != exp_fails[i] && shown < 5) begin
+          check(0, $sformatf("fail word %0d: %p, model %p", i, rtl_fails[i], exp_fails[i]));
+          shown++;
+        end
+      end
+    end
     for (int m = 0; m < NUM_MEMS; m++) begin
       check(result[m] == exp_result[m], $sformatf(
             "memory %0d result %0s, expected %0s", m, result[m].name(), exp_result[m].name()));
@@ -577,6 +613,7 @@ module tb_mbist;
     grant_rise = -1;
     irq_rise = -1;
     for (int m = 0; m < NUM_MEMS; m++) mem_ops[m] = 0;
+    rtl_fails.delete();
   endtask
 
   // Start a run from the register or the pin
@@ -1028,6 +1065,124 @@ module tb_mbist;
     check(!fault, "no fault line for a stop without fails");
   endtask
 
+  // Stage a repair word through the repair registers
+  task automatic stage_repair(input int mem, input longint word);
+    reg_write(MB_REPAIR + mb_word_t'(2 * mem), apb_data_t'(word));
+    reg_write(MB_REPAIR + mb_word_t'(2 * mem + 1), apb_data_t'(word >> 32));
+  endtask
+
+  function automatic int rtl_handle(input int mem);
+    case (mem)
+      0: return g_mem[0].u_mem.handle;
+      1: return g_mem[1].u_mem.handle;
+      2: return g_mem[2].u_mem.handle;
+      default: return g_mem[3].u_mem.handle;
+    endcase
+  endfunction
+
+  // Random fail maps of every kind, some from a fuse repair, some with faulty spares
+  task automatic test_random_maps();
+    longint initial_repair[NUM_MEMS];
+    longint seed = 64'h5eed_0001;
+    int maps = 0;
+    int repaired = 0;
+    int failed = 0;
+    int runs_per_mem[NUM_MEMS] = '{6, 6, 10, 24};
+    power_on();
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      for (int k = 0; k < runs_per_mem[m]; k++) begin
+        longint initial_word;
+        int kind = k % 4;
+        int fuse = (k / 4) % 2;
+        int faulty = (k % 3) == 2;
+        initial_word = tb_mbist_map_apply(m, kind, fuse, faulty, seed + longint'(maps),
+                                          rtl_handle(m), ref_handle[m]);
+        check(initial_word >= 0, "fail map applied");
+        for (int n = 0; n < NUM_MEMS; n++) initial_repair[n] = longint'(repair[n]);
+        initial_repair[m] = initial_word;
+        stage_repair(m, initial_word);
+        mem_select = NUM_MEMS'(1 << m);
+        model_expect(1 << m, initial_repair);
+        start_run();
+        wait_done();
+        check_run(1);
+        maps++;
+        if (exp_result[m] == MEM_REPAIRED) repaired++;
+        if (exp_result[m] == MEM_FAIL) failed++;
+        $display("%0s: memory %0d map %0d kind %0d fuse %0d faulty spares %0d: %0s", test_name, m,
+                 k, kind, fuse, faulty, result[m].name());
+      end
+    end
+    $display("%0s: %0d maps, %0d repaired, %0d failed", test_name, maps, repaired, failed);
+    check(repaired > 0 && failed > 0, "maps give both outcomes");
+  endtask
+
+  // A sequencer held in its pause stops making progress: the watchdog aborts
+  task automatic test_watchdog();
+    longint quiet;
+    power_on();
+    algorithm  = ALG_CHECKERBOARD;
+    retention  = 24'd300;
+    watchdog   = 24'd64;
+    mem_select = 4'b1000;
+
+    // A pause longer than the watchdog is no stall
+    model_expect(8, no_repair);
+    start_run();
+    wait_done();
+    check_run(1);
+    check(!aborted, "pause taken for a stall");
+
+    // Hold the sequencer in its first pause
+    start_run();
+    while (op_count < longint'(sc_mbist_words(3))) @(posedge clk);
+    repeat (4) @(posedge clk);
+    force u_dut.u_core.u_seq.pause_left_r = '1;
+    quiet = cycle;
+    wait_done();
+    release u_dut.u_core.u_seq.pause_left_r;
+    check(aborted, "watchdog abort");
+    check(result[3] == MEM_ABORTED, $sformatf("memory 3 %0s", result[3].name()));
+    check(op_last < quiet, "no operation after the stall");
+    check(irq_rise - op_last > 64 + 300, "watchdog waited for the pause and its limit");
+    check_released();
+  endtask
+
+  // The functional side withdraws the acknowledge in mid-run
+  task automatic test_ack_lost();
+    longint lost;
+    power_on();
+    start_run();
+    while (mem_ops[0] < 1000) @(posedge clk);
+    #1;
+    ack_drop = 1'b1;
+    lost = cycle;
+    wait_done();
+    ack_drop = 1'b0;
+    check(aborted, "abort on a lost acknowledge");
+    check(op_last <= lost + 1, "operation after the acknowledge fell");
+    check(result[0] == MEM_ABORTED && result[3] == MEM_ABORTED, "memories aborted");
+    check_released();
+  endtask
+
+  // A wake request before the grant ends the run without an operation
+  task automatic test_wake_quiesce();
+    power_on();
+    ack_delay = 40;
+    start_run();
+    wait_cycles(10);
+    check(occ_req && !occ_grant, "request waiting for the acknowledge");
+    wake_req = 1'b1;
+    wait_done();
+    wake_req = 1'b0;
+    check(op_count == 0, "no operation after a wake in the handshake");
+    check(aborted, "aborted flag");
+    for (int m = 0; m < NUM_MEMS; m++) check(result[m] == MEM_ABORTED, "memory aborted");
+    check(!fault, "no fault line");
+    check_released();
+    check(!occ_held, "path handed back");
+  endtask
+
   initial begin
     for (int m = 0; m < NUM_MEMS; m++) ref_handle[m] = sc_mbist_mem_create(m);
     for (int k = 0; k < FUSE_WORDS; k++) fuse_words[k] = 0;
@@ -1052,6 +1207,10 @@ module tb_mbist;
       "all_reads_fail": test_all_reads_fail();
       "alarm": test_alarm();
       "stop": test_stop();
+      "random_maps": test_random_maps();
+      "watchdog": test_watchdog();
+      "ack_lost": test_ack_lost();
+      "wake_quiesce": test_wake_quiesce();
       default: begin
         $display("ERROR unknown test %0s", test_name);
         errors++;
