@@ -255,6 +255,15 @@ its ``handle`` and the DPI-C functions.
    * - ``i_repair``
      - repair word, applied before the access of each cycle
 
+``make model-mbist-mem`` checks the testbench memory. It places one per
+memory, drives the stream of every built-in algorithm through them with a
+different background and order per fault set, and compares the failing reads
+of each memory with the model's own March run on separate models holding the
+same faults. It starts from random contents, injects one fault of a
+different class into each memory per set (retention with a hold of 4,500
+cycles against pauses of 5,000), and ends with faulty spares under a repair.
+All 28 runs must match.
+
 Self-test
 ---------
 

@@ -116,3 +116,24 @@ model-mbist: $(MODEL_BUILD)/test_mbist_model
 	@echo "== memory BIST model self-test"
 	$(MODEL_BUILD)/test_mbist_model | tee $(MODEL_BUILD)/test_mbist_model.log
 	@grep -q "TEST PASSED" $(MODEL_BUILD)/test_mbist_model.log
+
+# Testbench memories on the memory model against the model's own March run
+MBIST_MEM_DIR := $(BUILD)/mbist_mem
+MBIST_MEM_SV := rtl/sc_mbist_pkg.sv $(MODEL_DIR)/sc_mbist_model_pkg.sv dv/mbist/tb_mbist_mem.sv \
+	dv/mbist/tb_mbist_mem_check.sv
+
+TEST_TARGETS += model-mbist-mem
+
+.PHONY: model-mbist-mem
+
+$(MBIST_MEM_DIR)/sim: $(MBIST_MEM_SV) $(MBIST_MODEL_DEPS)
+	@mkdir -p $(MBIST_MEM_DIR)
+	$(VERILATOR) $(SIM_FLAGS) $(MBIST_MEM_SV) $(MBIST_MODEL_SRCS) \
+		-CFLAGS "-O2 -I$(CURDIR)/$(MODEL_DIR)" --top-module tb_mbist_mem_check \
+		-Mdir $(MBIST_MEM_DIR) -o sim > $(MBIST_MEM_DIR)/build.log 2>&1 || \
+		{ tail -40 $(MBIST_MEM_DIR)/build.log; exit 1; }
+
+model-mbist-mem: $(MBIST_MEM_DIR)/sim
+	@echo "== testbench memories against the memory model"
+	$(MBIST_MEM_DIR)/sim $(SIM_RUN_FLAGS) 2>&1 | tee $(MBIST_MEM_DIR)/sim.log
+	@grep -q "TEST PASSED" $(MBIST_MEM_DIR)/sim.log
