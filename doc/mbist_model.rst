@@ -6,8 +6,9 @@ does and of the memories it tests. It gives the request stream of a run, a
 repairable memory with injectable faults, a March run on that memory with its
 fail words, the redundancy analysis with its six sub-analyzers, an
 independent exhaustive redundancy search, random fail maps and the fuse
-record. It is written from the interface specification and the architecture,
-without the RTL, so a unit testbench takes its expected values from it.
+record. It is written from the *Interface specification* and the
+``sc_mbist_pkg`` package, without the RTL, so a unit testbench takes its
+expected values from it.
 
 The model lives in dv/model (``sc_mbist_model.c`` for geometry, algorithms,
 stream, March run and fuse record, ``sc_mbist_mem.c`` for the memory,

@@ -426,21 +426,19 @@ void sc_mbist_mem_write(int handle, int addr, long long data) {
       spare_new |= (uint8_t)(((d >> m->io_spare_bit[j]) & 1) << j);
     }
 
-  if (row < m->rows) {
-    int targets[2];
-    int none_value;
-    int word = word_index(m, physical_row(m, row), col);
-    int count = m->marked[word] ? decoder_targets(m, word, targets, &none_value) : 1;
-    if (!m->marked[word]) targets[0] = word;
-    for (int t = 0; t < count; t++) {
-      int w = targets[t];
-      if (m->marked[w]) {
-        write_word_slow(m, w, d, spare_new, main_written, spare_written);
-      } else {
-        m->main[w] = (m->main[w] & ~main_written) | (d & main_written);
-        m->spare[w] = (uint8_t)((m->spare[w] & ~spare_written) | spare_new);
-        apply_stuck(m, w);
-      }
+  /* Reach the words of the address, through a decoder fault where there is one */
+  int word = word_index(m, physical_row(m, row), col);
+  int targets[2] = {word, word};
+  int none_value;
+  int count = m->marked[word] ? decoder_targets(m, word, targets, &none_value) : 1;
+  for (int t = 0; t < count; t++) {
+    int w = targets[t];
+    if (m->marked[w]) {
+      write_word_slow(m, w, d, spare_new, main_written, spare_written);
+    } else {
+      m->main[w] = (m->main[w] & ~main_written) | (d & main_written);
+      m->spare[w] = (uint8_t)((m->spare[w] & ~spare_written) | spare_new);
+      apply_stuck(m, w);
     }
   }
   m->time++;
@@ -490,20 +488,21 @@ long long sc_mbist_mem_read(int handle, int addr) {
   if (!m) return 0;
   int row = (addr & (m->rows * m->wpr - 1)) >> m->col_bits;
   int col = addr & (m->wpr - 1);
-  uint64_t data = 0;
+  int word = word_index(m, physical_row(m, row), col);
+  uint64_t data;
 
-  if (row < m->rows) {
-    int word = word_index(m, physical_row(m, row), col);
-    if (!m->marked[word]) {
-      data = read_word(m, word);
-    } else {
-      int targets[2];
-      int none_value;
-      int count = decoder_targets(m, word, targets, &none_value);
-      if (count == 0) data = none_value ? m->data_mask : 0;
-      else data = read_word(m, targets[0]);
-      if (count == 2) data &= read_word(m, targets[1]);
-    }
+  /* Read through a decoder fault where the word has one */
+  if (!m->marked[word]) {
+    data = read_word(m, word);
+  } else {
+    int targets[2];
+    int none_value;
+    int count = decoder_targets(m, word, targets, &none_value);
+    if (count == 0)
+      data = none_value ? m->data_mask : 0;
+    else
+      data = read_word(m, targets[0]);
+    if (count == 2) data &= read_word(m, targets[1]);
   }
   m->time++;
   return (long long)data;

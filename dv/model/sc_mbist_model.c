@@ -461,10 +461,19 @@ int sc_mbist_march(const int *handles, const struct sc_mbist_config *config,
 static struct sc_mbist_result dpi_result;
 
 static int run_keep_all(const int *handles, const struct sc_mbist_config *config) {
+  struct sc_mbist_algorithm a;
   long long reads = 0;
+  int reads_per_word = 0;
+
+  /* Size the buffer for a fail on every read */
+  if (config->algorithm == SC_MBIST_ALG_USER)
+    a = config->user;
+  else
+    sc_mbist_algorithm_get(config->algorithm, &a);
+  for (int e = 0; e < algorithm_elements(&a); e++)
+    for (int i = 0; i < element_ops(&a.elements[e]); i++) reads_per_word += !a.elements[e].write[i];
   for (int m = 0; m < SC_MBIST_NUM_MEMS; m++)
-    if ((config->mem_select >> m) & 1) reads += geometry_words[m];
-  reads *= 32;
+    if ((config->mem_select >> m) & 1) reads += (long long)geometry_words[m] * reads_per_word;
   if (dpi_result.capacity < reads) {
     free(dpi_result.fails);
     dpi_result.fails = (struct sc_mbist_fail *)malloc((size_t)reads * sizeof(struct sc_mbist_fail));

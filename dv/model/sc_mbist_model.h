@@ -76,7 +76,7 @@ enum {
 /*
  * Fault kinds. A cell is (row, col, bit): physical row (spare row i is
  * rows + i), word column, data-bit position (spare IO j is width + j). The
- * behaviour of each kind is specified in the memory BIST model guide.
+ * guide Memory BIST reference model, section Faults, gives each behaviour.
  */
 enum {
   SC_MBIST_FAULT_STUCK_AT = 0,         /* cell holds value; row, col or bit -1 for all */

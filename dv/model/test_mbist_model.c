@@ -754,7 +754,28 @@ static void test_flat_entries(void) {
   CHECK_EQ(sc_mbist_exhaustive_last(3, initial), !sc_mbist_bira_overflow(3));
   if (!sc_mbist_bira_overflow(3))
     CHECK_EQ(sc_mbist_failmap_verify(sc_mbist_bira_repair(3), SC_MBIST_ALG_MARCH_C), 0);
-  printf("flat entries: generated map with %lld fail words analyzed and verified\n", fails);
+
+  /* A fail on every read of a 48-read user algorithm: all kept, count saturates */
+  int elements[SC_MBIST_MAX_ELEMENTS];
+  for (int e = 0; e < SC_MBIST_MAX_ELEMENTS; e++) elements[e] = 0x6000;
+  sc_mbist_user_set(SC_MBIST_MAX_ELEMENTS, elements);
+  int handles[SC_MBIST_NUM_MEMS] = {sc_mbist_mem_create(0), -1, -1, sc_mbist_mem_create(3)};
+  sc_mbist_mem_inject_fault(handles[0], SC_MBIST_FAULT_STUCK_AT, -1, -1, -1, 1, 0, 0, 0, 0, 0);
+  sc_mbist_mem_inject_fault(handles[3], SC_MBIST_FAULT_STUCK_AT, -1, 0, 63, 1, 0, 0, 0, 0, 0);
+  long long every = sc_mbist_run(handles, 0x9, SC_MBIST_ALG_USER, SC_MBIST_BG_SOLID, 0, 0, 1);
+  CHECK_EQ(every, 48 * 4096 + 48 * 128);
+  CHECK_EQ(sc_mbist_run_fail_count(0), SC_MBIST_FAIL_COUNT_MAX);
+  CHECK_EQ(sc_mbist_run_fail_count(3), 48 * 128);
+  int mem, row, col, element, op;
+  long long mask;
+  CHECK_EQ(sc_mbist_run_fail(every - 1, &mem, &row, &col, &mask, &element, &op), 1);
+  CHECK(mem == 3 && row == 127 && col == 0 && mask == (long long)(1ull << 63) && element == 7 && op == 5,
+        "last fail word of the run");
+  CHECK_EQ(sc_mbist_run_fail(every, &mem, &row, &col, &mask, &element, &op), 0);
+  sc_mbist_mem_destroy(handles[0]);
+  sc_mbist_mem_destroy(handles[3]);
+  printf("flat entries: generated map with %lld fail words analyzed and verified, "
+         "%lld fail words of a run that fails every read kept\n", fails, every);
 }
 
 int main(void) {
