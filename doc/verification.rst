@@ -81,6 +81,16 @@ a re-run against a checkpoint table.
        of dv/tests/cases and a random stream of 400 groups executed on the
        TAP model, with every scanned bit compared and the retargeter's
        network state checked against the TAP model's after each operation
+   * - ``model-mbist``
+     - the memory BIST model: streams of every algorithm, order and
+       background, every fault kind on hand-worked accesses, fault-free runs,
+       the detection table of each algorithm and fault class, the six
+       sub-analyzers against the exhaustive search on 10,000 random fail maps
+       per geometry with a passing verify run after every repair, fuse-repaired
+       rows and IOs, and the fuse record with its CRC
+   * - ``model-mbist-mem``
+     - the testbench memories, driven with the stream of every built-in
+       algorithm, against the model's own March run on the same faults
    * - ``polys-check``
      - with galois: the ring's characteristic polynomial, computed from its
        transition matrix, is primitive of degree 64 and equals the table. The
