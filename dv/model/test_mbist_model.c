@@ -665,6 +665,14 @@ static void test_bira_cases(void) {
   CHECK_EQ(sc_mbist_bira_new_spares(2), 0);
   CHECK_EQ(sc_mbist_bira_repair(2), 0);
 
+  /* Only IRRI and IIRR end without overflow, and IRRI gives the repair */
+  static const int order_rows[4] = {0, 2, 3, 1};
+  static const uint64_t order_masks[4] = {0x1, 0x3, 0xa, 0x5};
+  sc_mbist_bira_init(&bira, 2, 0);
+  for (int f = 0; f < 4; f++) sc_mbist_bira_take(&bira, order_rows[f], order_masks[f]);
+  for (int k = 0; k < SC_MBIST_ANALYZERS; k++) CHECK_EQ(bira.overflow[k], k != 3 && k != 5);
+  CHECK_EQ(sc_mbist_bira_result(&bira), sc_mbist_repair_make(1, 2, 1, 3, 1, 0, 1, 2));
+
   /* Several spares in one step: IIRR takes IO 1, IO 2, then the row */
   sc_mbist_bira_init(&bira, 3, 0);
   sc_mbist_bira_take(&bira, 10, 0xe);
