@@ -353,6 +353,6 @@ search to agree in every map (and again with the fail words reversed in
 every tenth map), and runs a verify run with the analysis's repair on every
 repairable map, which must pass. Hand-worked cases cover a field fail at a
 fuse-repaired row, which takes a spare IO, a fail in a fuse-repaired IO,
-which takes a spare row, three stuck IOs, a sequence that only IRRI and
-IIRR survive, a word that takes several spares in one step, the fuse record round trip, single-bit CRC errors, a blank box
-and a bad marker.
+which takes a spare row, three stuck IOs, a sequence that only IRRI and IIRR
+survive, a word that takes several spares in one step, the fuse record round
+trip, single-bit CRC errors, a blank box and a bad marker.
