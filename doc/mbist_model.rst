@@ -6,8 +6,9 @@ does and of the memories it tests. It gives the request stream of a run, a
 repairable memory with injectable faults, a March run on that memory with its
 fail words, the redundancy analysis with its six sub-analyzers, an
 independent exhaustive redundancy search, random fail maps and the fuse
-record. It is written from the interface specification and the architecture,
-without the RTL, so a unit testbench takes its expected values from it.
+record. It is written from the *Interface specification* and the
+``sc_mbist_pkg`` package, without the RTL, so a unit testbench takes its
+expected values from it.
 
 The model lives in dv/model (``sc_mbist_model.c`` for geometry, algorithms,
 stream, March run and fuse record, ``sc_mbist_mem.c`` for the memory,
@@ -255,6 +256,15 @@ its ``handle`` and the DPI-C functions.
    * - ``i_repair``
      - repair word, applied before the access of each cycle
 
+``make model-mbist-mem`` checks the testbench memory. It places one per
+memory, drives the stream of every built-in algorithm through them with a
+different background and order per fault set, and compares the failing reads
+of each memory with the model's own March run on separate models holding the
+same faults. It starts from random contents, injects one fault of a
+different class into each memory per set (retention with a hold of 4,500
+cycles against pauses of 5,000), and ends with faulty spares under a repair.
+All 28 runs must match.
+
 Self-test
 ---------
 
@@ -343,6 +353,6 @@ search to agree in every map (and again with the fail words reversed in
 every tenth map), and runs a verify run with the analysis's repair on every
 repairable map, which must pass. Hand-worked cases cover a field fail at a
 fuse-repaired row, which takes a spare IO, a fail in a fuse-repaired IO,
-which takes a spare row, three stuck IOs, a word that takes several spares
-in one step, the fuse record round trip, single-bit CRC errors, a blank box
-and a bad marker.
+which takes a spare row, three stuck IOs, a sequence that only IRRI and IIRR
+survive, a word that takes several spares in one step, the fuse record round
+trip, single-bit CRC errors, a blank box and a bad marker.

@@ -665,6 +665,14 @@ static void test_bira_cases(void) {
   CHECK_EQ(sc_mbist_bira_new_spares(2), 0);
   CHECK_EQ(sc_mbist_bira_repair(2), 0);
 
+  /* Only IRRI and IIRR end without overflow, and IRRI gives the repair */
+  static const int order_rows[4] = {0, 2, 3, 1};
+  static const uint64_t order_masks[4] = {0x1, 0x3, 0xa, 0x5};
+  sc_mbist_bira_init(&bira, 2, 0);
+  for (int f = 0; f < 4; f++) sc_mbist_bira_take(&bira, order_rows[f], order_masks[f]);
+  for (int k = 0; k < SC_MBIST_ANALYZERS; k++) CHECK_EQ(bira.overflow[k], k != 3 && k != 5);
+  CHECK_EQ(sc_mbist_bira_result(&bira), sc_mbist_repair_make(1, 2, 1, 3, 1, 0, 1, 2));
+
   /* Several spares in one step: IIRR takes IO 1, IO 2, then the row */
   sc_mbist_bira_init(&bira, 3, 0);
   sc_mbist_bira_take(&bira, 10, 0xe);
@@ -754,7 +762,28 @@ static void test_flat_entries(void) {
   CHECK_EQ(sc_mbist_exhaustive_last(3, initial), !sc_mbist_bira_overflow(3));
   if (!sc_mbist_bira_overflow(3))
     CHECK_EQ(sc_mbist_failmap_verify(sc_mbist_bira_repair(3), SC_MBIST_ALG_MARCH_C), 0);
-  printf("flat entries: generated map with %lld fail words analyzed and verified\n", fails);
+
+  /* A fail on every read of a 48-read user algorithm: all kept, count saturates */
+  int elements[SC_MBIST_MAX_ELEMENTS];
+  for (int e = 0; e < SC_MBIST_MAX_ELEMENTS; e++) elements[e] = 0x6000;
+  sc_mbist_user_set(SC_MBIST_MAX_ELEMENTS, elements);
+  int handles[SC_MBIST_NUM_MEMS] = {sc_mbist_mem_create(0), -1, -1, sc_mbist_mem_create(3)};
+  sc_mbist_mem_inject_fault(handles[0], SC_MBIST_FAULT_STUCK_AT, -1, -1, -1, 1, 0, 0, 0, 0, 0);
+  sc_mbist_mem_inject_fault(handles[3], SC_MBIST_FAULT_STUCK_AT, -1, 0, 63, 1, 0, 0, 0, 0, 0);
+  long long every = sc_mbist_run(handles, 0x9, SC_MBIST_ALG_USER, SC_MBIST_BG_SOLID, 0, 0, 1);
+  CHECK_EQ(every, 48 * 4096 + 48 * 128);
+  CHECK_EQ(sc_mbist_run_fail_count(0), SC_MBIST_FAIL_COUNT_MAX);
+  CHECK_EQ(sc_mbist_run_fail_count(3), 48 * 128);
+  int mem, row, col, element, op;
+  long long mask;
+  CHECK_EQ(sc_mbist_run_fail(every - 1, &mem, &row, &col, &mask, &element, &op), 1);
+  CHECK(mem == 3 && row == 127 && col == 0 && mask == (long long)(1ull << 63) && element == 7 && op == 5,
+        "last fail word of the run");
+  CHECK_EQ(sc_mbist_run_fail(every, &mem, &row, &col, &mask, &element, &op), 0);
+  sc_mbist_mem_destroy(handles[0]);
+  sc_mbist_mem_destroy(handles[3]);
+  printf("flat entries: generated map with %lld fail words analyzed and verified, "
+         "%lld fail words of a run that fails every read kept\n", fails, every);
 }
 
 int main(void) {
