@@ -178,6 +178,7 @@ module sc_mbist_bira_props
   logic [HISTORIES-1:0][DATA_WIDTH-1:0] group_ios;
   logic history_found;
   logic [ANALYZERS-1:0] consistent;
+  logic holds;
 
   // Free positions of each order after the initial repair
   always_comb begin
@@ -289,30 +290,29 @@ module sc_mbist_bira_props
     end
   end
 
-  // Every valid repair of the fail map keeps a group
+  // Every valid repair of the fail map keeps a group. Each set of new rows
+  // is taken with the fewest IOs that complete it, which suffices because
+  // a group that fits a repair fits every larger one.
   always_comb begin
     history_found = 1'b1;
     for (int unsigned rows = 0; rows < (1 << ROWS); rows++) begin
-      for (int unsigned ios = 0; ios < (1 << DATA_WIDTH); ios++) begin
-        logic valid;
-        logic kept;
-        valid = ($countones(rows) + $countones(initial_row_valid_r) <= SPARE_ROWS) &&
-            ($countones(ios) + $countones(initial_io_valid_r) <= SPARE_IOS) &&
-            ((row_set_t'(rows) & initial_rows) == '0) &&
-            ((io_set_t'(ios) & initial_io_mask) == '0);
-        for (int unsigned r = 0; r < ROWS; r++) begin
-          if (!rows[r] && ((fail_map_r[r] & ~io_set_t'(ios)) != '0)) begin
-            valid = 1'b0;
-          end
-        end
-        kept = 1'b0;
-        for (int unsigned h = 1; h < HISTORIES; h++) begin
-          kept |= group_ok[h] && ((group_rows[h] & ~row_set_t'(rows)) == '0) &&
-              ((group_ios[h] & ~io_set_t'(ios)) == '0);
-        end
-        if (valid && !kept) begin
-          history_found = 1'b0;
-        end
+      io_set_t ios;
+      logic valid;
+      logic kept;
+      ios = '0;
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        if (!rows[r]) ios |= fail_map_r[r];
+      end
+      valid = ($countones(rows) + $countones(initial_row_valid_r) <= SPARE_ROWS) &&
+          ($countones(ios) + $countones(initial_io_valid_r) <= SPARE_IOS) &&
+          ((row_set_t'(rows) & initial_rows) == '0) && ((ios & initial_io_mask) == '0);
+      kept = 1'b0;
+      for (int unsigned h = 1; h < HISTORIES; h++) begin
+        kept |= group_ok[h] && ((group_rows[h] & ~row_set_t'(rows)) == '0) &&
+            ((group_ios[h] & ~ios) == '0);
+      end
+      if (valid && !kept) begin
+        history_found = 1'b0;
       end
     end
   end
@@ -324,21 +324,17 @@ module sc_mbist_bira_props
     end
   end
 
-  // Properties
+  // Properties, in one assertion so that a prover takes them together
   always_comb begin
+    holds = 1'b1;
+    if (CHECKS[CHECK_DECISION]) begin
+      holds &= ((&overflow) == !repairable) && history_found && (&consistent);
+    end
+    if (CHECKS[CHECK_REPAIR]) begin
+      holds &= (overflow | covers) == '1;
+    end
     if (started_r && i_rst_n) begin
-      if (CHECKS[CHECK_DECISION]) begin
-        assert ((&overflow) == !repairable);
-        assert (history_found);
-        assert (&consistent);
-      end
-      if (CHECKS[CHECK_REPAIR]) begin
-        for (int unsigned a = 0; a < ANALYZERS; a++) begin
-          if (!overflow[a]) begin
-            assert (covers[a]);
-          end
-        end
-      end
+      assert (holds);
     end
   end
 

@@ -9,12 +9,13 @@ FORMAL_PROOFS := \
 	sc_xhs-req_transfers sc_xhs-req_progress sc_xhs-rsp_transfers sc_xhs-rsp_progress sc_xhs-cover sc_xhs-rsp_cover \
 	sc_occ-ownership sc_occ-pulses sc_occ-progress sc_occ-cover \
 	sc_lpct_src-nibbles sc_lpct_src-progress sc_lpct_src-cover \
-	sc_ijtag-enables sc_ijtag-hold sc_ijtag-path sc_ijtag-parity sc_ijtag-cover
+	sc_ijtag-enables sc_ijtag-hold sc_ijtag-path sc_ijtag-parity sc_ijtag-cover \
+	sc_mbist_bira-exact sc_mbist_bira-cover
 FORMAL_PROOF_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Testbenches that bind formal/<unit>_sva.sv with random stimulus, one per
 # file list formal/sim/<name>.f
-FORMAL_SVA_NAMES := afifo xhs_req xhs_rsp occ lpct_src ijtag
+FORMAL_SVA_NAMES := afifo xhs_req xhs_rsp occ lpct_src ijtag mbist_bira
 FORMAL_SVA_TARGETS := $(addprefix formal-sva-,$(FORMAL_SVA_NAMES))
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOF_TARGETS) $(FORMAL_SVA_TARGETS)

@@ -45,34 +45,34 @@ module sc_mbist_bira_sub
     logic [STEP_SPARES-1:0] io;
   } next_t;
 
-  // Find the free positions after the first used_rows row positions and
-  // the first used_ios IO positions, in order
-  function automatic next_t next_positions(count_t used_rows, count_t used_ios);
-    next_t next;
+  // Find the free positions after the first rows_used row positions and
+  // the first ios_used IO positions, in order
+  function automatic next_t next_positions(count_t rows_used, count_t ios_used);
+    next_t positions;
     count_t rows;
     count_t ios;
     logic [STEP_BITS-1:0] found;
-    next  = '0;
-    rows  = '0;
-    ios   = '0;
+    positions = '0;
+    rows = '0;
+    ios = '0;
     found = '0;
     for (int unsigned p = 0; p < SPARES; p++) begin
       if (ORDER[p] == SPARE_IO) begin
-        if (ios >= used_ios && 32'(found) < STEP_SPARES) begin
-          next.exists[found] = 1'b1;
-          next.io[found] = 1'b1;
+        if (ios >= ios_used && 32'(found) < STEP_SPARES) begin
+          positions.exists[found] = 1'b1;
+          positions.io[found] = 1'b1;
           found = found + 1'b1;
         end
         ios = ios + 1'b1;
       end else begin
-        if (rows >= used_rows && 32'(found) < STEP_SPARES) begin
-          next.exists[found] = 1'b1;
+        if (rows >= rows_used && 32'(found) < STEP_SPARES) begin
+          positions.exists[found] = 1'b1;
           found = found + 1'b1;
         end
         rows = rows + 1'b1;
       end
     end
-    return next;
+    return positions;
   endfunction
 
   // Bits whose index has bit k set

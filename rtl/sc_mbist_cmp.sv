@@ -61,8 +61,14 @@ module sc_mbist_cmp
   end
 
   // Delay the expected word to its read data
-  assign valid_nxt = LATENCY'({valid_r, i_expect_valid});
-  assign expect_nxt = (LATENCY * $bits(expect_t))'({expect_r, i_expect});
+  always_comb begin
+    valid_nxt[0]  = i_expect_valid;
+    expect_nxt[0] = i_expect;
+    for (int unsigned stage = 1; stage < LATENCY; stage++) begin
+      valid_nxt[stage]  = valid_r[stage-1];
+      expect_nxt[stage] = expect_r[stage-1];
+    end
+  end
 
   // Compare the read data of the addressed memory
   assign compare_expect = expect_r[LATENCY-1];

@@ -5,6 +5,7 @@ module tb_mbist_cmp;
   import sc_mbist_model_pkg::*;
 
   localparam int unsigned LATENCY = READ_LATENCY;
+  localparam longint LATENCY_CYCLES = longint'(LATENCY);
   localparam fail_count_t COUNT_MAX = '1;
   localparam int ALL_MEMS = (1 << NUM_MEMS) - 1;
 
@@ -114,7 +115,7 @@ module tb_mbist_cmp;
         (model_first_valid && first_fail !== model_first))
       error($sformatf("first fail %0b %h, expected %0b %h", first_fail_valid, first_fail,
                       model_first_valid, model_first));
-    if (idle !== (last_read < cycle - LATENCY && !due_fail.exists(cycle)))
+    if (idle !== (last_read < cycle - LATENCY_CYCLES && !due_fail.exists(cycle)))
       error($sformatf("idle %0b with the last read in cycle %0d", idle, last_read));
     idle_cycles += longint'(idle);
     due_fail.delete(cycle);
@@ -129,11 +130,11 @@ module tb_mbist_cmp;
     if (read && !reset_now) begin
       reads++;
       last_read = cycle;
-      due_mem[cycle+LATENCY] = word.mem;
-      due_data[cycle+LATENCY] = word.data ^ flip;
+      due_mem[cycle + LATENCY_CYCLES] = word.mem;
+      due_data[cycle + LATENCY_CYCLES] = word.data ^ flip;
       mask = flip & mem_data_t'(sc_mbist_data_mask(int'(word.mem)));
       if (mask != '0)
-        due_fail[cycle+LATENCY+1] = '{
+        due_fail[cycle + LATENCY_CYCLES + 1] = '{
             mem: word.mem,
             row: word.row,
             col: word.col,
@@ -179,7 +180,7 @@ module tb_mbist_cmp;
   endfunction
 
   task automatic drain();
-    while (last_read >= cycle - LATENCY - 1 || due_fail.size() != 0) step(1'b0, '0, '0);
+    while (last_read >= cycle - LATENCY_CYCLES - 1 || due_fail.size() != 0) step(1'b0, '0, '0);
     step(1'b0, '0, '0);
     if (!idle) error("not idle after the drain");
   endtask
