@@ -5,7 +5,8 @@ module sc_mbist_bira_props
 #(
     parameter int unsigned ROW_BITS = 2,
     parameter int unsigned DATA_WIDTH = 4,
-    parameter logic [1:0] CHECKS = 2'b11
+    parameter logic [1:0] CHECKS = 2'b11,
+    parameter bit ASSUME_INVARIANT = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,9 +25,9 @@ module sc_mbist_bira_props
   localparam int unsigned ROWS = 1 << ROW_BITS;
   localparam int unsigned IO_BITS = $clog2(DATA_WIDTH);
 
-  // Property groups
-  localparam int unsigned CHECK_DECISION = 0;
-  localparam int unsigned CHECK_REPAIR = 1;
+  // Property groups: the inductive invariant, and the decision that it implies
+  localparam int unsigned CHECK_INVARIANT = 0;
+  localparam int unsigned CHECK_DECISION = 1;
 
   typedef logic [ROWS-1:0] row_set_t;
   typedef logic [DATA_WIDTH-1:0] io_set_t;
@@ -178,7 +179,8 @@ module sc_mbist_bira_props
   logic [HISTORIES-1:0][DATA_WIDTH-1:0] group_ios;
   logic history_found;
   logic [ANALYZERS-1:0] consistent;
-  logic holds;
+  logic invariant;
+  logic decision;
 
   // Free positions of each order after the initial repair
   always_comb begin
@@ -324,17 +326,23 @@ module sc_mbist_bira_props
     end
   end
 
-  // Properties, in one assertion so that a prover takes them together
+  // Properties. The invariant holds every non-overflowed sub-analyzer to a
+  // repair of the fail map and keeps a group for every valid repair; it
+  // goes in one assertion so that a prover takes its parts together.
+  assign invariant = history_found && (&consistent) && ((overflow | covers) == '1);
+  assign decision = (&overflow) == !repairable;
+
   always_comb begin
-    holds = 1'b1;
-    if (CHECKS[CHECK_DECISION]) begin
-      holds &= ((&overflow) == !repairable) && history_found && (&consistent);
-    end
-    if (CHECKS[CHECK_REPAIR]) begin
-      holds &= (overflow | covers) == '1;
-    end
     if (started_r && i_rst_n) begin
-      assert (holds);
+      if (CHECKS[CHECK_INVARIANT]) begin
+        assert (invariant);
+      end
+      if (CHECKS[CHECK_DECISION]) begin
+        assert (decision);
+      end
+      if (ASSUME_INVARIANT) begin
+        assume (invariant);
+      end
     end
   end
 
