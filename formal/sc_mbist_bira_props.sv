@@ -5,7 +5,8 @@ module sc_mbist_bira_props
 #(
     parameter int unsigned ROW_BITS = 2,
     parameter int unsigned DATA_WIDTH = 4,
-    parameter logic [1:0] CHECKS = 2'b11
+    parameter logic [1:0] CHECKS = 2'b11,
+    parameter bit ASSUME_INVARIANT = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,9 +25,9 @@ module sc_mbist_bira_props
   localparam int unsigned ROWS = 1 << ROW_BITS;
   localparam int unsigned IO_BITS = $clog2(DATA_WIDTH);
 
-  // Property groups
-  localparam int unsigned CHECK_DECISION = 0;
-  localparam int unsigned CHECK_REPAIR = 1;
+  // Property groups: the inductive invariant, and the decision that it implies
+  localparam int unsigned CHECK_INVARIANT = 0;
+  localparam int unsigned CHECK_DECISION = 1;
 
   typedef logic [ROWS-1:0] row_set_t;
   typedef logic [DATA_WIDTH-1:0] io_set_t;
@@ -178,6 +179,8 @@ module sc_mbist_bira_props
   logic [HISTORIES-1:0][DATA_WIDTH-1:0] group_ios;
   logic history_found;
   logic [ANALYZERS-1:0] consistent;
+  logic invariant;
+  logic decision;
 
   // Free positions of each order after the initial repair
   always_comb begin
@@ -289,30 +292,29 @@ module sc_mbist_bira_props
     end
   end
 
-  // Every valid repair of the fail map keeps a group
+  // Every valid repair of the fail map keeps a group. Each set of new rows
+  // is taken with the fewest IOs that complete it, which suffices because
+  // a group that fits a repair fits every larger one.
   always_comb begin
     history_found = 1'b1;
     for (int unsigned rows = 0; rows < (1 << ROWS); rows++) begin
-      for (int unsigned ios = 0; ios < (1 << DATA_WIDTH); ios++) begin
-        logic valid;
-        logic kept;
-        valid = ($countones(rows) + $countones(initial_row_valid_r) <= SPARE_ROWS) &&
-            ($countones(ios) + $countones(initial_io_valid_r) <= SPARE_IOS) &&
-            ((row_set_t'(rows) & initial_rows) == '0) &&
-            ((io_set_t'(ios) & initial_io_mask) == '0);
-        for (int unsigned r = 0; r < ROWS; r++) begin
-          if (!rows[r] && ((fail_map_r[r] & ~io_set_t'(ios)) != '0)) begin
-            valid = 1'b0;
-          end
-        end
-        kept = 1'b0;
-        for (int unsigned h = 1; h < HISTORIES; h++) begin
-          kept |= group_ok[h] && ((group_rows[h] & ~row_set_t'(rows)) == '0) &&
-              ((group_ios[h] & ~io_set_t'(ios)) == '0);
-        end
-        if (valid && !kept) begin
-          history_found = 1'b0;
-        end
+      io_set_t ios;
+      logic valid;
+      logic kept;
+      ios = '0;
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        if (!rows[r]) ios |= fail_map_r[r];
+      end
+      valid = ($countones(rows) + $countones(initial_row_valid_r) <= SPARE_ROWS) &&
+          ($countones(ios) + $countones(initial_io_valid_r) <= SPARE_IOS) &&
+          ((row_set_t'(rows) & initial_rows) == '0) && ((ios & initial_io_mask) == '0);
+      kept = 1'b0;
+      for (int unsigned h = 1; h < HISTORIES; h++) begin
+        kept |= group_ok[h] && ((group_rows[h] & ~row_set_t'(rows)) == '0) &&
+            ((group_ios[h] & ~ios) == '0);
+      end
+      if (valid && !kept) begin
+        history_found = 1'b0;
       end
     end
   end
@@ -324,20 +326,22 @@ module sc_mbist_bira_props
     end
   end
 
-  // Properties
+  // Properties. The invariant holds every non-overflowed sub-analyzer to a
+  // repair of the fail map and keeps a group for every valid repair; it
+  // goes in one assertion so that a prover takes its parts together.
+  assign invariant = history_found && (&consistent) && ((overflow | covers) == '1);
+  assign decision = (&overflow) == !repairable;
+
   always_comb begin
     if (started_r && i_rst_n) begin
-      if (CHECKS[CHECK_DECISION]) begin
-        assert ((&overflow) == !repairable);
-        assert (history_found);
-        assert (&consistent);
+      if (CHECKS[CHECK_INVARIANT]) begin
+        assert (invariant);
       end
-      if (CHECKS[CHECK_REPAIR]) begin
-        for (int unsigned a = 0; a < ANALYZERS; a++) begin
-          if (!overflow[a]) begin
-            assert (covers[a]);
-          end
-        end
+      if (CHECKS[CHECK_DECISION]) begin
+        assert (decision);
+      end
+      if (ASSUME_INVARIANT) begin
+        assume (invariant);
       end
     end
   end

@@ -46,20 +46,18 @@ mbist: mbist-build
 	echo "mbist: $$((total - count)) passed, $$count failed"; \
 	[ -z "$$failed" ] || { echo "mbist: failed:$$failed"; exit 1; }
 
-# Lint of the memory BIST file list with sc_mbist on top
+# Verilator lint of the memory BIST file list with sc_mbist on top; slang
+# covers the whole list in lint-mbist
 MBIST_LINT_DIR := $(BUILD)/mbist/lint
 
+lint: mbist-lint
+
 mbist-lint:
-	@echo "== mbist-lint: verilator, $(MBIST_RTL_F)"
+	@echo "== mbist-lint: verilator, $(MBIST_RTL_F), top sc_mbist"
 	@mkdir -p $(MBIST_LINT_DIR)
-	$(VERILATOR) --lint-only -Wall -Irtl --top-module sc_mbist $(VERILATOR_WAIVERS) rtl/lint/verilator_mbist.vlt -f $(MBIST_RTL_F) \
-		> $(MBIST_LINT_DIR)/verilator.log 2>&1 || { cat $(MBIST_LINT_DIR)/verilator.log; exit 1; }
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module sc_mbist $(VERILATOR_WAIVERS) rtl/lint/verilator_mbist.vlt \
+		-f $(MBIST_RTL_F) > $(MBIST_LINT_DIR)/verilator.log 2>&1 || { cat $(MBIST_LINT_DIR)/verilator.log; exit 1; }
 	@grep -E "^%(Warning|Error)" $(MBIST_LINT_DIR)/verilator.log && exit 1 || test $$? -eq 1
-	@echo "== mbist-lint: slang, $(MBIST_RTL_F)"
-	@rm -f $(MBIST_LINT_DIR)/slang.json
-	$(SLANG) -f $(MBIST_RTL_F) --top sc_mbist -Weverything --diag-json $(MBIST_LINT_DIR)/slang.json \
-		> $(MBIST_LINT_DIR)/slang.log 2>&1 || { cat $(MBIST_LINT_DIR)/slang.log; exit 1; }
-	$(PYTHON) scripts/slang_lint.py --label mbist-slang --waivers rtl/lint/slang_waivers_mbist.txt $(MBIST_LINT_DIR)/slang.json
 
 # Synthesis of sc_mbist with its cell count, and its timing at the slow corner
 MBIST_SYN_DIR := $(BUILD)/mbist/syn
