@@ -1,4 +1,3 @@
--CFLAGS -fpermissive
 rtl/sc_mbist_pkg.sv
 rtl/sc_mbist_seq_pkg.sv
 rtl/sc_mbist_seq.sv
