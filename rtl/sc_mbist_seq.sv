@@ -186,6 +186,7 @@ module sc_mbist_seq
   element_mask_t  following_mask;
   element_index_t following_element;
   logic           run_empty;
+  logic           nothing_to_run;
   march_element_t first_elem;
   march_op_t      op;
   logic           start;
@@ -203,8 +204,7 @@ module sc_mbist_seq
   row_t           row_step;
   col_t           col_step;
 
-  // Select the algorithm
-  // The user algorithm has no checkerboard flag
+  // Select the algorithm, the user one without a checkerboard flag
   always_comb begin
     if (i_algorithm == ALG_USER) begin
       algorithm = i_user;
@@ -225,6 +225,7 @@ module sc_mbist_seq
   end
 
   assign run_empty = element_valid == '0;
+  assign nothing_to_run = (i_mem_select == '0) | run_empty;
   assign first_element = lowest_element(element_valid);
   assign first_elem = algorithm.elements[first_element];
   assign second_mask = element_valid & above(first_element);
@@ -310,7 +311,7 @@ module sc_mbist_seq
     row_last_nxt     = row_last_r;
     col_last_nxt     = col_last_r;
 
-    if (start && i_mem_select != '0 && !run_empty) begin
+    if (start && !nothing_to_run) begin
       // Enter the first memory
       mem_nxt          = lowest_mem(i_mem_select);
       remaining_nxt    = i_mem_select & (i_mem_select - 1'b1);
@@ -407,7 +408,7 @@ module sc_mbist_seq
   assign mem_end_nxt = issue & op_last & addr_last & element_last;
   assign last_nxt = mem_end_nxt & ~more_mems;
   assign busy_nxt = (state_nxt != SEQ_IDLE) | last_nxt;
-  assign done_nxt = last_r | ((state_r != SEQ_IDLE) & i_abort) | (start & ((i_mem_select == '0) | run_empty));
+  assign done_nxt = last_r | ((state_r != SEQ_IDLE) & i_abort) | (start & nothing_to_run);
 
   // Register the control state
   always_ff @(posedge i_clk) begin

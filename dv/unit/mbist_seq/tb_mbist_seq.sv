@@ -14,7 +14,7 @@ module tb_mbist_seq;
   localparam int RESET_RUNS = 12;
   localparam int ENCODING_RUNS = 120;
 
-  // Stop a hung test. A passing test takes about 4 million cycles.
+  // Stop a hung test. A passing test takes about 8 million cycles.
   localparam int unsigned CYCLE_LIMIT = 20000000;
 
   typedef logic [NUM_MEMS-1:0] mem_mask_t;
@@ -224,7 +224,10 @@ module tb_mbist_seq;
           int'(expected.col) != s.col || expected.data !== s.data ||
           int'(expected.element) != s.element || int'(expected.op) != s.op)
         fail($sformatf(
-             "cycle %0d: expect mem %0d row %0d col %0d data 0x%0h element %0d op %0d, model %0d %0d %0d 0x%0h %0d %0d",
+             {
+               "cycle %0d: expect mem %0d row %0d col %0d data 0x%0h element %0d op %0d,",
+               " model %0d %0d %0d 0x%0h %0d %0d"
+             },
              cycle,
              expected.mem,
              expected.row,
