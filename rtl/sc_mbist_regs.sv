@@ -663,7 +663,8 @@ module sc_mbist_regs
   end
 
   // Check the TDR handshake: one request at a time, answered exactly once
-  // one cycle after it ran, at most two cycles after it came
+  // one cycle after it ran, at most two cycles after it came. The next
+  // request may come with the response.
   logic tdr_outstanding_r;
   logic [1:0] tdr_age_r;
 
@@ -672,20 +673,21 @@ module sc_mbist_regs
       tdr_outstanding_r <= 1'b0;
       tdr_age_r         <= '0;
     end else begin
+      if (o_tdr_rsp_valid) begin
+        tdr_outstanding_r <= 1'b0;
+      end
       if (i_tdr_req_valid) begin
         tdr_outstanding_r <= 1'b1;
         tdr_age_r         <= '0;
       end else if (tdr_outstanding_r) begin
         tdr_age_r <= tdr_age_r + 1'b1;
       end
-      if (o_tdr_rsp_valid) begin
-        tdr_outstanding_r <= 1'b0;
-      end
     end
   end
 
   a_tdr_one_request :
-  assert property (disable iff (!i_rst_n) i_tdr_req_valid |-> !tdr_outstanding_r && !tdr_pending_r);
+  assert property (disable iff (!i_rst_n) i_tdr_req_valid |->
+      (!tdr_outstanding_r || o_tdr_rsp_valid) && !tdr_pending_r);
 
   a_tdr_response_requested :
   assert property (disable iff (!i_rst_n) o_tdr_rsp_valid |-> tdr_outstanding_r);

@@ -1,0 +1,6 @@
+rtl/sc_apb_pkg.sv
+rtl/sc_mbist_pkg.sv
+rtl/sc_mbist_regs_pkg.sv
+rtl/sc_mbist_regs.sv
+rtl/sc_apb_fe.sv
+dv/unit/mbist_regs/tb_mbist_regs.sv
