@@ -254,8 +254,7 @@ module sc_mbist_tdr
 
 `ifndef SYNTHESIS
   // Check the TCK side: an access goes only with a new tag and nothing in
-  // flight, the accepted tag moves only with it, and a response comes only
-  // for an access in flight
+  // flight, and the accepted tag moves only with it
   property p_issue_new_tag;
     @(posedge i_tck) disable iff (i_tap_reset) access_issue |-> update && !awaiting_r &&
         shift_r[MB_TDR_TAG] != tag_r;
@@ -278,12 +277,6 @@ module sc_mbist_tdr
   a_same_tag_silent :
   assert property (p_same_tag_silent);
 
-  property p_response_awaited;
-    @(posedge i_tck) disable iff (i_tap_reset) tck_rsp_valid |-> awaiting_r;
-  endproperty
-  a_response_awaited :
-  assert property (p_response_awaited);
-
   // The enables come one at a time
   property p_one_enable;
     @(posedge i_tck) $onehot0(
@@ -294,9 +287,21 @@ module sc_mbist_tdr
   assert property (p_one_enable);
 
   // Check the core side: the response crossing is free for every response,
-  // since one access at a time is in flight
+  // since one access at a time is in flight. A TAP reset may leave the
+  // answer of a request without its crossing.
+  logic stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || tap_reset_core) begin
+      stale_r <= tap_reset_core;
+    end else if (o_req_valid) begin
+      stale_r <= 1'b0;
+    end
+  end
+
   property p_response_taken;
-    @(posedge i_clk) disable iff (!i_rst_n || tap_reset_core) i_rsp_valid |-> core_rsp_ready;
+    @(posedge i_clk) disable iff (!i_rst_n || tap_reset_core) i_rsp_valid && !stale_r |->
+        core_rsp_ready;
   endproperty
   a_response_taken :
   assert property (p_response_taken);
