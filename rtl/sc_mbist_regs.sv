@@ -129,7 +129,7 @@ module sc_mbist_regs
     unique case (word)
       MB_CONFIG:
       return wdata[MB_CONFIG_SELECT+:MB_SELECT_WIDTH] == '0 ||
-          wdata[MB_CONFIG_ALGORITHM+:MB_ALGORITHM_WIDTH] > ALG_USER;
+          wdata[MB_CONFIG_ALGORITHM+:MB_ALGORITHM_WIDTH] > MB_ALGORITHM_WIDTH'(ALG_USER);
       MB_RETENTION: return wdata[MB_RETENTION_WIDTH-1:0] == '0;
       MB_WATCHDOG: return wdata[MB_WATCHDOG_WIDTH-1:0] == '0;
       MB_QUIESCE_TIMEOUT: return wdata[MB_QUIESCE_WIDTH-1:0] == '0;
@@ -431,9 +431,10 @@ module sc_mbist_regs
   // Read data of every word, one copy per word number, so that the APB read
   // selects it by the one-hot word of its setup phase
   function automatic mb_data_t read_value(mb_word_t word);
-    mb_data_t   data;
-    mem_index_t mem;
-    logic       any_fail;
+    mb_data_t    data;
+    mem_index_t  mem;
+    logic        any_fail;
+    int unsigned record_word;
 
     data = '0;
     mem = mem_index_t'(word[MEM_WORD_WIDTH:1]);
@@ -461,9 +462,9 @@ module sc_mbist_regs
       end
     end else if (in_block(word, MB_FUSE_RECORD, RECORD_LAST)) begin
       for (int unsigned half = 0; half < 2; half++) begin
-        if (2 * int'(word[RECORD_WORD_WIDTH-1:0]) + half < FUSE_WORDS) begin
-          data[half*FUSE_WORD_WIDTH+:FUSE_WORD_WIDTH] =
-              i_fuse_record[2*word[RECORD_WORD_WIDTH-1:0]+half];
+        record_word = 2 * 32'(word[RECORD_WORD_WIDTH-1:0]) + half;
+        if (record_word < FUSE_WORDS) begin
+          data[half*FUSE_WORD_WIDTH+:FUSE_WORD_WIDTH] = i_fuse_record[record_word];
         end
       end
     end else begin
