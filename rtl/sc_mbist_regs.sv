@@ -129,7 +129,7 @@ module sc_mbist_regs
     unique case (word)
       MB_CONFIG:
       return wdata[MB_CONFIG_SELECT+:MB_SELECT_WIDTH] == '0 ||
-          wdata[MB_CONFIG_ALGORITHM+:MB_ALGORITHM_WIDTH] > ALG_USER;
+          wdata[MB_CONFIG_ALGORITHM+:MB_ALGORITHM_WIDTH] > MB_ALGORITHM_WIDTH'(ALG_USER);
       MB_RETENTION: return wdata[MB_RETENTION_WIDTH-1:0] == '0;
       MB_WATCHDOG: return wdata[MB_WATCHDOG_WIDTH-1:0] == '0;
       MB_QUIESCE_TIMEOUT: return wdata[MB_QUIESCE_WIDTH-1:0] == '0;
@@ -431,9 +431,10 @@ module sc_mbist_regs
   // Read data of every word, one copy per word number, so that the APB read
   // selects it by the one-hot word of its setup phase
   function automatic mb_data_t read_value(mb_word_t word);
-    mb_data_t   data;
-    mem_index_t mem;
-    logic       any_fail;
+    mb_data_t    data;
+    mem_index_t  mem;
+    logic        any_fail;
+    int unsigned record_word;
 
     data = '0;
     mem = mem_index_t'(word[MEM_WORD_WIDTH:1]);
@@ -461,9 +462,9 @@ module sc_mbist_regs
       end
     end else if (in_block(word, MB_FUSE_RECORD, RECORD_LAST)) begin
       for (int unsigned half = 0; half < 2; half++) begin
-        if (2 * int'(word[RECORD_WORD_WIDTH-1:0]) + half < FUSE_WORDS) begin
-          data[half*FUSE_WORD_WIDTH+:FUSE_WORD_WIDTH] =
-              i_fuse_record[2*word[RECORD_WORD_WIDTH-1:0]+half];
+        record_word = 2 * 32'(word[RECORD_WORD_WIDTH-1:0]) + half;
+        if (record_word < FUSE_WORDS) begin
+          data[half*FUSE_WORD_WIDTH+:FUSE_WORD_WIDTH] = i_fuse_record[record_word];
         end
       end
     end else begin
@@ -663,7 +664,8 @@ module sc_mbist_regs
   end
 
   // Check the TDR handshake: one request at a time, answered exactly once
-  // one cycle after it ran, at most two cycles after it came
+  // one cycle after it ran, at most two cycles after it came. The next
+  // request may come with the response.
   logic tdr_outstanding_r;
   logic [1:0] tdr_age_r;
 
@@ -672,20 +674,21 @@ module sc_mbist_regs
       tdr_outstanding_r <= 1'b0;
       tdr_age_r         <= '0;
     end else begin
+      if (o_tdr_rsp_valid) begin
+        tdr_outstanding_r <= 1'b0;
+      end
       if (i_tdr_req_valid) begin
         tdr_outstanding_r <= 1'b1;
         tdr_age_r         <= '0;
       end else if (tdr_outstanding_r) begin
         tdr_age_r <= tdr_age_r + 1'b1;
       end
-      if (o_tdr_rsp_valid) begin
-        tdr_outstanding_r <= 1'b0;
-      end
     end
   end
 
   a_tdr_one_request :
-  assert property (disable iff (!i_rst_n) i_tdr_req_valid |-> !tdr_outstanding_r && !tdr_pending_r);
+  assert property (disable iff (!i_rst_n) i_tdr_req_valid |->
+      (!tdr_outstanding_r || o_tdr_rsp_valid) && !tdr_pending_r);
 
   a_tdr_response_requested :
   assert property (disable iff (!i_rst_n) o_tdr_rsp_valid |-> tdr_outstanding_r);
