@@ -244,9 +244,10 @@ module sc_mbist_ctl
     end
 
     // Latch FAIL at once: every sub-analyzer overflowed in run 1, or the
-    // verify run failed
+    // verify run failed. The analyzers still show the last run in the cycle
+    // of their clear.
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-      if (state_r == CTL_RUN && selected_r[m] && i_bira_overflow[m]) begin
+      if (state_r == CTL_RUN && !start_pulse_r && selected_r[m] && i_bira_overflow[m]) begin
         overflow_nxt[m] = 1'b1;
         result_nxt[m]   = MEM_FAIL;
       end
