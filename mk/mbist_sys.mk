@@ -76,5 +76,6 @@ mbist-syn:
 		> $(MBIST_SYN_DIR)/sta.log 2>&1 || { tail -30 $(MBIST_SYN_DIR)/sta.log; exit 1; }
 	@grep -n -i "^error\|^warning" $(MBIST_SYN_DIR)/sta.log && { echo "mbist-syn: OpenSTA reported problems"; exit 1; } || test $$? -eq 1
 	@grep "^SLACK" $(MBIST_SYN_DIR)/sta.log
+	@grep -E "^Startpoint|^Endpoint|slack \(" $(MBIST_SYN_DIR)/setup_internal.rpt
 	@awk '/^SLACK/ && $$NF ~ /^-/ { bad = 1 } END { exit bad }' $(MBIST_SYN_DIR)/sta.log || \
 		{ echo "mbist-syn: negative slack"; exit 1; }

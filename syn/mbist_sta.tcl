@@ -14,6 +14,10 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_
 report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -sort_by_slack \
   -digits 3 > $out_dir/hold_paths.rpt
 
+# Report the worst flop-to-flop path apart from the port budgets
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -digits 3 > $out_dir/setup_internal.rpt
+
 # Print the worst slacks
 puts "SLACK setup worst [format %.3f [worst_slack -max]]"
 puts "SLACK hold worst [format %.3f [worst_slack -min]]"
