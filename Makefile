@@ -31,7 +31,6 @@ all: lint elab test
 include mk/unit.mk
 include mk/model.mk
 include mk/mbist.mk
-include mk/mbist_sys.mk
 include mk/top.mk
 include mk/lint.mk
 include mk/syn.mk
@@ -42,6 +41,7 @@ include mk/fdm.mk
 include mk/coverage.mk
 include mk/codecov.mk
 include mk/lbist.mk
+include mk/mbist_sys.mk
 include mk/formal.mk
 include mk/campaign.mk
 include mk/gls.mk

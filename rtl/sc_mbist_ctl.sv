@@ -161,6 +161,7 @@ module sc_mbist_ctl
       (state_r == CTL_VERIFY);
   assign in_test = (state_r == CTL_RUN) | (state_r == CTL_VERIFY);
   assign hold = in_path & i_occ_grant & i_quiesce_ack;
+
   // A run aborted before its start has nothing to drain
   assign run_drained = (drain_r | aborting_r) & ~i_seq_busy & i_cmp_idle;
 
@@ -169,9 +170,9 @@ module sc_mbist_ctl
     assign mem_fail[m] = i_fail_valid & (i_fail_mem == mem_index_t'(m));
   end
 
-  // Detect the abort causes
-  assign quiesce_timeout = (state_r == CTL_QUIESCE) & ~i_occ_grant &
-      (quiesce_count_r >= i_quiesce_timeout);
+  // Detect the abort causes. The quiesce timeout also bounds the wait for
+  // the fuse load, so that a silent fuse box cannot hold the path.
+  assign quiesce_timeout = (state_r == CTL_QUIESCE) & (quiesce_count_r >= i_quiesce_timeout);
   assign watchdog_limit = WATCHDOG_COUNT_WIDTH'(i_watchdog) + WATCHDOG_COUNT_WIDTH'(i_retention);
   assign watchdog_hit = in_test & i_seq_busy & (watchdog_count_r >= watchdog_limit);
   assign path_lost = in_path & ~(i_occ_grant & i_quiesce_ack);
@@ -179,9 +180,9 @@ module sc_mbist_ctl
   assign abort_event = abortable & ~aborting_r &
       (i_alarm | i_wake_req | i_stop | quiesce_timeout | watchdog_hit | path_lost);
 
-  // Decide the soft repair after run 1: only when every memory that failed
-  // can be repaired
-  // The analyzers are one cycle ahead of the latched overflow
+  // Decide the soft repair after run 1, only when every memory that failed
+  // can be repaired. The analyzers are one cycle ahead of the latched
+  // overflow.
   assign overflow_now = overflow_r | i_bira_overflow;
   assign unrepairable = selected_r & failed_r & (overflow_now | ~i_bira_new_spares);
   assign need_repair = selected_r & failed_r & i_bira_new_spares & ~overflow_now;

@@ -1065,6 +1065,32 @@ module tb_mbist;
     check(!fault, "no fault line for a stop without fails");
   endtask
 
+  // A start during the fuse load waits for the loaded repair words
+  task automatic test_start_fuse_load();
+    longint fuse_repair[NUM_MEMS] = '{default: 0};
+    fuse_repair[1] = sc_mbist_repair_make(1, 37, 0, 0, 1, 4, 0, 0);
+    program_fuse(fuse_repair);
+    fuse_wait = 40;
+    inject(1, FAULT_STUCK_AT, 200, 1, 9, 0);
+    model_expect(ALL_MEMS, fuse_repair);
+    quiesce_timeout = 16'd4000;
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    wait_cycles(4);
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    begin
+      apb_data_t data;
+      reg_read(MB_FUSE_STATUS, data);
+      check(fuse_status_e'(data[1:0]) == FUSE_READING, "fuse still reading at the start");
+    end
+    start_run();
+    wait_done();
+    check(fuse_status == FUSE_LOADED, "fuse loaded");
+    check(!aborted, "run waited for the fuse load");
+    check_run(1);
+  endtask
+
   // Stage a repair word through the repair registers
   task automatic stage_repair(input int mem, input longint word);
     reg_write(MB_REPAIR + mb_word_t'(2 * mem), apb_data_t'(word));
@@ -1211,6 +1237,7 @@ module tb_mbist;
       "watchdog": test_watchdog();
       "ack_lost": test_ack_lost();
       "wake_quiesce": test_wake_quiesce();
+      "start_fuse_load": test_start_fuse_load();
       default: begin
         $display("ERROR unknown test %0s", test_name);
         errors++;
