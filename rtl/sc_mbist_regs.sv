@@ -108,41 +108,43 @@ module sc_mbist_regs
 
   // Registers that hold still while a run is in progress
   function automatic logic is_run_guarded(mb_word_t word, mb_data_t wdata);
+    logic guarded;
+    guarded = word inside {MB_CONFIG, MB_RETENTION, MB_WATCHDOG, MB_QUIESCE_TIMEOUT, MB_USER_COUNT} ||
+        is_element(word);
     if (word == MB_CTRL) begin
-      return wdata[MB_CTRL_START] | wdata[MB_CTRL_CLEAR];
+      guarded = wdata[MB_CTRL_START] | wdata[MB_CTRL_CLEAR];
     end
-    return word inside {MB_CONFIG, MB_RETENTION, MB_WATCHDOG, MB_QUIESCE_TIMEOUT, MB_USER_COUNT} ||
-        is_element(
-        word
-    );
+    return guarded;
   endfunction
 
   // Only the low bits carry checked fields
   function automatic logic is_out_of_range(mb_word_t word, mb_retention_t wdata);
     logic [     OP_COUNT_WIDTH-1:0] ops;
     logic [ELEMENT_COUNT_WIDTH-1:0] count;
+    logic                           out;
     ops   = wdata[MB_ELEMENT_COUNT+:OP_COUNT_WIDTH];
     count = wdata[ELEMENT_COUNT_WIDTH-1:0];
-    if (is_element(word)) begin
-      return ops == '0 || ops > OP_COUNT_WIDTH'(MAX_OPS) || wdata[MB_ELEMENT_RESERVED];
-    end
     unique case (word)
-      MB_CONFIG:
-      return wdata[MB_CONFIG_SELECT+:MB_SELECT_WIDTH] == '0 ||
-          wdata[MB_CONFIG_ALGORITHM+:MB_ALGORITHM_WIDTH] > MB_ALGORITHM_WIDTH'(ALG_USER);
-      MB_RETENTION: return wdata[MB_RETENTION_WIDTH-1:0] == '0;
-      MB_WATCHDOG: return wdata[MB_WATCHDOG_WIDTH-1:0] == '0;
-      MB_QUIESCE_TIMEOUT: return wdata[MB_QUIESCE_WIDTH-1:0] == '0;
-      MB_USER_COUNT: return count == '0 || count > ELEMENT_COUNT_WIDTH'(MAX_ELEMENTS);
-      default: return 1'b0;
+      MB_CONFIG: begin
+        out = wdata[MB_CONFIG_SELECT+:MB_SELECT_WIDTH] == '0 ||
+            wdata[MB_CONFIG_ALGORITHM+:MB_ALGORITHM_WIDTH] > MB_ALGORITHM_WIDTH'(ALG_USER);
+      end
+      MB_RETENTION: out = wdata[MB_RETENTION_WIDTH-1:0] == '0;
+      MB_WATCHDOG: out = wdata[MB_WATCHDOG_WIDTH-1:0] == '0;
+      MB_QUIESCE_TIMEOUT: out = wdata[MB_QUIESCE_WIDTH-1:0] == '0;
+      MB_USER_COUNT: out = count == '0 || count > ELEMENT_COUNT_WIDTH'(MAX_ELEMENTS);
+      default: out = 1'b0;
     endcase
+    if (is_element(word)) begin
+      out = ops == '0 || ops > OP_COUNT_WIDTH'(MAX_OPS) || wdata[MB_ELEMENT_RESERVED];
+    end
+    return out;
   endfunction
 
-  // Refuse an unlisted word and a write that breaks a register rule
   function automatic logic is_refused(mb_word_t word, logic write, mb_data_t wdata, logic busy);
-    return !is_listed(word) ||
-        (write && (is_read_only(word) || is_out_of_range(word, wdata[MB_RETENTION_WIDTH-1:0]) ||
-                   (busy && is_run_guarded(word, wdata))));
+    return ~is_listed(word) |
+        (write & (is_read_only(word) | is_out_of_range(word, wdata[MB_RETENTION_WIDTH-1:0]) |
+                  (busy & is_run_guarded(word, wdata))));
   endfunction
 
   // Parity of the reset values
@@ -239,9 +241,6 @@ module sc_mbist_regs
   // Decode the APB request registered in its setup phase
   assign apb_slot = i_rst_n & i_req_valid;
   assign apb_word = mb_word_t'(i_req.word);
-  assign apb_refused = is_refused(
-      apb_word, i_req.write, i_req.wdata, run_guard
-  ) | (i_req.write & (i_req.strobe != FULL_STROBE));
 
   // A START on its way to the run control counts as busy, so that nothing
   // guarded changes between the pulse and the rise of i_busy
@@ -253,7 +252,13 @@ module sc_mbist_regs
   assign tdr_active = tdr_pending_r | i_tdr_req_valid;
   assign tdr_req = tdr_pending_r ? tdr_req_r : i_tdr_req;
   assign tdr_exec = i_rst_n & tdr_active & ~apb_slot;
-  assign tdr_refuse = is_refused(tdr_req.word, tdr_req.write, tdr_req.wdata, run_guard);
+
+  // Check both requests against the register rules
+  always_comb begin
+    apb_refused = is_refused(apb_word, i_req.write, i_req.wdata, run_guard) |
+        (i_req.write & (i_req.strobe != FULL_STROBE));
+    tdr_refuse = is_refused(tdr_req.word, tdr_req.write, tdr_req.wdata, run_guard);
+  end
 
   assign access_valid = apb_slot | tdr_exec;
   assign access_enable = ~apb_slot | i_req_enable;

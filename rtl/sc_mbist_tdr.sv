@@ -255,36 +255,20 @@ module sc_mbist_tdr
 `ifndef SYNTHESIS
   // Check the TCK side: an access goes only with a new tag and nothing in
   // flight, and the accepted tag moves only with it
-  property p_issue_new_tag;
-    @(posedge i_tck) disable iff (i_tap_reset) access_issue |-> update && !awaiting_r &&
-        shift_r[MB_TDR_TAG] != tag_r;
-  endproperty
   a_issue_new_tag :
-  assert property (p_issue_new_tag);
+  assert property (@(posedge i_tck) disable iff (i_tap_reset) access_issue |-> update &&
+      !awaiting_r && shift_r[MB_TDR_TAG] != tag_r);
 
-  property p_tag_with_issue;
-    @(posedge i_tck) disable iff (i_tap_reset) !access_issue |=> $stable(
-        tag_r
-    );
-  endproperty
   a_tag_with_issue :
-  assert property (p_tag_with_issue);
+  assert property (@(posedge i_tck) disable iff (i_tap_reset) !access_issue |=> $stable(tag_r));
 
-  property p_same_tag_silent;
-    @(posedge i_tck) disable iff (i_tap_reset) update && shift_r[MB_TDR_TAG] == tag_r |->
-        !access_issue && !access_drop;
-  endproperty
   a_same_tag_silent :
-  assert property (p_same_tag_silent);
+  assert property (@(posedge i_tck) disable iff (i_tap_reset) update &&
+      shift_r[MB_TDR_TAG] == tag_r |-> !access_issue && !access_drop);
 
   // The enables come one at a time
-  property p_one_enable;
-    @(posedge i_tck) $onehot0(
-        {i_capture, i_shift, i_update}
-    );
-  endproperty
   a_one_enable :
-  assert property (p_one_enable);
+  assert property (@(posedge i_tck) $onehot0({i_capture, i_shift, i_update}));
 
   // Check the core side: the response crossing is free for every response,
   // since one access at a time is in flight. A TAP reset may leave the
@@ -299,12 +283,9 @@ module sc_mbist_tdr
     end
   end
 
-  property p_response_taken;
-    @(posedge i_clk) disable iff (!i_rst_n || tap_reset_core) i_rsp_valid && !stale_r |->
-        core_rsp_ready;
-  endproperty
   a_response_taken :
-  assert property (p_response_taken);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || tap_reset_core) i_rsp_valid &&
+      !stale_r |-> core_rsp_ready);
 `endif
 
 endmodule
