@@ -33,14 +33,6 @@ module sc_mbist_tdr
 
   typedef logic [MB_TDR_WIDTH-1:0] tdr_t;
 
-  typedef struct packed {
-    logic [2:0] zero;
-    logic       dropped;
-    logic       core_ready;
-    logic       error;
-    logic       done;
-  } flags_t;
-
   // Reset indications across the domains
   logic                                   tap_reset_n;
   logic                                   core_reset_tck;
@@ -64,7 +56,7 @@ module sc_mbist_tdr
   logic           [READY_COUNT_WIDTH-1:0] ready_count_r;
   logic           [READY_COUNT_WIDTH-1:0] ready_count_nxt;
   logic                                   core_ready;
-  flags_t                                 flags;
+  tdr_t                                   captured;
   logic                                   capture;
   logic                                   shift;
   logic                                   update;
@@ -122,18 +114,20 @@ module sc_mbist_tdr
   assign update = i_select & i_update;
 
   // Capture the result of the last access, or shift toward the TDO end
-  assign flags = '{
-          zero: '0,
-          dropped: dropped_r,
-          core_ready: core_ready,
-          error: error_r,
-          done: done_r
-      };
+  always_comb begin
+    captured                    = '0;
+    captured[MB_DATA_WIDTH-1:0] = rdata_r;
+    captured[MB_TDR_DONE]       = done_r;
+    captured[MB_TDR_ERROR]      = error_r;
+    captured[MB_TDR_READY]      = core_ready;
+    captured[MB_TDR_DROPPED]    = dropped_r;
+    captured[MB_TDR_TAG]        = tag_r;
+  end
 
   always_comb begin
     shift_nxt = shift_r;
     if (capture) begin
-      shift_nxt = {tag_r, flags, rdata_r};
+      shift_nxt = captured;
     end else if (shift) begin
       shift_nxt = {i_si, shift_r[MB_TDR_WIDTH-1:1]};
     end
