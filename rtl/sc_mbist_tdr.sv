@@ -33,14 +33,6 @@ module sc_mbist_tdr
 
   typedef logic [MB_TDR_WIDTH-1:0] tdr_t;
 
-  typedef struct packed {
-    logic [2:0] zero;
-    logic       dropped;
-    logic       core_ready;
-    logic       error;
-    logic       done;
-  } flags_t;
-
   // Reset indications across the domains
   logic                                   tap_reset_n;
   logic                                   core_reset_tck;
@@ -64,7 +56,7 @@ module sc_mbist_tdr
   logic           [READY_COUNT_WIDTH-1:0] ready_count_r;
   logic           [READY_COUNT_WIDTH-1:0] ready_count_nxt;
   logic                                   core_ready;
-  flags_t                                 flags;
+  tdr_t                                   captured;
   logic                                   capture;
   logic                                   shift;
   logic                                   update;
@@ -122,18 +114,20 @@ module sc_mbist_tdr
   assign update = i_select & i_update;
 
   // Capture the result of the last access, or shift toward the TDO end
-  assign flags = '{
-          zero: '0,
-          dropped: dropped_r,
-          core_ready: core_ready,
-          error: error_r,
-          done: done_r
-      };
+  always_comb begin
+    captured                    = '0;
+    captured[MB_DATA_WIDTH-1:0] = rdata_r;
+    captured[MB_TDR_DONE]       = done_r;
+    captured[MB_TDR_ERROR]      = error_r;
+    captured[MB_TDR_READY]      = core_ready;
+    captured[MB_TDR_DROPPED]    = dropped_r;
+    captured[MB_TDR_TAG]        = tag_r;
+  end
 
   always_comb begin
     shift_nxt = shift_r;
     if (capture) begin
-      shift_nxt = {tag_r, flags, rdata_r};
+      shift_nxt = captured;
     end else if (shift) begin
       shift_nxt = {i_si, shift_r[MB_TDR_WIDTH-1:1]};
     end
@@ -255,36 +249,20 @@ module sc_mbist_tdr
 `ifndef SYNTHESIS
   // Check the TCK side: an access goes only with a new tag and nothing in
   // flight, and the accepted tag moves only with it
-  property p_issue_new_tag;
-    @(posedge i_tck) disable iff (i_tap_reset) access_issue |-> update && !awaiting_r &&
-        shift_r[MB_TDR_TAG] != tag_r;
-  endproperty
   a_issue_new_tag :
-  assert property (p_issue_new_tag);
+  assert property (@(posedge i_tck) disable iff (i_tap_reset) access_issue |-> update &&
+      !awaiting_r && shift_r[MB_TDR_TAG] != tag_r);
 
-  property p_tag_with_issue;
-    @(posedge i_tck) disable iff (i_tap_reset) !access_issue |=> $stable(
-        tag_r
-    );
-  endproperty
   a_tag_with_issue :
-  assert property (p_tag_with_issue);
+  assert property (@(posedge i_tck) disable iff (i_tap_reset) !access_issue |=> $stable(tag_r));
 
-  property p_same_tag_silent;
-    @(posedge i_tck) disable iff (i_tap_reset) update && shift_r[MB_TDR_TAG] == tag_r |->
-        !access_issue && !access_drop;
-  endproperty
   a_same_tag_silent :
-  assert property (p_same_tag_silent);
+  assert property (@(posedge i_tck) disable iff (i_tap_reset) update &&
+      shift_r[MB_TDR_TAG] == tag_r |-> !access_issue && !access_drop);
 
   // The enables come one at a time
-  property p_one_enable;
-    @(posedge i_tck) $onehot0(
-        {i_capture, i_shift, i_update}
-    );
-  endproperty
   a_one_enable :
-  assert property (p_one_enable);
+  assert property (@(posedge i_tck) $onehot0({i_capture, i_shift, i_update}));
 
   // Check the core side: the response crossing is free for every response,
   // since one access at a time is in flight. A TAP reset may leave the
@@ -299,12 +277,9 @@ module sc_mbist_tdr
     end
   end
 
-  property p_response_taken;
-    @(posedge i_clk) disable iff (!i_rst_n || tap_reset_core) i_rsp_valid && !stale_r |->
-        core_rsp_ready;
-  endproperty
   a_response_taken :
-  assert property (p_response_taken);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || tap_reset_core) i_rsp_valid &&
+      !stale_r |-> core_rsp_ready);
 `endif
 
 endmodule
