@@ -19,7 +19,10 @@ module sc_mbist_bira_props
 
     input logic                  i_fail_valid,
     input logic [  ROW_BITS-1:0] i_fail_row,
-    input logic [DATA_WIDTH-1:0] i_fail_mask
+    input logic [DATA_WIDTH-1:0] i_fail_mask,
+
+    // Set of new rows that the invariant is checked for, taken once
+    input logic [(1<<ROW_BITS)-1:0] i_chosen_rows
 );
 
   localparam int unsigned ROWS = 1 << ROW_BITS;
@@ -34,6 +37,7 @@ module sc_mbist_bira_props
   typedef logic [ROWS-1:0][DATA_WIDTH-1:0] fail_map_t;
 
   logic started_r = 1'b0;
+  row_set_t chosen_rows_r;
   logic [SPARE_ROWS-1:0] initial_row_valid_r;
   logic [SPARE_ROWS-1:0][ROW_BITS-1:0] initial_row_r;
   logic [SPARE_IOS-1:0] initial_io_valid_r;
@@ -49,6 +53,13 @@ module sc_mbist_bira_props
   logic [ANALYZERS-1:0][SPARE_IOS-1:0][IO_BITS-1:0] io;
   logic repairable;
   logic [ANALYZERS-1:0] covers;
+
+  // Pick the set of new rows at the start and hold it
+  always_ff @(posedge i_clk) begin
+    if (!started_r) begin
+      chosen_rows_r <= i_chosen_rows;
+    end
+  end
 
   // Initial repair register and fail map, as seen by the analyzer
   always_ff @(posedge i_clk) begin
@@ -178,8 +189,10 @@ module sc_mbist_bira_props
   logic [HISTORIES-1:0][ROWS-1:0] group_rows;
   logic [HISTORIES-1:0][DATA_WIDTH-1:0] group_ios;
   logic history_found;
+  logic history_found_chosen;
   logic [ANALYZERS-1:0] consistent;
   logic invariant;
+  logic invariant_all;
   logic decision;
 
   // Free positions of each order after the initial repair
@@ -294,9 +307,12 @@ module sc_mbist_bira_props
 
   // Every valid repair of the fail map keeps a group. Each set of new rows
   // is taken with the fewest IOs that complete it, which suffices because
-  // a group that fits a repair fits every larger one.
+  // a group that fits a repair fits every larger one. The check for one set
+  // of rows is inductive on its own, so the invariant proof takes a single
+  // set, chosen freely at the start; the decision proof assumes every set.
   always_comb begin
     history_found = 1'b1;
+    history_found_chosen = 1'b1;
     for (int unsigned rows = 0; rows < (1 << ROWS); rows++) begin
       io_set_t ios;
       logic valid;
@@ -315,6 +331,9 @@ module sc_mbist_bira_props
       end
       if (valid && !kept) begin
         history_found = 1'b0;
+        if (row_set_t'(rows) == chosen_rows_r) begin
+          history_found_chosen = 1'b0;
+        end
       end
     end
   end
@@ -329,7 +348,8 @@ module sc_mbist_bira_props
   // Properties. The invariant holds every non-overflowed sub-analyzer to a
   // repair of the fail map and keeps a group for every valid repair; it
   // goes in one assertion so that a prover takes its parts together.
-  assign invariant = history_found && (&consistent) && ((overflow | covers) == '1);
+  assign invariant = history_found_chosen && (&consistent) && ((overflow | covers) == '1);
+  assign invariant_all = history_found && (&consistent) && ((overflow | covers) == '1);
   assign decision = (&overflow) == !repairable;
 
   always_comb begin
@@ -341,7 +361,7 @@ module sc_mbist_bira_props
         assert (decision);
       end
       if (ASSUME_INVARIANT) begin
-        assume (invariant);
+        assume (invariant_all);
       end
     end
   end
