@@ -1,5 +1,7 @@
 rtl/sc_mbist_pkg.sv
 rtl/sc_mbist_fuse_pkg.sv
+rtl/sc_mbist_seq_pkg.sv
 rtl/sc_crc16.sv
 rtl/sc_mbist_collar.sv
+rtl/sc_mbist_seq.sv
 rtl/sc_mbist_fuse.sv
