@@ -9,27 +9,10 @@ TEST_TARGETS += $(UNIT_TARGETS)
 
 units: $(UNIT_TARGETS)
 
-# The memory BIST model is C that does not compile as C++, so the units that
-# call it link it as a library built by gcc
-UNIT_MBIST_MODEL_SRCS := $(wildcard dv/model/sc_mbist_*.c)
-UNIT_MBIST_MODEL_LIB := $(BUILD)/unit/lib/libsc_mbist_model.a
-UNIT_LIBS_mbist_fuse := $(UNIT_MBIST_MODEL_LIB)
-
-unit-mbist_fuse: $(UNIT_MBIST_MODEL_LIB)
-
-$(UNIT_MBIST_MODEL_LIB): $(UNIT_MBIST_MODEL_SRCS) $(wildcard dv/model/sc_mbist_*.h)
-	@mkdir -p $(@D)
-	rm -f $@
-	for source in $(UNIT_MBIST_MODEL_SRCS); do \
-		gcc -std=c11 -O2 -Wall -Wextra -Werror -Idv/model -c $$source \
-			-o $(@D)/$$(basename $$source .c).o || exit 1; \
-	done
-	ar rcs $@ $(patsubst dv/model/%.c,$(@D)/%.o,$(UNIT_MBIST_MODEL_SRCS))
-
 $(UNIT_TARGETS): unit-%:
 	@echo "== unit $*"
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(SIM_FLAGS) -Irtl -f dv/unit/$*/files.f $(abspath $(UNIT_LIBS_$*)) --top-module tb_$* \
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -f dv/unit/$*/files.f --top-module tb_$* \
 		-Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*/build.log 2>&1 || \
 		{ tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	$(BUILD)/unit/$*/sim $(SIM_RUN_FLAGS) 2>&1 | tee $(BUILD)/unit/$*/sim.log
