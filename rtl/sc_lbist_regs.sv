@@ -227,23 +227,24 @@ module sc_lbist_regs
   // by the TAP address, so that the APB read data never passes the TAP
   // request selection
   localparam int unsigned REG_WORDS = 2 ** REG_ADDR_WIDTH;
-  data_t       word_data          [REG_WORDS];
-  data_t       apb_read_data;
+  data_t                                          word_data          [REG_WORDS];
+  data_t                                          apb_read_data;
+  logic        [LB_DATA_WIDTH-1:0][REG_WORDS-1:0] apb_read_column;
 
   // Checkpoint table and the wait state of an APB TABLE_DATA read
-  window_t     table_index;
-  logic        current_ready;
-  entry_t      current_value;
-  logic        table_hi_commit;
-  logic        table_index_commit;
-  logic        table_lo_commit;
-  logic        table_read_soon;
-  data_t       table_rdata_r;
-  data_t       table_rdata_nxt;
-  logic        table_answer_r;
-  logic        table_answer_nxt;
+  window_t                                        table_index;
+  logic                                           current_ready;
+  entry_t                                         current_value;
+  logic                                           table_hi_commit;
+  logic                                           table_index_commit;
+  logic                                           table_lo_commit;
+  logic                                           table_read_soon;
+  data_t                                          table_rdata_r;
+  data_t                                          table_rdata_nxt;
+  logic                                           table_answer_r;
+  logic                                           table_answer_nxt;
 
-  reg_target_e unused_target;
+  reg_target_e                                    unused_target;
 
   assign unused_target = tap_req.target;
 
@@ -495,10 +496,16 @@ module sc_lbist_regs
     end
   end
 
+  // Select the APB read data by the one-hot word. Each bit is one OR
+  // reduction, which synthesis builds as a balanced tree; an OR accumulated
+  // over the words maps to a chain as long as the word count.
   always_comb begin
-    apb_read_data = '0;
-    for (int unsigned w = 0; w < REG_WORDS; w++) begin
-      apb_read_data |= word_data[w] & {LB_DATA_WIDTH{i_req.word_select[w]}};
+    for (int unsigned b = 0; b < LB_DATA_WIDTH; b++) begin
+      apb_read_column[b] = '0;
+      for (int unsigned w = 0; w < REG_WORDS; w++) begin
+        apb_read_column[b][w] = word_data[w][b] & i_req.word_select[w];
+      end
+      apb_read_data[b] = |apb_read_column[b];
     end
   end
 
