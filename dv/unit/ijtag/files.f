@@ -1,5 +1,8 @@
-+incdir+dv/common
--f rtl/sc_top.f
-dv/common/sc_top_if.sv
+rtl/sc_pkg.sv
+rtl/sc_ijtag_pkg.sv
+rtl/sc_sync.sv
+rtl/sc_tap.sv
+rtl/sc_ijtag_sib.sv
+rtl/sc_ijtag.sv
 dv/unit/ijtag/tb_ijtag_instrument.sv
 dv/unit/ijtag/tb_ijtag.sv

@@ -15,7 +15,7 @@ module tb_ijtag;
   localparam int MAX_SCAN = 128;
   localparam int RANDOM_STEPS = 600;
 
-  // Core cycles allowed from a corrupted cell to the fault line
+  // Core cycles allowed from a corrupted cell to the fault detection input
   localparam int ALARM_WAIT = 40;
 
   // Instrument register lengths and the marks their captures add
@@ -44,27 +44,116 @@ module tb_ijtag;
 
   always #(CLK_HALF) clk = ~clk;
 
-  sc_top_if tb_if (.clk(clk));
+  // Pins of the TAP, the network ports and the core reset
+  logic tck;
+  logic tms;
+  logic tdi;
+  logic trst_n;
+  logic tdo;
+  logic tdo_en;
+  logic rst_n;
+  logic [PORTS-1:0] ijtag_sel;
+  logic ijtag_capture;
+  logic ijtag_shift;
+  logic ijtag_update;
+  logic [PORTS-1:0] ijtag_si;
+  logic [PORTS-1:0] ijtag_so;
+  logic ijtag_reset;
 
-  sc_top u_dut (
-      .i_clk(clk),
-      `include "sc_top_ports.svh"
+  // Wires between the units, named as in sc_top
+  logic core_rst_n;
+  logic tap_reset;
+  logic ijtag_select;
+  logic ijtag_tdo;
+  logic ijtag_parity_error;
+  logic ijtag_parity_error_core;
+  logic unused_bsr_capture;
+  logic unused_bsr_shift;
+  logic unused_bsr_update;
+  logic unused_bsr_extest;
+  logic unused_nib_valid;
+  nibble_t unused_nib_data;
+  logic unused_req_valid;
+  reg_req_t unused_req;
+
+  // Core reset synchronizer of sc_top
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(1'b1)
+  ) u_rst_sync (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_d    (1'b1),
+      .o_q    (core_rst_n)
   );
 
-  // Hold the core-side inputs idle
-  assign tb_if.bsr_tdo     = 1'b0;
-  assign tb_if.chan        = '0;
-  assign tb_if.chain_so    = '0;
-  assign tb_if.quiesce_ack = 1'b0;
-  assign tb_if.wake_req    = 1'b0;
-  assign tb_if.lbist_start = 1'b0;
-  assign tb_if.psel        = 1'b0;
-  assign tb_if.penable     = 1'b0;
-  assign tb_if.pwrite      = 1'b0;
-  assign tb_if.paddr       = '0;
-  assign tb_if.pwdata      = '0;
-  assign tb_if.pstrb       = '0;
-  assign tb_if.pprot       = '0;
+  // TAP with its core side idle: no owner, no register traffic, no status
+  sc_tap u_tap (
+      .i_tck          (tck),
+      .i_trst_n       (trst_n),
+      .i_tms          (tms),
+      .i_tdi          (tdi),
+      .o_tdo          (tdo),
+      .o_tdo_en       (tdo_en),
+      .o_bsr_capture  (unused_bsr_capture),
+      .o_bsr_shift    (unused_bsr_shift),
+      .o_bsr_update   (unused_bsr_update),
+      .o_bsr_extest   (unused_bsr_extest),
+      .i_bsr_tdo      (1'b0),
+      .o_tap_reset    (tap_reset),
+      .o_ijtag_select (ijtag_select),
+      .o_ijtag_capture(ijtag_capture),
+      .o_ijtag_shift  (ijtag_shift),
+      .o_ijtag_update (ijtag_update),
+      .i_ijtag_tdo    (ijtag_tdo),
+      .i_core_reset   (1'b0),
+      .i_owned        (1'b0),
+      .o_nib_valid    (unused_nib_valid),
+      .o_nib_data     (unused_nib_data),
+      .i_nib_ready    (1'b0),
+      .o_req_valid    (unused_req_valid),
+      .o_req          (unused_req),
+      .i_req_ready    (1'b0),
+      .i_rsp_valid    (1'b0),
+      .i_rsp          ('0),
+      .i_snap_valid   (1'b0),
+      .i_snap         ('0)
+  );
+
+  // Instrument network, wired to the TAP as in sc_top
+  sc_ijtag u_ijtag (
+      .i_tck         (tck),
+      .i_trst_n      (trst_n),
+      .i_tap_reset   (tap_reset),
+      .i_select      (ijtag_select),
+      .i_capture     (ijtag_capture),
+      .i_shift       (ijtag_shift),
+      .i_update      (ijtag_update),
+      .i_tdi         (tdi),
+      .o_tdo         (ijtag_tdo),
+      .o_port_sel    (ijtag_sel),
+      .o_port_si     (ijtag_si),
+      .i_port_so     (ijtag_so),
+      .o_parity_error(ijtag_parity_error)
+  );
+
+  assign ijtag_reset = tap_reset;
+
+  // Parity error into the core, as sc_top feeds it to the fault detection
+  // unit. The path from there to o_fault is checked by jtag-ijtag_parity.
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(1'b0)
+  ) u_ijtag_parity_sync (
+      .i_clk  (clk),
+      .i_rst_n(core_rst_n),
+      .i_d    (ijtag_parity_error),
+      .o_q    (ijtag_parity_error_core)
+  );
 
   // External instruments, one per port
   logic [MAX_LENGTH-1:0] instr_shift[PORTS];
@@ -78,14 +167,14 @@ module tb_ijtag;
         .LENGTH      (LENGTHS[k]),
         .CAPTURE_MASK(MASKS[k])
     ) u_instr (
-        .i_tck    (tb_if.tck),
-        .i_reset  (tb_if.ijtag_reset),
-        .i_sel    (tb_if.ijtag_sel[k]),
-        .i_capture(tb_if.ijtag_capture),
-        .i_shift  (tb_if.ijtag_shift),
-        .i_update (tb_if.ijtag_update),
-        .i_si     (tb_if.ijtag_si[k]),
-        .o_so     (tb_if.ijtag_so[k]),
+        .i_tck    (tck),
+        .i_reset  (ijtag_reset),
+        .i_sel    (ijtag_sel[k]),
+        .i_capture(ijtag_capture),
+        .i_shift  (ijtag_shift),
+        .i_update (ijtag_update),
+        .i_si     (ijtag_si[k]),
+        .o_so     (ijtag_so[k]),
         .o_shift  (shift_bits),
         .o_update (update_bits)
     );
@@ -279,18 +368,18 @@ module tb_ijtag;
     for (int k = 0; k < PORTS; k++) begin
       sel_expected[k] = segment_selected(port_host(k));
     end
-    if (tb_if.ijtag_sel !== sel_expected) begin
-      $fatal(1, "ijtag: o_ijtag_sel %b, expected %b in %s", tb_if.ijtag_sel, sel_expected,
+    if (ijtag_sel !== sel_expected) begin
+      $fatal(1, "ijtag: o_ijtag_sel %b, expected %b in %s", ijtag_sel, sel_expected,
              ref_state.name());
     end
-    if (tb_if.ijtag_capture !== (ijtag && ref_state == TAP_CAPTURE_DR) ||
-        tb_if.ijtag_shift !== (ijtag && ref_state == TAP_SHIFT_DR) ||
-        tb_if.ijtag_update !== (ijtag && ref_state == TAP_UPDATE_DR)) begin
-      $fatal(1, "ijtag: enables %b%b%b in %s with IR %h", tb_if.ijtag_capture, tb_if.ijtag_shift,
-             tb_if.ijtag_update, ref_state.name(), ref_ir);
+    if (ijtag_capture !== (ijtag && ref_state == TAP_CAPTURE_DR) ||
+        ijtag_shift !== (ijtag && ref_state == TAP_SHIFT_DR) ||
+        ijtag_update !== (ijtag && ref_state == TAP_UPDATE_DR)) begin
+      $fatal(1, "ijtag: enables %b%b%b in %s with IR %h", ijtag_capture, ijtag_shift, ijtag_update,
+             ref_state.name(), ref_ir);
     end
-    if (tb_if.ijtag_reset !== (!tb_if.trst_n || ref_state == TAP_TEST_LOGIC_RESET)) begin
-      $fatal(1, "ijtag: o_ijtag_reset %b in %s", tb_if.ijtag_reset, ref_state.name());
+    if (ijtag_reset !== (!trst_n || ref_state == TAP_TEST_LOGIC_RESET)) begin
+      $fatal(1, "ijtag: o_ijtag_reset %b in %s", ijtag_reset, ref_state.name());
     end
 
     // Scan input of each selected instrument: the cell before it on the path, or TDI
@@ -298,8 +387,8 @@ module tb_ijtag;
       if (sel_expected[k]) begin
         foreach (path[j]) begin
           if (path[j].instrument && path[j].index == k && path[j].position == LENGTHS[k] - 1) begin
-            if (tb_if.ijtag_si[k] !== ((j == 0) ? tb_if.tdi : cell_value(path[j-1]))) begin
-              $fatal(1, "ijtag: o_ijtag_si[%0d] %b wrong", k, tb_if.ijtag_si[k]);
+            if (ijtag_si[k] !== ((j == 0) ? tdi : cell_value(path[j-1]))) begin
+              $fatal(1, "ijtag: o_ijtag_si[%0d] %b wrong", k, ijtag_si[k]);
             end
           end
         end
@@ -310,11 +399,10 @@ module tb_ijtag;
   // Compare the network and the instruments with the reference
   function automatic void compare_state(string where);
     for (int sib = 0; sib < SIBS; sib++) begin
-      if (u_dut.u_ijtag.update_r[sib] !== ref_update[sib] ||
-          u_dut.u_ijtag.shift_r[sib] !== ref_shift[sib]) begin
+      if (u_ijtag.update_r[sib] !== ref_update[sib] ||
+          u_ijtag.shift_r[sib] !== ref_shift[sib]) begin
         $fatal(1, "ijtag: %s: SIB %0d update %b shift %b, expected %b %b", where, sib,
-               u_dut.u_ijtag.update_r[sib], u_dut.u_ijtag.shift_r[sib], ref_update[sib],
-               ref_shift[sib]);
+               u_ijtag.update_r[sib], u_ijtag.shift_r[sib], ref_update[sib], ref_shift[sib]);
       end
     end
     for (int k = 0; k < PORTS; k++) begin
@@ -326,25 +414,51 @@ module tb_ijtag;
   endfunction
 
   // One TCK cycle: TMS and TDI after the falling edge, TDO taken before the rising edge
-  task automatic clock(input bit tms_bit, input bit tdi_bit, output bit tdo_bit);
+  task automatic tck_cycle(input bit tms_bit, input bit tdi_bit, output bit tdo_bit);
     cell_t path[$];
-    tb_if.tms = tms_bit;
-    tb_if.tdi = tdi_bit;
+    tms = tms_bit;
+    tdi = tdi_bit;
     #(TCK_HALF);
     check_pins();
     if (ref_state == TAP_SHIFT_DR && ref_ir == IR_IJTAG) begin
       build_path(path);
-      if (tb_if.tdo !== cell_value(path[$])) begin
-        $fatal(1, "ijtag: TDO %b, expected %b on a path of %0d cells", tb_if.tdo, cell_value(
-               path[$]), path.size());
+      if (tdo !== cell_value(path[$])) begin
+        $fatal(1, "ijtag: TDO %b, expected %b on a path of %0d cells", tdo, cell_value(path[$]),
+               path.size());
       end
     end
-    tdo_bit   = tb_if.tdo;
-    tb_if.tck = 1'b1;
+    tdo_bit = tdo;
+    tck     = 1'b1;
     ref_rise(tms_bit, tdi_bit);
     #(TCK_HALF);
-    tb_if.tck = 1'b0;
+    tck = 1'b0;
     ref_fall();
+  endtask
+
+  // Run every TCK cycle in one process. The simulator inlines a task at each
+  // call, and with the checks of a cycle copied into every scan task the build
+  // grew to about 300 copies of them and took tens of minutes.
+  bit step_tms;
+  bit step_tdi;
+  bit step_tdo;
+  int unsigned steps_requested = 0;
+  int unsigned steps_done = 0;
+
+  initial begin
+    forever begin
+      wait (steps_done != steps_requested);
+      tck_cycle(step_tms, step_tdi, step_tdo);
+      steps_done++;
+    end
+  end
+
+  // Request one TCK cycle and wait for it
+  task automatic clock(input bit tms_bit, input bit tdi_bit, output bit tdo_bit);
+    step_tms = tms_bit;
+    step_tdi = tdi_bit;
+    steps_requested++;
+    wait (steps_done == steps_requested);
+    tdo_bit = step_tdo;
   endtask
 
   task automatic idle(int unsigned cycles);
@@ -395,12 +509,12 @@ module tb_ijtag;
   endtask
 
   task automatic trst_pulse();
-    tb_if.trst_n = 1'b0;
+    trst_n = 1'b0;
     ref_state = TAP_TEST_LOGIC_RESET;
     ref_ir = IR_IDCODE;
     ref_reset();
     #(TCK_HALF);
-    tb_if.trst_n = 1'b1;
+    trst_n = 1'b1;
     #(TCK_HALF);
     idle(1);
   endtask
@@ -442,7 +556,9 @@ module tb_ijtag;
   endtask
 
   function automatic void check_no_fault(string where);
-    if (tb_if.fault !== 1'b0) $fatal(1, "ijtag: %s: o_fault raised without a fault", where);
+    if (ijtag_parity_error_core !== 1'b0) begin
+      $fatal(1, "ijtag: %s: parity error raised without a fault", where);
+    end
   endfunction
 
   // Checks
@@ -482,11 +598,11 @@ module tb_ijtag;
     end
     write_path(values, "open four instruments");
     for (int sib = 0; sib < SIBS; sib++) begin
-      if (u_dut.u_ijtag.update_r[sib] !== values[sib]) begin
+      if (u_ijtag.update_r[sib] !== values[sib]) begin
         $fatal(1, "ijtag: SIB %0d not updated with the others", sib);
       end
     end
-    if (tb_if.ijtag_sel !== expected_sel) $fatal(1, "ijtag: selects %b", tb_if.ijtag_sel);
+    if (ijtag_sel !== expected_sel) $fatal(1, "ijtag: selects %b", ijtag_sel);
     if (path_length() != expected_length) $fatal(1, "ijtag: path %0d", path_length());
     for (int n = 0; n < 6; n++) random_scan(0, "instrument data");
     $display("ijtag: four SIBs opened at one Update-DR, %0d-bit path passed", expected_length);
@@ -519,12 +635,12 @@ module tb_ijtag;
     // Close SIB_EXT and shift the nested SIBs' own values back
     values[SIB_EXT] = 1'b0;
     write_path(values, "close SIB_EXT");
-    foreach (kept_update[sib]) kept_update[sib] = u_dut.u_ijtag.update_r[sib];
+    foreach (kept_update[sib]) kept_update[sib] = u_ijtag.update_r[sib];
     foreach (kept_instr[k]) begin
       kept_instr[k] = instr_update[k];
       kept_shift[k] = instr_shift[k];
     end
-    if (tb_if.ijtag_sel !== '0) $fatal(1, "ijtag: selects %b with SIB_EXT closed", tb_if.ijtag_sel);
+    if (ijtag_sel !== '0) $fatal(1, "ijtag: selects %b with SIB_EXT closed", ijtag_sel);
 
     // Scan zeros of several lengths, so SIB_EXT stays closed
     for (int n = 0; n < 8; n++) begin
@@ -532,7 +648,7 @@ module tb_ijtag;
       compare_state("SIB_EXT closed");
     end
     for (int sib = 0; sib < SIBS; sib++) begin
-      if (sib != SIB_EXT && u_dut.u_ijtag.update_r[sib] !== kept_update[sib]) begin
+      if (sib != SIB_EXT && u_ijtag.update_r[sib] !== kept_update[sib]) begin
         $fatal(1, "ijtag: SIB %0d changed inside the closed segment", sib);
       end
     end
@@ -553,7 +669,7 @@ module tb_ijtag;
   task automatic check_instruction_change();
     bits_t data_in;
     bits_t data_out;
-    logic [PORTS-1:0] kept_sel = tb_if.ijtag_sel;
+    logic [PORTS-1:0] kept_sel = ijtag_sel;
     int kept_length = path_length();
 
     scan_ir(IR_IDCODE);
@@ -566,7 +682,7 @@ module tb_ijtag;
     compare_state("other instructions");
 
     scan_ir(IR_IJTAG);
-    if (tb_if.ijtag_sel !== kept_sel || path_length() != kept_length) begin
+    if (ijtag_sel !== kept_sel || path_length() != kept_length) begin
       $fatal(1, "ijtag: path not as left after IDCODE and BYPASS");
     end
     random_scan(0, "back to IJTAG");
@@ -577,7 +693,7 @@ module tb_ijtag;
     tms_reset();
     compare_state("five TMS high");
     foreach (ref_update[sib]) begin
-      if (u_dut.u_ijtag.update_r[sib] !== 1'b0) $fatal(1, "ijtag: SIB %0d open after reset", sib);
+      if (u_ijtag.update_r[sib] !== 1'b0) $fatal(1, "ijtag: SIB %0d open after reset", sib);
     end
     scan_ir(IR_IJTAG);
     random_scan(3, "after five TMS high");
@@ -616,16 +732,18 @@ module tb_ijtag;
     $display("ijtag: %0d random steps passed", RANDOM_STEPS);
   endtask
 
-  // Corrupt one cell and wait for the fault line
+  // Corrupt one cell and wait for the parity error at the fault detection input
   task automatic expect_alarm(string what);
     int cycles = 0;
     fault_check_on = 1'b0;
-    while (tb_if.fault !== 1'b1 && cycles < ALARM_WAIT) begin
+    while (ijtag_parity_error_core !== 1'b1 && cycles < ALARM_WAIT) begin
       @(posedge clk);
       cycles++;
     end
-    if (tb_if.fault !== 1'b1) $fatal(1, "ijtag: %s raised no alarm in %0d cycles", what, ALARM_WAIT);
-    $display("ijtag: %s raised o_fault after %0d core cycles", what, cycles);
+    if (ijtag_parity_error_core !== 1'b1) begin
+      $fatal(1, "ijtag: %s raised no parity error in %0d cycles", what, ALARM_WAIT);
+    end
+    $display("ijtag: %s raised the parity error after %0d core cycles", what, cycles);
   endtask
 
   task automatic check_parity();
@@ -638,29 +756,29 @@ module tb_ijtag;
 
     // Flip one update cell while TCK runs
     $assertoff;
-    flipped = u_dut.u_ijtag.update_r[SIB_INST3];
-    force u_dut.u_ijtag.update_r[SIB_INST3] = !flipped;
+    flipped = u_ijtag.update_r[SIB_INST3];
+    force u_ijtag.update_r[SIB_INST3] = !flipped;
     fork
       expect_alarm("flipped SIB_INST3 update cell");
       begin
         repeat (4) begin
-          tb_if.tck = 1'b1;
+          tck = 1'b1;
           #(TCK_HALF);
-          tb_if.tck = 1'b0;
+          tck = 1'b0;
           #(TCK_HALF);
         end
       end
     join
-    release u_dut.u_ijtag.update_r[SIB_INST3];
+    release u_ijtag.update_r[SIB_INST3];
 
     // Clear both sides, then flip the parity flop itself
     tms_reset();
-    tb_if.rst_n = 1'b0;
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
-    tb_if.rst_n = 1'b1;
+    rst_n = 1'b1;
     repeat (8) @(posedge clk);
     $asserton;
-    if (tb_if.fault !== 1'b0) $fatal(1, "ijtag: alarm stayed after the core reset");
+    if (ijtag_parity_error_core !== 1'b0) $fatal(1, "ijtag: parity error stayed after the resets");
     fault_check_on = 1'b1;
     scan_ir(IR_IJTAG);
     write_path(values, "reopen SIB_EXT for parity");
@@ -668,26 +786,28 @@ module tb_ijtag;
     check_no_fault("after core reset");
 
     $assertoff;
-    flipped = u_dut.u_ijtag.parity_r;
-    force u_dut.u_ijtag.parity_r = !flipped;
+    flipped = u_ijtag.parity_r;
+    force u_ijtag.parity_r = !flipped;
     fork
       expect_alarm("flipped parity flop");
       begin
         repeat (4) begin
-          tb_if.tck = 1'b1;
+          tck = 1'b1;
           #(TCK_HALF);
-          tb_if.tck = 1'b0;
+          tck = 1'b0;
           #(TCK_HALF);
         end
       end
     join
-    release u_dut.u_ijtag.parity_r;
-    $display("ijtag: parity of the update cells into the alarm passed");
+    release u_ijtag.parity_r;
+    $display("ijtag: parity of the update cells into the core passed");
   endtask
 
-  // A fault-free network never raises the fault line
+  // A fault-free network never raises the parity error
   always @(posedge clk) begin
-    if (fault_check_on && tb_if.fault === 1'b1) $fatal(1, "ijtag: o_fault raised without a fault");
+    if (fault_check_on && ijtag_parity_error_core === 1'b1) begin
+      $fatal(1, "ijtag: parity error raised without a fault");
+    end
   end
 
   initial begin
@@ -697,14 +817,19 @@ module tb_ijtag;
 
   initial begin
     process::self().srandom(SEED_IJTAG);
-    tb_if.tck    = 1'b0;
-    tb_if.tms    = 1'b1;
-    tb_if.tdi    = 1'b0;
-    tb_if.trst_n = 1'b0;
-    tb_if.rst_n  = 1'b0;
+    tck    = 1'b0;
+    tms    = 1'b1;
+    tdi    = 1'b0;
+    trst_n = 1'b1;
+    rst_n  = 1'b0;
     ref_reset();
+
+    // Give TRST a falling edge, because a low level from the start does not
+    // trigger the asynchronous reset of the TAP and the network
+    #(1ns);
+    trst_n = 1'b0;
     repeat (8) @(posedge clk);
-    tb_if.rst_n = 1'b1;
+    rst_n = 1'b1;
     repeat (8) @(posedge clk);
     fault_check_on = 1'b1;
 
