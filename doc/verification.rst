@@ -114,6 +114,31 @@ through the afifo and xhs testbenches, which also require the flag output of
 a side without a blocked flag (the FIFO's write side and the TAP source of
 the request handshake) to stay low.
 
+The instrument network testbench (dv/unit/ijtag, ``make unit-ijtag``) builds
+``sc_tap``, ``sc_ijtag`` with its SIBs and two synchronizers of ``sc_top``:
+the core reset synchronizer and the one that carries the parity error of the
+network into the core. They are wired as ``sc_top`` wires them, the core side
+of the TAP is tied idle, and eight instrument models with registers of 1 to
+16 bits sit on the ports. The testbench drives the TAP pins and keeps its own
+reference of the TAP controller, the instruction register, every SIB cell and
+every instrument register. Before each rising TCK edge it checks the
+selects, the capture, shift and update enables, the instruments' reset, the
+scan input of each selected port and TDO, and after each scan it compares
+every SIB cell and instrument register with the reference. The parity check
+requires the parity error at the input of the fault detection unit within 40
+core cycles and never without a fault. The path from that input to
+``o_fault``, its latch and its clear by a core reset are checked through
+``sc_top`` by ``jtag-ijtag_parity``, and the network pins of ``sc_top`` by
+every ``jtag-*`` test (`TAP-level testbench`_).
+
+Every TCK cycle of the network testbench runs in one process, which the scan
+tasks call through a request count. Verilator inlines a task at each call, and
+while the scan tasks called the cycle task directly, the generated C++ held
+315 copies of the pin check. That, more than ``sc_top``, made the coverage
+run of the earlier testbench the longest job of CI (2,234 s), while the
+TAP-level testbench, which also builds ``sc_top``, was built with coverage in
+132 s.
+
 .. list-table::
    :header-rows: 1
 
@@ -164,6 +189,13 @@ the request handshake) to stay low.
        run ends against IRQ clears, CLEAR and starts in the same cycle,
        parity errors, and 400,000 cycles of random APB, TAP and sequencer
        traffic
+   * - ``unit-ijtag``
+     - a one-bit path after TRST, SIB_EXT opened, four SIBs opened at one
+       Update-DR, a closed segment that keeps its SIBs and instruments,
+       IDCODE and BYPASS with SIBs open and the path found as it was left,
+       five TMS high, 600 random steps (seed 1687) of scans of random length,
+       pauses, SIB writes, instruction changes and resets, and a flipped SIB
+       update cell and a flipped parity flop, each raising the parity error
    * - ``unit-lbist_seq``
      - the LBIST sequencer with the real ring, mask, compactor, MISR and
        clock controller against reference arithmetic in the testbench:
@@ -1259,9 +1291,8 @@ build. The rows of the tests in MUTANT_OPTIMIZED_TESTS (``unit-lbist_seq``)
 keep the optimized build, because their simulation takes longer than the
 build and a row that hangs runs to the testbench watchdog of 2,000,000
 cycles. The eqy proofs and the rows of the slowest catching tests
-(``unit-ijtag``, ``unit-lbist_seq``, ``mutants-lbist``,
-``mutants-top-short``) are started first, so that they do not form the tail
-of the run.
+(``unit-lbist_seq``, ``mutants-lbist``, ``mutants-top-short``) are started
+first, so that they do not form the tail of the run.
 
 ``make -j4 mutants`` from an empty build folder passed in 27 min 50 s on the
 eight-core machine, which other jobs kept at a load average of 14 to 29. That
@@ -1312,9 +1343,9 @@ the network write the parity of the update cells, and the draw moves a slot
 that a unit cannot fill to the other class. Every row of this draw, the two on
 sc_tap included, runs against the network testbench ``unit-ijtag``
 (dv/unit/ijtag), since ``unit-tap`` never loads the IJTAG instruction. That
-testbench drives ``sc_top`` through its TAP pins and compares every SIB cell,
-instrument register and network pin with a reference of the network that it
-keeps itself.
+testbench drives ``sc_tap`` and the network through the TAP pins and compares
+every SIB cell, instrument register and network pin with a reference of the
+network that it keeps itself.
 
 .. list-table::
    :header-rows: 1
@@ -1376,12 +1407,13 @@ cycle is refused and flagged also when the run is aborted in that cycle.
 ``unit-lbist_seq`` places a wake and a stop in that cycle and fails on the
 mutant because the clock controller never refuses the request.
 
-The rows of the third draw were run on their own, at most three side by side,
-on the shared machine at a load average of about 15. Each took 542 s to
-658 s, build included. Nearly all of it is the Verilator build of
-``sc_top`` inside the network testbench, whose simulation takes about a
-second, so MUTANT_TIMEOUT is 1,800 s to leave room on a loaded machine.
-Five rows fail a check of the testbench: the comparison of the SIB cells
+The rows of the third draw ran against the network testbench without
+``sc_top`` under ``make -j2 mutants MUTANT_IDS="M58 M59 M61 M62 M63 M64 M65
+M66 M67 M68"`` on the shared machine at a load average of about 12. All ten
+were killed, each in 50 s to 66 s with the build, 595 s of row runs in all.
+In the ``.ci/run`` before, when the testbench built ``sc_top``, they took
+568 s to 662 s each, 6,242 s of the 8,961 s of row runs. Five rows fail a
+check of the testbench: the comparison of the SIB cells
 after the first scan that follows TRST (M58, M59, M63) and the check of the
 network pins in Update-IR (M65, M67). The others stop first at a
 concurrent assertion of the design:

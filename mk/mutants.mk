@@ -76,7 +76,7 @@ MUTANT_ROW_TARGETS := $(addprefix mutant-,$(MUTANT_ROW_IDS))
 
 # Rows of the slowest catching tests, started first so that they do not form
 # the tail of the run
-MUTANT_SLOW_TESTS := $(MUTANT_NETWORK_TEST) unit-lbist_seq $(MUTANT_LBIST_TEST) $(MUTANT_TOP_TEST)
+MUTANT_SLOW_TESTS := unit-lbist_seq $(MUTANT_LBIST_TEST) $(MUTANT_TOP_TEST)
 MUTANT_SLOW_TARGETS := $(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_SLOW_TESTS), \
 	$(subst +, ,$(word 2,$(subst =, ,$(row))))),mutant-$(firstword $(subst =, ,$(row)))))
 
