@@ -836,6 +836,17 @@ The missed lines and arms were in the LBIST register file (sc_lbist_regs,
 39 lines and 16 arms) and the LBIST sequencer (5 arms), and the report lists
 each one.
 
+The network testbench was built with the whole of ``sc_top`` in that run. With
+the testbench that builds only the TAP, the network and two synchronizers,
+``make -j3 coverage`` passed in 1,093 s on the shared machine at a load
+average of about 11, with 2,642 of 2,681 lines (98.5%), 1,097 of 1,117
+branches (98.2%) and 13 of 13 cover points. Every file has the figures of
+that run except sc_lbist_regs and sc_apb_fe, which the one-hot word select of
+the APB4 completer changed afterwards. They gained 12 lines and 1 line, all
+hit. sc_tap, sc_ijtag and sc_ijtag_sib are still covered completely. The
+coverage run of the network testbench took 129 s of it, build included, and
+94 s on its own (``make codecov-run-unit-ijtag``).
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -1412,13 +1423,13 @@ The rows of the third draw ran against the network testbench without
 M66 M67 M68"`` on the shared machine at a load average of about 12. All ten
 were killed, each in 50 s to 66 s with the build, 595 s of row runs in all.
 In the ``.ci/run`` before, when the testbench built ``sc_top``, they took
-568 s to 662 s each, 6,242 s of the 8,961 s of row runs. Five rows fail a
-check of the testbench: the comparison of the SIB cells
-after the first scan that follows TRST (M58, M59, M63) and the check of the
-network pins in Update-IR (M65, M67). The others stop first at a
-concurrent assertion of the design:
-``a_parity_holds`` of sc_ijtag (M64, M66, M68), ``a_hold_off_path`` of
-sc_ijtag_sib (M61) and ``a_ijtag_only_with_instruction`` of sc_tap (M62).
+568 s to 662 s each, 6,242 s of the 8,961 s of row runs. Each row fails at the
+same check as before. Five rows fail a check of the testbench: the
+comparison of the SIB cells after the first scan that follows TRST (M58, M59,
+M63) and the check of the network pins in Update-IR (M65, M67). The others
+stop first at a concurrent assertion of the design: ``a_parity_holds`` of
+sc_ijtag (M64, M66, M68), ``a_hold_off_path`` of sc_ijtag_sib (M61) and
+``a_ijtag_only_with_instruction`` of sc_tap (M62).
 
 M60 has left the table because its line is gone. It changed the start value
 of a constant function of sc_ijtag that searched the topology table for the
