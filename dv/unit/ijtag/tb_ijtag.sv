@@ -436,8 +436,8 @@ module tb_ijtag;
   endtask
 
   // Run every TCK cycle in one process. The simulator inlines a task at each
-  // call, and with the checks of a cycle copied into every scan task the build
-  // grew to about 300 copies of them and took tens of minutes.
+  // call, so calling the cycle task from every scan task put 315 copies of its
+  // checks into the build.
   bit step_tms;
   bit step_tdi;
   bit step_tdo;
