@@ -58,7 +58,7 @@ coverage:
 		$(addprefix $(CODECOV_DATA_DIR)/,$(addsuffix .dat,$(CODECOV_UNIT_TESTS) $(CODECOV_TESTS))); \
 	rm -rf $(CODECOV_DIR)/annotated; \
 	$(VERILATOR_COVERAGE) --annotate $(CODECOV_DIR)/annotated $(CODECOV_DIR)/merged.dat > /dev/null; \
-	$(PYTHON) scripts/coverage_report.py --data $(CODECOV_DIR)/merged.dat --files $(RTL_F) \
+	$(PYTHON) scripts/coverage_report.py --data $(CODECOV_DIR)/merged.dat --files $(RTL_F) --files rtl/mbist.f \
 		--waivers $(CODECOV_WAIVERS) --points $(CODECOV_POINTS) --target $(CODECOV_TARGET) \
 		--report $(CODECOV_DIR)/report.txt --uncovered $(CODECOV_DIR)/uncovered.txt \
 		--target-name coverage && status=0 || status=$$?; \

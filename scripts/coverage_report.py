@@ -144,7 +144,8 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser(description="Code coverage report")
     parser.add_argument("--data", required=True)
-    parser.add_argument("--files", required=True)
+    parser.add_argument("--files", required=True, action="append",
+                        help="file list; give it once per list")
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--target", type=float, required=True)
@@ -156,7 +157,9 @@ def main():
     errors = []
     print(f"coverage: reading {args.data}")
     points, spans = read_points(args.data)
-    files = read_file_list(args.files)
+    files = []
+    for file_list in args.files:
+        files += [name for name in read_file_list(file_list) if name not in files]
     waivers = read_waivers(args.waivers)
     sources = {}
     for name in files:
@@ -244,7 +247,7 @@ def main():
                                  f"{sources[name][ident[1] - 1].strip()}")
 
     # Write the table
-    report = [f"Code coverage of the files of {args.files}, measured by make {args.target_name}", ""]
+    report = [f"Code coverage of the files of {' and '.join(args.files)}, measured by make {args.target_name}", ""]
     width = max(len(name) for name in files)
     report.append(f"{'file':<{width}}  {'lines':>15}  {'branches':>15}  excluded")
     for name, lines_hit, lines, branches_hit, branches, skipped in rows:
