@@ -11,9 +11,9 @@ SLANG_FLAGS := --top sc_top -Weverything --diag-json
 # Count of sc_clkgate instances, each holding exactly one latch
 CLKGATE_COUNT := 1
 
-.PHONY: lint lint-verilator lint-verilator-syn lint-slang lint-slang-syn lint-filelist elab
+.PHONY: lint lint-verilator lint-verilator-syn lint-slang lint-slang-syn lint-filelist lint-mbist elab
 
-lint: lint-filelist lint-verilator lint-verilator-syn lint-slang lint-slang-syn
+lint: lint-filelist lint-verilator lint-verilator-syn lint-slang lint-slang-syn lint-mbist
 	@echo "lint: passed"
 
 # Check that the synthesis list differs from the RTL list only by the clock gate and the RAM
@@ -53,6 +53,28 @@ lint-slang-syn:
 		{ cat $(LINT_DIR)/slang_syn.log; exit 1; }
 	$(PYTHON) scripts/slang_lint.py --label slang-syn --waivers $(SLANG_WAIVERS) \
 		--waivers $(SLANG_SYN_WAIVERS) $(LINT_DIR)/slang_syn.json
+
+# Memory BIST units, each its own top until they join sc_top
+MBIST_F := rtl/mbist.f
+MBIST_LINT_DEPS := rtl/sc_pkg.sv rtl/sc_apb_pkg.sv rtl/sc_sync.sv rtl/sc_sync_rst.sv rtl/sc_xside.sv \
+	rtl/sc_xhs.sv rtl/sc_crc16.sv
+MBIST_LINT_TOPS := sc_mbist_collar sc_mbist_seq sc_mbist_fuse sc_mbist_regs sc_mbist_tdr
+SLANG_MBIST_WAIVERS := rtl/lint/slang_waivers_mbist.txt
+
+lint-mbist:
+	@echo "== lint: verilator and slang, $(MBIST_F)"
+	@mkdir -p $(LINT_DIR)
+	@for top in $(MBIST_LINT_TOPS); do \
+		$(VERILATOR) --lint-only -Wall -Irtl --top-module $$top $(VERILATOR_WAIVERS) rtl/lint/verilator_mbist.vlt \
+			$(MBIST_LINT_DEPS) -f $(MBIST_F) > $(LINT_DIR)/verilator_$$top.log 2>&1 || \
+			{ cat $(LINT_DIR)/verilator_$$top.log; exit 1; }; \
+		grep -E "^%(Warning|Error)" $(LINT_DIR)/verilator_$$top.log && exit 1; \
+	done; true
+	@rm -f $(LINT_DIR)/slang_mbist.json
+	$(SLANG) $(MBIST_LINT_DEPS) -f $(MBIST_F) $(addprefix --top ,$(MBIST_LINT_TOPS)) -Weverything \
+		--diag-json $(LINT_DIR)/slang_mbist.json > $(LINT_DIR)/slang_mbist.log 2>&1 || \
+		{ cat $(LINT_DIR)/slang_mbist.log; exit 1; }
+	$(PYTHON) scripts/slang_lint.py --label slang-mbist --waivers $(SLANG_MBIST_WAIVERS) $(LINT_DIR)/slang_mbist.json
 
 # Elaborate in Yosys; the log must show every check and no warning
 elab:

@@ -16,4 +16,4 @@ lint_off -rule DECLFILENAME -file "*syn/sc_ram_1p_sg13g2.sv"  // macro mapping o
 lint_off -rule DECLFILENAME -file "*syn/sg13g2_sram_bb.sv"  // black box of the RAM macro under the macro's own name
 lint_off -rule UNDRIVEN -file "*syn/sg13g2_sram_bb.sv"  // black box of the RAM macro, the body is in the PDK
 lint_off -rule UNUSEDSIGNAL -file "*syn/sg13g2_sram_bb.sv"  // black box of the RAM macro, the body is in the PDK
-lint_off -rule UNUSEDPARAM -file "*rtl/sc_mbist_pkg.sv"  // the memory BIST package holds the geometry, encodings and tables of every unit, not each is read by one unit
+lint_off -rule UNUSEDPARAM -file "*rtl/sc_mbist_*pkg.sv"  // the memory BIST packages hold the geometry, encodings, tables and register map of every unit, not each is read by one unit
