@@ -5,7 +5,7 @@
 MBIST_SYS_DIR := $(BUILD)/mbist
 MBIST_SYS_TB_F := dv/mbist/files.f
 MBIST_RTL_F := rtl/mbist.f
-MBIST_SYS_SRC := $(shell cat $(MBIST_RTL_F)) rtl/sc_apb_fe.sv dv/model/sc_mbist_model_pkg.sv dv/mbist/tb_mbist_mem.sv \
+MBIST_SYS_SRC := $(MBIST_LINT_DEPS) $(shell cat $(MBIST_RTL_F)) rtl/sc_apb_fe.sv dv/model/sc_mbist_model_pkg.sv dv/mbist/tb_mbist_mem.sv \
 	dv/mbist/tb_mbist.sv dv/mbist/tb_mbist_map.c $(MBIST_SYS_TB_F) $(MBIST_RTL_F)
 MBIST_TEST_TIMEOUT ?= 600
 
@@ -17,7 +17,7 @@ MBIST_TESTS := fault_free keyon_repair overflow_fail lw5_fuse_row faulty_spare f
 MBIST_TARGETS := $(addprefix mbist-,$(MBIST_TESTS))
 TEST_TARGETS += $(MBIST_TARGETS)
 
-.PHONY: mbist mbist-build mbist-lint mbist-syn $(MBIST_TARGETS)
+.PHONY: mbist mbist-build mbist-syn $(MBIST_TARGETS)
 
 $(eval $(call CODECOV_SHARED,mbist,mbist/sim,$(MBIST_TARGETS)))
 
@@ -49,18 +49,8 @@ mbist: mbist-build
 	echo "mbist: $$((total - count)) passed, $$count failed"; \
 	[ -z "$$failed" ] || { echo "mbist: failed:$$failed"; exit 1; }
 
-# Verilator lint of the memory BIST file list with sc_mbist on top; slang
-# covers the whole list in lint-mbist
-MBIST_LINT_DIR := $(BUILD)/mbist/lint
-
-lint: mbist-lint
-
-mbist-lint:
-	@echo "== mbist-lint: verilator, $(MBIST_RTL_F), top sc_mbist"
-	@mkdir -p $(MBIST_LINT_DIR)
-	$(VERILATOR) --lint-only -Wall -Irtl --top-module sc_mbist $(VERILATOR_WAIVERS) rtl/lint/verilator_mbist.vlt \
-		-f $(MBIST_RTL_F) > $(MBIST_LINT_DIR)/verilator.log 2>&1 || { cat $(MBIST_LINT_DIR)/verilator.log; exit 1; }
-	@grep -E "^%(Warning|Error)" $(MBIST_LINT_DIR)/verilator.log && exit 1 || test $$? -eq 1
+# Lint the memory BIST top with the units in lint-mbist
+MBIST_LINT_TOPS += sc_mbist
 
 # Synthesis of sc_mbist with its cell count, and its timing at the slow corner
 MBIST_SYN_DIR := $(BUILD)/mbist/syn
@@ -70,7 +60,7 @@ mbist-syn:
 	@test -f $(LIBERTY) || { echo "mbist-syn: liberty file $(LIBERTY) not found"; exit 1; }
 	@mkdir -p $(MBIST_SYN_DIR)
 	@rm -f $(MBIST_SYN_DIR)/*.rpt $(MBIST_SYN_DIR)/sc_mbist.v
-	TERM=xterm LIBERTY=$(LIBERTY) SYN_DIR=$(MBIST_SYN_DIR) SYN_F=$(MBIST_RTL_F) CLOCK_PS=$(CLOCK_PS) \
+	TERM=xterm LIBERTY=$(LIBERTY) SYN_DIR=$(MBIST_SYN_DIR) SYN_F=$(MBIST_RTL_F) SYN_DEPS="$(MBIST_LINT_DEPS)" CLOCK_PS=$(CLOCK_PS) \
 		$(YOSYS) -q -l $(MBIST_SYN_DIR)/yosys.log -c syn/mbist_synth.tcl > /dev/null 2>&1 || \
 		{ tail -30 $(MBIST_SYN_DIR)/yosys.log; exit 1; }
 	@grep -E "^ +[0-9]+ +[0-9.E+-]* *cells$$|Chip area" $(MBIST_SYN_DIR)/stat.rpt

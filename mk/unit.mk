@@ -10,23 +10,6 @@ TEST_TARGETS += $(UNIT_TARGETS)
 
 units: $(UNIT_TARGETS)
 
-# The memory BIST model is C that does not compile as C++, so the units that
-# call it link it as a library built by gcc
-UNIT_MBIST_MODEL_SRCS := $(wildcard dv/model/sc_mbist_*.c)
-UNIT_MBIST_MODEL_LIB := $(BUILD)/unit/lib/libsc_mbist_model.a
-UNIT_LIBS_mbist_fuse := $(UNIT_MBIST_MODEL_LIB)
-
-unit-mbist_fuse: $(UNIT_MBIST_MODEL_LIB)
-
-$(UNIT_MBIST_MODEL_LIB): $(UNIT_MBIST_MODEL_SRCS) $(wildcard dv/model/sc_mbist_*.h)
-	@mkdir -p $(@D)
-	rm -f $@
-	for source in $(UNIT_MBIST_MODEL_SRCS); do \
-		gcc -std=c11 -O2 -Wall -Wextra -Werror -Idv/model -c $$source \
-			-o $(@D)/$$(basename $$source .c).o || exit 1; \
-	done
-	ar rcs $@ $(patsubst dv/model/%.c,$(@D)/%.o,$(UNIT_MBIST_MODEL_SRCS))
-
 $(UNIT_TARGETS): unit-%:
 	@echo "== unit $*"
 	@mkdir -p $(BUILD)/unit/$*

@@ -6,7 +6,7 @@ set clock_ps $::env(CLOCK_PS)
 
 # Read the library cells and the design
 yosys read_liberty -lib $liberty
-yosys read_slang -f $::env(SYN_F) --top sc_mbist --ignore-assertions
+yosys read_slang {*}$::env(SYN_DEPS) -f $::env(SYN_F) --top sc_mbist --ignore-assertions
 yosys hierarchy -check -top sc_mbist
 
 # Map to generic logic, flattened, with the state codes kept
