@@ -114,7 +114,6 @@ module sc_mbist_bira_sub
   logic                                  two_fails;
   logic                                  three_fails;
   logic                                  first_initial;
-  logic                                  second_initial;
   logic   [   IO_BITS-1:0]               first_io;
   logic   [   IO_BITS-1:0]               second_io;
   logic                                  take_row;
@@ -174,7 +173,6 @@ module sc_mbist_bira_sub
   assign two_fails = prefix_many[DATA_WIDTH-1];
   assign three_fails = |(uncovered & below_many);
   assign first_initial = |(first_bit & i_initial_io_mask);
-  assign second_initial = |(second_bit & i_initial_io_mask);
 
   // Encode the one-hot bits
   for (genvar k = 0; k < IO_BITS; k++) begin : g_encode
@@ -183,8 +181,9 @@ module sc_mbist_bira_sub
     assign second_io[k] = |(second_bit & INDEX_BIT);
   end
 
-  // Walk the next positions of the order. After two new IOs only a row
-  // position can be left.
+  // Walk the next positions of the order. Two free IO positions mean that
+  // the initial repair has no IO, so the second bit needs no check against
+  // it, and after two new IOs only a row position can be left.
   always_comb begin
     take_row       = 1'b0;
     take_first_io  = 1'b0;
@@ -206,8 +205,6 @@ module sc_mbist_bira_sub
           end else if (!next.io[1]) begin
             step_overflow = row_initial;
             take_row      = !row_initial;
-          end else if (second_initial) begin
-            step_overflow = 1'b1;
           end else begin
             take_second_io = 1'b1;
             if (three_fails) begin
@@ -368,6 +365,12 @@ module sc_mbist_bira_sub
       i_rst_n
   ))
   else $error("initial repair changed without a clear");
+
+  // Two new IOs in one step only where the initial repair has no IO
+  a_two_ios_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_second_io |-> i_initial_io_valid == '0 && i_initial_io_mask == '0)
+  else $error("two IOs taken in one step beside an initial IO");
 
   // A step that takes two IOs leaves at most a row position
   a_third_is_row :
