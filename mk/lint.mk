@@ -58,7 +58,8 @@ lint-slang-syn:
 MBIST_F := rtl/mbist.f
 MBIST_LINT_DEPS := rtl/sc_pkg.sv rtl/sc_apb_pkg.sv rtl/sc_sync.sv rtl/sc_sync_rst.sv rtl/sc_xside.sv \
 	rtl/sc_xhs.sv rtl/sc_crc16.sv
-MBIST_LINT_TOPS := sc_mbist_collar sc_mbist_seq sc_mbist_fuse sc_mbist_regs sc_mbist_tdr
+MBIST_LINT_TOPS := sc_mbist_collar sc_mbist_seq sc_mbist_fuse sc_mbist_regs sc_mbist_tdr sc_mbist_cmp \
+	sc_mbist_bira
 SLANG_MBIST_WAIVERS := rtl/lint/slang_waivers_mbist.txt
 
 lint-mbist:

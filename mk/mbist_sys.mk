@@ -23,10 +23,10 @@ $(eval $(call CODECOV_SHARED,mbist,mbist/sim,$(MBIST_TARGETS)))
 
 mbist-build: $(MBIST_SYS_DIR)/sim
 
-$(MBIST_SYS_DIR)/sim: $(MBIST_SYS_SRC) $(MBIST_MODEL_LIB)
+$(MBIST_SYS_DIR)/sim: $(MBIST_SYS_SRC) $(MBIST_MODEL_DEPS)
 	@echo "== mbist: build testbench"
 	@mkdir -p $(MBIST_SYS_DIR)
-	$(VERILATOR) $(SIM_FLAGS) -Irtl -f $(MBIST_SYS_TB_F) $(abspath $(MBIST_MODEL_LIB)) -CFLAGS "-I$(CURDIR)/dv/model" \
+	$(VERILATOR) $(SIM_FLAGS) -Irtl -f $(MBIST_SYS_TB_F) $(MBIST_MODEL_SRCS) -CFLAGS "-I$(CURDIR)/dv/model" \
 		--top-module tb_mbist -Mdir $(MBIST_SYS_DIR) -o sim > $(MBIST_SYS_DIR)/build.log 2>&1 || \
 		{ tail -40 $(MBIST_SYS_DIR)/build.log; exit 1; }
 

@@ -1,8 +1,8 @@
 rtl/sc_mbist_pkg.sv
+rtl/sc_mbist_bira_pkg.sv
 rtl/sc_mbist_fuse_pkg.sv
 rtl/sc_mbist_seq_pkg.sv
 rtl/sc_mbist_regs_pkg.sv
-rtl/sc_mbist_bira_pkg.sv
 rtl/sc_mbist_ctl_pkg.sv
 rtl/sc_mbist_collar.sv
 rtl/sc_mbist_seq.sv
