@@ -8,7 +8,8 @@ fix now in the design, or the reason there is none, and the test or run that
 covers it. The protocol models of the retry exchange found further cases,
 which are listed in their own document with their tests. A code review of the
 LBIST manager, the results of the fault-injection campaign and the layout
-found the cases from DR-17 on.
+found the cases from DR-17 on. The memory BIST was reviewed before its design
+work, and its findings are LW-1 to LW-5.
 
 .. list-table::
    :header-rows: 1
@@ -292,3 +293,64 @@ found the cases from DR-17 on.
        would catch only the quiesce case.
      - ``make lbist-fdm_capture_pending``, ``make fault-campaign``
        (replay of flips 71, 8113 and 1417)
+   * - LW-1
+     - The memories are clocked from ``o_cut_clk``. During an LBIST shift only
+       every second pulse reaches them, so half the March operations are lost
+       and good memories fail. With a free-running memory clock the CUT
+       captures MBIST read data and LBIST fails.
+     - high
+     - The memory BIST is a third owner of the scan path. It asks the clock
+       controller for the path, runs the quiesce handshake and tests only
+       while it holds the path with the acknowledge, and the collars' test
+       selects stay low otherwise. A request refused because the tester or
+       LBIST holds the path sets STATUS.REFUSED and runs nothing. The clock
+       controller's side, which keeps the CUT clock passing and scan enable
+       low for the memory BIST and refuses LBIST and the tester while it
+       holds the path, is not built yet (*Known issues*).
+     - ``make mbist-refused``, ``make mbist-ack_lost``,
+       ``make mbist-wake_quiesce`` (against a clock controller stub); the
+       refusal of LBIST and the tester is not covered yet
+   * - LW-2
+     - An alarm is cleared by ``i_rst_n`` while the back end runs. The repair
+       words reset to no repair, both defective rows are in use until the
+       fuse reload, and the soft repair is gone until the next key-on, with
+       no fault raised.
+     - high
+     - The repair words and their parity bits are reset only by
+       ``i_por_n``, after which the fuse record is loaded. A core reset keeps
+       them and their parity check. Register writes to repair words are
+       staged and applied at the start of the next run.
+     - ``make mbist-core_reset``, ``make mbist-staged_write``,
+       ``make unit-mbist_fuse``
+   * - LW-3
+     - Three stuck IOs overflow every sub-analyzer early in run 1. A wake
+       request then aborts the run, the memory reports ABORTED, the fault line
+       stays low and the back end uses a memory with known bad cells.
+     - high
+     - FAIL latches as soon as every sub-analyzer of a memory has overflowed,
+       and an abort never changes it. An abort after fails that no verified
+       repair covers reports ABORTED WITH FAILS. Both drive the fault line.
+     - ``make mbist-wake_overflow``, ``make mbist-wake_fails``,
+       ``make mbist-wake_verify``, ``make mbist-overflow_fail``
+   * - LW-4
+     - A retargeter shifts the last value back into the register-access TDR
+       when it passes through or closes SIB_MBIST. The Update-DR re-sends an
+       old REPAIR write over a verified soft repair, or an old START.
+     - high
+     - The TDR issues an access only when its tag bit differs from the tag of
+       the last accepted access. SIB_MBIST itself, the ICL of the TDR and the
+       PDL that flips the tag are not built yet (*Known issues*).
+     - ``make unit-mbist_tdr`` (scans with the same tag issue nothing, a
+       flipped tag issues exactly one access)
+   * - LW-5
+     - The fuse maps spare row 0 over row 37. A field fail read at row 37
+       lies in the spare row, but the analysis treats it as covered,
+       allocates nothing, and the verify run fails a repairable memory.
+     - medium
+     - Spares used by the repair in use count as used but cover nothing: a
+       fail at a replaced row needs a spare IO, a fail in a replaced IO needs
+       a spare row. The reference model uses the same rule, and the random
+       fail maps include maps that start from a fuse repair and maps with
+       faulty spares.
+     - ``make mbist-lw5_fuse_row``, ``make mbist-faulty_spare``,
+       ``make unit-mbist_bira``, ``make model-mbist``

@@ -9,8 +9,29 @@ Features not built
 ------------------
 
 Every unit of the requirements is built, and so is the IEEE 1687 instrument
-network, the first of the later hardware features. Memory BIST with repair,
-toggle-limited low-power shift, launch-on-shift transition test and
+network, the first of the later hardware features. The units of the memory
+BIST with repair are built and verified in their own testbenches and in a
+subsystem testbench, but ``sc_mbist`` is not yet connected to ``sc_top``.
+These parts of the memory BIST are missing:
+
+- the memory BIST as a third owner of the scan path in ``sc_occ`` (the owner
+  code needs a third value at distance two from the other two, so it grows
+  by a bit), and the refusal of LBIST and the tester while it holds the path;
+- SIB_MBIST in the network table, which needs a third kind of hosted segment
+  (see below), with the ICL of the TDR and PDL procedures that flip its tag;
+- the ports of ``sc_top`` (test request bus, test selects, read data, repair
+  words, fuse port, ``i_por_n``, ``i_mbist_start``), their output and input
+  flops and SDC entries, and the register page 1 of the APB4 completer;
+- the partitions of the memory BIST control flops (``o_fdm_state`` of
+  ``sc_mbist``) and its parity errors in ``sc_fdm``, with reachable values
+  from the SymbiYosys flow;
+- the register header entries, the top-level tests of the memory BIST through
+  ``sc_top``, the detection target per algorithm and fault class on the RTL,
+  the fault-injection campaign in the memory BIST control flops, a mutant
+  draw over the memory BIST files, and the memory BIST in ``make synth`` and
+  ``make pnr`` (``make mbist-syn`` synthesizes ``sc_mbist`` alone).
+
+Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
 
 Failing tests and missed targets
@@ -149,10 +170,29 @@ Limits and weaknesses
    * - Internal register-access TDRs in the instrument network
      - The topology table has two kinds of hosted segment, a chain of SIBs
        and an external instrument port. A SIB that hosts a TDR inside the
-       block, as SIB_MBIST of the memory BIST will, needs a third segment kind
+       block, as SIB_MBIST hosts ``sc_mbist_tdr``, needs a third segment kind
        in scripts/gen_ijtag.py, its ICL and model output, and one more branch
        in the hosted-segment multiplexer of ``sc_ijtag``. Until then such a
        SIB is more than a table row.
+   * - Memory BIST result after an overflow and a wake request
+     - The run control latches FAIL as soon as every sub-analyzer of a memory
+       has overflowed, and an abort never changes a FAIL, as the
+       architecture states. A wake request after an overflow in run 1 so
+       leaves that memory at FAIL rather than ABORTED WITH FAILS. Both drive
+       the fault line. ``make mbist-wake_overflow`` checks FAIL there, and
+       ``make mbist-wake_fails`` checks ABORTED WITH FAILS for a memory with
+       repairable fails at the abort.
+   * - Retention faults and March SS
+     - March SS has no pause, so it detects none of the data retention faults
+       of the model (0 of 24 in ``make model-mbist``). Only the checkerboard
+       algorithm with its retention pause detects them.
+   * - First fail of a repaired memory
+     - The first-fail record is cleared at the start of the verify run, so
+       after a repaired run it shows the verify run's first fail, and the
+       first fail of run 1 is lost. The fail counts of both runs are kept.
+   * - Size of the memory BIST register file
+     - ``sc_mbist_regs`` has 715 lines, of which about 600 are logic, at the
+       split that the house style asks for.
    * - ICL and PDL of the instrument network
      - icl/sc_ijtag.icl and icl/sc_ijtag.pdl are compared with a fresh
        generation by ``make ijtag-tables-check``, but no ICL or PDL tool reads

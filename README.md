@@ -15,7 +15,10 @@ re-runs a failing session against a checkpoint table to find the first
 failing window. A fault detection unit checks the subsystem's own control
 flops against their reachable values and raises the fault line.
 An IEEE 1687 network of segment-insertion bits behind a private TAP
-instruction reaches eight external instruments.
+instruction reaches eight external instruments. The memory BIST units (March
+sequencer, compare, redundancy analysis, fuse record, register file, TDR and
+run control) are built and verified in their own testbenches, and are not yet
+connected to `sc_top`.
 
 ```
  TCK TMS TDI TRST                     i_chan[3:0]              o_quiesce_req / i_quiesce_ack
@@ -56,7 +59,8 @@ instruction reaches eight external instruments.
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
 | APB4 completer front end that registers the request and page decode in the setup phase, in front of the LBIST register page | built |
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
-| Memory BIST with repair, toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
+| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | units built and verified in unit and subsystem testbenches; not yet connected to `sc_top`, the clock controller and the network (known issues) |
+| Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
 | Fault detection over 21 partitions of 184 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
 ## Contents
@@ -92,13 +96,17 @@ are listed below.
 | `sc_lbist_seq_abort`, `sc_lbist_seq_load` | rtl/sc_lbist_seq_abort.sv, rtl/sc_lbist_seq_load.sv | start and abort detection of the sequencer, its load, capture, checkpoint and compare side |
 | `sc_fdm`, `sc_fdm_part`, `sc_fdm_capture` | rtl/sc_fdm.sv, rtl/sc_fdm_part.sv, rtl/sc_fdm_capture.sv | fault detection unit, partition check, capture pulse count |
 | `sc_ram_1p`, `sc_clkgate` | rtl/sc_ram_1p.sv, rtl/sc_clkgate.sv, syn/sc_ram_1p_sg13g2.sv, syn/sc_clkgate_sg13g2.sv | RAM and clock-gate wrappers, simulation models and SG13G2 mappings |
-| packages | rtl/sc_pkg.sv, rtl/sc_lbist_pkg.sv, rtl/sc_apb_pkg.sv, rtl/sc_fdm_pkg.sv | shared types and encodings |
+| `sc_mbist`, `sc_mbist_core`, `sc_mbist_ctl` | rtl/sc_mbist.sv, rtl/sc_mbist_core.sv, rtl/sc_mbist_ctl.sv | memory BIST top, its units wired together, run control |
+| `sc_mbist_collar`, `sc_mbist_seq`, `sc_mbist_cmp` | rtl/sc_mbist_collar.sv, rtl/sc_mbist_seq.sv, rtl/sc_mbist_cmp.sv | collar placed at each memory, March sequencer, expected-data pipeline and compare |
+| `sc_mbist_bira`, `sc_mbist_bira_sub` | rtl/sc_mbist_bira.sv, rtl/sc_mbist_bira_sub.sv | redundancy analysis of one memory, one sub-analyzer per order of the spares |
+| `sc_mbist_fuse`, `sc_mbist_regs`, `sc_mbist_tdr` | rtl/sc_mbist_fuse.sv, rtl/sc_mbist_regs.sv, rtl/sc_mbist_tdr.sv | fuse record and repair words, register file, register-access TDR |
+| packages | rtl/sc_pkg.sv, rtl/sc_lbist_pkg.sv, rtl/sc_apb_pkg.sv, rtl/sc_fdm_pkg.sv, rtl/sc_mbist_*pkg.sv | shared types and encodings |
 | generated tables | rtl/sc_tables_pkg.sv, rtl/sc_fdm_table_pkg.sv, rtl/sc_ijtag_pkg.sv | ring, phase shifter and compactor constants (scripts/gen_tables.py), reachable values of the fault detection partitions (scripts/fdm_reach.py), topology of the instrument network (scripts/gen_ijtag.py) |
 
 | Verification and flow | Location |
 | --- | --- |
-| C reference model over DPI, encoder, compressor, LBIST and TAP models, instrument network model and PDL retargeter | dv/model |
-| 18 unit testbenches | dv/unit |
+| C reference model over DPI, encoder, compressor, LBIST and TAP models, instrument network model and PDL retargeter, memory BIST model (memories with spares and faults, March runs, sub-analyzers, exhaustive redundancy search, fuse record) | dv/model |
+| 25 unit testbenches | dv/unit |
 | top-level, TAP-level and LBIST testbenches, shared `sc_top` pin interface, PDL cases and instrument descriptions of the network tests | dv/tb, dv/tb_jtag, dv/tb_lbist, dv/common, dv/tests/cases |
 | SymbiYosys proofs | formal |
 | mutant table, waivers and eqy proofs | dv/mutants |
@@ -106,6 +114,7 @@ are listed below.
 | LBIST circuit under test and its kyupy coverage flow | dv/cut, dv/coverage |
 | gate-level testbench and RAM macro model | dv/gls |
 | Murphi models of the retry exchange | dv/protocol |
+| memory BIST subsystem testbench and model memories over DPI | dv/mbist |
 | synthesis, SDC and layout set-up | syn, syn/pnr |
 | C register header | include/sc_regs.h |
 | ICL and PDL procedures of the instrument network, generated by scripts/gen_ijtag.py | icl/sc_ijtag.icl, icl/sc_ijtag.pdl |
@@ -117,6 +126,8 @@ are listed below.
 - doc/design_review.rst: review findings with their fixes and covering tests
 - doc/protocol.rst: the protocol models of the retry exchange and what they found
 - doc/known_issues.rst: failing tests, missed targets and features not built
+- doc/mbist.rst: the memory BIST units, repair word, March encoding, redundancy analysis, fuse record, run, registers and TDR
+- doc/mbist_model.rst: the memory BIST reference model and its fault classes
 - doc/coverage.rst: the LBIST circuit under test, its scan stitching and the kyupy coverage flow
 - dv/coverage/results.rst and dv/campaign/results.rst: generated results of the coverage flow and the fault-injection campaign
 - include/sc_regs.h: register map for tester and host software
@@ -133,12 +144,14 @@ make -j8 formal mutants coverage test lint elab
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, with the waivers in rtl/lint |
 | `make elab` | Yosys reads the whole design and fails on any unintended latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the instrument network model self-test and the network tests written in PDL, the gate-level tests of the `make synth` netlist, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test, a short sample of its kyupy coverage flow, an LBIST session through `sc_top` on its netlist and a 200-flip sample of the fault-injection campaign |
-| `make coverage` | the unit, top-level, TAP-level and LBIST testbenches rebuilt with Verilator line and branch coverage and merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases. It fails below 90% or on an unhit cover point |
-| `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller, the nibble source and the instrument network, and the same properties as SVA in Verilator |
+| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the instrument network model self-test and the network tests written in PDL, the memory BIST model self-tests, unit tests and subsystem tests, the gate-level tests of the `make synth` netlist, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test, a short sample of its kyupy coverage flow, an LBIST session through `sc_top` on its netlist and a 200-flip sample of the fault-injection campaign |
+| `make coverage` | the unit, top-level, TAP-level, LBIST and memory BIST testbenches rebuilt with Verilator line and branch coverage and merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases. It fails below 90% or on an unhit cover point |
+| `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller, the nibble source, the instrument network and the memory BIST sub-analyzers against an exhaustive search, and the same properties as SVA in Verilator |
 | `make mutants` | the committed mutant table, each row a target `mutant-<id>` that runs its catching test on its own copy of rtl/ in its own build folder, side by side under `make -j`, and the eqy proofs of the waived rows |
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
+| `make mbist` | the memory BIST subsystem tests, one build, a list of the failures at the end |
+| `make mbist-syn` | Yosys synthesis of `sc_mbist` alone for IHP SG13G2 and OpenSTA timing at the slow corner against syn/sc_mbist.sdc |
 | `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME and an LBIST session, against the reference model |
 | `make gls` | the same tests on the synthesized netlist of `make pnr`, and on its routed netlist if the route has written it (`GLS_PNR_RESULTS` names another layout run) |
 | `make gls-final` | the same tests on the routed netlist of `make pnr` alone, failing when it does not exist |
