@@ -753,11 +753,75 @@ Invariants
      - assertions bound into ``sc_top`` in the top-level, TAP-level and LBIST
        testbenches, on in every test that does not inject a fault
 
+Memory BIST testbenches
+-----------------------
+
+Each memory BIST unit has its own testbench in dv/unit, and ``sc_mbist`` as a
+whole is tested by a subsystem testbench in dv/mbist. Expected values come
+from the memory BIST model (``make model-mbist``) over DPI, or from reference
+code in the testbench written from the register map and the TDR format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``unit-mbist_collar``
+     - two collars (4,096 x 64 and 2,048 x 24) with random functional and test
+       traffic and core resets, against an array memory: the mux, the
+       latency of 3 cycles, read data zero without a test read
+   * - ``unit-mbist_seq``
+     - every request, select and expected read, cycle by cycle, against the
+       model's operation stream: every built-in algorithm on each memory and
+       on all four, every background and order, 240 user algorithms with
+       pauses, aborts, chained runs and resets; the cycle count from start to
+       done is the number of operations plus the pauses plus 2
+   * - ``unit-mbist_cmp``
+     - fail words, counts, first fail and idle every cycle against the
+       model, including a fail on every read with saturated counts
+   * - ``unit-mbist_bira``
+     - 10,000 random fail maps per geometry from the model's March runs
+       (cells, rows, IOs and mixed, a third from a fuse repair and a third
+       with faults in used spares): the repairable decision against the
+       model's exhaustive search, and the repair word and every
+       sub-analyzer's overflow against the model's sub-analyzers after every
+       fail word; hand cases for LW-5 and for one word taking several spares
+   * - ``unit-mbist_fuse``
+     - blank, programmed, corrupt and CRC-damaged records with random wait
+       cycles, against the model's record build and parse; core resets in
+       use, forced repair bits for the parity check, staged and soft writes
+   * - ``unit-mbist_regs``
+     - every register over APB4 and over the TDR port against a register
+       model in the testbench, the refusal rules, APB4 and TDR on one word in
+       one cycle, repair staging, IRQ and a forced parity error per register
+   * - ``unit-mbist_tdr``
+     - scans through the TDR with three unrelated pairs of TCK and core
+       clock: accesses, scans with the same tag that issue nothing, dropped
+       accesses, TAP and core resets
+   * - ``mbist-<test>``
+     - ``sc_mbist``, four collars, four model memories with faults and spares
+       (dv/mbist/tb_mbist_mem.sv), the fuse box and a stub of the clock
+       controller; 23 tests from a fault-free run to repairs, overflows,
+       faulty spares, fuse records, wake requests, timeouts, refusals, the
+       alarm and 46 random fail maps, each compared with the model's fail
+       words, counts, repair words and results
+
+The subsystem testbench is built once (``make mbist-build``) and run once per
+test with ``+test=<name>``. ``make mbist`` runs all of them. The fault-free
+run of March C- over the four memories issues 104,960 operations, ten per
+word, without a gap, as the model's stream does.
+
+The analyzers are also proved: ``formal-sc_mbist_bira-invariant`` (k-induction
+with bitwuzla, unbounded, at 4 rows of 4-bit words) shows an invariant of the
+six sub-analyzers, and ``formal-sc_mbist_bira-decision`` shows that with it
+they decide repairability exactly like an exhaustive search under the same
+rules; ``formal-sva-mbist_bira`` runs the same properties in simulation.
+
 Code coverage
 -------------
 
 ``make coverage`` measures the line and branch coverage of the files of
-rtl/sc_top.f and the cover points of the corner cases. It builds every unit
+rtl/sc_top.f and rtl/mbist.f and the cover points of the corner cases. It builds every unit
 testbench, both builds of the top-level testbench, the TAP-level testbench and
 the LBIST testbench again with Verilator ``--coverage-line --coverage-user``
 into ``<build>/codecov``, so the ordinary builds are left as they are. Each
