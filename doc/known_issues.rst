@@ -51,17 +51,25 @@ Failing tests and missed targets
        the worst hold slack at the macro inputs is +0.04 ns at the fast
        corner.
    * - ``make pnr`` on the current version
-     - Neither layout run of this version finished (section "Layout" of
-       *Verification*), so the routed timing, DRC and electrical rule
-       figures of the README are those of release 1.0, and the network, the
-       APB4 completer, the split LBIST units and the bound on the sequencer's
-       wait in NEXT have no routed figures. Run 2, with every setting for the
-       electrical rules, had no maximum slew, capacitance or fanout violation
-       after clock tree synthesis and after global routing, where its worst
-       setup slack was -0.02 ns (``o_prdata``). Release 1.0 ended with one
-       maximum capacitance and 441 maximum fanout violations in its final
-       report. ``make gls`` and ``make gls-final`` need the netlists of a new
-       layout run, because those of release 1.0 lack the network ports.
+     - None of the four layout runs of this version finished (section
+       "Layout" of *Verification*), so the routed timing, DRC and electrical
+       rule figures of the README are those of release 1.0, and the network,
+       the APB4 completer, the split LBIST units and the bound on the
+       sequencer's wait in NEXT have no routed figures. The best figure
+       after global routing is that of run 2, a worst setup slack of -0.02 ns
+       (``o_prdata``) with no slew, capacitance or fanout violation. Run 4
+       had no electrical rule violation after global routing, but a setup
+       slack of -0.45 ns (TNS -4.17 ns) and a hold slack of -0.08 ns at the
+       chain outputs ``o_chain_si``. The clock tree balances the latency of
+       ``o_cut_clk`` at the port, about 19 delay buffers on the CUT clock
+       path, and the hold repair then buffers the chain outputs against
+       their minimum output delay of 0.0 ns until their setup fails. Giving
+       the chain outputs a minimum output delay that matches the CUT clock's
+       latency at the port, or leaving that port out of the latency
+       balancing, is the next step. Release 1.0 ended with one maximum
+       capacitance and 441 maximum fanout violations in its final report.
+       ``make gls`` and ``make gls-final`` need the netlists of a new layout
+       run, because those of release 1.0 lack the network ports.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The ``.ci/run`` of this version passed in 54 min
@@ -210,13 +218,13 @@ Limits and weaknesses
        register unit with the reset style as a parameter would serve all of
        them. The crossing proofs must be rerun after that change.
    * - APB read data after global routing
-     - With the request registered by the APB4 completer, the worst setup
-       path of the core clock after global routing in layout run 2 is the
-       read path from the registered word through the read multiplexer of
-       the LBIST register file to ``o_prdata`` (5.0 ns of output delay), at
-       -0.02 ns. The layout was not finished, so the routed slack is not
-       known. Registering a one-hot word select in the setup phase, beside
-       the word, would take the decoder out of this path.
+     - The APB4 completer registers a one-hot word select in the setup phase
+       beside the word, and the page read data are merged by a balanced OR
+       tree. In layout run 4 the read path to ``o_prdata`` (5.0 ns of output
+       delay) still had -0.03 ns after clock tree synthesis, because the
+       core clock's insertion delay of about 2.7 ns counts against the
+       output delay, and after global routing it was no longer among the
+       violating paths. The routed slack is not known.
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.

@@ -2014,8 +2014,8 @@ loads. The library's limits are used as they are.
 Runs of the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two layout runs were made for the electrical rules, neither of them to the
-end, so the routed figures below are still those of release 1.0.
+Four layout runs were made on this version, none of them to the end, so the
+routed figures below are still those of release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -2045,6 +2045,23 @@ end, so the routed figures below are still those of release 1.0.
      - -0.02 ns after global routing (one endpoint, from the registered word
        of the APB4 completer through the read multiplexer of the register
        file to ``o_prdata[16]``, which has 5.0 ns of output delay)
+   * - 3
+     - run 2 with the read data of the APB4 completer merged by an OR loop
+       over the pages and words (commit 747c4c2)
+     - stopped after global routing
+     - not read
+     - -2.0 ns after global routing: the OR loop was mapped to a chain of 64
+       gates in front of ``o_prdata``, which the balanced tree of commit
+       2813389 replaced
+   * - 4
+     - RTL with the one-hot word select and the balanced read tree (commit
+       2813389), all four settings
+     - in the first iteration of the detailed route (about 37,000 violations
+       at 90%) after about 1 h, when the machine was shut down
+     - 0 after global routing (worst slew slack +0.115 ns)
+     - -0.03 ns after clock tree synthesis (``o_prdata[4]``); after global
+       routing -0.45 ns, TNS -4.17 ns, at the chain outputs (``o_chain_si``),
+       and a hold slack of -0.08 ns at the fast corner (``o_chain_si[118]``)
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
