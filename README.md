@@ -189,6 +189,10 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source and instrument network (abc pdr, unbounded) and their SVA in simulation | all pass | 16 of 16 proofs, 6 of 6 cover tasks, 6 of 6 SVA testbenches | `make formal` |
 | Mutants of the committed table, three draws, killed by their catching tests | all, at most two waived | 61 of 63 killed, M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
 | Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | every value set unchanged, only the RTL hash line rewritten (1,372 s with three jobs) | `make fdm-table` |
+| Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
+| Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
+| Repaired memories passing the verify run, model over the same 40,000 maps, and RTL subsystem over 46 random maps | every repaired memory passes | every repaired map passes in the model; 46 of 46 subsystem maps with results and repair words equal to the model | `make model-mbist`, `make mbist` |
+| `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 58,412 cells (2,863 flops), 662,198 um2, worst setup slack +0.215 ns | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +2.52 ns (LBIST session register to `o_prdata`); hold -0.50 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.53 ns (instruction register to `o_ijtag_sel`), hold +0.27 ns | `make synth` |
