@@ -24,21 +24,19 @@ module tb_mbist_campaign
   sc_top_if tb_if (.clk(clk));
 
   // Memory BIST pins
-  logic                           por_n;
-  logic                           mbist_start;
-  mem_req_t                       mem_test_req;
-  logic      [NUM_MEMS-1:0]       mem_test_select;
-  mem_data_t [NUM_MEMS-1:0]       mem_test_rdata;
-  repair_t   [NUM_MEMS-1:0]       mem_repair;
-  logic                           fuse_req;
-  fuse_addr_t                     fuse_addr;
-  logic                           fuse_valid;
-  fuse_word_t                     fuse_rdata;
+  logic                      por_n;
+  logic                      mbist_start;
+  mem_req_t                  mem_test_req;
+  logic       [NUM_MEMS-1:0] mem_test_select;
+  mem_data_t  [NUM_MEMS-1:0] mem_test_rdata;
+  repair_t    [NUM_MEMS-1:0] mem_repair;
+  logic                      fuse_req;
+  fuse_addr_t                fuse_addr;
+  logic                      fuse_valid;
+  fuse_word_t                fuse_rdata;
 
   sc_top u_dut (
       .i_clk            (clk),
-      `include "sc_top_ports.svh"
-      ,
       .i_por_n          (por_n),
       .i_mbist_start    (mbist_start),
       .o_mem_test_req   (mem_test_req),
@@ -48,7 +46,8 @@ module tb_mbist_campaign
       .o_fuse_req       (fuse_req),
       .o_fuse_addr      (fuse_addr),
       .i_fuse_valid     (fuse_valid),
-      .i_fuse_rdata     (fuse_rdata)
+      .i_fuse_rdata     (fuse_rdata),
+      `include "sc_top_ports.svh"
   );
 
   // No boundary-scan register, no instruments, no channel traffic and a quiet CUT
@@ -350,8 +349,7 @@ module tb_mbist_campaign
   endfunction
 
   // Every other value observed; STATUS.MEM is left out against the model
-  function automatic string other_differences(observation expected, observation seen,
-                                              bit with_mem);
+  function automatic string other_differences(observation expected, observation seen, bit with_mem);
     string list;
     logic [31:0] other;
     list  = "";
@@ -403,12 +401,20 @@ module tb_mbist_campaign
   endfunction
 
   function automatic void show(string label, observation seen);
-    $display("  %s: STATUS %h, o_fault %b, o_irq %b, %0d operations, %0d stray selects, %0d cycles%s",
-             label, seen.status, seen.fault, seen.irq, seen.ops, seen.stray_selects, seen.cycles,
-             seen.hang ? ", no end" : "");
+    $display(
+        "  %s: STATUS %h, o_fault %b, o_irq %b, %0d operations, %0d stray selects, %0d cycles%s",
+        label, seen.status, seen.fault, seen.irq, seen.ops, seen.stray_selects, seen.cycles,
+        seen.hang ? ", no end" : "");
     foreach (seen.result[m])
-    $display("  %s: memory %0d RESULT %h FAIL_COUNT %h REPAIR %09h pins %09h", label, m,
-             seen.result[m], seen.fail_count[m], seen.repair_reg[m], seen.repair_pin[m]);
+    $display(
+        "  %s: memory %0d RESULT %h FAIL_COUNT %h REPAIR %09h pins %09h",
+        label,
+        m,
+        seen.result[m],
+        seen.fail_count[m],
+        seen.repair_reg[m],
+        seen.repair_pin[m]
+    );
   endfunction
 
   // ------------------------------------------------------------------
@@ -454,12 +460,20 @@ module tb_mbist_campaign
     repeat (6) align();
     apb_read(MB_REPAIR + 2, word, error);
     if (error || word !== 32'h20 || mem_repair[1] !== repair_t'(34'h20))
-      $fatal(1, "campaign: repair word 1 reads %h, pins %h after the flip of bit 5", word,
-             mem_repair[1]);
+      $fatal(
+          1,
+          "campaign: repair word 1 reads %h, pins %h after the flip of bit 5",
+          word,
+          mem_repair[1]
+      );
     apb_read(MB_STATUS, word, error);
     if (!word[MB_STATUS_PARITY] || !word[MB_STATUS_ALARM] || tb_if.fault !== 1'b1)
-      $fatal(1, "campaign: no parity error and alarm after a flipped repair bit (STATUS %h, o_fault %b)",
-             word, tb_if.fault);
+      $fatal(
+          1,
+          "campaign: no parity error and alarm after a flipped repair bit (STATUS %h, o_fault %b)",
+          word,
+          tb_if.fault
+      );
 
     power_on();
     repeat (40) align();

@@ -169,6 +169,7 @@ package tb_mbist_campaign_pkg;
 
     function new(string seed_name, int group);
       random_stream random;
+      longint all_ops;
       random = new({seed_name, "/group"}, longint'(group));
       this.group = group;
       repairable = group % 2 == 1;
@@ -206,31 +207,32 @@ package tb_mbist_campaign_pkg;
         staged[m] = 1'b1;
         staged_repair[m] = random_repair(random, m);
       end
-      // A flip may select every memory, so a run ends within two runs of all
-      // four memories with their pauses and stalls
-      longest_run = 2 * int
-          '(sc_mbist_stream_ops(ALL_MEMS, algorithm, background, int'(row_fast), int'(addr_down))) +
-          (4 * MBIST_MAX_ELEMENTS) * (retention + watchdog) + quiesce_timeout;
-
       sc_mbist_fuse_build(fuse_repair, fuse_words);
       if (!fuse_programmed) foreach (fuse_words[k]) fuse_words[k] = 0;
 
       if (repairable) find_defects(random);
       else predict();
+
+      // A flip may select every memory, so a run ends within two runs of all
+      // four memories with their pauses and stalls
+      all_ops =
+          sc_mbist_stream_ops(ALL_MEMS, algorithm, background, int'(row_fast), int'(addr_down));
+      longest_run = 2 * int'(all_ops) + (4 * MBIST_MAX_ELEMENTS) * (retention + watchdog) +
+          quiesce_timeout;
       if (!golden_good()) $fatal(1, "campaign: group %0d predicts no pass\n%s", group, describe());
     endfunction
 
     // Algorithm with a length that suits memory 3, the shortest one with memory 2
     function void draw_algorithm(random_stream random);
+      int pick;
       foreach (user_elements[e]) user_elements[e] = 0;
       user_count = 0;
       if (mem_select != (1 << SMALL_MEM)) begin
         algorithm = ALG_MATS_PLUS;
         return;
       end
-      case (random.below(
-          5
-      ))
+      pick = random.below(5);
+      case (pick)
         0: algorithm = ALG_MATS_PLUS;
         1: algorithm = ALG_MARCH_C;
         2: algorithm = ALG_MARCH_SS;
@@ -242,23 +244,27 @@ package tb_mbist_campaign_pkg;
       endcase
     endfunction
 
-    // A user algorithm: a write element, then elements of reads and writes
+    // A user algorithm: a write element, then elements that begin with a
+    // read and carry random reads and writes. The second one inverts the
+    // value, so every stuck cell fails some read.
     function void draw_user(random_stream random);
-      user_count = random.between(2, 5);
+      user_count = random.between(3, 5);
       user_elements[0] = element_word(random.coin(), 1, 2'b10 | 2'(random.coin()));
       for (int e = 1; e < user_count; e++) begin
         int count;
         int ops;
-        count = random.between(1, 4);
+        count = random.between(e == 1 ? 2 : 1, 4);
         ops   = 0;
-        for (int k = 0; k < count; k++)
+        for (int k = 1; k < count; k++)
         if (random.below(3) == 0) ops |= (2 | int'(random.coin())) << (2 * k);
         user_elements[e] = element_word(random.coin(), count, ops);
       end
       sanitize_user();
     endfunction
 
-    // Rewrite the drawn operations so every read expects the last written value
+    // Rewrite the drawn operations so every read expects the last written
+    // value, and make the second operation of the second element write the
+    // inverse
     function void sanitize_user();
       int value;
       value = user_elements[0] & 1;
@@ -267,6 +273,7 @@ package tb_mbist_campaign_pkg;
         int ops;
         count = (user_elements[e] >> 12) & 7;
         ops   = user_elements[e] & 12'hfff;
+        if (e == 1) ops = (ops & ~12'hc) | ((2 | (value ^ 1)) << 2);
         for (int k = 0; k < count; k++) begin
           int op;
           op = (ops >> (2 * k)) & 3;
@@ -339,7 +346,7 @@ package tb_mbist_campaign_pkg;
         predict();
         if (golden_repaired()) return;
       end
-      $fatal(1, "campaign: no repairable defects found for group %0d", group);
+      $fatal(1, "campaign: no repairable defects found for group %0d\n%s", group, describe());
     endfunction
 
     // Load the defects into a set of memory models, contents and repair cleared
