@@ -512,11 +512,12 @@ module tb_mbist_campaign
     int last_group;
     int done;
 
-    // Give both resets a falling edge before the first clock edge
+    // Give the three resets a falling edge before the first clock edge,
+    // whatever their initial values
     por_n             = 1'b1;
     mbist_start       = 1'b0;
     tb_if.rst_n       = 1'b1;
-    tb_if.trst_n      = 1'b0;
+    tb_if.trst_n      = 1'b1;
     tb_if.tck         = 1'b0;
     tb_if.tms         = 1'b1;
     tb_if.tdi         = 1'b0;
@@ -530,8 +531,9 @@ module tb_mbist_campaign
     tb_if.wake_req    = 1'b0;
     tb_if.lbist_start = 1'b0;
     #1ns;
-    por_n       = 1'b0;
-    tb_if.rst_n = 1'b0;
+    por_n        = 1'b0;
+    tb_if.rst_n  = 1'b0;
+    tb_if.trst_n = 1'b0;
     #20ns;
     tb_if.trst_n = 1'b1;
 
