@@ -14,7 +14,15 @@ PARTITIONS = ("CTL_RUN", "CTL_MEM", "CTL_RESULT", "CTL_OTHER", "SEQ_RUN", "SEQ_S
               "FUSE_READ", "FUSE_RECORD", "FUSE_HOLD", "REPAIR", "REPAIR_STAGED", "REGS_CONTROL",
               "REGS_CONFIG")
 COLUMNS = ("flip", "group", "golden", "partition", "register", "bit", "cycle", "cycles",
-           "outcome", "changes", "report")
+           "outcome", "changes", "memories", "report")
+MISS_KINDS = (
+    ("defect", "a memory with defects reads PASS"),
+    ("untested-repair", "the repair word of a memory outside the run changed"),
+    ("untested-result", "the result or a flag of a memory outside the run changed"),
+    ("tested-repair", "a tested memory passed its verify run with another repair word"),
+    ("tested-flags", "a flag of a tested memory changed"),
+    ("pending", "only the pending flag of a staged repair word changed"),
+)
 OUTCOME_FIELDS = ("hang", "result", "repair", "repair-pins", "fault", "alarm")
 
 
@@ -69,6 +77,35 @@ def other_changes(row):
     return [name for name in changes(row) if name not in OUTCOME_FIELDS]
 
 
+def memory_items(row):
+    """Items of the memories column: (memory, golden, seen, tags)."""
+    items = []
+    if row["memories"] == "-":
+        return items
+    for item in row["memories"].split(","):
+        head, *tags = item.split(" ")
+        memory, results = head.split(":")
+        golden, _, seen = results.partition(">")
+        items.append((int(memory), golden, seen or golden, set(tags)))
+    return items
+
+
+def miss_kind(row):
+    items = memory_items(row)
+    if any(golden == "REPAIRED" and seen == "PASS" for _, golden, seen, _ in items):
+        return "defect"
+    if any(golden == "NOT_RUN" and "repair" in tags for _, golden, _, tags in items):
+        return "untested-repair"
+    if any(golden == "NOT_RUN" and (seen != golden or "flags" in tags)
+           for _, golden, seen, tags in items):
+        return "untested-result"
+    if any("repair" in tags for _, _, _, tags in items):
+        return "tested-repair"
+    if any(seen != golden or "flags" in tags for _, golden, seen, tags in items):
+        return "tested-flags"
+    return "pending"
+
+
 def number(value):
     return f"{value:,}"
 
@@ -110,13 +147,14 @@ def counts_by(rows, key):
 
 
 def flip_table(rows, with_report):
-    headers = ["Flip", "Golden", "Register", "Bit", "Cycle", "Changed"]
+    headers = ["Flip", "Golden", "Register", "Bit", "Cycle", "Changed", "Memories"]
     if with_report:
         headers.append("Reported")
     lines = []
     for row in rows:
         line = [row["flip"], row["golden"], f"``{row['register']}``", row["bit"],
-                f"{row['cycle']} of {row['cycles']}", ", ".join(changes(row))]
+                f"{row['cycle']} of {row['cycles']}", ", ".join(changes(row)),
+                row["memories"].replace(",", ", ") if row["memories"] != "-" else ""]
         if with_report:
             line.append(row["report"])
         lines.append(line)
@@ -179,6 +217,15 @@ def results_page(rows, seed):
     lines.append("")
     misses = [row for row in rows if row["outcome"] == "miss"]
     if misses:
+        kinds = collections.Counter(miss_kind(row) for row in misses)
+        lines.extend(textwrap.wrap(
+            "The Memories column gives each memory whose result or repair word differs, as "
+            "memory, golden result and, after >, the result read, then flags, repair or "
+            "pending where the result flags, the repair word or only the pending flag of a "
+            "staged word differ.", 79))
+        lines.append("")
+        lines.append(table(["Kind of miss", "Flips"],
+                           [[text, number(kinds[kind])] for kind, text in MISS_KINDS]))
         lines.append(flip_table(misses, True))
         lines.extend(textwrap.wrap(
             "The cycle counts from the start of the run to the rise of ``o_irq`` in the "
@@ -228,7 +275,12 @@ def main():
     misses = [row for row in rows if row["outcome"] == "miss"]
     for row in misses:
         print(f"report: miss: flip {row['flip']} golden {row['golden']} {row['register']} "
-              f"bit {row['bit']} at cycle {row['cycle']}: {row['changes']} -> {row['report']}")
+              f"bit {row['bit']} at cycle {row['cycle']}: {row['changes']} "
+              f"[{row['memories']}] -> {row['report']} ({miss_kind(row)})")
+    kinds = collections.Counter(miss_kind(row) for row in misses)
+    if misses:
+        print("report: misses by kind: " +
+              ", ".join(f"{kinds[kind]} {kind}" for kind, _ in MISS_KINDS))
     for row in rows:
         if row["outcome"] in ("hang", "no_verdict"):
             print(f"report: {row['outcome']}: flip {row['flip']} {row['register']} "
@@ -241,11 +293,8 @@ def main():
         if figure > TARGET_PERCENT:
             sys.exit(f"report: FAILED, {figure:.2f}% of the outcome-changing flips end in "
                      "PASS or REPAIRED")
-    if args.sample:
-        hidden = [row for row in misses
-                  if row["golden"] == "REPAIRED" and "REPAIRED" not in row["report"]]
-        if hidden:
-            sys.exit(f"report: FAILED, {len(hidden)} flips report a defective memory as PASS")
+    if args.sample and kinds["defect"]:
+        sys.exit(f"report: FAILED, {kinds['defect']} flips report a memory with defects as PASS")
     print("report: passed")
 
 

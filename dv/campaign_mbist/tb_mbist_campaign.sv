@@ -371,22 +371,50 @@ module tb_mbist_campaign
     return list.len() == 0 ? "" : list.substr(1, list.len() - 1);
   endfunction
 
-  // Every selected memory reads PASS or REPAIRED, with the fault line low and no alarm
+  // A memory reads FAIL, ABORTED or ABORTED WITH FAILS, or the fault line is high
+  function automatic bit reported_fail(observation seen);
+    if (seen.fault === 1'b1) return 1'b1;
+    foreach (seen.result[m])
+    if (seen.result[m][2:0] inside {MEM_FAIL, MEM_ABORTED, MEM_ABORTED_FAILS}) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Every selected memory reads PASS or REPAIRED, and nothing above
   function automatic bit reported_pass(run_config config_run, observation seen);
-    if (seen.hang || seen.fault !== 1'b0 || seen.alarm()) return 1'b0;
+    if (seen.hang || seen.alarm() || reported_fail(seen)) return 1'b0;
     foreach (seen.result[m])
     if (config_run.mem_select[m] && !(seen.result[m][2:0] inside {MEM_PASS, MEM_REPAIRED}))
       return 1'b0;
     return 1'b1;
   endfunction
 
-  function automatic bit reported_fail(run_config config_run, observation seen);
-    if (seen.fault === 1'b1) return 1'b1;
-    foreach (seen.result[m])
-    if (config_run.mem_select[m] &&
-        seen.result[m][2:0] inside {MEM_FAIL, MEM_ABORTED, MEM_ABORTED_FAILS})
-      return 1'b1;
-    return 1'b0;
+  // Memories whose result or repair word differs from the golden run, each
+  // as <memory>:<golden result>[><result>], then "flags" where the repaired
+  // or overflow flag differs, "repair" where the repair word in use or in the
+  // register differs, and "pending" where only the pending flag does
+  function automatic string memory_differences(observation expected, observation seen);
+    string list;
+    list = "";
+    foreach (seen.result[m]) begin
+      string item;
+      bit code;
+      bit flags;
+      bit repair;
+      bit pending;
+      code = seen.result[m][2:0] !== expected.result[m][2:0];
+      flags = seen.result[m][31:3] !== expected.result[m][31:3];
+      repair = seen.repair_pin[m] !== expected.repair_pin[m] ||
+          seen.repair_reg[m][REPAIR_WIDTH-1:0] !== expected.repair_reg[m][REPAIR_WIDTH-1:0];
+      pending = seen.repair_reg[m] !== expected.repair_reg[m];
+      if (!code && !flags && !repair && !pending) continue;
+      item = $sformatf("%0d:%s", m, result_name(expected.result[m][2:0]));
+      if (code) item = {item, ">", result_name(seen.result[m][2:0])};
+      if (flags) item = {item, " flags"};
+      if (repair) item = {item, " repair"};
+      else if (pending) item = {item, " pending"};
+      list = {list, ",", item};
+    end
+    return list;
   endfunction
 
   function automatic string report_text(run_config config_run, observation seen);
@@ -562,7 +590,7 @@ module tb_mbist_campaign
     $fdisplay(out, "# seed %s per_group %0d targets %0d", seed_name, per_group, u_flip.count());
     $fdisplay(
         out,
-        "# flip\tgroup\tgolden\tpartition\tregister\tbit\tcycle\tcycles\toutcome\tchanges\treport");
+        "# flip\tgroup\tgolden\tpartition\tregister\tbit\tcycle\tcycles\toutcome\tchanges\tmemories\treport");
 
     count_none       = 0;
     count_alarm      = 0;
@@ -613,6 +641,7 @@ module tb_mbist_campaign
         observation seen;
         string changed;
         string other;
+        string memories;
         string outcome;
         if (flip < first || flip >= first + flips) continue;
 
@@ -636,7 +665,7 @@ module tb_mbist_campaign
         end else if (seen.alarm()) begin
           outcome = "alarm";
           count_alarm++;
-        end else if (reported_fail(config_run, seen)) begin
+        end else if (reported_fail(seen)) begin
           outcome = "fail";
           count_fail++;
         end else if (reported_pass(config_run, seen)) begin
@@ -646,10 +675,11 @@ module tb_mbist_campaign
           outcome = "no_verdict";
           count_no_verdict++;
         end
-        $fdisplay(out, "%0d\t%0d\t%s\t%s\t%s\t%0d\t%0d\t%0d\t%s\t%s\t%s", flip, group,
+        memories = join_list(memory_differences(golden, seen));
+        $fdisplay(out, "%0d\t%0d\t%s\t%s\t%s\t%0d\t%0d\t%0d\t%s\t%s\t%s\t%s", flip, group,
                   config_run.golden_name(), part, name, bit_index, offset, golden_cycles, outcome,
-                  changed == "" && other == "" ? "-" : join_list({changed, other}), report_text(
-                  config_run, seen));
+                  changed == "" && other == "" ? "-" : join_list({changed, other}),
+                  memories == "" ? "-" : memories, report_text(config_run, seen));
         if (verbose || outcome == "miss") begin
           $display("campaign: flip %0d: %s bit %0d at cycle %0d of %0d: %s (%s)", flip, name,
                    bit_index, offset, golden_cycles, outcome, join_list({changed, other}));
