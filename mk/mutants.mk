@@ -34,6 +34,15 @@ MUTANT_NETWORK_LINES_PER_ROW := 34
 # The network testbench drives the TAP pins, so it also catches the TAP rows
 MUTANT_NETWORK_TEST := unit-ijtag
 
+# Fourth draw, over the memory BIST units without their packages. These are
+# 3,939 lines, so one row per 330 gives 12 and leaves one unit a second row.
+# Rows of a unit with its own testbench run against it, the others against
+# the memory BIST subsystem tests.
+MUTANT_MBIST_SEED := dv/mutants/draw_seed_mbist.txt
+MUTANT_MBIST_FILES := $(filter-out %_pkg.sv,$(shell cat $(MBIST_RTL_F)))
+MUTANT_MBIST_LINES_PER_ROW := 330
+MUTANT_MBIST_TEST := mutants-mbist
+
 # Units whose rows run, each added in the landing where its own tests first pass
 MUTANT_UNITS :=
 MUTANT_UNITS += tap  # unit-tap passes
@@ -55,6 +64,9 @@ MUTANT_UNITS += fdm_capture  # unit-fdm_capture passes
 MUTANT_UNITS += xside  # unit-afifo and unit-xhs pass
 MUTANT_UNITS += lbist  # the LBIST testbench passes
 MUTANT_UNITS += ijtag ijtag_sib  # unit-ijtag passes
+MUTANT_UNITS += mbist_collar mbist_seq mbist_cmp mbist_bira mbist_bira_sub mbist_fuse \
+	mbist_regs mbist_tdr  # their unit tests pass
+MUTANT_UNITS += mbist mbist_core mbist_ctl  # the memory BIST subsystem tests pass
 
 # Waived rows, each proved equivalent by the eqy file of its module
 EQY ?= eqy
@@ -76,11 +88,12 @@ MUTANT_ROW_TARGETS := $(addprefix mutant-,$(MUTANT_ROW_IDS))
 
 # Rows of the slowest catching tests, started first so that they do not form
 # the tail of the run
-MUTANT_SLOW_TESTS := unit-lbist_seq $(MUTANT_LBIST_TEST) $(MUTANT_TOP_TEST)
+MUTANT_SLOW_TESTS := unit-lbist_seq $(MUTANT_LBIST_TEST) $(MUTANT_TOP_TEST) $(MUTANT_MBIST_TEST)
 MUTANT_SLOW_TARGETS := $(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_SLOW_TESTS), \
 	$(subst +, ,$(word 2,$(subst =, ,$(row))))),mutant-$(firstword $(subst =, ,$(row)))))
 
-.PHONY: mutants mutants-draw mutants-draw-second mutants-draw-network mutants-eqy $(MUTANT_ROW_TARGETS)
+.PHONY: mutants mutants-draw mutants-draw-second mutants-draw-network mutants-draw-mbist mutants-eqy \
+	$(MUTANT_ROW_TARGETS)
 
 # Every row is its own target, so make -j runs the rows side by side
 mutants: $(filter $(addprefix mutants-eqy-,$(MUTANT_ROW_IDS)),$(MUTANT_EQY_TARGETS)) $(MUTANT_SLOW_TARGETS) $(filter-out $(MUTANT_SLOW_TARGETS),$(MUTANT_ROW_TARGETS))
@@ -122,6 +135,13 @@ mutants-draw-network:
 		--test $(MUTANT_NETWORK_TEST) --files $(MUTANT_NETWORK_FILES) \
 		--since $(MUTANT_NETWORK_SINCE) --since-files $(MUTANT_NETWORK_SINCE_FILES)
 
+# Add the fourth draw to the table; it stops when its rows are already there
+mutants-draw-mbist:
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --seed $(MUTANT_MBIST_SEED) \
+		--lines-per-row $(MUTANT_MBIST_LINES_PER_ROW) --top-test $(MUTANT_MBIST_TEST) \
+		--files $(MUTANT_MBIST_FILES) --file-list $(MBIST_RTL_F) --top-module sc_mbist \
+		--deps $(MBIST_LINT_DEPS) rtl/sc_apb_fe.sv
+
 # Short-chain top-level tests as one catching target
 .PHONY: mutants-top-short
 mutants-top-short: $(addprefix top-short-,$(TOP_SHORT_TESTS))
@@ -129,6 +149,10 @@ mutants-top-short: $(addprefix top-short-,$(TOP_SHORT_TESTS))
 # LBIST testbench tests as one catching target
 .PHONY: mutants-lbist
 mutants-lbist: $(LBIST_TARGETS)
+
+# Memory BIST subsystem tests as one catching target
+.PHONY: mutants-mbist
+mutants-mbist: $(MBIST_TARGETS)
 
 # Equivalence proofs of the waived rows
 mutants-eqy: $(MUTANT_EQY_TARGETS)

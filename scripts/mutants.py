@@ -41,9 +41,25 @@ UNITS = [
     "ram_1p",
     "ijtag",
     "ijtag_sib",
+    "mbist",
+    "mbist_collar",
+    "mbist_seq",
+    "mbist_cmp",
+    "mbist_bira",
+    "mbist_bira_sub",
+    "mbist_fuse",
+    "mbist_regs",
+    "mbist_tdr",
+    "mbist_ctl",
+    "mbist_core",
 ]
 # Units whose own tests sit in a testbench of another name
-UNIT_TESTS = {"sync_rst": "unit-sync", "clkgate": "unit-sync", "ijtag_sib": "unit-ijtag"}
+UNIT_TESTS = {
+    "sync_rst": "unit-sync",
+    "clkgate": "unit-sync",
+    "ijtag_sib": "unit-ijtag",
+    "mbist_bira_sub": "unit-mbist_bira",
+}
 SKIPPED_FILES = {"rtl/sc_pkg.sv", "rtl/sc_tables_pkg.sv", "rtl/sc_top.sv"}
 
 # Name parts that mark a signal as control logic or as datapath
@@ -259,9 +275,9 @@ def unit_of(path):
     return best or stem.removeprefix("sc_")
 
 
-def rtl_files():
+def rtl_files(file_list=FILE_LIST):
     files = []
-    for line in (ROOT / FILE_LIST).read_text(encoding="utf-8").splitlines():
+    for line in (ROOT / file_list).read_text(encoding="utf-8").splitlines():
         name = line.strip()
         if name and not name.startswith(("//", "#", "-", "+")) and name not in SKIPPED_FILES:
             files.append(name)
@@ -457,14 +473,14 @@ def apply_row(rtl_copy, row):
     return None
 
 
-def builds(row):
-    """Elaborate the whole design with the row applied."""
+def builds(row, file_list=FILE_LIST, top="sc_top", deps=()):
+    """Elaborate the whole design, or the top of file_list, with the row applied."""
     with tempfile.TemporaryDirectory(prefix="mutant_", dir=os.environ.get("TMPDIR", "/tmp")) as work:
         shutil.copytree(ROOT / "rtl", Path(work) / "rtl")
         if apply_row(Path(work), row):
             return False
         result = subprocess.run(
-            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "sc_top", "-f", FILE_LIST],
+            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", "--top-module", top, *deps, "-f", file_list],
             cwd=work,
             capture_output=True,
             text=True,
@@ -504,8 +520,8 @@ def draw_files(args):
         sys.exit("mutants: --since-files needs --since")
     files = {}
     for path in args.files:
-        if path not in rtl_files():
-            sys.exit(f"mutants: {path} is not in {FILE_LIST} or is never drawn")
+        if path not in rtl_files(args.file_list):
+            sys.exit(f"mutants: {path} is not in {args.file_list} or is never drawn")
         files[path] = added_lines(path, args.since) if path in since_files else None
     for path in since_files - set(files):
         sys.exit(f"mutants: {path} is in --since-files but not in --files")
@@ -613,7 +629,7 @@ def draw(args):
                 "new": new,
                 "test": args.test or catching_test(unit, path, args.top_test),
             }
-            if not builds(row):
+            if not builds(row, args.file_list, args.top_module, args.deps or ()):
                 print(f"draw: {path}:{number} '{new}' does not build, line skipped")
                 continue
             print(f"draw: {row['id']} {unit} {kind} {operator} {path}:{number}")
@@ -686,8 +702,8 @@ def run_row(row, args, log_path):
     output = log_path.read_text(encoding="utf-8", errors="replace")
     # Verilator ends a failed build with this line, the C++ compiler with file:line: error
     built = not re.search(r"^%Error: Exiting due to|^\S+\.(cpp|h):\d+:\d+: error:", output, re.MULTILINE)
-    # The LBIST tests run under timeout(1), which exits with 124
-    if status is None or re.search(r"^lbist: \S+ FAILED \(exit 124\)$", output, re.MULTILINE):
+    # The LBIST and memory BIST tests run under timeout(1), which exits with 124
+    if status is None or re.search(r"^[lm]bist: \S+ FAILED \(exit 124\)$", output, re.MULTILINE):
         outcome = "timeout"
     elif not built:
         outcome = "build error"
@@ -839,6 +855,9 @@ def main():
     draw_parser.add_argument("--since-files", nargs="+", help="files drawn only on lines added after --since")
     draw_parser.add_argument("--lines-per-row", type=int, help="one row per this many drawn lines, instead of --count")
     draw_parser.add_argument("--test", help="catching test of every row of the draw, instead of the unit's own")
+    draw_parser.add_argument("--file-list", default=FILE_LIST, help="file list that holds --files and that a row must elaborate")
+    draw_parser.add_argument("--top-module", default="sc_top", help="top module of --file-list")
+    draw_parser.add_argument("--deps", nargs="+", help="files that --file-list needs ahead of it")
     row_parser = commands.add_parser("row")
     row_parser.add_argument("--table", required=True)
     row_parser.add_argument("--work", required=True)
