@@ -1209,6 +1209,380 @@ module tb_mbist;
     check(!occ_held, "path handed back");
   endtask
 
+  // Single faults of every class under every built-in algorithm, memory 3
+  localparam int DETECT_MEM = 3;
+  localparam int DETECT_CLASSES = 11;
+  localparam int DETECT_PER_CLASS = 12;
+  localparam int DETECT_ALGORITHMS = 4;
+  localparam longint DETECT_SEED = 64'h5eed_0de7;
+
+  // The checkerboard reads a cell 256 + RETENTION cycles after its write; no
+  // other algorithm leaves a cell unwritten for more than its 22 x 256 cycles
+  // on this memory. The hold sits well clear of both gaps, so the few cycles
+  // by which the RTL reaches a pause later than the model cannot matter.
+  localparam int DETECT_RETENTION = 6000;
+  localparam longint DETECT_HOLD = 5900;
+
+  // The staged repair brings spare row 0 and spare IO 0 into use
+  localparam int DETECT_SPARE_ROW_TARGET = 37;
+  localparam int DETECT_SPARE_IO_TARGET = 21;
+
+  typedef struct {
+    int kind;
+    int row;
+    int col;
+    int bit_index;
+    int value;
+    int aggressor_row;
+    int aggressor_col;
+    int aggressor_bit;
+    int aggressor_value;
+    longint hold;
+    int background;
+    int row_fast;
+    int addr_down;
+    int place;
+  } detect_fault_t;
+
+  localparam int PLACE_MAIN = 0;
+  localparam int PLACE_SPARE_ROW = 1;
+  localparam int PLACE_SPARE_IO = 2;
+
+  string detect_class_names[DETECT_CLASSES] = '{
+      "stuck-at",
+      "transition",
+      "address none",
+      "address alias",
+      "address multi",
+      "inversion coupling",
+      "idempotent coupling",
+      "state coupling",
+      "read destructive",
+      "deceptive read",
+      "retention"
+  };
+  string detect_algorithm_names[DETECT_ALGORITHMS] = '{
+      "MATS+",
+      "March C-",
+      "March SS",
+      "Checkerb."
+  };
+  string detect_place_names[3] = '{"main array", "spare row 0", "spare IO 0"};
+
+  // Draw with splitmix64, so the faults do not depend on the simulator
+  function automatic longint unsigned detect_next(inout longint unsigned state);
+    longint unsigned z;
+    state = state + 64'h9e37_79b9_7f4a_7c15;
+    z = state;
+    z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic int detect_below(inout longint unsigned state, input int n);
+    return int'(detect_next(state) % longint'(n));
+  endfunction
+
+  // A cell is live when the run reaches it: not a replaced row or bit, not an unused spare
+  function automatic bit detect_live(input int row, input int bit_index);
+    int rows = sc_mbist_rows(DETECT_MEM);
+    int width = sc_mbist_width(DETECT_MEM);
+    if (row == DETECT_SPARE_ROW_TARGET || row == rows + 1) return 0;
+    if (bit_index == DETECT_SPARE_IO_TARGET || bit_index == width + 1) return 0;
+    return row <= rows && bit_index <= width;
+  endfunction
+
+  // Draw one fault of a class at a live cell of the given place
+  function automatic detect_fault_t detect_draw(inout longint unsigned state, input int cls,
+                                                input int place);
+    detect_fault_t f;
+    int rows = sc_mbist_rows(DETECT_MEM);
+    int wpr = 1 << sc_mbist_col_bits(DETECT_MEM);
+    int width = sc_mbist_width(DETECT_MEM);
+    f = '{default: 0};
+    f.kind = cls;
+    f.place = place;
+
+    // Pick the victim
+    do begin
+      f.row = detect_below(state, rows);
+      f.bit_index = detect_below(state, width);
+    end while (!detect_live(
+        f.row, f.bit_index
+    ));
+    f.col = detect_below(state, wpr);
+    if (place == PLACE_SPARE_ROW) f.row = rows;
+    if (place == PLACE_SPARE_IO) f.bit_index = width;
+    f.value = detect_below(state, 2);
+    f.aggressor_value = detect_below(state, 2);
+    if (cls == FAULT_RETENTION) f.hold = DETECT_HOLD;
+
+    // Pick another live word, or a live physical neighbour
+    if (cls == FAULT_ADDRESS_ALIAS || cls == FAULT_ADDRESS_MULTI) begin
+      do begin
+        f.aggressor_row = detect_below(state, rows);
+        f.aggressor_col = detect_below(state, wpr);
+      end while ((f.aggressor_row == f.row && f.aggressor_col == f.col) || !detect_live(
+          f.aggressor_row, 0
+      ));
+    end
+    if (cls >= FAULT_INVERSION && cls <= FAULT_STATE) begin
+      int found;
+      do begin
+        found = sc_mbist_neighbour(
+            DETECT_MEM,
+            f.row,
+            f.col,
+            f.bit_index,
+            detect_below(
+                state, 4
+            ),
+            f.aggressor_row,
+            f.aggressor_col,
+            f.aggressor_bit
+        );
+      end while (found == 0 || !detect_live(
+          f.aggressor_row, f.aggressor_bit
+      ));
+    end
+    return f;
+  endfunction
+
+  function automatic string detect_describe(input detect_fault_t f);
+    string text;
+    text = $sformatf(
+        "%0s at (%0d, %0d, %0d) value %0d, %0s",
+        detect_class_names[f.kind],
+        f.row,
+        f.col,
+        f.bit_index,
+        f.value,
+        detect_place_names[f.place]
+    );
+    if (f.kind == FAULT_ADDRESS_ALIAS || f.kind == FAULT_ADDRESS_MULTI)
+      text = {text, $sformatf(", aggressor word (%0d, %0d)", f.aggressor_row, f.aggressor_col)};
+    if (f.kind >= FAULT_INVERSION && f.kind <= FAULT_STATE)
+      text = {
+        text,
+        $sformatf(
+            ", aggressor (%0d, %0d, %0d) value %0d",
+            f.aggressor_row,
+            f.aggressor_col,
+            f.aggressor_bit,
+            f.aggressor_value
+        )
+      };
+    if (f.kind == FAULT_RETENTION) text = {text, $sformatf(", hold %0d", f.hold)};
+    return {
+      text,
+      $sformatf(", background %0d, row-fast %0d, down %0d", f.background, f.row_fast, f.addr_down)
+    };
+  endfunction
+
+  // Load the same contents and the fault into the memory behind the collar and the reference
+  function automatic void detect_load(input detect_fault_t f, input longint contents);
+    int handles[2] = '{rtl_handle(DETECT_MEM), ref_handle[DETECT_MEM]};
+    foreach (handles[k]) begin
+      sc_mbist_mem_reset(handles[k]);
+      sc_mbist_mem_randomize(handles[k], contents);
+      check(sc_mbist_mem_inject_fault(
+            handles[k],
+            f.kind,
+            f.row,
+            f.col,
+            f.bit_index,
+            f.value,
+            f.aggressor_row,
+            f.aggressor_col,
+            f.aggressor_bit,
+            f.aggressor_value,
+            f.hold
+            ) == 0, $sformatf("inject %0s", detect_describe(f)));
+    end
+  endfunction
+
+  // Compare run 1 of one fault with the model: detection, count, fail words, first fail
+  function automatic int detect_compare(input detect_fault_t f, input int alg,
+                                        input apb_data_t first, input apb_data_t first_lo,
+                                        input apb_data_t first_hi);
+    int problems = 0;
+    int rtl_detected = count_run[DETECT_MEM] != 0;
+    int model_detected = exp_count[DETECT_MEM] != 0;
+    string what = $sformatf("%0s, %0s", detect_describe(f), detect_algorithm_names[alg]);
+    if (rtl_detected != model_detected) begin
+      $display("MISMATCH %0s: expected %0s, seen %0s", what,
+               model_detected ? "detected" : "not detected",
+               rtl_detected ? "detected" : "not detected");
+      problems++;
+    end
+    if (int'(count_run[DETECT_MEM]) != exp_count[DETECT_MEM]) begin
+      $display("MISMATCH %0s: expected %0d failing reads, seen %0d", what, exp_count[DETECT_MEM],
+               count_run[DETECT_MEM]);
+      problems++;
+    end
+    if (rtl_fails.size() != exp_fails.size()) begin
+      $display("MISMATCH %0s: expected %0d fail words, seen %0d", what, exp_fails.size(),
+               rtl_fails.size());
+      problems++;
+    end
+    for (int i = 0; i < rtl_fails.size() && i < exp_fails.size(); i++) begin
+      if (rtl_fails[i] != exp_fails[i]) begin
+        $display("MISMATCH %0s: fail word %0d expected %p, seen %p", what, i, exp_fails[i],
+                 rtl_fails[i]);
+        problems++;
+        break;
+      end
+    end
+    if (first[MB_FIRST_VALID] != (exp_fails.size() != 0)) begin
+      $display("MISMATCH %0s: first-fail valid %0d", what, first[MB_FIRST_VALID]);
+      problems++;
+    end else if (exp_fails.size() != 0) begin
+      fail_word_t e = exp_fails[0];
+      fail_word_t seen;
+      seen.mem = mem_index_t'(first[MB_FIRST_MEM+:2]);
+      seen.row = row_t'(first[MB_FIRST_ROW+:9]);
+      seen.col = col_t'(first[MB_FIRST_COL+:3]);
+      seen.element = element_index_t'(first[MB_FIRST_ELEMENT+:3]);
+      seen.op = op_index_t'(first[MB_FIRST_OP+:3]);
+      seen.mask = mem_data_t'({first_hi, first_lo});
+      if (seen != e || first[MB_FIRST_VERIFY]) begin
+        $display("MISMATCH %0s: first fail expected %p, seen %p", what, e, seen);
+        problems++;
+      end
+    end
+    errors += problems;
+    return problems;
+  endfunction
+
+  task automatic test_detection();
+    longint unsigned state = longint'(DETECT_SEED);
+    longint repair_word;
+    longint initial_repair[NUM_MEMS] = '{default: 0};
+    int rtl_count[DETECT_ALGORITHMS][DETECT_CLASSES];
+    int model_count[DETECT_ALGORITHMS][DETECT_CLASSES];
+    int agree = 0;
+    int compared = 0;
+    int cases = 0;
+    int status;
+    longint started;
+    apb_data_t first;
+    apb_data_t first_lo;
+    apb_data_t first_hi;
+    string line;
+    if ($value$plusargs("seed=%d", status)) state = longint'(status);
+    $display("%0s: memory %0d, seed %0h, %0d faults per class, retention %0d, hold %0d", test_name,
+             DETECT_MEM, state, DETECT_PER_CLASS, DETECT_RETENTION, DETECT_HOLD);
+    foreach (rtl_count[a, c]) begin
+      rtl_count[a][c]   = 0;
+      model_count[a][c] = 0;
+    end
+    power_on();
+    started = cycle;
+
+    // Apply the repair that brings the spares into use
+    repair_word =
+        sc_mbist_repair_make(1, DETECT_SPARE_ROW_TARGET, 0, 0, 1, DETECT_SPARE_IO_TARGET, 0, 0);
+    initial_repair[DETECT_MEM] = repair_word;
+    stage_repair(DETECT_MEM, repair_word);
+    mem_select = NUM_MEMS'(1 << DETECT_MEM);
+    repair_en  = 1'b0;
+    retention  = retention_t'(DETECT_RETENTION);
+
+    for (int cls = 0; cls < DETECT_CLASSES; cls++) begin
+      for (int i = 0; i < DETECT_PER_CLASS; i++) begin
+        detect_fault_t f;
+        int place = PLACE_MAIN;
+        longint contents = longint'(detect_next(state));
+
+        // Place one fault in six in a spare in use; address faults name whole words
+        if (i % 6 == 5) begin
+          place = (i % 12 == 11 && cls != FAULT_ADDRESS_NONE && cls != FAULT_ADDRESS_ALIAS &&
+                   cls != FAULT_ADDRESS_MULTI) ? PLACE_SPARE_IO : PLACE_SPARE_ROW;
+        end
+        f = detect_draw(state, cls, place);
+        f.background = i % 4;
+        f.row_fast = (i / 4) % 2;
+        f.addr_down = (i / 8) % 2;
+
+        for (int alg = 0; alg < DETECT_ALGORITHMS; alg++) begin
+          int problems;
+          algorithm  = algorithm_e'(alg);
+          background = background_e'(f.background);
+          row_fast   = 1'(f.row_fast);
+          addr_down  = 1'(f.addr_down);
+          detect_load(f, contents);
+          model_expect(1 << DETECT_MEM, initial_repair);
+          pulse_ctrl(MB_CTRL_CLEAR);
+          start_run();
+          wait_done();
+          read_status();
+          check(longint'(repair[DETECT_MEM]) == repair_word, "repair word in use");
+          check(!verify && !aborted, "run 1 alone, not aborted");
+          reg_read(MB_FIRST_FAIL, first);
+          reg_read(MB_FIRST_FAIL_MASK_LO, first_lo);
+          reg_read(MB_FIRST_FAIL_MASK_HI, first_hi);
+          problems = detect_compare(f, alg, first, first_lo, first_hi);
+          compared++;
+          if (problems == 0) agree++;
+          else cases++;
+          rtl_count[alg][cls] += count_run[DETECT_MEM] != 0;
+          model_count[alg][cls] += exp_count[DETECT_MEM] != 0;
+        end
+      end
+      $display("[%0d] %0s: %0s done", cycle, test_name, detect_class_names[cls]);
+    end
+
+    // Print the table, RTL beside model
+    $display("%0s: detected / injected per class, RTL | model", test_name);
+    line = $sformatf("  %-20s", "class");
+    for (int a = 0; a < DETECT_ALGORITHMS; a++)
+      line = {line, $sformatf(" %15s", detect_algorithm_names[a])};
+    $display("%0s", line);
+    for (int c = 0; c < DETECT_CLASSES; c++) begin
+      line = $sformatf("  %-20s", detect_class_names[c]);
+      for (int a = 0; a < DETECT_ALGORITHMS; a++) begin
+        line = {
+          line,
+          $sformatf(
+              "   %2d/%2d | %2d/%2d",
+              rtl_count[a][c],
+              DETECT_PER_CLASS,
+              model_count[a][c],
+              DETECT_PER_CLASS
+          )
+        };
+      end
+      $display("%0s", line);
+    end
+
+    // List the classes March SS misses; every static class must be detected
+    line = "";
+    for (int c = 0; c < DETECT_CLASSES; c++) begin
+      if (rtl_count[ALG_MARCH_SS][c] < DETECT_PER_CLASS) line = {line, " ", detect_class_names[c]};
+      if (c != FAULT_RETENTION) begin
+        check(rtl_count[ALG_MARCH_SS][c] == DETECT_PER_CLASS, $sformatf(
+              "March SS detects %0d of %0d %0s faults",
+              rtl_count[ALG_MARCH_SS][c],
+              DETECT_PER_CLASS,
+              detect_class_names[c]
+              ));
+      end
+    end
+    $display("%0s: March SS misses:%0s", test_name, line == "" ? " none" : line);
+
+    // The hold lies between the gaps: only the pauses expose a retention fault
+    check(rtl_count[ALG_CHECKERBOARD][FAULT_RETENTION] == DETECT_PER_CLASS,
+          "checkerboard misses a retention fault");
+    for (int a = 0; a < ALG_CHECKERBOARD; a++) begin
+      check(model_count[a][FAULT_RETENTION] == 0, $sformatf(
+            "%0s sees a retention fault without a pause", detect_algorithm_names[a]));
+    end
+
+    $display("%0s: %0d of %0d runs agree with the model, %0d mismatching cases, %0d cycles",
+             test_name, agree, compared, cases, cycle - started);
+    check(compared == DETECT_ALGORITHMS * DETECT_CLASSES * DETECT_PER_CLASS, "every run compared");
+  endtask
+
   initial begin
     for (int m = 0; m < NUM_MEMS; m++) ref_handle[m] = sc_mbist_mem_create(m);
     for (int k = 0; k < FUSE_WORDS; k++) fuse_words[k] = 0;
@@ -1238,6 +1612,7 @@ module tb_mbist;
       "ack_lost": test_ack_lost();
       "wake_quiesce": test_wake_quiesce();
       "start_fuse_load": test_start_fuse_load();
+      "detection": test_detection();
       default: begin
         $display("ERROR unknown test %0s", test_name);
         errors++;
