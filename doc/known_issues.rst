@@ -184,8 +184,9 @@ Limits and weaknesses
        repairable fails at the abort.
    * - Retention faults and March SS
      - March SS has no pause, so it detects none of the data retention faults
-       of the model (0 of 24 in ``make model-mbist``). Only the checkerboard
-       algorithm with its retention pause detects them.
+       of the model (0 of 24 in ``make model-mbist``, 0 of 12 on the RTL in
+       ``make mbist-detection``). Only the checkerboard algorithm with its
+       retention pause detects them (12 of 12 in ``make mbist-detection``).
    * - First fail of a repaired memory
      - The first-fail record is cleared at the start of the verify run, so
        after a repaired run it shows the verify run's first fail, and the

@@ -801,15 +801,123 @@ code in the testbench written from the register map and the TDR format.
    * - ``mbist-<test>``
      - ``sc_mbist``, four collars, four model memories with faults and spares
        (dv/mbist/tb_mbist_mem.sv), the fuse box and a stub of the clock
-       controller; 23 tests from a fault-free run to repairs, overflows,
+       controller; 24 tests from a fault-free run to repairs, overflows,
        faulty spares, fuse records, wake requests, timeouts, refusals, the
-       alarm and 46 random fail maps, each compared with the model's fail
-       words, counts, repair words and results
+       alarm, 46 random fail maps and the detection of single faults, each
+       compared with the model's fail words, counts, repair words and results
 
 The subsystem testbench is built once (``make mbist-build``) and run once per
 test with ``+test=<name>``. ``make mbist`` runs all of them. The fault-free
 run of March C- over the four memories issues 104,960 operations, ten per
 word, without a gap, as the model's stream does.
+
+Detection
+~~~~~~~~~
+
+``make mbist-detection`` measures the detection target of the architecture on
+the RTL. It injects one fault at a time into the 256 x 64 memory (memory 3)
+and runs every built-in algorithm on it with repair disabled, so only run 1
+takes place. The faults are drawn from a fixed seed (``5eed0de7``, or
+``+seed=<n>``): 12 per class of the model, 132 in all, at random cells, with
+random values and, for coupling faults, a random physical neighbour as the
+aggressor. A repair word is staged before the first run (spare row 0 for row
+37, spare IO 0 for bit 21), and 2 faults of each class sit in a spare in use,
+where the run reaches them through the repair: one in spare row 0 and one in
+spare IO 0, or both in spare row 0 for the address faults, which name whole
+words. Cells that the repair hides are never chosen. The background cycles
+through all four and the address order through column-fast, row-fast and
+descending with the fault, and the memory starts each run from the same random
+contents as its reference.
+
+Each run is compared with the model's run of the same algorithm on a
+reference memory that holds the same fault: detected or not, the fail count of
+run 1, every fail word into the analyzer, the first-fail record with its mask,
+the memory's result and the fault line. Any difference fails the test and is
+printed as a case with the fault, the algorithm, the expected and the seen
+value. The test also requires March SS to detect every fault but the retention
+faults, and the checkerboard to detect every retention fault, and no other
+algorithm to detect one.
+
+The retention pause is 6,000 cycles and the retention faults hold for 5,900
+cycles. The checkerboard reads a cell 6,256 cycles after its write, while no
+other algorithm leaves a cell unwritten for longer than the 5,632 cycles of a
+whole March SS run on this memory. The hold so lies 268 cycles above the one
+gap and 356 cycles below the other, far more than the few cycles by which the
+RTL reaches a pause later than the model, so that difference cannot change a
+result.
+
+All 528 runs agree with the model, with identical fail words, in 3,057,528
+cycles (33 s of simulation). The detected faults, RTL and model alike, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - MATS+
+     - March C-
+     - March SS
+     - Checkerboard
+   * - stuck-at
+     - 12/12
+     - 12/12
+     - 12/12
+     - 12/12
+   * - transition
+     - 8/12
+     - 12/12
+     - 12/12
+     - 8/12
+   * - address, no access
+     - 12/12
+     - 12/12
+     - 12/12
+     - 12/12
+   * - address, alias
+     - 12/12
+     - 12/12
+     - 12/12
+     - 8/12
+   * - address, multiple access
+     - 12/12
+     - 12/12
+     - 12/12
+     - 7/12
+   * - inversion coupling
+     - 10/12
+     - 12/12
+     - 12/12
+     - 3/12
+   * - idempotent coupling
+     - 7/12
+     - 12/12
+     - 12/12
+     - 3/12
+   * - state coupling
+     - 9/12
+     - 12/12
+     - 12/12
+     - 10/12
+   * - read destructive
+     - 12/12
+     - 12/12
+     - 12/12
+     - 12/12
+   * - deceptive read destructive
+     - 0/12
+     - 0/12
+     - 12/12
+     - 0/12
+   * - retention
+     - 0/12
+     - 0/12
+     - 0/12
+     - 12/12
+
+March SS detects every fault of the ten static classes and misses only the
+retention class, because it has no pause (listed in *Known issues*). The test
+uses one geometry. The operation stream of the other three memories, with
+every background and order, is checked request by request in
+``unit-mbist_seq``.
 
 The analyzers are also proved: ``formal-sc_mbist_bira-invariant`` (k-induction
 with bitwuzla, unbounded, at 4 rows of 4-bit words) shows an invariant of the

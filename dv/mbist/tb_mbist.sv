@@ -1379,6 +1379,18 @@ module tb_mbist;
     };
   endfunction
 
+  function automatic string detect_word(input fail_word_t word);
+    return $sformatf(
+        "(memory %0d, row %0d, col %0d, element %0d, op %0d, mask %h)",
+        word.mem,
+        word.row,
+        word.col,
+        word.element,
+        word.op,
+        word.mask
+    );
+  endfunction
+
   // Load the same contents and the fault into the memory behind the collar and the reference
   function automatic void detect_load(input detect_fault_t f, input longint contents);
     int handles[2] = '{rtl_handle(DETECT_MEM), ref_handle[DETECT_MEM]};
@@ -1427,8 +1439,8 @@ module tb_mbist;
     end
     for (int i = 0; i < rtl_fails.size() && i < exp_fails.size(); i++) begin
       if (rtl_fails[i] != exp_fails[i]) begin
-        $display("MISMATCH %0s: fail word %0d expected %p, seen %p", what, i, exp_fails[i],
-                 rtl_fails[i]);
+        $display("MISMATCH %0s: fail word %0d expected %0s, seen %0s", what, i, detect_word(
+                 exp_fails[i]), detect_word(rtl_fails[i]));
         problems++;
         break;
       end
@@ -1446,9 +1458,15 @@ module tb_mbist;
       seen.op = op_index_t'(first[MB_FIRST_OP+:3]);
       seen.mask = mem_data_t'({first_hi, first_lo});
       if (seen != e || first[MB_FIRST_VERIFY]) begin
-        $display("MISMATCH %0s: first fail expected %p, seen %p", what, e, seen);
+        $display("MISMATCH %0s: first fail expected %0s, seen %0s", what, detect_word(e),
+                 detect_word(seen));
         problems++;
       end
+    end
+    if (result[DETECT_MEM] != exp_result[DETECT_MEM] || fault != any_fault_result()) begin
+      $display("MISMATCH %0s: expected result %0s, seen %0s with fault line %0d", what,
+               exp_result[DETECT_MEM].name(), result[DETECT_MEM].name(), fault);
+      problems++;
     end
     errors += problems;
     return problems;
