@@ -26,10 +26,10 @@ These parts of the memory BIST are missing:
   ``sc_mbist``) and its parity errors in ``sc_fdm``, with reachable values
   from the SymbiYosys flow;
 - the register header entries, the top-level tests of the memory BIST through
-  ``sc_top``, the detection target per algorithm and fault class on the RTL,
-  the fault-injection campaign in the memory BIST control flops, a mutant
-  draw over the memory BIST files, and the memory BIST in ``make synth`` and
-  ``make pnr`` (``make mbist-syn`` synthesizes ``sc_mbist`` alone).
+  ``sc_top``, the fault-injection campaign in the memory BIST control flops,
+  a mutant draw over the memory BIST files, and the memory BIST in ``make
+  synth`` and ``make pnr`` (``make mbist-syn`` synthesizes ``sc_mbist``
+  alone).
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
