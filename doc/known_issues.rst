@@ -27,9 +27,8 @@ These parts of the memory BIST are missing:
   from the SymbiYosys flow;
 - the register header entries, the top-level tests of the memory BIST through
   ``sc_top``, the fault-injection campaign in the memory BIST control flops,
-  a mutant draw over the memory BIST files, and the memory BIST in ``make
-  synth`` and ``make pnr`` (``make mbist-syn`` synthesizes ``sc_mbist``
-  alone).
+  and the memory BIST in ``make synth`` and ``make pnr`` (``make mbist-syn``
+  synthesizes ``sc_mbist`` alone).
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -81,7 +80,11 @@ Failing tests and missed targets
        coverage, and ``make coverage`` as a whole took 2,356 s. The ten rows
        of the third mutant draw also build ``sc_top`` each, 8,961 s of row
        runs for all 63 rows. A network testbench that builds only the TAP,
-       the network and the fault detection unit would shorten both.
+       the network and the fault detection unit would shorten both. The 12
+       rows of the memory BIST draw came later and add about 1,400 s of row
+       runs (``make -j2 mutants`` with their ids), the longest two 419 s and
+       413 s on ``unit-mbist_bira``; a ``.ci/run`` with them has not been
+       measured.
 
 Limits and weaknesses
 ---------------------

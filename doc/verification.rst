@@ -1466,9 +1466,9 @@ kill means a failing mutant. It then copies rtl/ to
 ``<build>/mutants/rows/<id>``, applies the row to that copy and runs the
 catching test there with the copy's own build folder. Rows therefore share no
 build with each other or with the plain tests. A catching test that is a
-group of tests (``mutants-top-short``, ``mutants-lbist``) builds its testbench
-once per row, takes job slots from the calling make and stops at its first
-failing test. The row writes its result to ``<build>/mutants/results/<id>.tsv``
+group of tests (``mutants-top-short``, ``mutants-lbist``, ``mutants-mbist``)
+builds its testbench once per row, takes job slots from the calling make and
+stops at its first failing test. The row writes its result to ``<build>/mutants/results/<id>.tsv``
 and the output of its test to ``<build>/mutants/logs/<id>.log``.
 
 ``make mutants`` depends on every row and on the eqy proofs of the waived
@@ -1480,11 +1480,12 @@ run to the rows it names and to their eqy proofs, for example ``make mutants
 MUTANT_IDS="M12 M41"``.
 
 Rows compile the testbench C++ without optimization, which shortens the
-build. The rows of the tests in MUTANT_OPTIMIZED_TESTS (``unit-lbist_seq``)
-keep the optimized build, because their simulation takes longer than the
-build and a row that hangs runs to the testbench watchdog of 2,000,000
-cycles. The eqy proofs and the rows of the slowest catching tests
-(``unit-lbist_seq``, ``mutants-lbist``, ``mutants-top-short``) are started
+build. The rows of the tests in MUTANT_OPTIMIZED_TESTS (``unit-lbist_seq``,
+``unit-mbist_bira``) keep the optimized build, because their simulation takes
+longer than the build, and a row of ``unit-lbist_seq`` that hangs runs to the
+testbench watchdog of 2,000,000 cycles. The eqy proofs and the rows of the
+slowest catching tests (``unit-lbist_seq``, ``unit-mbist_bira``,
+``mutants-lbist``, ``mutants-top-short``, ``mutants-mbist``) are started
 first, so that they do not form the tail of the run.
 
 ``make -j4 mutants`` from an empty build folder passed in 27 min 50 s on the
@@ -1515,7 +1516,7 @@ same 55 rows ran one at a time and took 49 minutes.
      - 19
      - 16 s to 37 s
 
-The lines were drawn with ``shuf`` in three draws, each from a seed file of
+The lines were drawn with ``shuf`` in four draws, each from a seed file of
 SHA-256 digests, and half of the rows of the first two draws are control
 logic. The first draw (M01 to M33) covers the units that existed before the
 LBIST manager. The second draw (M34 to M57, ``make mutants-draw-second``) covers
@@ -1540,6 +1541,18 @@ testbench drives ``sc_tap`` and the network through the TAP pins and compares
 every SIB cell, instrument register and network pin with a reference of the
 network that it keeps itself.
 
+The fourth draw (M69 to M80, ``make mutants-draw-mbist``) covers the memory
+BIST units of rtl/mbist.f without their packages. Those are 3,939 lines, so
+one row per 330 lines gives 12 rows, at least one for every unit that has a
+line an operator applies to (``sc_mbist`` has none), and half of them are
+control logic. Because the units are not yet part of ``sc_top``, a drawn line
+must build with ``sc_mbist`` as the top. Rows of a unit with its own
+testbench run against it, rows of ``sc_mbist_bira_sub`` against
+``unit-mbist_bira``, and rows of ``sc_mbist_ctl`` and ``sc_mbist_core``
+against every memory BIST subsystem test (``make mutants-mbist``), the
+detection test included. Drawing again from the seed file on the RTL of the
+draw gives the same 12 rows.
+
 .. list-table::
    :header-rows: 1
 
@@ -1561,6 +1574,11 @@ network that it keeps itself.
    * - third, M58 to M68
      - 10
      - 10
+     - none
+     - none
+   * - fourth, M69 to M80
+     - 12
+     - 12
      - none
      - none
 
@@ -1612,6 +1630,77 @@ M63) and the check of the network pins in Update-IR (M65, M67). The others
 stop first at a concurrent assertion of the design: ``a_parity_holds`` of
 sc_ijtag (M64, M66, M68), ``a_hold_off_path`` of sc_ijtag_sib (M61) and
 ``a_ijtag_only_with_instruction`` of sc_tap (M62).
+
+The rows of the fourth draw ran under ``make -j2 mutants MUTANT_IDS="M69 M70
+M71 M72 M73 M74 M75 M76 M77 M78 M79 M80"`` from an empty mutant folder, on
+the shared machine at a load average of 10 to 18. All twelve were killed, in
+26 min 25 s with the plain catching tests and their builds, 1,436 s of row
+runs. Every kill is a failing check of a testbench or the cycle limit of one,
+and M69 also trips the assertion ``a_fail_mask`` of ``sc_mbist_cmp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Catching test
+     - First failing check
+     - Run time
+   * - M69
+     - ``unit-mbist_cmp``
+     - a fail word with bits above the width of a narrow memory
+     - 47 s
+   * - M70
+     - ``unit-mbist_tdr``
+     - an access dropped with nothing in flight
+     - 42 s
+   * - M71
+     - ``mutants-mbist``
+     - ``mbist-fault_free``: every memory ABORTED instead of PASS
+     - 93 s
+   * - M72
+     - ``mutants-mbist``
+     - ``mbist-fault_free``: the watchdog aborts before the first operation
+     - 95 s
+   * - M73
+     - ``unit-mbist_regs``
+     - a valid CONFIG write refused
+     - 45 s
+   * - M74
+     - ``unit-mbist_regs``
+     - a parity error of RETENTION after reset
+     - 44 s
+   * - M75
+     - ``unit-mbist_seq``
+     - the first request of the descending element of MATS+ differs from the
+       model's
+     - 39 s
+   * - M76
+     - ``unit-mbist_bira``
+     - no new spare flagged in the hand cases
+     - 419 s
+   * - M77
+     - ``unit-mbist_bira``
+     - sub-analyzers overflow at a fail of a fuse-repaired row
+     - 413 s
+   * - M78
+     - ``unit-mbist_collar``
+     - test read data where no test read took place
+     - 18 s
+   * - M79
+     - ``unit-mbist_fuse``
+     - no result of a blank fuse box within 2,000 cycles
+     - 43 s
+   * - M80
+     - ``mutants-mbist``
+     - ``mbist-fault_free``: an operation without a test select
+     - 85 s
+
+The times of M76 and M77 are from a second run with ``unit-mbist_bira`` in
+MUTANT_OPTIMIZED_TESTS (436 s and 449 s without optimization). Their kills
+come from the hand cases in the first seconds, but the testbench reports its
+errors only after all 40,000 random fail maps. In a full ``make -j8 mutants``
+the twelve rows add about 1,400 s of row runs to the job slots, and the plain
+catching tests are shared with ``make test``.
 
 M60 has left the table because its line is gone. It changed the start value
 of a constant function of sc_ijtag that searched the topology table for the

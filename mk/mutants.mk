@@ -9,7 +9,7 @@ MUTANT_TIMEOUT := 1800
 # Catching tests whose simulation takes longer than their build. Their rows keep
 # the optimized C++ of the plain build, because a row that hangs runs to the
 # testbench watchdog about six times slower without optimization.
-MUTANT_OPTIMIZED_TESTS := unit-lbist_seq
+MUTANT_OPTIMIZED_TESTS := unit-lbist_seq unit-mbist_bira
 # Catching test of units without a testbench of their own
 MUTANT_TOP_TEST := mutants-top-short
 MUTANT_LBIST_TEST := mutants-lbist
@@ -88,7 +88,7 @@ MUTANT_ROW_TARGETS := $(addprefix mutant-,$(MUTANT_ROW_IDS))
 
 # Rows of the slowest catching tests, started first so that they do not form
 # the tail of the run
-MUTANT_SLOW_TESTS := unit-lbist_seq $(MUTANT_LBIST_TEST) $(MUTANT_TOP_TEST) $(MUTANT_MBIST_TEST)
+MUTANT_SLOW_TESTS := unit-lbist_seq unit-mbist_bira $(MUTANT_LBIST_TEST) $(MUTANT_TOP_TEST) $(MUTANT_MBIST_TEST)
 MUTANT_SLOW_TARGETS := $(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_SLOW_TESTS), \
 	$(subst +, ,$(word 2,$(subst =, ,$(row))))),mutant-$(firstword $(subst =, ,$(row)))))
 
