@@ -834,7 +834,8 @@ reference memory that holds the same fault: detected or not, the fail count of
 run 1, every fail word into the analyzer, the first-fail record with its mask,
 the memory's result and the fault line. Any difference fails the test and is
 printed as a case with the fault, the algorithm, the expected and the seen
-value. The test also requires March SS to detect every fault but the retention
+value, and a run that does not end within the run limit stops the test. The
+test also requires March SS to detect every fault but the retention
 faults, and the checkerboard to detect every retention fault, and no other
 algorithm to detect one.
 

@@ -1533,6 +1533,13 @@ module tb_mbist;
           pulse_ctrl(MB_CTRL_CLEAR);
           start_run();
           wait_done();
+
+          // Stop at a run that never ends, so that a hang costs one run limit, not 528
+          if (!done) begin
+            check(0, $sformatf(
+                  "run did not end: %0s, %0s", detect_describe(f), detect_algorithm_names[alg]));
+            return;
+          end
           read_status();
           check(longint'(repair[DETECT_MEM]) == repair_word, "repair word in use");
           check(!verify && !aborted, "run 1 alone, not aborted");
