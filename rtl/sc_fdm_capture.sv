@@ -14,6 +14,7 @@ module sc_fdm_capture
 
     // Configuration of the holder of the path
     input logic i_lbist,
+    input logic i_mbist,
     input logic i_double_pulse,
     input len_t i_lbist_chain_len,
 
@@ -49,6 +50,7 @@ module sc_fdm_capture
   logic                         capture_pulse;
   logic                         shift_pulse;
   logic                         count_ok;
+  logic                         mbist_scan_en;
 
   // Find the capture windows. The CUT reset sequence and pass-through end a
   // window, because their clock pulses are not captures.
@@ -95,8 +97,12 @@ module sc_fdm_capture
     end
   end
 
+  // The memory BIST holds the path with the clock passing and scan enable
+  // low, which opens no window. Scan enable high under it is an error.
+  assign mbist_scan_en = i_mbist & i_scan_en;
+
   assign window_nxt = in_window;
-  assign error_nxt  = closing & ~count_ok;
+  assign error_nxt = (closing & ~count_ok) | mbist_scan_en;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -132,7 +138,9 @@ module sc_fdm_capture
   else $error("capture window opened without a fall of scan enable");
 
   a_error_at_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r |-> $past(closing))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r |-> $past(
+      closing || mbist_scan_en
+  ))
   else $error("capture count error outside the close of a window");
 
   a_no_shift_in_window :

@@ -8,6 +8,9 @@
 // o_capture_done: the capture window closed, scan enable is up and settled.
 // o_holder names the requester from the request to the end of the release;
 // o_owner names it only while the path may be used.
+// The memory BIST holds the path with the CUT clock passing and scan enable
+// low. o_mbist_grant is high while it may test the memories, and its release
+// needs neither a settle window nor a CUT reset.
 module sc_occ
   import sc_pkg::*;
   import sc_lbist_pkg::RESET_CYCLES_WIDTH;
@@ -18,6 +21,10 @@ module sc_occ
     // Ownership
     input  logic   i_ate_req,
     input  logic   i_lbist_req,
+    input  logic   i_mbist_req,
+    output logic   o_mbist_grant,
+    output logic   o_mbist_held,
+    output logic   o_mbist_refused,
     output owner_e o_owner,
     output owner_e o_holder,
     output logic   o_path_ready,
@@ -66,7 +73,8 @@ module sc_occ
     ST_RISE    = 4'b0101,
     ST_OWNED   = 4'b0110,
     ST_RELEASE = 4'b1001,
-    ST_RESET   = 4'b1010
+    ST_RESET   = 4'b1010,
+    ST_MBIST   = 4'b1100
   } state_e;
 
   typedef enum logic [1:0] {
@@ -115,6 +123,9 @@ module sc_occ
   logic                         ate_blocked_nxt;
   logic                         lbist_blocked_r;
   logic                         lbist_blocked_nxt;
+  logic                         mbist_blocked_r;
+  logic                         mbist_blocked_nxt;
+  logic                         mbist_grant_nxt;
   logic   [CUT_RESET_WIDTH-1:0] cut_reset_count_r;
   logic   [CUT_RESET_WIDTH-1:0] cut_reset_count_nxt;
   logic   [CUT_RESET_WIDTH-1:0] cut_reset_last;
@@ -130,8 +141,10 @@ module sc_occ
 
   logic                         ate_want;
   logic                         lbist_want;
+  logic                         mbist_want;
   logic                         ate_conflict;
   logic                         lbist_conflict;
+  logic                         mbist_conflict;
   logic                         holder_req;
   logic                         leaving;
   logic                         decided;
@@ -146,8 +159,11 @@ module sc_occ
   assign ate_want = i_ate_req & ~ate_blocked_r;
   assign lbist_want = i_lbist_req & ~lbist_blocked_r;
   assign ate_conflict = ate_want & (state_r != ST_IDLE) & (holder_r != OWNER_ATE);
+  assign mbist_want = i_mbist_req & ~mbist_blocked_r;
   assign lbist_conflict = lbist_want & (state_r != ST_IDLE) & (holder_r != OWNER_LBIST);
-  assign holder_req = (holder_r == OWNER_LBIST) ? i_lbist_req : i_ate_req;
+  assign mbist_conflict = mbist_want & (state_r != ST_IDLE) & (holder_r != OWNER_MBIST);
+  assign holder_req = (holder_r == OWNER_LBIST) ? i_lbist_req :
+      (holder_r == OWNER_MBIST) ? i_mbist_req : i_ate_req;
   assign leaving = ~holder_req | ~i_quiesce_ack | release_r;
   assign cut_released = cut_rst_n_r & ~cut_hold_r;
 
@@ -176,13 +192,18 @@ module sc_occ
     take_nxt          = take_r;
     release_nxt       = release_r;
     capture_done_nxt  = 1'b0;
-    refused_nxt       = ate_conflict | lbist_conflict;
+    refused_nxt       = ate_conflict | lbist_conflict | mbist_conflict;
 
     unique case (state_r)
+      // Take the path for the tester, the memory BIST or LBIST, in this order
       ST_IDLE: begin
         if (cut_released && ate_want) begin
           state_nxt       = ST_QUIESCE;
           holder_nxt      = OWNER_ATE;
+          quiesce_req_nxt = 1'b1;
+        end else if (cut_released && mbist_want) begin
+          state_nxt       = ST_QUIESCE;
+          holder_nxt      = OWNER_MBIST;
           quiesce_req_nxt = 1'b1;
         end else if (cut_released && lbist_want) begin
           state_nxt       = ST_QUIESCE;
@@ -196,9 +217,19 @@ module sc_occ
           state_nxt       = ST_IDLE;
           holder_nxt      = OWNER_NONE;
           quiesce_req_nxt = 1'b0;
+        end else if (i_quiesce_ack && holder_r == OWNER_MBIST) begin
+          state_nxt = ST_MBIST;
         end else if (i_quiesce_ack) begin
           state_nxt   = ST_RISE;
           scan_en_nxt = 1'b1;
+        end
+      end
+
+      // Keep the clock passing for the memory BIST until it leaves
+      ST_MBIST: begin
+        if (leaving) begin
+          state_nxt   = ST_RELEASE;
+          refused_nxt = refused_nxt | ~i_quiesce_ack;
         end
       end
 
@@ -285,12 +316,18 @@ module sc_occ
         endcase
       end
 
-      // Scan enable always rose before a release, so an LBIST release
-      // resets the CUT before the functional side gets it back
+      // Scan enable rose before every release but that of the memory BIST,
+      // so an LBIST release resets the CUT before the functional side gets
+      // it back. The memory BIST clocked the CUT functionally and leaves
+      // after one cycle.
       ST_RELEASE: begin
         release_nxt = 1'b0;
         decided_nxt = 1'b0;
-        if (fall_settled && holder_r == OWNER_LBIST) begin
+        if (holder_r == OWNER_MBIST) begin
+          state_nxt       = ST_IDLE;
+          holder_nxt      = OWNER_NONE;
+          quiesce_req_nxt = 1'b0;
+        end else if (fall_settled && holder_r == OWNER_LBIST) begin
           state_nxt = ST_RESET;
         end else if (fall_settled) begin
           state_nxt       = ST_IDLE;
@@ -318,12 +355,15 @@ module sc_occ
   // The owner is reported only while it may use the path, so the receiver
   // drops its scan outputs before the CUT clock returns to pass-through
   assign path_ready_nxt = (state_nxt == ST_OWNED) & ~release_nxt;
-  assign owner_nxt = path_ready_nxt ? holder_nxt : OWNER_NONE;
+  assign mbist_grant_nxt = (state_nxt == ST_MBIST);
+  assign owner_nxt = (path_ready_nxt | mbist_grant_nxt) ? holder_nxt : OWNER_NONE;
   assign gate_en_nxt = (state_nxt == ST_IDLE) | (state_nxt == ST_QUIESCE) |
-      (state_nxt == ST_RESET) | shift_pulse_nxt | capture_pulse_nxt;
+      (state_nxt == ST_RESET) | (holder_nxt == OWNER_MBIST) | shift_pulse_nxt |
+      capture_pulse_nxt;
   assign stable_count_nxt = (scan_en_nxt != scan_en_r) ? SETTLE_WIDTH'(1) : stable_count_inc;
   assign ate_blocked_nxt = i_ate_req & (ate_blocked_r | ate_conflict);
   assign lbist_blocked_nxt = i_lbist_req & (lbist_blocked_r | lbist_conflict);
+  assign mbist_blocked_nxt = i_mbist_req & (mbist_blocked_r | mbist_conflict);
 
   // Hold the CUT in reset for CUT_RESET_CYCLES cycles after the core leaves
   // reset, and for i_reset_cycles cycles after an LBIST release
@@ -391,6 +431,7 @@ module sc_occ
       refused_r         <= 1'b0;
       ate_blocked_r     <= 1'b0;
       lbist_blocked_r   <= 1'b0;
+      mbist_blocked_r   <= 1'b0;
       cut_reset_count_r <= '0;
       cut_rst_n_r       <= 1'b0;
       cut_hold_count_r  <= '1;
@@ -416,6 +457,7 @@ module sc_occ
       refused_r         <= refused_nxt;
       ate_blocked_r     <= ate_blocked_nxt;
       lbist_blocked_r   <= lbist_blocked_nxt;
+      mbist_blocked_r   <= mbist_blocked_nxt;
       cut_reset_count_r <= cut_reset_count_nxt;
       cut_rst_n_r       <= cut_rst_n_nxt;
       cut_hold_count_r  <= cut_hold_count_nxt;
@@ -437,6 +479,9 @@ module sc_occ
   assign o_path_ready = path_ready_r;
   assign o_refused = refused_r;
   assign o_lbist_refused = lbist_blocked_r;
+  assign o_mbist_grant = (state_r == ST_MBIST);
+  assign o_mbist_held = (holder_r == OWNER_MBIST);
+  assign o_mbist_refused = mbist_blocked_r;
   assign o_idle = (state_r == ST_IDLE) & ~quiesce_req_r;
   assign o_quiesce_req = quiesce_req_r;
   assign o_shift_pulse = shift_pulse_r;
@@ -527,7 +572,7 @@ module sc_occ
   a_gate_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       gate_en_r |-> (state_r == ST_IDLE) || (state_r == ST_QUIESCE) || (state_r == ST_RESET) ||
-      shift_pulse_r || capture_pulse_r)
+      (holder_r == OWNER_MBIST) || shift_pulse_r || capture_pulse_r)
   else $error("CUT pulse outside pass-through, shift or capture");
 
   a_test_pulse_owned :
@@ -563,12 +608,52 @@ module sc_occ
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {ST_IDLE, ST_QUIESCE,
-      ST_RISE, ST_OWNED, ST_RELEASE, ST_RESET})
+      ST_RISE, ST_OWNED, ST_RELEASE, ST_RESET, ST_MBIST})
   else $error("clock controller state is not a legal code");
 
   a_path_ready_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) path_ready_r |-> owner_r != OWNER_NONE)
   else $error("path ready without an owner");
+
+  // Memory BIST: scan enable low and the clock passing while it holds the path
+  a_mbist_scan_en_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) holder_r == OWNER_MBIST |-> !scan_en_r)
+  else $error("scan enable high while the memory BIST holds the path");
+
+  a_mbist_clock_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      holder_r == OWNER_MBIST |-> gate_en_r && cut_released && !shift_pulse_r && !capture_pulse_r)
+  else $error("CUT clock stopped, test pulse or CUT reset while the memory BIST holds the path");
+
+  a_mbist_grant_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mbist_grant |-> $past(
+      i_quiesce_ack && i_mbist_req
+  ))
+  else $error("memory BIST grant without the acknowledge or the request");
+
+  a_mbist_grant_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mbist_grant |-> holder_r == OWNER_MBIST && owner_r == OWNER_MBIST && !path_ready_r)
+  else $error("memory BIST grant while it is not the holder");
+
+  a_owner_mbist_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_r == OWNER_MBIST |-> o_mbist_grant)
+  else $error("memory BIST reported as owner without the grant");
+
+  a_mbist_refused_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      mbist_blocked_r
+  ) |-> $past(
+      holder_r inside {OWNER_ATE, OWNER_LBIST}
+  ))
+  else $error("memory BIST refused while no other owner holds the path");
+
+  a_mbist_refused_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mbist_blocked_r |-> holder_r != OWNER_MBIST && $past(
+      i_mbist_req
+  ))
+  else $error("memory BIST refused while it holds the path or without a request");
 
 `endif
 

@@ -71,7 +71,8 @@ package sc_pkg;
   typedef enum logic [1:0] {
     OWNER_NONE  = 2'b00,
     OWNER_ATE   = 2'b01,
-    OWNER_LBIST = 2'b10
+    OWNER_LBIST = 2'b10,
+    OWNER_MBIST = 2'b11
   } owner_e;
 
   // TAP controller states, IEEE 1149.1 encoding

@@ -467,12 +467,19 @@ module sc_top
   logic         capture_take;
   logic         capture_done;
   logic         cut_gate_en;
+  logic         unused_mbist_grant;
+  logic         unused_mbist_held;
+  logic         unused_mbist_refused;
 
   sc_occ u_occ (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
       .i_ate_req       (ate_req),
       .i_lbist_req     (lbist_path_req),
+      .i_mbist_req     (1'b0),
+      .o_mbist_grant   (unused_mbist_grant),
+      .o_mbist_held    (unused_mbist_held),
+      .o_mbist_refused (unused_mbist_refused),
       .o_owner         (owner),
       .o_holder        (holder),
       .o_path_ready    (path_ready),
@@ -797,6 +804,7 @@ module sc_top
       .i_quiesce_req    (o_quiesce_req),
       .i_cut_rst_n      (o_cut_rst_n),
       .i_lbist          (lbist_path),
+      .i_mbist          (holder == OWNER_MBIST),
       .i_double_pulse   (capture_cfg.double_pulse),
       .i_lbist_chain_len(lbist_chain_len),
       .o_error          (capture_error)

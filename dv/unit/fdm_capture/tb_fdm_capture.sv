@@ -45,6 +45,7 @@ module tb_fdm_capture;
   logic rule_quiesce_req;
   logic rule_cut_rst_n;
   logic rule_lbist;
+  logic rule_mbist = 1'b0;
   logic rule_double;
   len_t rule_chain_len;
   logic rule_error;
@@ -57,6 +58,7 @@ module tb_fdm_capture;
       .i_quiesce_req    (rule_quiesce_req),
       .i_cut_rst_n      (rule_cut_rst_n),
       .i_lbist          (rule_lbist),
+      .i_mbist          (rule_mbist),
       .i_double_pulse   (rule_double),
       .i_lbist_chain_len(rule_chain_len),
       .o_error          (rule_error)
@@ -247,6 +249,10 @@ module tb_fdm_capture;
       .i_rst_n         (rst_n),
       .i_ate_req       (ate_req),
       .i_lbist_req     (lbist_req),
+      .i_mbist_req     (1'b0),
+      .o_mbist_grant   (),
+      .o_mbist_held    (),
+      .o_mbist_refused (),
       .o_owner         (owner),
       .o_holder        (holder),
       .o_path_ready    (path_ready),
@@ -279,6 +285,7 @@ module tb_fdm_capture;
       .i_quiesce_req    (quiesce_req),
       .i_cut_rst_n      (cut_rst_n),
       .i_lbist          (holder == OWNER_LBIST),
+      .i_mbist          (holder == OWNER_MBIST),
       .i_double_pulse   (cfg.double_pulse),
       .i_lbist_chain_len(lbist_chain_len),
       .o_error          (occ_error)
