@@ -7,6 +7,7 @@ module tb_occ;
   localparam int unsigned SESSIONS = 3000;
   localparam int unsigned SEED_OCC_SESSIONS = 32'd1200;
   localparam int unsigned CUT_RESET_LOW_CYCLES = 16;
+  localparam int unsigned MIXED_SESSIONS = 2000;
 
   // Disturbances of a session
   typedef enum int {
@@ -33,7 +34,8 @@ module tb_occ;
     M_CAP,
     M_RISE,
     M_RELEASE,
-    M_CUT_RESET
+    M_CUT_RESET,
+    M_MBIST
   } mode_e;
 
   typedef enum int {
@@ -47,6 +49,7 @@ module tb_occ;
     C_RELEASE,
     C_CUT_RESET,
     C_FUNC,
+    C_MBIST,
     C_COUNT
   } class_e;
 
@@ -57,6 +60,7 @@ module tb_occ;
     S_LOAD,
     S_CAPTURE,
     S_WAIT_DONE,
+    S_HOLD,
     S_END
   } stim_e;
 
@@ -66,6 +70,7 @@ module tb_occ;
   logic                                  rst_n;
   logic                                  ate_req;
   logic                                  lbist_req;
+  logic                                  mbist_req;
   logic                                  quiesce_ack;
   capture_cfg_t                          cfg;
   logic                                  slice_valid;
@@ -77,6 +82,10 @@ module tb_occ;
   owner_e                                owner;
   owner_e                                holder;
   logic                                  lbist_refused;
+  logic                                  mbist_grant;
+  logic                                  mbist_held;
+  logic                                  mbist_refused;
+  logic                                  gate_en;
   logic                                  idle;
   logic                                  path_ready;
   logic                                  refused;
@@ -93,10 +102,10 @@ module tb_occ;
       .i_rst_n         (rst_n),
       .i_ate_req       (ate_req),
       .i_lbist_req     (lbist_req),
-      .i_mbist_req     (1'b0),
-      .o_mbist_grant   (),
-      .o_mbist_held    (),
-      .o_mbist_refused (),
+      .i_mbist_req     (mbist_req),
+      .o_mbist_grant   (mbist_grant),
+      .o_mbist_held    (mbist_held),
+      .o_mbist_refused (mbist_refused),
       .o_owner         (owner),
       .o_holder        (holder),
       .o_path_ready    (path_ready),
@@ -116,7 +125,8 @@ module tb_occ;
       .o_cut_clk       (cut_clk),
       .o_scan_en       (scan_en),
       .o_cut_rst_n     (cut_rst_n),
-      .o_check_error   (check_error)
+      .o_check_error   (check_error),
+      .o_gate_en       (gate_en)
   );
 
   function automatic int max2(int a, int b);
@@ -162,6 +172,10 @@ module tb_occ;
   bit          release_pending;
   bit          ate_blocked;
   bit          lbist_blocked;
+  bit          mbist_blocked;
+  int unsigned mbist_edges = 0;
+  int unsigned mbist_grants = 0;
+  int unsigned mbist_refused_cycles = 0;
   int unsigned rst_high_edges;
   int unsigned cut_low_cycles;
   bit          cut_reset_counting;
@@ -174,6 +188,10 @@ module tb_occ;
   int unsigned cov_ack_drop                [C_COUNT];
   int unsigned cov_conflict                [C_COUNT];
   int unsigned cov_reset                   [C_COUNT];
+  // Refusals of the tester and LBIST under the memory BIST, and of the
+  // memory BIST under the tester and LBIST
+  int unsigned cov_mbist_refuses           [      2];
+  int unsigned cov_mbist_refused           [      2];
 
   task automatic fail(string what);
     $display("ERROR edge %0d: %s (mode %s)", edge_index, what, mode.name());
@@ -193,6 +211,7 @@ module tb_occ;
       M_RISE: return C_RISE;
       M_RELEASE: return C_RELEASE;
       M_CUT_RESET: return C_CUT_RESET;
+      M_MBIST: return C_MBIST;
       M_CAP: begin
         if (decided && take && n >= t_first) return C_PULSE;
         if (decided && take) return C_FALL_COMMITTED;
@@ -237,6 +256,7 @@ module tb_occ;
     bit     in_rst_n;
     bit     in_ate;
     bit     in_lbist;
+    bit     in_mbist;
     bit     in_ack;
     bit     in_slice;
     bit     in_start;
@@ -247,8 +267,11 @@ module tb_occ;
     bit     leave;
     bit     ate_conflict;
     bit     lbist_conflict;
+    bit     mbist_conflict;
     bit     ate_want;
     bit     lbist_want;
+    bit     mbist_want;
+    bit     passing;
     bit     cut_reset_done;
     bit     exp_sp;
     bit     exp_done;
@@ -256,24 +279,32 @@ module tb_occ;
     bit     committed;
     class_e where;
 
-    n         = int'(edge_index);
-    r         = int'(cfg.rise_settle);
-    f         = int'(cfg.fall_settle);
-    in_rst_n  = rst_n;
-    in_ate    = ate_req;
-    in_lbist  = lbist_req;
-    in_ack    = quiesce_ack;
-    in_slice  = slice_valid;
-    in_start  = capture_start;
+    n = int'(edge_index);
+    r = int'(cfg.rise_settle);
+    f = int'(cfg.fall_settle);
+    in_rst_n = rst_n;
+    in_ate = ate_req;
+    in_lbist = lbist_req;
+    in_mbist = mbist_req;
+    in_ack = quiesce_ack;
+    in_slice = slice_valid;
+    in_start = capture_start;
     in_decide = capture_decide;
-    in_take   = capture_take;
-    cut       = cut_clk;
+    in_take = capture_take;
+    cut = cut_clk;
 
-    // Check the CUT edge against the mode of the cycle that ended
+    // Check the CUT edge against the mode of the cycle that ended. The clock
+    // passes for the memory BIST from its request to the end of its release.
+    passing = mode == M_FUNC || mode == M_WAIT || mode == M_CUT_RESET || mode == M_MBIST ||
+        (mode == M_RELEASE && m_holder == OWNER_MBIST);
     if (!checking) begin
       // Nothing is known before the first reset
-    end else if (mode == M_FUNC || mode == M_WAIT || mode == M_CUT_RESET) begin
-      if (!cut) fail("no CUT clock edge in pass-through or in the CUT reset");
+    end else if (passing) begin
+      if (!cut) fail("no CUT clock edge in pass-through, in the CUT reset or for the memory BIST");
+      if (m_holder == OWNER_MBIST) begin
+        if (sp_q) fail("shift pulse while the memory BIST holds the path");
+        mbist_edges++;
+      end
     end else if (cut) begin
       if (sp_q) begin
         if (!se_q) fail("shift edge with scan enable low");
@@ -316,6 +347,7 @@ module tb_occ;
       release_pending    = 1'b0;
       ate_blocked        = 1'b0;
       lbist_blocked      = 1'b0;
+      mbist_blocked      = 1'b0;
       rst_high_edges     = 0;
       cut_low_cycles     = 0;
       cut_reset_counting = 1'b1;
@@ -325,33 +357,47 @@ module tb_occ;
       if (!cut_rst_n && cut_reset_counting) cut_low_cycles++;
       rst_high_edges++;
 
-      // Refuse the other requester
+      // Refuse the other requesters
       ate_want = in_ate && !ate_blocked;
       lbist_want = in_lbist && !lbist_blocked;
+      mbist_want = in_mbist && !mbist_blocked;
       ate_conflict = ate_want && mode != M_FUNC && m_holder != OWNER_ATE;
       lbist_conflict = lbist_want && mode != M_FUNC && m_holder != OWNER_LBIST;
-      if (ate_conflict || lbist_conflict) begin
+      mbist_conflict = mbist_want && mode != M_FUNC && m_holder != OWNER_MBIST;
+      if (ate_conflict || lbist_conflict || mbist_conflict) begin
         exp_refused = 1'b1;
         cov_conflict[classify(n)]++;
+        if (m_holder == OWNER_MBIST) cov_mbist_refuses[ate_conflict?0 : 1]++;
+        if (mbist_conflict) cov_mbist_refused[(m_holder==OWNER_ATE)?0 : 1]++;
       end
-      ate_blocked = in_ate && (ate_blocked || ate_conflict);
+      ate_blocked   = in_ate && (ate_blocked || ate_conflict);
       lbist_blocked = in_lbist && (lbist_blocked || lbist_conflict);
+      mbist_blocked = in_mbist && (mbist_blocked || mbist_conflict);
 
-      hreq = (m_holder == OWNER_LBIST) ? in_lbist : in_ate;
+      case (m_holder)
+        OWNER_LBIST: hreq = in_lbist;
+        OWNER_MBIST: hreq = in_mbist;
+        default: hreq = in_ate;
+      endcase
       leave = !hreq || !in_ack || release_pending;
-      if (mode inside {M_WAIT, M_SETUP, M_SHIFT, M_CAP, M_RISE} && !release_pending) begin
+      if (mode inside {M_WAIT, M_SETUP, M_SHIFT, M_CAP, M_RISE, M_MBIST} && !release_pending) begin
         if (!hreq && mode == M_WAIT && m_holder == OWNER_LBIST) lbist_quiesce_abandoned++;
         if (!hreq) cov_release[classify(n)]++;
         else if (!in_ack && mode != M_WAIT) cov_ack_drop[classify(n)]++;
       end
-      if (mode inside {M_SETUP, M_SHIFT, M_CAP, M_RISE} && !in_ack && !release_pending)
+      if (mode inside {M_SETUP, M_SHIFT, M_CAP, M_RISE, M_MBIST} && !in_ack && !release_pending)
         exp_refused = 1'b1;
 
       case (mode)
+        // The tester first, then the memory BIST, then LBIST
         M_FUNC: begin
           if (cut_reset_done && ate_want) begin
             mode          = M_WAIT;
             m_holder      = OWNER_ATE;
+            m_quiesce_req = 1'b1;
+          end else if (cut_reset_done && mbist_want) begin
+            mode          = M_WAIT;
+            m_holder      = OWNER_MBIST;
             m_quiesce_req = 1'b1;
           end else if (cut_reset_done && lbist_want) begin
             mode          = M_WAIT;
@@ -365,6 +411,9 @@ module tb_occ;
             mode          = M_FUNC;
             m_holder      = OWNER_NONE;
             m_quiesce_req = 1'b0;
+          end else if (in_ack && m_holder == OWNER_MBIST) begin
+            mode = M_MBIST;
+            mbist_grants++;
           end else if (in_ack) begin
             mode = M_SETUP;
             set_scan_en(1'b1, n);
@@ -438,7 +487,16 @@ module tb_occ;
           end
         end
 
-        // Scan enable rose before every release, so LBIST resets the CUT
+        // The memory BIST keeps scan enable low and leaves after one release
+        // cycle without a CUT reset
+        M_MBIST: begin
+          if (leave) begin
+            mode          = M_RELEASE;
+            t_release_end = n + 1;
+          end
+        end
+
+        // Scan enable rose before every other release, so LBIST resets the CUT
         M_RELEASE: begin
           if (n == t_release_end && m_holder == OWNER_LBIST) begin
             mode             = M_CUT_RESET;
@@ -494,8 +552,16 @@ module tb_occ;
       expect_bit("o_capture_done", capture_done, exp_done);
       expect_bit("o_refused", refused, exp_refused);
       m_owner = ((mode inside {M_SHIFT, M_CAP, M_RISE}) && !release_pending) ? m_holder :
-          OWNER_NONE;
-      expect_bit("o_path_ready", path_ready, m_owner != OWNER_NONE);
+          (mode == M_MBIST) ? OWNER_MBIST : OWNER_NONE;
+      expect_bit("o_path_ready", path_ready,
+                 (mode inside {M_SHIFT, M_CAP, M_RISE}) && !release_pending);
+      expect_bit("o_mbist_grant", mbist_grant, mode == M_MBIST);
+      expect_bit("o_mbist_held", mbist_held, m_holder == OWNER_MBIST);
+      expect_bit("o_mbist_refused", mbist_refused, mbist_blocked);
+      if (m_holder == OWNER_MBIST) begin
+        expect_bit("o_gate_en for the memory BIST", gate_en, 1'b1);
+        expect_bit("o_scan_en for the memory BIST", scan_en, 1'b0);
+      end
       m_cut_rst_n = (rst_high_edges > CUT_RESET_LOW_CYCLES) &&
           !(mode == M_CUT_RESET && n < t_cut_high);
       expect_bit("o_cut_rst_n", cut_rst_n, m_cut_rst_n);
@@ -506,6 +572,7 @@ module tb_occ;
       if (holder !== m_holder)
         fail($sformatf("o_holder is %s, expected %s", holder.name(), m_holder.name()));
       if (lbist_refused) lbist_refused_cycles++;
+      if (mbist_refused) mbist_refused_cycles++;
       if (!cut_rst_n && scan_en) fail("scan enable high during the CUT reset");
       if (refused) refusals++;
       if (check_error) begin
@@ -557,11 +624,15 @@ module tb_occ;
   // Functional side: the acknowledge follows the request after a delay
 
   bit force_ack_low = 1'b0;
+  bit ack_manual = 1'b0;
+  bit ack_value = 1'b0;
 
   always @(posedge clk) begin
     #3;
     if (force_ack_low || !rst_n) begin
       quiesce_ack <= 1'b0;
+    end else if (ack_manual) begin
+      quiesce_ack <= ack_value;
     end else if (quiesce_ack != quiesce_req && ($urandom_range(0, 2) == 0)) begin
       quiesce_ack <= quiesce_req;
     end
@@ -572,6 +643,9 @@ module tb_occ;
 
   stim_e    stim;
   owner_e   session_owner;
+  owner_e   session_other;
+  bit       mixed = 1'b0;
+  int       hold_cycles;
   disturb_e disturb;
   trigger_e trigger;
   int       trigger_delay;
@@ -591,15 +665,32 @@ module tb_occ;
   stim_e    stim_last;
   int       stim_cycles = 0;
 
+  task automatic set_req(owner_e who, bit value);
+    case (who)
+      OWNER_LBIST: lbist_req <= value;
+      OWNER_MBIST: mbist_req <= value;
+      default: ate_req <= value;
+    endcase
+  endtask
+
   task automatic set_holder_req(bit value);
-    if (session_owner == OWNER_LBIST) lbist_req <= value;
-    else ate_req <= value;
+    set_req(session_owner, value);
   endtask
 
   task automatic set_other_req(bit value);
-    if (session_owner == OWNER_LBIST) ate_req <= value;
-    else lbist_req <= value;
+    set_req(session_other, value);
   endtask
+
+  // Pick one of the two owners other than this one
+  function automatic owner_e pick_other(owner_e who);
+    bit first;
+    first = 1'($urandom_range(0, 1));
+    case (who)
+      OWNER_ATE: return first ? OWNER_LBIST : OWNER_MBIST;
+      OWNER_LBIST: return first ? OWNER_ATE : OWNER_MBIST;
+      default: return first ? OWNER_ATE : OWNER_LBIST;
+    endcase
+  endfunction
 
   task automatic new_session();
     int pick;
@@ -607,6 +698,7 @@ module tb_occ;
     cfg.rise_settle <= 4'($urandom_range(0, 3) == 0 ? $urandom_range(1, 15) : $urandom_range(1, 4));
     cfg.double_pulse <= 1'($urandom_range(0, 1));
     session_owner = ($urandom_range(0, 1) == 0) ? OWNER_LBIST : OWNER_ATE;
+    session_other = (session_owner == OWNER_LBIST) ? OWNER_ATE : OWNER_LBIST;
     session_reset_cycles = ($urandom_range(0, 19) == 0) ? $urandom_range(200, 255) :
         $urandom_range(1, 24);
     reset_cycles_cfg <= RESET_CYCLES_WIDTH'(session_reset_cycles);
@@ -627,6 +719,20 @@ module tb_occ;
     disturb_armed = (disturb != D_NONE) && (trigger == T_REQUEST);
     patterns_left = $urandom_range(1, 4);
     gap_cycles    = $urandom_range(0, 6);
+
+    // With the memory BIST, every owner takes part. The memory BIST holds
+    // the path for a while and has no capture to trigger on.
+    if (mixed) begin
+      pick = $urandom_range(0, 2);
+      session_owner = (pick == 0) ? OWNER_ATE : (pick == 1) ? OWNER_LBIST : OWNER_MBIST;
+      session_other = pick_other(session_owner);
+      hold_cycles = ($urandom_range(0, 4) == 0) ? $urandom_range(200, 600) : $urandom_range(1, 60);
+      if (session_owner == OWNER_MBIST) begin
+        trigger = T_REQUEST;
+        trigger_delay = $urandom_range(0, 60);
+        disturb_armed = disturb != D_NONE;
+      end
+    end
     session_count++;
     if (session_count % 100 == 0)
       $display(
@@ -669,6 +775,16 @@ module tb_occ;
       end
       default: ;
     endcase
+  endtask
+
+  // Hold the path for the memory BIST, then withdraw the request
+  task automatic hold_step();
+    if (hold_cycles > 0) begin
+      hold_cycles--;
+    end else begin
+      set_holder_req(1'b0);
+      stim = S_END;
+    end
   endtask
 
   // Present slices; each one stays through its shift pulse cycle
@@ -727,6 +843,7 @@ module tb_occ;
 
     // Abandon the session once the path is lost
     if (stim inside {S_LOAD, S_CAPTURE, S_WAIT_DONE} && !path_ready) stim = S_END;
+    if (stim == S_HOLD && !mbist_grant) stim = S_END;
 
     case (stim)
       S_GAP: begin
@@ -744,11 +861,15 @@ module tb_occ;
         // The other side won the path, so this request stays refused: withdraw it
         if (holder != OWNER_NONE && holder != session_owner) begin
           stim = S_END;
+        end else if (session_owner == OWNER_MBIST && mbist_grant) begin
+          stim = S_HOLD;
         end else if (path_ready) begin
           new_pattern();
           stim = S_LOAD;
         end
       end
+
+      S_HOLD: hold_step();
 
       S_LOAD: load_step();
 
@@ -907,6 +1028,348 @@ module tb_occ;
       fail("flip of cut_hold_r outside a sequence changed the CUT reset");
   endtask
 
+  // ---------------------------------------------------------------------
+  // Directed tests of the memory BIST as third owner. The model checks every
+  // edge; these add the sequence that each case must show.
+
+  int unsigned cut_edge_count = 0;
+  always @(posedge cut_clk) cut_edge_count++;
+
+  task automatic wait_free();
+    while (!idle || !cut_rst_n) next_cycle();
+  endtask
+
+  // Check the outputs of a cycle in which the memory BIST holds the grant
+  task automatic expect_granted(string where);
+    expect_bit({"o_mbist_grant ", where}, mbist_grant, 1'b1);
+    expect_bit({"o_mbist_held ", where}, mbist_held, 1'b1);
+    expect_bit({"o_scan_en ", where}, scan_en, 1'b0);
+    expect_bit({"o_gate_en ", where}, gate_en, 1'b1);
+    expect_bit({"o_path_ready ", where}, path_ready, 1'b0);
+    expect_bit({"o_shift_pulse ", where}, shift_pulse, 1'b0);
+    expect_bit({"o_capture_done ", where}, capture_done, 1'b0);
+    expect_bit({"o_cut_rst_n ", where}, cut_rst_n, 1'b1);
+    if (owner !== OWNER_MBIST) fail($sformatf("o_owner is %s %s", owner.name(), where));
+  endtask
+
+  // Ask for the path from a free path and acknowledge after ack_delay cycles
+  task automatic mbist_take(int ack_delay);
+    wait_free();
+    ack_value = 1'b0;
+    mbist_req = 1'b1;
+    next_cycle();
+    expect_bit("o_quiesce_req after the request", quiesce_req, 1'b1);
+    expect_bit("o_mbist_held after the request", mbist_held, 1'b1);
+    expect_bit("o_mbist_grant before the acknowledge", mbist_grant, 1'b0);
+    repeat (ack_delay) begin
+      next_cycle();
+      expect_bit("o_mbist_grant before the acknowledge", mbist_grant, 1'b0);
+      expect_bit("o_scan_en in the quiesce wait", scan_en, 1'b0);
+      expect_bit("o_gate_en in the quiesce wait", gate_en, 1'b1);
+    end
+    ack_value = 1'b1;
+    next_cycle();
+    expect_granted("after the acknowledge");
+  endtask
+
+  // Hold the grant with shift and capture requests that must have no effect
+  task automatic mbist_hold(int cycles);
+    int unsigned edges_before;
+    edges_before = cut_edge_count;
+    repeat (cycles) begin
+      slice_valid = 1'($urandom_range(0, 1));
+      capture_start = ($urandom_range(0, 19) == 0);
+      capture_decide = ($urandom_range(0, 19) == 0);
+      capture_take = 1'b1;
+      next_cycle();
+      expect_granted("in the hold");
+    end
+    slice_valid    = 1'b0;
+    capture_start  = 1'b0;
+    capture_decide = 1'b0;
+    capture_take   = 1'b0;
+    if (cut_edge_count - edges_before != cycles)
+      fail($sformatf(
+           "%0d CUT clock edges in %0d cycles of the hold", cut_edge_count - edges_before, cycles));
+  endtask
+
+  // The release after the grant falls: one cycle held, then idle
+  task automatic expect_release(string cause);
+    int unsigned edges_before;
+    edges_before = cut_edge_count;
+    expect_bit({"o_mbist_grant after ", cause}, mbist_grant, 1'b0);
+    expect_bit({"o_mbist_held in the release after ", cause}, mbist_held, 1'b1);
+    expect_bit({"o_quiesce_req in the release after ", cause}, quiesce_req, 1'b1);
+    expect_bit({"o_gate_en in the release after ", cause}, gate_en, 1'b1);
+    if (owner !== OWNER_NONE) fail($sformatf("o_owner is %s after %s", owner.name(), cause));
+    next_cycle();
+    expect_bit({"o_mbist_held after the release after ", cause}, mbist_held, 1'b0);
+    expect_bit({"o_quiesce_req after the release after ", cause}, quiesce_req, 1'b0);
+    expect_bit({"o_cut_rst_n after the release after ", cause}, cut_rst_n, 1'b1);
+    if (cut_edge_count - edges_before != 1)
+      fail({"CUT clock stopped in the release after ", cause});
+  endtask
+
+  task automatic test_mbist_take_hold_release();
+    $display("memory BIST: take, hold for 5000 cycles, release on the request");
+    mbist_take(3);
+    mbist_hold(5000);
+    mbist_req = 1'b0;
+    next_cycle();
+    expect_bit("o_refused after the request fell", refused, 1'b0);
+    expect_release("the request fell");
+    repeat (CUT_RESET_LOW_CYCLES + 4) begin
+      next_cycle();
+      expect_bit("o_cut_rst_n after the memory BIST release", cut_rst_n, 1'b1);
+      expect_bit("o_idle after the memory BIST release", idle, 1'b1);
+    end
+  endtask
+
+  task automatic test_mbist_ack_lost();
+    $display("memory BIST: release on a lost acknowledge");
+    mbist_take(0);
+    mbist_hold(40);
+    ack_value = 1'b0;
+    next_cycle();
+    expect_bit("o_refused at the lost acknowledge", refused, 1'b1);
+    expect_release("the acknowledge fell");
+    expect_bit("o_refused once", refused, 1'b0);
+
+    // A request left high asks again and waits for a new acknowledge
+    next_cycle();
+    expect_bit("o_quiesce_req of the repeated request", quiesce_req, 1'b1);
+    expect_bit("o_mbist_held of the repeated request", mbist_held, 1'b1);
+    repeat (6) begin
+      next_cycle();
+      expect_bit("o_mbist_grant without the acknowledge", mbist_grant, 1'b0);
+    end
+    mbist_req = 1'b0;
+    next_cycle();
+    expect_bit("o_quiesce_req after the withdrawal", quiesce_req, 1'b0);
+    expect_bit("o_mbist_held after the withdrawal", mbist_held, 1'b0);
+  endtask
+
+  task automatic test_mbist_refuses_others();
+    $display("memory BIST: the tester and LBIST are refused while it holds the path");
+    mbist_take(1);
+    ate_req = 1'b1;
+    next_cycle();
+    expect_bit("o_refused for the tester", refused, 1'b1);
+    expect_granted("with the tester refused");
+    repeat (5) begin
+      next_cycle();
+      expect_bit("o_refused once for the tester", refused, 1'b0);
+      expect_granted("with the tester refused");
+    end
+    ate_req   = 1'b0;
+    lbist_req = 1'b1;
+    next_cycle();
+    expect_bit("o_refused for LBIST", refused, 1'b1);
+    expect_bit("o_lbist_refused", lbist_refused, 1'b1);
+    repeat (10) begin
+      next_cycle();
+      expect_bit("o_lbist_refused while LBIST asks", lbist_refused, 1'b1);
+      expect_granted("with LBIST refused");
+    end
+
+    // LBIST stays refused after the memory BIST leaves, until it withdraws
+    mbist_req = 1'b0;
+    next_cycle();
+    expect_release("the request fell with LBIST refused");
+    repeat (10) begin
+      next_cycle();
+      expect_bit("o_quiesce_req with LBIST still refused", quiesce_req, 1'b0);
+      expect_bit("o_lbist_refused after the release", lbist_refused, 1'b1);
+    end
+    lbist_req = 1'b0;
+    next_cycle();
+    expect_bit("o_lbist_refused after the withdrawal", lbist_refused, 1'b0);
+
+    // The tester in the quiesce wait and in the release cycle
+    ack_value = 1'b0;
+    mbist_req = 1'b1;
+    next_cycle();
+    ate_req = 1'b1;
+    next_cycle();
+    expect_bit("o_refused for the tester in the quiesce wait", refused, 1'b1);
+    expect_bit("o_mbist_held with the tester refused", mbist_held, 1'b1);
+    ate_req   = 1'b0;
+    ack_value = 1'b1;
+    next_cycle();
+    next_cycle();
+    expect_granted("after the wait");
+    mbist_req = 1'b0;
+    next_cycle();
+    ate_req = 1'b1;
+    next_cycle();
+    expect_bit("o_refused for the tester in the release cycle", refused, 1'b1);
+    repeat (8) begin
+      next_cycle();
+      expect_bit("o_quiesce_req with the tester refused", quiesce_req, 1'b0);
+    end
+    ate_req = 1'b0;
+    next_cycle();
+  endtask
+
+  // The memory BIST asks while the tester or LBIST holds the path
+  task automatic test_mbist_refused(owner_e other);
+    $display("memory BIST: refused while %s holds the path", other.name());
+    wait_free();
+    ack_value = 1'b1;
+    set_req(other, 1'b1);
+    next_cycle();
+    while (!path_ready) next_cycle();
+    mbist_req = 1'b1;
+    next_cycle();
+    expect_bit("o_mbist_refused", mbist_refused, 1'b1);
+    expect_bit("o_refused for the memory BIST", refused, 1'b1);
+    expect_bit("o_mbist_held while refused", mbist_held, 1'b0);
+    repeat (20) begin
+      next_cycle();
+      expect_bit("o_mbist_refused while it asks", mbist_refused, 1'b1);
+      expect_bit("o_mbist_grant while refused", mbist_grant, 1'b0);
+      expect_bit("o_path_ready of the holder", path_ready, 1'b1);
+      if (holder !== other) fail($sformatf("o_holder is %s", holder.name()));
+    end
+
+    // It stays refused through the release and after it, until it withdraws
+    set_req(other, 1'b0);
+    next_cycle();
+    while (quiesce_req) begin
+      next_cycle();
+      expect_bit("o_mbist_refused in the release", mbist_refused, 1'b1);
+      expect_bit("o_mbist_held in the release", mbist_held, 1'b0);
+    end
+    repeat (10) begin
+      next_cycle();
+      expect_bit("o_quiesce_req with the memory BIST refused", quiesce_req, 1'b0);
+      expect_bit("o_mbist_refused after the release", mbist_refused, 1'b1);
+    end
+    mbist_req = 1'b0;
+    next_cycle();
+    expect_bit("o_mbist_refused after the withdrawal", mbist_refused, 1'b0);
+  endtask
+
+  // Requests in the same cycle: the tester, then the memory BIST, then LBIST
+  task automatic simultaneous(bit ate, bit mbist, bit lbist, owner_e winner);
+    $display("simultaneous requests: tester %0d, memory BIST %0d, LBIST %0d", ate, mbist, lbist);
+    wait_free();
+    ack_value = 1'b0;
+    ate_req   = ate;
+    mbist_req = mbist;
+    lbist_req = lbist;
+    next_cycle();
+    if (holder !== winner)
+      fail($sformatf("o_holder is %s, expected %s", holder.name(), winner.name()));
+    next_cycle();
+    expect_bit("o_mbist_refused of the loser", mbist_refused, mbist && winner != OWNER_MBIST);
+    expect_bit("o_lbist_refused of the loser", lbist_refused, lbist && winner != OWNER_LBIST);
+    expect_bit("o_mbist_held of the winner", mbist_held, winner == OWNER_MBIST);
+    ack_value = 1'b1;
+    next_cycle();
+    next_cycle();
+    if (winner == OWNER_MBIST) begin
+      expect_granted("after winning");
+    end else begin
+      repeat (20) if (!path_ready) next_cycle();
+      expect_bit("o_path_ready of the winner", path_ready, 1'b1);
+    end
+    ate_req   = 1'b0;
+    mbist_req = 1'b0;
+    lbist_req = 1'b0;
+    wait_free();
+  endtask
+
+  // The memory BIST asks in the release of an LBIST run and in its CUT reset
+  task automatic test_mbist_lbist_release(bit in_cut_reset);
+    if (in_cut_reset) $display("memory BIST: request in the CUT reset of an LBIST run");
+    else $display("memory BIST: request in the release of an LBIST run");
+    wait_free();
+    ack_value = 1'b1;
+    lbist_req = 1'b1;
+    next_cycle();
+    while (!path_ready) next_cycle();
+    repeat (4) next_cycle();
+    lbist_req = 1'b0;
+    next_cycle();
+    if (in_cut_reset) while (cut_rst_n) next_cycle();
+    mbist_req = 1'b1;
+    next_cycle();
+    expect_bit("o_mbist_refused", mbist_refused, 1'b1);
+    expect_bit("o_mbist_held while LBIST releases", mbist_held, 1'b0);
+    while (quiesce_req) begin
+      next_cycle();
+      expect_bit("o_mbist_refused until the path is free", mbist_refused, 1'b1);
+      expect_bit("o_mbist_held while LBIST releases", mbist_held, 1'b0);
+    end
+    if (holder !== OWNER_NONE) fail("path not free after the LBIST release");
+    repeat (3) next_cycle();
+    expect_bit("o_quiesce_req with the memory BIST refused", quiesce_req, 1'b0);
+
+    // Withdrawn and asked again, the request takes the free path
+    mbist_req = 1'b0;
+    next_cycle();
+    expect_bit("o_mbist_refused after the withdrawal", mbist_refused, 1'b0);
+    mbist_req = 1'b1;
+    next_cycle();
+    expect_bit("o_mbist_held of the new request", mbist_held, 1'b1);
+    next_cycle();
+    expect_granted("with the acknowledge still high");
+    mbist_req = 1'b0;
+    next_cycle();
+    expect_release("the request fell");
+  endtask
+
+  // A request in the CUT reset after a core reset waits, and a core reset
+  // under the memory BIST frees the path at once
+  task automatic test_mbist_core_reset();
+    $display("memory BIST: request in the CUT reset after a core reset, core reset in the hold");
+    wait_free();
+    ack_value = 1'b1;
+    rst_n = 1'b0;
+    repeat (2) next_cycle();
+    rst_n = 1'b1;
+    mbist_req = 1'b1;
+    next_cycle();
+    while (!cut_rst_n) begin
+      expect_bit("o_quiesce_req in the CUT reset", quiesce_req, 1'b0);
+      expect_bit("o_mbist_refused in the CUT reset", mbist_refused, 1'b0);
+      next_cycle();
+    end
+    next_cycle();
+    expect_bit("o_mbist_held after the CUT reset", mbist_held, 1'b1);
+    next_cycle();
+    expect_granted("after the CUT reset");
+    mbist_hold(30);
+    rst_n = 1'b0;
+    next_cycle();
+    expect_bit("o_mbist_grant in the core reset", mbist_grant, 1'b0);
+    expect_bit("o_mbist_held in the core reset", mbist_held, 1'b0);
+    expect_bit("o_quiesce_req in the core reset", quiesce_req, 1'b0);
+    mbist_req = 1'b0;
+    rst_n = 1'b1;
+    next_cycle();
+    wait_free();
+  endtask
+
+  task automatic run_mbist_directed();
+    ack_manual = 1'b1;
+    ack_value  = 1'b0;
+    test_mbist_take_hold_release();
+    test_mbist_ack_lost();
+    test_mbist_refuses_others();
+    test_mbist_refused(OWNER_ATE);
+    test_mbist_refused(OWNER_LBIST);
+    simultaneous(1'b1, 1'b1, 1'b1, OWNER_ATE);
+    simultaneous(1'b0, 1'b1, 1'b1, OWNER_MBIST);
+    simultaneous(1'b1, 1'b1, 1'b0, OWNER_ATE);
+    simultaneous(1'b1, 1'b0, 1'b1, OWNER_ATE);
+    test_mbist_lbist_release(1'b0);
+    test_mbist_lbist_release(1'b1);
+    test_mbist_core_reset();
+    ack_manual = 1'b0;
+  endtask
+
   initial begin
     bit     ok;
     class_e where;
@@ -915,6 +1378,7 @@ module tb_occ;
     rst_n                = 1'b0;
     ate_req              = 1'b0;
     lbist_req            = 1'b0;
+    mbist_req            = 1'b0;
     quiesce_ack          = 1'b0;
     cfg                  = '{rise_settle: 4'd4, fall_settle: 4'd4, double_pulse: 1'b1};
     reset_cycles_cfg     = RESET_CYCLES_WIDTH'(16);
@@ -966,6 +1430,25 @@ module tb_occ;
     flipped_hold_outside_sequence();
     flip_window = 1'b0;
 
+    // Memory BIST as a third owner, directed, then in random sessions with
+    // the other two
+    run_mbist_directed();
+    $display("mixed sessions of the three owners: %0d", MIXED_SESSIONS);
+    mixed         = 1'b1;
+    session_count = 0;
+    stim          = S_GAP;
+    gap_cycles    = 0;
+    while (session_count < MIXED_SESSIONS) begin
+      @(posedge clk);
+      #2;
+      stimulus_step();
+    end
+    repeat (200) begin
+      @(posedge clk);
+      #2;
+      stimulus_step();
+    end
+
     $display("shift edges %0d, capture edges %0d, taken %0d, skipped %0d, refusals %0d",
              shift_edges, capture_edges, captures_taken, captures_skipped, refusals);
     $display("CUT reset lengths checked: %0d after a core reset, %0d after LBIST (%0d long)",
@@ -1010,6 +1493,27 @@ module tb_occ;
     end
     if (lbist_quiesce_abandoned == 0 || lbist_refused_cycles == 0) begin
       $display("ERROR: no withdrawn or no refused LBIST request");
+      ok = 1'b0;
+    end
+    $display("memory BIST: %0d grants, %0d CUT edges held, %0d refused cycles", mbist_grants,
+             mbist_edges, mbist_refused_cycles);
+    $display(
+        "memory BIST refuses the tester %0d and LBIST %0d times, is refused by them %0d and %0d times",
+        cov_mbist_refuses[0], cov_mbist_refuses[1], cov_mbist_refused[0], cov_mbist_refused[1]);
+    if (cov_release[C_MBIST] == 0 || cov_ack_drop[C_MBIST] == 0 || cov_conflict[C_MBIST] == 0 ||
+        cov_reset[C_MBIST] == 0) begin
+      $display(
+          "ERROR: a release, acknowledge drop, conflict or reset under the memory BIST is missing");
+      ok = 1'b0;
+    end
+    foreach (cov_mbist_refuses[i]) begin
+      if (cov_mbist_refuses[i] == 0 || cov_mbist_refused[i] == 0) begin
+        $display("ERROR: a refusal between the memory BIST and another owner is missing");
+        ok = 1'b0;
+      end
+    end
+    if (mbist_grants < 100 || mbist_edges < 10000 || mbist_refused_cycles == 0) begin
+      $display("ERROR: too few memory BIST grants, held cycles or refusals");
       ok = 1'b0;
     end
     if (cut_resets_checked < 10) begin
