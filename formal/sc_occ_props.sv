@@ -8,18 +8,19 @@ module sc_occ_props
     parameter int unsigned RELEASE_BOUND = 2,
     parameter logic [2:0] CHECKS = 3'b111
 ) (
-    input logic                          i_step,
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input logic                          i_ate_req,
-    input logic                          i_lbist_req,
-    input logic                          i_quiesce_ack,
-    input capture_cfg_t                  i_capture_cfg,
-    input logic [RESET_CYCLES_WIDTH-1:0] i_reset_cycles,
-    input logic                          i_slice_valid,
-    input logic                          i_capture_start,
-    input logic                          i_capture_decide,
-    input logic                          i_capture_take
+    input logic                                  i_step,
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_ate_req,
+    input logic                                  i_lbist_req,
+    input logic                                  i_mbist_req,
+    input logic                                  i_quiesce_ack,
+    input capture_cfg_t                          i_capture_cfg,
+    input logic         [RESET_CYCLES_WIDTH-1:0] i_reset_cycles,
+    input logic                                  i_slice_valid,
+    input logic                                  i_capture_start,
+    input logic                                  i_capture_decide,
+    input logic                                  i_capture_take
 );
 
   localparam int unsigned SETTLE_WIDTH = 4;
@@ -49,6 +50,18 @@ module sc_occ_props
   logic ate_req_r = 1'b0;
   logic lbist_req_r = 1'b0;
   logic lbist_refused_r = 1'b0;
+  logic mbist_req_r = 1'b0;
+  logic mbist_refused_r = 1'b0;
+  logic mbist_grant_r = 1'b0;
+  logic mbist_release_r = 1'b0;
+  logic mbist_released_r = 1'b0;
+  logic ate_blocked_r = 1'b0;
+  logic lbist_blocked_r = 1'b0;
+  logic mbist_blocked_r = 1'b0;
+  logic ate_free_r = 1'b0;
+  logic lbist_free_r = 1'b0;
+  logic mbist_free_r = 1'b0;
+  logic [1:0] mbist_hold_r = '0;
   logic ack_r = 1'b0;
   logic quiesce_req_r = 1'b0;
   logic path_drop_r = 1'b0;
@@ -72,6 +85,9 @@ module sc_occ_props
   logic path_drop;
   logic refused;
   logic lbist_refused;
+  logic mbist_grant;
+  logic mbist_held;
+  logic mbist_refused;
   logic idle;
   logic quiesce_req;
   logic shift_pulse;
@@ -98,10 +114,10 @@ module sc_occ_props
       .i_rst_n         (rst_n_r),
       .i_ate_req       (i_ate_req),
       .i_lbist_req     (i_lbist_req),
-      .i_mbist_req     (1'b0),
-      .o_mbist_grant   (),
-      .o_mbist_held    (),
-      .o_mbist_refused (),
+      .i_mbist_req     (i_mbist_req),
+      .o_mbist_grant   (mbist_grant),
+      .o_mbist_held    (mbist_held),
+      .o_mbist_refused (mbist_refused),
       .o_owner         (owner),
       .o_holder        (holder),
       .o_path_ready    (path_ready),
@@ -161,7 +177,8 @@ module sc_occ_props
   assign sequence_end = cut_rst_n && sequence_r;
   assign sequence_count = !sequence_now ? '0 : sequence_start ? SEQUENCE_WIDTH'(1) :
       (sequence_count_r == '1) ? sequence_count_r : sequence_count_r + 1'b1;
-  assign holder_req_r = (holder_r == OWNER_LBIST) ? lbist_req_r : ate_req_r;
+  assign holder_req_r = (holder_r == OWNER_LBIST) ? lbist_req_r :
+      (holder_r == OWNER_MBIST) ? mbist_req_r : ate_req_r;
   assign quiesce_drop = quiesce_req_r && !quiesce_req && rst_n_prev_r;
 
   // Track the previous cycle
@@ -176,6 +193,37 @@ module sc_occ_props
     ate_req_r <= i_ate_req;
     lbist_req_r <= i_lbist_req;
     lbist_refused_r <= lbist_refused;
+    mbist_req_r <= i_mbist_req;
+    mbist_refused_r <= mbist_refused;
+    mbist_grant_r <= mbist_grant;
+    mbist_release_r <= rst_n_r && mbist_grant && !(i_mbist_req && i_quiesce_ack);
+    mbist_released_r <= mbist_release_r;
+
+    // A request made while another owner holds the path, from its request to
+    // the end of its release, is refused until it is withdrawn. The free
+    // requests are those the path may take at this edge.
+    ate_free_r <= i_ate_req && !ate_blocked_r;
+    lbist_free_r <= i_lbist_req && !lbist_blocked_r;
+    mbist_free_r <= i_mbist_req && !mbist_blocked_r;
+    if (!rst_n_r) begin
+      ate_blocked_r   <= 1'b0;
+      lbist_blocked_r <= 1'b0;
+      mbist_blocked_r <= 1'b0;
+    end else begin
+      ate_blocked_r <= i_ate_req &&
+          (ate_blocked_r || ((holder != OWNER_NONE) && (holder != OWNER_ATE)));
+      lbist_blocked_r <= i_lbist_req &&
+          (lbist_blocked_r || ((holder != OWNER_NONE) && (holder != OWNER_LBIST)));
+      mbist_blocked_r <= i_mbist_req &&
+          (mbist_blocked_r || ((holder != OWNER_NONE) && (holder != OWNER_MBIST)));
+    end
+
+    // Count the cycles of a memory BIST grant, up to three
+    if (!mbist_grant) begin
+      mbist_hold_r <= '0;
+    end else if (mbist_hold_r != '1) begin
+      mbist_hold_r <= mbist_hold_r + 1'b1;
+    end
     ack_r <= i_quiesce_ack;
     quiesce_req_r <= quiesce_req;
     path_drop_r <= path_drop;
@@ -278,21 +326,35 @@ module sc_occ_props
       cover (quiesce_drop && sequence_done_r);
       cover (quiesce_drop && (holder_r == OWNER_LBIST) && !rose_r);
       cover (release_wait_r == RELEASE_WAIT_WIDTH'(RELEASE_BOUND - 1));
+      cover ((owner == OWNER_MBIST) && (last_owner_r == OWNER_LBIST));
+      cover ((owner == OWNER_ATE) && (last_owner_r == OWNER_MBIST));
+      cover (mbist_grant && (mbist_hold_r == 2'd3) && lbist_refused && ate_req_r);
+      cover (mbist_refused && !mbist_refused_r && (holder == OWNER_ATE));
+      cover (mbist_refused && !mbist_refused_r && (holder == OWNER_LBIST) && !cut_rst_n);
+      cover (mbist_grant_r && !mbist_grant && !ack_r && mbist_req_r);
+      cover ((holder == OWNER_MBIST) && (holder_r == OWNER_NONE) && lbist_req_r);
     end
   end
 
   // Properties, checked at every core edge
   always_comb begin
     if (checking && CHECKS[CHECK_OWNERSHIP]) begin
-      // At most one owner, and only while it asks for the path
-      assert (owner != owner_e'(2'b11));
-      assert (holder != owner_e'(2'b11));
+      // One owner, and only while it asks for the path. The memory BIST owns
+      // the path exactly while it has the grant, which implies the acknowledge.
       if (owner == OWNER_ATE) begin
         assert (ate_req_r);
       end
       if (owner == OWNER_LBIST) begin
         assert (lbist_req_r);
       end
+      assert ((owner == OWNER_MBIST) == mbist_grant);
+      if (mbist_grant) begin
+        assert (mbist_req_r && ack_r && (holder == OWNER_MBIST) && !path_ready);
+      end
+      if (path_ready) begin
+        assert ((owner == OWNER_ATE) || (owner == OWNER_LBIST));
+      end
+      assert (mbist_held == (holder == OWNER_MBIST));
       if (owner != OWNER_NONE) begin
         assert (owner == holder);
       end
@@ -310,6 +372,43 @@ module sc_occ_props
       end
       if ((holder == OWNER_LBIST) && (holder_r == OWNER_NONE)) begin
         assert (lbist_req_r && !lbist_refused_r);
+      end
+      if ((holder == OWNER_MBIST) && (holder_r == OWNER_NONE)) begin
+        assert (mbist_req_r && !mbist_refused_r);
+      end
+
+      // The tester takes a free path first, then the memory BIST, then LBIST
+      if (rst_n_prev_r && (holder_r == OWNER_NONE) && (holder != OWNER_NONE)) begin
+        if (ate_free_r) begin
+          assert (holder == OWNER_ATE);
+        end else if (mbist_free_r) begin
+          assert (holder == OWNER_MBIST);
+        end else begin
+          assert (holder == OWNER_LBIST);
+        end
+      end
+
+      // The refused flags are exactly the refused requests, and the memory
+      // BIST is refused only by another holder
+      assert (lbist_refused == lbist_blocked_r);
+      assert (mbist_refused == mbist_blocked_r);
+      if (rst_n_prev_r && mbist_refused && !mbist_refused_r) begin
+        assert ((holder_r == OWNER_ATE) || (holder_r == OWNER_LBIST));
+      end
+
+      // Scan enable never rises while the memory BIST holds the path, and its
+      // release hands the path back one cycle after the grant falls
+      if (holder == OWNER_MBIST) begin
+        assert (!scan_en && cut_rst_n);
+      end
+      if (rst_n_prev_r && mbist_grant_r && mbist_req_r && ack_r) begin
+        assert (mbist_grant);
+      end
+      if (rst_n_prev_r && mbist_release_r) begin
+        assert (!mbist_grant && (holder == OWNER_MBIST) && quiesce_req);
+      end
+      if (rst_n_prev_r && mbist_released_r) begin
+        assert ((holder == OWNER_NONE) && !quiesce_req);
       end
       if (idle) begin
         assert ((holder == OWNER_NONE) && !quiesce_req && !scan_en);
@@ -385,9 +484,13 @@ module sc_occ_props
         assert (scan_en_age >= cfg_r.fall_settle);
       end
 
-      // The CUT clock runs while the CUT is in reset
+      // The CUT clock runs while the CUT is in reset and while the memory
+      // BIST holds the path, without shift pulses or capture ends
       if (!cut_rst_n) begin
         assert (cut_pulse);
+      end
+      if (holder == OWNER_MBIST) begin
+        assert (cut_pulse && !shift_pulse && !capture_done);
       end
 
       // At most a launch-capture pair per window, on consecutive cycles,

@@ -4,30 +4,35 @@ module sc_occ_sva
   import sc_pkg::*;
   import sc_lbist_pkg::RESET_CYCLES_WIDTH;
 #(
-    parameter int unsigned SHIFT_BOUND = 2,
+    parameter int unsigned SHIFT_BOUND   = 2,
     parameter int unsigned RELEASE_BOUND = 2
 ) (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input logic                          i_ate_req,
-    input logic                          i_lbist_req,
-    input owner_e                        o_owner,
-    input owner_e                        o_holder,
-    input logic                          o_path_ready,
-    input logic                          o_path_drop,
-    input logic                          o_lbist_refused,
-    input logic                          o_idle,
-    input logic                          o_quiesce_req,
-    input logic                          i_quiesce_ack,
-    input capture_cfg_t                  i_capture_cfg,
-    input logic [RESET_CYCLES_WIDTH-1:0] i_reset_cycles,
-    input logic                          i_slice_valid,
-    input logic                          o_shift_pulse,
-    input logic                          i_capture_start,
-    input logic                          o_cut_clk,
-    input logic                          o_scan_en,
-    input logic                          o_cut_rst_n,
-    input logic                          o_check_error
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_ate_req,
+    input logic                                  i_lbist_req,
+    input logic                                  i_mbist_req,
+    input logic                                  o_mbist_grant,
+    input logic                                  o_mbist_held,
+    input logic                                  o_mbist_refused,
+    input owner_e                                o_owner,
+    input owner_e                                o_holder,
+    input logic                                  o_path_ready,
+    input logic                                  o_path_drop,
+    input logic                                  o_lbist_refused,
+    input logic                                  o_idle,
+    input logic                                  o_quiesce_req,
+    input logic                                  i_quiesce_ack,
+    input capture_cfg_t                          i_capture_cfg,
+    input logic         [RESET_CYCLES_WIDTH-1:0] i_reset_cycles,
+    input logic                                  i_slice_valid,
+    input logic                                  o_shift_pulse,
+    input logic                                  i_capture_start,
+    input logic                                  o_capture_done,
+    input logic                                  o_cut_clk,
+    input logic                                  o_scan_en,
+    input logic                                  o_cut_rst_n,
+    input logic                                  o_check_error
 );
 
   localparam int unsigned SETTLE_MAX = 15;
@@ -47,6 +52,10 @@ module sc_occ_sva
   bit path_ready = 1'b0;
   bit path_drop = 1'b0;
   bit lbist_refused = 1'b0;
+  bit mbist_grant = 1'b0;
+  bit mbist_held = 1'b0;
+  bit mbist_refused = 1'b0;
+  bit capture_done = 1'b0;
   bit idle = 1'b0;
   bit quiesce_req = 1'b0;
   bit scan_en = 1'b0;
@@ -55,6 +64,7 @@ module sc_occ_sva
   bit shift_pulse = 1'b0;
   bit ate_req = 1'b0;
   bit lbist_req = 1'b0;
+  bit mbist_req = 1'b0;
   bit ack = 1'b0;
   bit slice_valid = 1'b0;
   bit capture_start = 1'b0;
@@ -70,6 +80,14 @@ module sc_occ_sva
   bit ate_req_prev = 1'b0;
   bit lbist_req_prev = 1'b0;
   bit lbist_refused_prev = 1'b0;
+  bit mbist_req_prev = 1'b0;
+  bit mbist_refused_prev = 1'b0;
+  bit mbist_grant_prev = 1'b0;
+  bit mbist_release_prev = 1'b0;
+  bit mbist_released_prev = 1'b0;
+  bit ate_free_prev = 1'b0;
+  bit lbist_free_prev = 1'b0;
+  bit mbist_free_prev = 1'b0;
   bit ack_prev = 1'b0;
   bit quiesce_prev = 1'b0;
   bit path_drop_prev = 1'b0;
@@ -87,6 +105,11 @@ module sc_occ_sva
   int unsigned sequence_count_prev = 0;
   bit sequence_done = 1'b0;
   int unsigned release_wait = 0;
+
+  // Refused requests: made while another owner holds the path, until withdrawn
+  bit ate_blocked = 1'b0;
+  bit lbist_blocked = 1'b0;
+  bit mbist_blocked = 1'b0;
 
   bit checking;
   bit capture_pulse;
@@ -108,6 +131,11 @@ module sc_occ_sva
   int unsigned hits_reset_sequence = 0;
   int unsigned hits_release_no_rise = 0;
   int unsigned hits_lbist_refused = 0;
+  int unsigned hits_mbist_grant = 0;
+  int unsigned hits_mbist_release = 0;
+  int unsigned hits_mbist_refused = 0;
+  int unsigned hits_mbist_refuses = 0;
+  int unsigned hits_mbist_priority = 0;
 
   always @(posedge o_cut_clk) begin
     cut_edges <= cut_edges + 1;
@@ -119,7 +147,8 @@ module sc_occ_sva
   assign capture_pulse = cut_pulse && !scan_en && tested && quiesce_req && cut_rst_n;
   assign scan_en_age = (scan_en != scan_en_prev) ? 1 :
       (scan_en_age_prev >= SETTLE_MAX) ? SETTLE_MAX : scan_en_age_prev + 1;
-  assign holder_req_prev = (holder_prev == OWNER_LBIST) ? lbist_req_prev : ate_req_prev;
+  assign holder_req_prev = (holder_prev == OWNER_LBIST) ? lbist_req_prev :
+      (holder_prev == OWNER_MBIST) ? mbist_req_prev : ate_req_prev;
   assign sequence_now = !cut_rst_n && rst_n_prev && (cut_rst_n_prev || sequence_prev);
   assign sequence_start = sequence_now && cut_rst_n_prev;
   assign sequence_end = cut_rst_n && sequence_prev;
@@ -136,6 +165,11 @@ module sc_occ_sva
     path_ready <= o_path_ready;
     path_drop <= o_path_drop;
     lbist_refused <= o_lbist_refused;
+    mbist_grant <= o_mbist_grant;
+    mbist_held <= o_mbist_held;
+    mbist_refused <= o_mbist_refused;
+    capture_done <= o_capture_done;
+    mbist_req <= i_mbist_req;
     idle <= o_idle;
     quiesce_req <= o_quiesce_req;
     scan_en <= o_scan_en;
@@ -156,6 +190,25 @@ module sc_occ_sva
     ate_req_prev <= ate_req;
     lbist_req_prev <= lbist_req;
     lbist_refused_prev <= lbist_refused;
+    mbist_req_prev <= mbist_req;
+    mbist_refused_prev <= mbist_refused;
+    mbist_grant_prev <= mbist_grant;
+    mbist_release_prev <= rst_n && mbist_grant && !(mbist_req && ack);
+    mbist_released_prev <= mbist_release_prev;
+    ate_free_prev <= ate_req && !ate_blocked;
+    lbist_free_prev <= lbist_req && !lbist_blocked;
+    mbist_free_prev <= mbist_req && !mbist_blocked;
+    if (!rst_n) begin
+      ate_blocked   <= 1'b0;
+      lbist_blocked <= 1'b0;
+      mbist_blocked <= 1'b0;
+    end else begin
+      ate_blocked <= ate_req && (ate_blocked || ((holder != OWNER_NONE) && (holder != OWNER_ATE)));
+      lbist_blocked <= lbist_req &&
+          (lbist_blocked || ((holder != OWNER_NONE) && (holder != OWNER_LBIST)));
+      mbist_blocked <= mbist_req &&
+          (mbist_blocked || ((holder != OWNER_NONE) && (holder != OWNER_MBIST)));
+    end
     ack_prev <= ack;
     quiesce_prev <= quiesce_req;
     path_drop_prev <= path_drop;
@@ -239,13 +292,39 @@ module sc_occ_sva
     if (checking && shift_pulse) begin
       hits_shift_pulse <= hits_shift_pulse + 1;
     end
+    if (checking && mbist_grant) begin
+      hits_mbist_grant <= hits_mbist_grant + 1;
+    end
+    if (checking && rst_n_prev && mbist_release_prev) begin
+      hits_mbist_release <= hits_mbist_release + 1;
+    end
+    if (checking && mbist_refused && !mbist_refused_prev) begin
+      hits_mbist_refused <= hits_mbist_refused + 1;
+    end
+    if (checking && (holder == OWNER_MBIST) && lbist_refused && !lbist_refused_prev) begin
+      hits_mbist_refuses <= hits_mbist_refuses + 1;
+    end
+    if (checking && rst_n_prev && (holder_prev == OWNER_NONE) && (holder != OWNER_NONE) &&
+        (int'(ate_free_prev) + int'(lbist_free_prev) + int'(mbist_free_prev) > 1)) begin
+      hits_mbist_priority <= hits_mbist_priority + 1;
+    end
   end
 
-  // At most one owner, and only while it asks for the path
-  a_one_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) checking |-> owner != owner_e'(2'b11));
-  a_one_holder :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) checking |-> holder != owner_e'(2'b11));
+  // One owner, and only while it asks for the path. The memory BIST owns the
+  // path exactly while it has the grant, which implies the acknowledge.
+  a_mbist_owner_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking |-> (owner == OWNER_MBIST) == mbist_grant);
+  a_mbist_grant_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && mbist_grant |-> mbist_req_prev && ack_prev && (holder == OWNER_MBIST) &&
+      !path_ready);
+  a_path_ready_scan_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && path_ready |-> (owner == OWNER_ATE) || (owner == OWNER_LBIST));
+  a_mbist_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking |-> mbist_held == (holder == OWNER_MBIST));
   a_ate_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       checking && (owner == OWNER_ATE) |-> ate_req_prev);
@@ -273,6 +352,51 @@ module sc_occ_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       checking && (holder == OWNER_LBIST) && (holder_prev == OWNER_NONE)
       |-> lbist_req_prev && !lbist_refused_prev);
+  a_mbist_takes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && (holder == OWNER_MBIST) && (holder_prev == OWNER_NONE)
+      |-> mbist_req_prev && !mbist_refused_prev);
+
+  // The tester takes a free path first, then the memory BIST, then LBIST
+  a_priority :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && rst_n_prev && (holder_prev == OWNER_NONE) && (holder != OWNER_NONE)
+      |-> ate_free_prev ? (holder == OWNER_ATE) :
+      mbist_free_prev ? (holder == OWNER_MBIST) : (holder == OWNER_LBIST));
+
+  // The refused flags are exactly the refused requests, and the memory BIST
+  // is refused only by another holder
+  a_lbist_refused_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking |-> lbist_refused == lbist_blocked);
+  a_mbist_refused_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking |-> mbist_refused == mbist_blocked);
+  a_mbist_refused_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && rst_n_prev && mbist_refused && !mbist_refused_prev
+      |-> (holder_prev == OWNER_ATE) || (holder_prev == OWNER_LBIST));
+
+  // Scan enable never rises while the memory BIST holds the path, the CUT
+  // clock passes, and the release hands the path back one cycle after the
+  // grant falls
+  a_mbist_scan_en_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && (holder == OWNER_MBIST) |-> !scan_en && cut_rst_n);
+  a_mbist_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && (holder == OWNER_MBIST) |-> cut_pulse && !shift_pulse && !capture_done);
+  a_mbist_grant_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && rst_n_prev && mbist_grant_prev && mbist_req_prev && ack_prev |-> mbist_grant);
+  a_mbist_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && rst_n_prev && mbist_release_prev
+      |-> !mbist_grant && (holder == OWNER_MBIST) && quiesce_req);
+  a_mbist_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking && rst_n_prev && mbist_released_prev |-> (holder == OWNER_NONE) && !quiesce_req);
+
   a_idle_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       checking && idle |-> (holder == OWNER_NONE) && !quiesce_req && !scan_en);

@@ -9,8 +9,7 @@
 // o_holder names the requester from the request to the end of the release;
 // o_owner names it only while the path may be used.
 // The memory BIST holds the path with the CUT clock passing and scan enable
-// low. o_mbist_grant is high while it may test the memories, and its release
-// needs neither a settle window nor a CUT reset.
+// low. o_mbist_grant is high while it may test the memories.
 module sc_occ
   import sc_pkg::*;
   import sc_lbist_pkg::RESET_CYCLES_WIDTH;
@@ -68,13 +67,14 @@ module sc_occ
 
   // Even-weight codes, so one flipped bit never gives another legal state
   typedef enum logic [3:0] {
-    ST_IDLE    = 4'b0000,
-    ST_QUIESCE = 4'b0011,
-    ST_RISE    = 4'b0101,
-    ST_OWNED   = 4'b0110,
-    ST_RELEASE = 4'b1001,
-    ST_RESET   = 4'b1010,
-    ST_MBIST   = 4'b1100
+    ST_IDLE      = 4'b0000,
+    ST_QUIESCE   = 4'b0011,
+    ST_RISE      = 4'b0101,
+    ST_OWNED     = 4'b0110,
+    ST_RELEASE   = 4'b1001,
+    ST_RESET     = 4'b1010,
+    ST_MBIST     = 4'b1100,
+    ST_MBIST_END = 4'b1111
   } state_e;
 
   typedef enum logic [1:0] {
@@ -228,9 +228,19 @@ module sc_occ
       // Keep the clock passing for the memory BIST until it leaves
       ST_MBIST: begin
         if (leaving) begin
-          state_nxt   = ST_RELEASE;
+          state_nxt   = ST_MBIST_END;
           refused_nxt = refused_nxt | ~i_quiesce_ack;
         end
+      end
+
+      // The memory BIST clocked the CUT functionally and scan enable stayed
+      // low, so its release needs neither a settle wait nor a CUT reset. It
+      // has a state of its own so that a holder bit flipped in an LBIST
+      // release is not a legal way to skip the CUT reset.
+      ST_MBIST_END: begin
+        state_nxt       = ST_IDLE;
+        holder_nxt      = OWNER_NONE;
+        quiesce_req_nxt = 1'b0;
       end
 
       ST_RISE: begin
@@ -316,18 +326,12 @@ module sc_occ
         endcase
       end
 
-      // Scan enable rose before every release but that of the memory BIST,
-      // so an LBIST release resets the CUT before the functional side gets
-      // it back. The memory BIST clocked the CUT functionally and leaves
-      // after one cycle.
+      // Scan enable always rose before a release, so an LBIST release
+      // resets the CUT before the functional side gets it back
       ST_RELEASE: begin
         release_nxt = 1'b0;
         decided_nxt = 1'b0;
-        if (holder_r == OWNER_MBIST) begin
-          state_nxt       = ST_IDLE;
-          holder_nxt      = OWNER_NONE;
-          quiesce_req_nxt = 1'b0;
-        end else if (fall_settled && holder_r == OWNER_LBIST) begin
+        if (fall_settled && holder_r == OWNER_LBIST) begin
           state_nxt = ST_RESET;
         end else if (fall_settled) begin
           state_nxt       = ST_IDLE;
@@ -358,8 +362,8 @@ module sc_occ
   assign mbist_grant_nxt = (state_nxt == ST_MBIST);
   assign owner_nxt = (path_ready_nxt | mbist_grant_nxt) ? holder_nxt : OWNER_NONE;
   assign gate_en_nxt = (state_nxt == ST_IDLE) | (state_nxt == ST_QUIESCE) |
-      (state_nxt == ST_RESET) | (holder_nxt == OWNER_MBIST) | shift_pulse_nxt |
-      capture_pulse_nxt;
+      (state_nxt == ST_RESET) | (state_nxt == ST_MBIST) | (state_nxt == ST_MBIST_END) |
+      shift_pulse_nxt | capture_pulse_nxt;
   assign stable_count_nxt = (scan_en_nxt != scan_en_r) ? SETTLE_WIDTH'(1) : stable_count_inc;
   assign ate_blocked_nxt = i_ate_req & (ate_blocked_r | ate_conflict);
   assign lbist_blocked_nxt = i_lbist_req & (lbist_blocked_r | lbist_conflict);
@@ -572,7 +576,7 @@ module sc_occ
   a_gate_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       gate_en_r |-> (state_r == ST_IDLE) || (state_r == ST_QUIESCE) || (state_r == ST_RESET) ||
-      (holder_r == OWNER_MBIST) || shift_pulse_r || capture_pulse_r)
+      (state_r == ST_MBIST) || (state_r == ST_MBIST_END) || shift_pulse_r || capture_pulse_r)
   else $error("CUT pulse outside pass-through, shift or capture");
 
   a_test_pulse_owned :
@@ -608,7 +612,7 @@ module sc_occ
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {ST_IDLE, ST_QUIESCE,
-      ST_RISE, ST_OWNED, ST_RELEASE, ST_RESET, ST_MBIST})
+      ST_RISE, ST_OWNED, ST_RELEASE, ST_RESET, ST_MBIST, ST_MBIST_END})
   else $error("clock controller state is not a legal code");
 
   a_path_ready_owner :
@@ -647,6 +651,11 @@ module sc_occ
       holder_r inside {OWNER_ATE, OWNER_LBIST}
   ))
   else $error("memory BIST refused while no other owner holds the path");
+
+  a_mbist_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {ST_MBIST, ST_MBIST_END} |-> holder_r == OWNER_MBIST && quiesce_req_r)
+  else $error("memory BIST state without the memory BIST as holder");
 
   a_mbist_refused_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,6 +13,9 @@ module tb_occ_sva;
   logic lbist_want = 1'b0;
   logic lbist_cut = 1'b0;
   logic lbist_req;
+  logic mbist_req = 1'b0;
+  int late_owner = 0;
+  int late_delay = 0;
   logic ack_held = 1'b0;
   logic quiesce_ack = 1'b0;
   capture_cfg_t capture_cfg = '{rise_settle: 4'd2, fall_settle: 4'd2, double_pulse: 1'b1};
@@ -27,6 +30,9 @@ module tb_occ_sva;
   logic path_drop;
   logic refused;
   logic lbist_refused;
+  logic mbist_grant;
+  logic mbist_held;
+  logic mbist_refused;
   logic idle;
   logic quiesce_req;
   logic shift_pulse;
@@ -45,10 +51,10 @@ module tb_occ_sva;
       .i_rst_n         (rst_n),
       .i_ate_req       (ate_req),
       .i_lbist_req     (lbist_req),
-      .i_mbist_req     (1'b0),
-      .o_mbist_grant   (),
-      .o_mbist_held    (),
-      .o_mbist_refused (),
+      .i_mbist_req     (mbist_req),
+      .o_mbist_grant   (mbist_grant),
+      .o_mbist_held    (mbist_held),
+      .o_mbist_refused (mbist_refused),
       .o_owner         (owner),
       .o_holder        (holder),
       .o_path_ready    (path_ready),
@@ -119,13 +125,28 @@ module tb_occ_sva;
     #1;
     if (!lbist_want) begin
       lbist_cut = 1'b0;
-    end else if (cut_clk && !scan_en && path_ready && (holder == OWNER_LBIST) &&
-                 ($urandom_range(99) < 30)) begin
+    end else if (cut_clk && !scan_en && path_ready && (holder == OWNER_LBIST) && ($urandom_range(
+            99
+        ) < 30)) begin
       lbist_cut = 1'b1;
     end
   end
 
-  // Run sessions of both owners, with conflicts and core resets
+  // Raise a second request some cycles into a session
+  always @(posedge clk) begin
+    if (late_delay > 1) begin
+      late_delay <= late_delay - 1;
+    end else if (late_delay == 1) begin
+      late_delay <= 0;
+      case (late_owner)
+        0: ate_req <= 1'b1;
+        1: lbist_want <= 1'b1;
+        default: mbist_req <= 1'b1;
+      endcase
+    end
+  end
+
+  // Run sessions of the three owners, with conflicts and core resets
   initial begin
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -147,15 +168,35 @@ module tb_occ_sva;
       // Withhold the acknowledge in some sessions, so scan enable never rises
       ack_held = ($urandom_range(4) == 0);
       case ($urandom_range(
-          4
+          9
       ))
         0, 1: ate_req = 1'b1;
         2, 3: lbist_want = 1'b1;
-        default: begin
+        4: begin
           ate_req    = 1'b1;
           lbist_want = 1'b1;
         end
+        5, 6: mbist_req = 1'b1;
+        7: begin
+          mbist_req  = 1'b1;
+          lbist_want = 1'b1;
+        end
+        8: begin
+          ate_req   = 1'b1;
+          mbist_req = 1'b1;
+        end
+        default: begin
+          ate_req    = 1'b1;
+          lbist_want = 1'b1;
+          mbist_req  = 1'b1;
+        end
       endcase
+
+      // Let another owner ask later in some sessions
+      if ($urandom_range(2) == 0) begin
+        late_owner = $urandom_range(2);
+        late_delay = $urandom_range(80, 1);
+      end
       repeat (ack_held ? $urandom_range(20, 1) : $urandom_range(500, 100)) @(posedge clk);
       @(negedge clk);
       if ($urandom_range(9) == 0) begin
@@ -163,28 +204,38 @@ module tb_occ_sva;
         repeat ($urandom_range(3, 1)) @(posedge clk);
         @(negedge clk) rst_n = 1'b1;
       end
+      late_delay = 0;
       ate_req    = 1'b0;
       lbist_want = 1'b0;
+      mbist_req  = 1'b0;
       repeat ($urandom_range(60, 1)) @(posedge clk);
       ack_held = 1'b0;
     end
     repeat (50) @(posedge clk);
 
     // Every property must have been exercised
-    $display("tb_occ_sva: %0d owner changes, %0d scan enable rises, %0d shift pulses, %0d slice waits",
-             u_dut.u_sva.hits_owner_change, u_dut.u_sva.hits_scan_en_rise,
-             u_dut.u_sva.hits_shift_pulse, u_dut.u_sva.hits_shift_wait);
+    $display(
+        "tb_occ_sva: %0d owner changes, %0d scan enable rises, %0d shift pulses, %0d slice waits",
+        u_dut.u_sva.hits_owner_change, u_dut.u_sva.hits_scan_en_rise, u_dut.u_sva.hits_shift_pulse,
+        u_dut.u_sva.hits_shift_wait);
     $display("tb_occ_sva: %0d capture pulses, %0d pairs with the LBIST request withdrawn",
              u_dut.u_sva.hits_pair, u_dut.u_sva.hits_pair_drop);
     $display(
         "tb_occ_sva: %0d CUT reset sequences, %0d LBIST releases without scan enable, %0d LBIST refusals",
         u_dut.u_sva.hits_reset_sequence, u_dut.u_sva.hits_release_no_rise,
         u_dut.u_sva.hits_lbist_refused);
+    $display(
+        "tb_occ_sva: %0d memory BIST grant cycles, %0d releases, %0d refusals of it, %0d of LBIST under it, %0d takes with priority",
+        u_dut.u_sva.hits_mbist_grant, u_dut.u_sva.hits_mbist_release,
+        u_dut.u_sva.hits_mbist_refused, u_dut.u_sva.hits_mbist_refuses,
+        u_dut.u_sva.hits_mbist_priority);
     if ((u_dut.u_sva.hits_owner_change == 0) || (u_dut.u_sva.hits_scan_en_rise == 0) ||
         (u_dut.u_sva.hits_shift_pulse == 0) || (u_dut.u_sva.hits_pair == 0) ||
         (u_dut.u_sva.hits_pair_drop == 0) || (u_dut.u_sva.hits_shift_wait == 0) ||
         (u_dut.u_sva.hits_reset_sequence == 0) || (u_dut.u_sva.hits_release_no_rise == 0) ||
-        (u_dut.u_sva.hits_lbist_refused == 0)) begin
+        (u_dut.u_sva.hits_lbist_refused == 0) || (u_dut.u_sva.hits_mbist_grant == 0) ||
+        (u_dut.u_sva.hits_mbist_release == 0) || (u_dut.u_sva.hits_mbist_refused == 0) ||
+        (u_dut.u_sva.hits_mbist_refuses == 0) || (u_dut.u_sva.hits_mbist_priority == 0)) begin
       $error("tb_occ_sva: a property was never exercised");
       $finish;
     end
