@@ -202,7 +202,7 @@ module sc_occ
           holder_nxt      = OWNER_ATE;
           quiesce_req_nxt = 1'b1;
         end else if (cut_released && mbist_want) begin
-          state_nxt       = ST_QUIESCE;
+          state_nxt       = ST_MBIST;
           holder_nxt      = OWNER_MBIST;
           quiesce_req_nxt = 1'b1;
         end else if (cut_released && lbist_want) begin
@@ -217,26 +217,29 @@ module sc_occ
           state_nxt       = ST_IDLE;
           holder_nxt      = OWNER_NONE;
           quiesce_req_nxt = 1'b0;
-        end else if (i_quiesce_ack && holder_r == OWNER_MBIST) begin
-          state_nxt = ST_MBIST;
         end else if (i_quiesce_ack) begin
           state_nxt   = ST_RISE;
           scan_en_nxt = 1'b1;
         end
       end
 
-      // Keep the clock passing for the memory BIST until it leaves
+      // The memory BIST waits for the acknowledge, holds the path and
+      // releases it in states of its own, with the grant kept in the owner.
+      // OWNER_MBIST is one bit away from the other owners, so a holder bit
+      // flipped in another owner's state must never give a reachable value.
       ST_MBIST: begin
-        if (leaving) begin
+        if (owner_r != OWNER_MBIST && !holder_req) begin
+          state_nxt       = ST_IDLE;
+          holder_nxt      = OWNER_NONE;
+          quiesce_req_nxt = 1'b0;
+        end else if (owner_r == OWNER_MBIST && leaving) begin
           state_nxt   = ST_MBIST_END;
           refused_nxt = refused_nxt | ~i_quiesce_ack;
         end
       end
 
-      // The memory BIST clocked the CUT functionally and scan enable stayed
-      // low, so its release needs neither a settle wait nor a CUT reset. It
-      // has a state of its own so that a holder bit flipped in an LBIST
-      // release is not a legal way to skip the CUT reset.
+      // Scan enable stayed low and the CUT was clocked functionally, so the
+      // release needs neither a settle wait nor a CUT reset
       ST_MBIST_END: begin
         state_nxt       = ST_IDLE;
         holder_nxt      = OWNER_NONE;
@@ -359,7 +362,7 @@ module sc_occ
   // The owner is reported only while it may use the path, so the receiver
   // drops its scan outputs before the CUT clock returns to pass-through
   assign path_ready_nxt = (state_nxt == ST_OWNED) & ~release_nxt;
-  assign mbist_grant_nxt = (state_nxt == ST_MBIST);
+  assign mbist_grant_nxt = (state_r == ST_MBIST) & (state_nxt == ST_MBIST) & i_quiesce_ack;
   assign owner_nxt = (path_ready_nxt | mbist_grant_nxt) ? holder_nxt : OWNER_NONE;
   assign gate_en_nxt = (state_nxt == ST_IDLE) | (state_nxt == ST_QUIESCE) |
       (state_nxt == ST_RESET) | (state_nxt == ST_MBIST) | (state_nxt == ST_MBIST_END) |
@@ -483,7 +486,7 @@ module sc_occ
   assign o_path_ready = path_ready_r;
   assign o_refused = refused_r;
   assign o_lbist_refused = lbist_blocked_r;
-  assign o_mbist_grant = (state_r == ST_MBIST);
+  assign o_mbist_grant = (owner_r == OWNER_MBIST);
   assign o_mbist_held = (holder_r == OWNER_MBIST);
   assign o_mbist_refused = mbist_blocked_r;
   assign o_idle = (state_r == ST_IDLE) & ~quiesce_req_r;
@@ -640,9 +643,9 @@ module sc_occ
       o_mbist_grant |-> holder_r == OWNER_MBIST && owner_r == OWNER_MBIST && !path_ready_r)
   else $error("memory BIST grant while it is not the holder");
 
-  a_owner_mbist_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_r == OWNER_MBIST |-> o_mbist_grant)
-  else $error("memory BIST reported as owner without the grant");
+  a_mbist_grant_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mbist_grant |-> state_r == ST_MBIST)
+  else $error("memory BIST grant outside its hold state");
 
   a_mbist_refused_other :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
@@ -656,6 +659,11 @@ module sc_occ
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {ST_MBIST, ST_MBIST_END} |-> holder_r == OWNER_MBIST && quiesce_req_r)
   else $error("memory BIST state without the memory BIST as holder");
+
+  a_mbist_holder_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      holder_r == OWNER_MBIST |-> state_r inside {ST_MBIST, ST_MBIST_END})
+  else $error("memory BIST as holder outside its own states");
 
   a_mbist_refused_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
