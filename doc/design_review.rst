@@ -304,12 +304,19 @@ work, and its findings are LW-1 to LW-5.
        while it holds the path with the acknowledge, and the collars' test
        selects stay low otherwise. A request refused because the tester or
        LBIST holds the path sets STATUS.REFUSED and runs nothing. The clock
-       controller's side, which keeps the CUT clock passing and scan enable
-       low for the memory BIST and refuses LBIST and the tester while it
-       holds the path, is not built yet (*Known issues*).
-     - ``make mbist-refused``, ``make mbist-ack_lost``,
-       ``make mbist-wake_quiesce`` (against a clock controller stub); the
-       refusal of LBIST and the tester is not covered yet
+       controller keeps the CUT clock passing and scan enable low while the
+       memory BIST holds the path, and releases it without a CUT reset.
+       Requests in one cycle are taken in the order tester, memory BIST,
+       LBIST. LBIST and the tester are refused while the memory BIST holds
+       the path, and the memory BIST while either of them does. The
+       connection of ``sc_mbist`` to the clock controller in ``sc_top`` is
+       not built yet (*Known issues*).
+     - ``make unit-occ``, ``make formal-sc_occ-ownership``,
+       ``make formal-sc_occ-pulses``, ``make formal-sva-occ`` and
+       ``make unit-fdm_capture`` (clock controller and capture pulse check);
+       ``make mbist-refused``, ``make mbist-ack_lost``,
+       ``make mbist-wake_quiesce`` (memory BIST against a clock controller
+       stub); no top-level test yet
    * - LW-2
      - An alarm is cleared by ``i_rst_n`` while the back end runs. The repair
        words reset to no repair, both defective rows are in use until the

@@ -714,8 +714,8 @@ Scan-path ownership
 -------------------
 
 The scan path (chains, ring, mask, compactor, MISR and clock controller) has
-one owner at a time: none (functional mode), the tester or the LBIST manager.
-Setting CTRL.ATE_EN asks for the path. When the path has no owner, the core
+one owner at a time: none (functional mode), the tester, the LBIST manager or
+the memory BIST. Setting CTRL.ATE_EN asks for the path. When the path has no owner, the core
 raises ``o_quiesce_req`` and waits for ``i_quiesce_ack`` without a time limit.
 With the acknowledge, it stops the CUT clock, raises ``o_scan_en``, waits
 RISE_SETTLE cycles and reports the path owned. The first unload after taking
@@ -737,10 +737,82 @@ section), with the CUT clock running from the second edge of the reset and
 ``o_scan_en`` low, so a core reset in mid-test never releases the CUT with
 scan data in its flops.
 
-A refused ownership request stays refused until it is withdrawn. When both
-owners ask in the same cycle, the tester wins. A new request does not wait for
-``i_quiesce_ack`` to fall after the previous release, so an acknowledge that is
-tied high cannot deadlock the handshake.
+A refused ownership request stays refused until it is withdrawn. When several
+owners ask in the same cycle, the tester wins, then the memory BIST, then the
+LBIST manager. A new request does not wait for ``i_quiesce_ack`` to fall after
+the previous release, so an acknowledge that is tied high cannot deadlock the
+handshake.
+
+Memory BIST as owner
+~~~~~~~~~~~~~~~~~~~~
+
+The memories are clocked from ``o_cut_clk``, so the memory BIST needs the CUT
+clock at the full rate of ``i_clk`` and the functional side quiet. It takes
+the path through the same quiesce handshake as the other owners, but the clock
+controller never raises ``o_scan_en`` for it and never stops the CUT clock.
+From the edge at which ``o_quiesce_req`` rises for the memory BIST to the edge
+at which it falls after the release, ``o_cut_clk`` follows ``i_clk`` in every
+cycle, ``o_scan_en`` is 0, no shift or capture pulse is issued, ``o_chain_si``
+is 0 and ``o_cut_rst_n`` stays high.
+
+The clock controller (``sc_occ``) has four ports for the memory BIST.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_mbist_req``
+     - in
+     - request for the path, a level from the memory BIST's ``o_occ_req``
+   * - ``o_mbist_grant``
+     - out
+     - the memory BIST holds the path, the acknowledge was sampled high at
+       the edge that started the cycle and the CUT clock passes with scan
+       enable low. ``o_owner`` is OWNER_MBIST exactly in these cycles
+   * - ``o_mbist_held``
+     - out
+     - the memory BIST is the holder, from the edge that takes its request
+       to the end of its release
+   * - ``o_mbist_refused``
+     - out
+     - the request is refused because the tester or the LBIST manager holds
+       the path. It stays high until the request is withdrawn
+
+The sequence below counts edges of ``i_clk`` from the edge that samples the
+request with the path free and the CUT out of reset, as edge 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Event
+   * - 1
+     - ``o_quiesce_req`` and ``o_mbist_held`` rise
+   * - first edge ``a`` at which ``i_quiesce_ack`` is sampled high
+     - ``o_mbist_grant`` rises
+   * - first edge ``r`` after ``a`` at which the request or the acknowledge
+       is sampled low
+     - ``o_mbist_grant`` falls, the release cycle starts
+   * - ``r + 1``
+     - ``o_mbist_held`` and ``o_quiesce_req`` fall, the path is free
+
+The release lasts one cycle, with no FALL_SETTLE wait and no CUT reset,
+because scan enable never rose and the CUT was clocked functionally. A
+request withdrawn before the acknowledge frees the path at the next edge, as
+for the other owners. A lost acknowledge ends the grant as above and sets
+the refused flag of STATUS, as it does for the tester. A request that stays
+high after the release asks for the path again.
+
+A request of the tester or of the LBIST manager while the memory BIST holds
+the path, its quiesce wait and release cycle included, is refused and flagged
+as for any other holder, and a run of the LBIST manager ends with cause
+REFUSED. A memory BIST request while the tester or the LBIST manager holds
+the path, including the LBIST release and its CUT reset, is refused:
+``o_mbist_refused`` rises at the next edge and the refused flag of STATUS is
+set. A memory BIST request during the CUT reset after a core reset is not
+refused; it waits until ``o_cut_rst_n`` has risen.
 
 Channels
 --------
@@ -2044,6 +2116,7 @@ compares the count with the configuration of the holder of the path. It takes
 the pulses from the enable of the CUT clock gate, which decides every pulse of
 ``o_cut_clk``, and the windows from ``o_scan_en``, ``o_quiesce_req`` and
 ``o_cut_rst_n``. It does not read the flops that sequence the pulses.
+It also knows whether the memory BIST is the holder of the path.
 
 A capture window opens in a cycle in which ``o_scan_en`` is low after a cycle
 in which it was high, with ``o_quiesce_req`` and ``o_cut_rst_n`` high. It
@@ -2089,6 +2162,11 @@ which is the edge at which ``o_scan_en`` rises, ``o_quiesce_req`` falls or
 
 A capture that never starts opens no window, so the check does not see it. An
 LBIST session then waits for the capture until the watchdog aborts it.
+
+While the memory BIST holds the path, the CUT clock passes with ``o_scan_en``
+low, which opens no window and is legal for any length. ``o_scan_en`` high
+while the memory BIST is the holder sets the alarm at the second rising edge
+of ``i_clk`` after the edge at which it rose.
 
 Instrument network parity
 ~~~~~~~~~~~~~~~~~~~~~~~~~

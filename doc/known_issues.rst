@@ -14,9 +14,10 @@ BIST with repair are built and verified in their own testbenches and in a
 subsystem testbench, but ``sc_mbist`` is not yet connected to ``sc_top``.
 These parts of the memory BIST are missing:
 
-- the memory BIST as a third owner of the scan path in ``sc_occ`` (the owner
-  code needs a third value at distance two from the other two, so it grows
-  by a bit), and the refusal of LBIST and the tester while it holds the path;
+- the connection of ``sc_mbist`` to the clock controller in ``sc_top``,
+  which ties ``i_mbist_req`` low until then (``sc_occ`` takes the memory
+  BIST as a third owner of the scan path and refuses LBIST and the tester
+  while it holds the path);
 - SIB_MBIST in the network table, which needs a third kind of hosted segment
   (see below), with the ICL of the TDR and PDL procedures that flip its tag;
 - the ports of ``sc_top`` (test request bus, test selects, read data, repair
@@ -62,6 +63,14 @@ Failing tests and missed targets
        maximum capacitance and 441 maximum fanout violations in its final
        report. ``make gls`` and ``make gls-final`` need the netlists of a new
        layout run, because those of release 1.0 lack the network ports.
+   * - ``make fdm-table-hash``
+     - The table of reachable values in ``rtl/sc_fdm_table_pkg.sv`` was made
+       from the clock controller before it took the memory BIST as an owner,
+       so the hash check fails until ``make fdm-table`` is run again. The
+       values of the memory BIST states (the wait for the acknowledge, the
+       hold and the release) are missing from the OCC_OWNER partition, and
+       the fault detection would set the alarm in the first cycle of a
+       memory BIST request once ``sc_mbist`` is connected.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The ``.ci/run`` of this version passed in 54 min
@@ -105,6 +114,15 @@ Limits and weaknesses
        the fault-injection campaign flips all of them and the ``strobe``
        field, but not the write data. Nine of its 259 flips of these flops
        changed the outcome, each by corrupting one STATUS poll.
+   * - Refused memory BIST request
+     - The flop that keeps a refused memory BIST request refused
+       (``mbist_blocked_r`` in ``sc_occ``) is in no partition, because the
+       clock controller's partitions are fixed. A flip that clears it while
+       the tester or LBIST holds the path lowers ``o_mbist_refused`` for one
+       cycle, after which the request is refused again, or takes the path if
+       it has become free in that cycle. A flip that sets it
+       refuses a memory BIST request that would have been taken, and the
+       run ends as refused.
    * - Capture that never starts
      - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
        capture request drops the capture. Scan enable stays high and no
