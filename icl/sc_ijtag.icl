@@ -59,7 +59,7 @@ Module sc_ijtag_sib {
 // and the reset of the ports are wired from the TAP in sc_top.
 Module sc_ijtag {
   ScanInPort i_tdi;
-  ScanOutPort o_tdo { Source SIB_EXT.o_so; }
+  ScanOutPort o_tdo { Source SIB_MBIST.o_so; }
   SelectPort i_select;
   CaptureEnPort i_capture;
   ShiftEnPort i_shift;
@@ -259,6 +259,15 @@ Module sc_ijtag {
     InputPort i_shift = SIB_EXT.o_segment_shift;
     InputPort i_update = SIB_EXT.o_segment_update;
     InputPort i_tap_reset = SIB_EXT.o_segment_reset;
+  }
+  Instance SIB_MBIST Of sc_ijtag_sib {
+    InputPort i_si = SIB_EXT.o_so;
+    InputPort i_segment_so = SIB_MBIST.o_so;
+    InputPort i_active = i_select;
+    InputPort i_capture = i_capture;
+    InputPort i_shift = i_shift;
+    InputPort i_update = i_update;
+    InputPort i_tap_reset = i_tap_reset;
   }
 }
 

@@ -21,6 +21,11 @@ module sc_ijtag
     output logic [IJTAG_PORT_COUNT-1:0] o_port_si,
     input  logic [IJTAG_PORT_COUNT-1:0] i_port_so,
 
+    // Internal segments, each a register-access TDR of the block
+    output logic [IJTAG_INT_COUNT-1:0] o_int_sel,
+    output logic [IJTAG_INT_COUNT-1:0] o_int_si,
+    input  logic [IJTAG_INT_COUNT-1:0] i_int_so,
+
     // Parity of the update cells, registered on TCK
     output logic o_parity_error
 );
@@ -63,15 +68,19 @@ module sc_ijtag
       assign scan_in[sib] = i_tdi;
     end
 
-    // Take the hosted segment's output from its last SIB or its port
+    // Take the hosted segment's output from its last SIB, its port or its internal TDR
     if (IJTAG_LAST_CHILD[sib] >= 0) begin : g_host_sibs
       assign segment_so[sib] = shift_r[IJTAG_LAST_CHILD[sib]];
     end else if (IJTAG_PORT[sib] >= 0) begin : g_host_port
       assign segment_so[sib]             = i_port_so[IJTAG_PORT[sib]];
       assign o_port_sel[IJTAG_PORT[sib]] = selected[sib];
       assign o_port_si[IJTAG_PORT[sib]]  = scan_in[sib];
+    end else if (IJTAG_INT[sib] >= 0) begin : g_host_internal
+      assign segment_so[sib]           = i_int_so[IJTAG_INT[sib]];
+      assign o_int_sel[IJTAG_INT[sib]] = selected[sib];
+      assign o_int_si[IJTAG_INT[sib]]  = scan_in[sib];
     end else begin : g_host_none
-      $error("sc_ijtag: SIB %0d hosts neither SIBs nor a port", sib);
+      $error("sc_ijtag: SIB %0d hosts no SIBs, port or internal segment", sib);
     end
 
     sc_ijtag_sib u_sib (
@@ -154,7 +163,8 @@ module sc_ijtag
   assert property (p_enables_exclusive);
 
   property p_selects_need_instruction;
-    @(posedge i_tck) disable iff (!checked_r) (active != '0) || (o_port_sel != '0) |-> i_select;
+    @(posedge i_tck) disable iff (!checked_r) (active != '0) || (o_port_sel != '0) ||
+        (o_int_sel != '0) |-> i_select;
   endproperty
   a_selects_need_instruction :
   assert property (p_selects_need_instruction);

@@ -2,10 +2,11 @@
 
 package sc_ijtag_pkg;
 
-  localparam int unsigned IJTAG_SIB_COUNT = 9;
+  localparam int unsigned IJTAG_SIB_COUNT = 10;
   localparam int unsigned IJTAG_PORT_COUNT = 8;
+  localparam int unsigned IJTAG_INT_COUNT = 1;
   localparam int unsigned IJTAG_MAX_DEPTH = 1;
-  localparam int IJTAG_TOP_LAST = 0;
+  localparam int IJTAG_TOP_LAST = 9;
 
   localparam int unsigned SIB_EXT = 0;
   localparam int unsigned SIB_INST0 = 1;
@@ -16,20 +17,30 @@ package sc_ijtag_pkg;
   localparam int unsigned SIB_INST5 = 6;
   localparam int unsigned SIB_INST6 = 7;
   localparam int unsigned SIB_INST7 = 8;
+  localparam int unsigned SIB_MBIST = 9;
+
+  localparam int unsigned IJTAG_INT_MBIST = 0;
 
   // Enclosing SIB, -1 at the top level
-  localparam int IJTAG_PARENT[IJTAG_SIB_COUNT] = '{-1, 0, 0, 0, 0, 0, 0, 0, 0};
+  localparam int IJTAG_PARENT[IJTAG_SIB_COUNT] = '{-1, 0, 0, 0, 0, 0, 0, 0, 0, -1};
 
   // Previous SIB of the same segment, -1 for the first
-  localparam int IJTAG_PREV[IJTAG_SIB_COUNT] = '{-1, -1, 1, 2, 3, 4, 5, 6, 7};
+  localparam int IJTAG_PREV[IJTAG_SIB_COUNT] = '{-1, -1, 1, 2, 3, 4, 5, 6, 7, 0};
 
-  // Last SIB of the hosted segment, -1 where the segment is a port
-  localparam int IJTAG_LAST_CHILD[IJTAG_SIB_COUNT] = '{8, -1, -1, -1, -1, -1, -1, -1, -1};
+  // Last SIB of the hosted segment, -1 where it is a port or internal
+  localparam int IJTAG_LAST_CHILD[IJTAG_SIB_COUNT] = '{8, -1, -1, -1, -1, -1, -1, -1, -1, -1};
 
   // External instrument port of the hosted segment, -1 for none
-  localparam int IJTAG_PORT[IJTAG_SIB_COUNT] = '{-1, 0, 1, 2, 3, 4, 5, 6, 7};
+  localparam int IJTAG_PORT[IJTAG_SIB_COUNT] = '{-1, 0, 1, 2, 3, 4, 5, 6, 7, -1};
+
+  // Internal segment hosted, -1 for none
+  localparam int IJTAG_INT[IJTAG_SIB_COUNT] = '{-1, -1, -1, -1, -1, -1, -1, -1, -1, 0};
 
   // Nesting depth, 0 at the top level
-  localparam int IJTAG_DEPTH[IJTAG_SIB_COUNT] = '{0, 1, 1, 1, 1, 1, 1, 1, 1};
+  localparam int IJTAG_DEPTH[IJTAG_SIB_COUNT] = '{0, 1, 1, 1, 1, 1, 1, 1, 1, 0};
+
+  // Register-access TDR of each internal segment: length and tag bit
+  localparam int unsigned IJTAG_INT_LENGTH[IJTAG_INT_COUNT] = '{40};
+  localparam int unsigned IJTAG_INT_TAG[IJTAG_INT_COUNT] = '{39};
 
 endpackage

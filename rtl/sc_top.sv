@@ -183,6 +183,13 @@ module sc_top
   logic ijtag_parity_error;
   logic ijtag_parity_error_core;
 
+  // Internal segment of the memory BIST, its TDR not yet connected
+  logic [IJTAG_INT_COUNT-1:0] unused_ijtag_int_sel;
+  logic [IJTAG_INT_COUNT-1:0] unused_ijtag_int_si;
+  logic [IJTAG_INT_COUNT-1:0] ijtag_int_so;
+
+  assign ijtag_int_so = '0;
+
   sc_ijtag u_ijtag (
       .i_tck         (i_tck),
       .i_trst_n      (i_trst_n),
@@ -196,6 +203,9 @@ module sc_top
       .o_port_sel    (o_ijtag_sel),
       .o_port_si     (o_ijtag_si),
       .i_port_so     (i_ijtag_so),
+      .o_int_sel     (unused_ijtag_int_sel),
+      .o_int_si      (unused_ijtag_int_si),
+      .i_int_so      (ijtag_int_so),
       .o_parity_error(ijtag_parity_error)
   );
 

@@ -8,12 +8,16 @@ compare the committed files with a fresh generation instead of writing.
 
 Each row of NETWORK is one SIB: its name, the SIB whose segment holds it (None
 at the top level) and what its own segment hosts ("sibs" for the rows that
-name it as parent, or ("port", N) for external instrument port N). Rows that
-share a parent form that segment in table order, from the TDI side to the TDO
-side, and the top-level rows form the path from TDI to TDO in the same way.
+name it as parent, ("port", N) for external instrument port N, or
+("internal", NAME) for the register-access TDR NAME of REGISTER_ACCESS inside
+the block). Rows that share a parent form that segment in table order, from
+the TDI side to the TDO side, and the top-level rows form the path from TDI to
+TDO in the same way. New rows are appended, so that the SIB indices of the
+older rows stay.
 
-The ICL takes the IJTAG opcode from rtl/sc_pkg.sv. No ICL or PDL parser is at
-hand, so both are checked only against a fresh generation.
+The ICL takes the IJTAG opcode from rtl/sc_pkg.sv, and each register-access
+TDR is compared with the field positions of its RTL package. No ICL or PDL
+parser is at hand, so both are checked only against a fresh generation.
 """
 
 import argparse
@@ -33,7 +37,38 @@ NETWORK = (
     ("SIB_INST5", "SIB_EXT", ("port", 5)),
     ("SIB_INST6", "SIB_EXT", ("port", 6)),
     ("SIB_INST7", "SIB_EXT", ("port", 7)),
+    ("SIB_MBIST", None, ("internal", "MBIST")),
 )
+
+# Register-access TDRs on internal segments. An access goes out at Update-DR
+# only when the shifted tag differs from the tag of the last accepted access.
+# Bit 0 is the cell next to the segment's scan output; fields are (msb, lsb).
+REGISTER_ACCESS = {
+    "MBIST": {
+        "module": "sc_mbist",
+        "instance": "u_mbist",
+        "package": "sc_mbist_regs_pkg",
+        "ports": {
+            "si": "i_tdr_si",
+            "so": "o_tdr_so",
+            "sel": "i_tdr_select",
+            "capture": "i_tdr_capture",
+            "shift": "i_tdr_shift",
+            "update": "i_tdr_update",
+            "reset": "i_tap_reset",
+            "tck": "i_tck",
+        },
+        "length": 40,
+        "shifted": {"wdata": (31, 0), "word": (37, 32), "write": (38, 38), "tag": (39, 39)},
+        "captured": {"rdata": (31, 0), "done": (32, 32), "refused": (33, 33), "ready": (34, 34),
+                     "dropped": (35, 35), "tag": (39, 39)},
+        # Names of the RTL package for the same positions
+        "rtl": {"length": "MB_TDR_WIDTH", "word": "MB_TDR_WORD", "write": "MB_TDR_WRITE",
+                "tag": "MB_TDR_TAG", "done": "MB_TDR_DONE", "refused": "MB_TDR_ERROR",
+                "ready": "MB_TDR_READY", "dropped": "MB_TDR_DROPPED",
+                "data_width": "MB_DATA_WIDTH", "word_width": "MB_WORD_WIDTH"},
+    },
+}
 
 # Ports of sc_top for the instrument TDRs
 IJTAG_PORTS = {
@@ -85,16 +120,25 @@ def derive(network):
             raise ValueError(f"{name} hosts an empty segment")
 
     port = []
+    internal = []
+    internal_names = []
     for name, _, segment in network:
-        if segment == "sibs":
-            port.append(-1)
-        elif isinstance(segment, tuple) and segment[0] == "port":
-            port.append(segment[1])
+        kind = segment[0] if isinstance(segment, tuple) else segment
+        port.append(segment[1] if kind == "port" else -1)
+        if kind == "internal":
+            if segment[1] not in REGISTER_ACCESS or segment[1] in internal_names:
+                raise ValueError(f"{name}: internal segment {segment[1]} unknown or used twice")
+            internal.append(len(internal_names))
+            internal_names.append(segment[1])
         else:
+            internal.append(-1)
+        if kind not in ("sibs", "port", "internal"):
             raise ValueError(f"{name}: unknown segment {segment}")
     ports = sorted(p for p in port if p >= 0)
     if ports != list(range(len(ports))):
         raise ValueError("external ports must be numbered 0 to N-1 once each")
+    if not internal_names:
+        raise ValueError("the network needs an internal segment for the package arrays")
 
     depth = []
     for p in parent:
@@ -107,8 +151,68 @@ def derive(network):
         "port": port,
         "depth": depth,
         "port_count": len(ports),
+        "internal": internal,
+        "internal_names": internal_names,
         "top_last": last_seen[-1],
     }
+
+
+def field_bits(field):
+    msb, lsb = field
+    return msb - lsb + 1
+
+
+def check_format(name, tdr):
+    """Fields of a register-access TDR must tile it and hold one tag bit."""
+    for group in ("shifted", "captured"):
+        used = set()
+        for field, (msb, lsb) in tdr[group].items():
+            bits = set(range(lsb, msb + 1))
+            if msb < lsb or msb >= tdr["length"] or used & bits:
+                raise ValueError(f"{name}: {group} field {field} overlaps or lies outside")
+            used |= bits
+    if tdr["shifted"]["tag"] != tdr["captured"]["tag"] or field_bits(tdr["shifted"]["tag"]) != 1:
+        raise ValueError(f"{name}: the tag must be one bit, shifted and captured at one place")
+    if field_bits(tdr["shifted"]["write"]) != 1:
+        raise ValueError(f"{name}: the access kind must be one bit")
+    if tdr["shifted"]["wdata"] != tdr["captured"]["rdata"]:
+        raise ValueError(f"{name}: write and read data must share their bits")
+
+
+def read_localparams(text):
+    """Integer localparams of a package, with + and - of earlier ones."""
+    values = {}
+    for match in re.finditer(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([\w\s+\-]+);", text):
+        expression = match.group(2)
+        for word in re.findall(r"[A-Za-z_]\w*", expression):
+            if word not in values:
+                break
+        else:
+            values[match.group(1)] = eval(re.sub(r"[A-Za-z_]\w*",
+                                                 lambda m: str(values[m.group(0)]), expression))
+    return values
+
+
+def check_rtl_format(root, name, tdr):
+    """Compare the table's TDR with the positions its RTL package gives."""
+    path = root / "rtl" / f"{tdr['package']}.sv"
+    values = read_localparams(path.read_text())
+    table = {
+        "length": tdr["length"],
+        "word": tdr["shifted"]["word"][1],
+        "write": tdr["shifted"]["write"][1],
+        "tag": tdr["shifted"]["tag"][1],
+        "done": tdr["captured"]["done"][1],
+        "refused": tdr["captured"]["refused"][1],
+        "ready": tdr["captured"]["ready"][1],
+        "dropped": tdr["captured"]["dropped"][1],
+        "data_width": field_bits(tdr["shifted"]["wdata"]),
+        "word_width": field_bits(tdr["shifted"]["word"]),
+    }
+    for key, rtl_name in tdr["rtl"].items():
+        if values.get(rtl_name) != table[key]:
+            raise ValueError(f"{name}: {key} is {table[key]} in the table, "
+                             f"{rtl_name} = {values.get(rtl_name)} in {path}")
 
 
 def int_list(values):
@@ -121,12 +225,17 @@ def emit_sv(net):
     lines += [
         f"  localparam int unsigned IJTAG_SIB_COUNT = {count};",
         f"  localparam int unsigned IJTAG_PORT_COUNT = {net['port_count']};",
+        f"  localparam int unsigned IJTAG_INT_COUNT = {len(net['internal_names'])};",
         f"  localparam int unsigned IJTAG_MAX_DEPTH = {max(net['depth'])};",
         f"  localparam int IJTAG_TOP_LAST = {net['top_last']};",
         "",
     ]
     for i, name in enumerate(net["names"]):
         lines.append(f"  localparam int unsigned {name} = {i};")
+    lines.append("")
+    for i, name in enumerate(net["internal_names"]):
+        lines.append(f"  localparam int unsigned IJTAG_INT_{name} = {i};")
+    formats = [REGISTER_ACCESS[name] for name in net["internal_names"]]
     lines += [
         "",
         "  // Enclosing SIB, -1 at the top level",
@@ -135,14 +244,23 @@ def emit_sv(net):
         "  // Previous SIB of the same segment, -1 for the first",
         f"  localparam int IJTAG_PREV[IJTAG_SIB_COUNT] = '{{{int_list(net['prev'])}}};",
         "",
-        "  // Last SIB of the hosted segment, -1 where the segment is a port",
+        "  // Last SIB of the hosted segment, -1 where it is a port or internal",
         f"  localparam int IJTAG_LAST_CHILD[IJTAG_SIB_COUNT] = '{{{int_list(net['last_child'])}}};",
         "",
         "  // External instrument port of the hosted segment, -1 for none",
         f"  localparam int IJTAG_PORT[IJTAG_SIB_COUNT] = '{{{int_list(net['port'])}}};",
         "",
+        "  // Internal segment hosted, -1 for none",
+        f"  localparam int IJTAG_INT[IJTAG_SIB_COUNT] = '{{{int_list(net['internal'])}}};",
+        "",
         "  // Nesting depth, 0 at the top level",
         f"  localparam int IJTAG_DEPTH[IJTAG_SIB_COUNT] = '{{{int_list(net['depth'])}}};",
+        "",
+        "  // Register-access TDR of each internal segment: length and tag bit",
+        "  localparam int unsigned IJTAG_INT_LENGTH[IJTAG_INT_COUNT] = "
+        f"'{{{int_list(f['length'] for f in formats)}}};",
+        "  localparam int unsigned IJTAG_INT_TAG[IJTAG_INT_COUNT] = "
+        f"'{{{int_list(f['shifted']['tag'][1] for f in formats)}}};",
         "",
         "endpackage",
         "",
@@ -156,9 +274,33 @@ def emit_c(net):
     lines += [
         f"#define SC_IJTAG_SIB_COUNT {count}",
         f"#define SC_IJTAG_PORT_COUNT {net['port_count']}",
+        f"#define SC_IJTAG_INT_COUNT {len(net['internal_names'])}",
         f"#define SC_IJTAG_TOP_LAST {net['top_last']}",
         "",
     ]
+    lines += [f"#define SC_IJTAG_INT_{name} {i}" for i, name in enumerate(net["internal_names"])]
+    lines += [
+        "",
+        "/* Register-access TDR: length, then the low bit and width of each field */",
+        "struct sc_ijtag_int_format {",
+        "  const char *name;",
+        "  int length;",
+        "  int data_lsb, data_width;",
+        "  int word_lsb, word_width;",
+        "  int write, tag;",
+        "  int done, refused, ready, dropped;",
+        "};",
+        "",
+    ]
+    formats = []
+    for name in net["internal_names"]:
+        tdr = REGISTER_ACCESS[name]
+        shifted, captured = tdr["shifted"], tdr["captured"]
+        values = [tdr["length"], shifted["wdata"][1], field_bits(shifted["wdata"]),
+                  shifted["word"][1], field_bits(shifted["word"]), shifted["write"][1],
+                  shifted["tag"][1], captured["done"][1], captured["refused"][1],
+                  captured["ready"][1], captured["dropped"][1]]
+        formats.append(f'{{"{name}", {int_list(values)}}}')
     names = ", ".join(f'"{n}"' for n in net["names"])
     lines += [
         f"static const char *const sc_ijtag_name[SC_IJTAG_SIB_COUNT] = {{{names}}};",
@@ -166,7 +308,10 @@ def emit_c(net):
         f"static const int sc_ijtag_prev[SC_IJTAG_SIB_COUNT] = {{{int_list(net['prev'])}}};",
         f"static const int sc_ijtag_last_child[SC_IJTAG_SIB_COUNT] = {{{int_list(net['last_child'])}}};",
         f"static const int sc_ijtag_port[SC_IJTAG_SIB_COUNT] = {{{int_list(net['port'])}}};",
+        f"static const int sc_ijtag_int[SC_IJTAG_SIB_COUNT] = {{{int_list(net['internal'])}}};",
         f"static const int sc_ijtag_depth[SC_IJTAG_SIB_COUNT] = {{{int_list(net['depth'])}}};",
+        "static const struct sc_ijtag_int_format sc_ijtag_int_tdr[SC_IJTAG_INT_COUNT] = {"
+        + ", ".join(formats) + "};",
         "",
         "#endif",
         "",
@@ -398,6 +543,9 @@ def main():
     net = derive(NETWORK)
     root = Path(args.root)
     opcode = read_opcode(root)
+    for name in net["internal_names"]:
+        check_format(name, REGISTER_ACCESS[name])
+        check_rtl_format(root, name, REGISTER_ACCESS[name])
     targets = {
         root / "rtl" / "sc_ijtag_pkg.sv": emit_sv(net),
         root / "dv" / "model" / "sc_ijtag_net.h": emit_c(net),
@@ -405,7 +553,8 @@ def main():
         root / "icl" / "sc_ijtag.pdl": emit_pdl(net),
     }
     status = write_or_check(targets, args.check)
-    print(f"{len(net['names'])} SIBs, {net['port_count']} external ports, IJTAG opcode {opcode}")
+    print(f"{len(net['names'])} SIBs, {net['port_count']} external ports, "
+          f"{len(net['internal_names'])} internal segments, IJTAG opcode {opcode}")
     return status
 
 

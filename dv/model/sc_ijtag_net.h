@@ -2,15 +2,30 @@
 #ifndef SC_IJTAG_NET_H
 #define SC_IJTAG_NET_H
 
-#define SC_IJTAG_SIB_COUNT 9
+#define SC_IJTAG_SIB_COUNT 10
 #define SC_IJTAG_PORT_COUNT 8
-#define SC_IJTAG_TOP_LAST 0
+#define SC_IJTAG_INT_COUNT 1
+#define SC_IJTAG_TOP_LAST 9
 
-static const char *const sc_ijtag_name[SC_IJTAG_SIB_COUNT] = {"SIB_EXT", "SIB_INST0", "SIB_INST1", "SIB_INST2", "SIB_INST3", "SIB_INST4", "SIB_INST5", "SIB_INST6", "SIB_INST7"};
-static const int sc_ijtag_parent[SC_IJTAG_SIB_COUNT] = {-1, 0, 0, 0, 0, 0, 0, 0, 0};
-static const int sc_ijtag_prev[SC_IJTAG_SIB_COUNT] = {-1, -1, 1, 2, 3, 4, 5, 6, 7};
-static const int sc_ijtag_last_child[SC_IJTAG_SIB_COUNT] = {8, -1, -1, -1, -1, -1, -1, -1, -1};
-static const int sc_ijtag_port[SC_IJTAG_SIB_COUNT] = {-1, 0, 1, 2, 3, 4, 5, 6, 7};
-static const int sc_ijtag_depth[SC_IJTAG_SIB_COUNT] = {0, 1, 1, 1, 1, 1, 1, 1, 1};
+#define SC_IJTAG_INT_MBIST 0
+
+/* Register-access TDR: length, then the low bit and width of each field */
+struct sc_ijtag_int_format {
+  const char *name;
+  int length;
+  int data_lsb, data_width;
+  int word_lsb, word_width;
+  int write, tag;
+  int done, refused, ready, dropped;
+};
+
+static const char *const sc_ijtag_name[SC_IJTAG_SIB_COUNT] = {"SIB_EXT", "SIB_INST0", "SIB_INST1", "SIB_INST2", "SIB_INST3", "SIB_INST4", "SIB_INST5", "SIB_INST6", "SIB_INST7", "SIB_MBIST"};
+static const int sc_ijtag_parent[SC_IJTAG_SIB_COUNT] = {-1, 0, 0, 0, 0, 0, 0, 0, 0, -1};
+static const int sc_ijtag_prev[SC_IJTAG_SIB_COUNT] = {-1, -1, 1, 2, 3, 4, 5, 6, 7, 0};
+static const int sc_ijtag_last_child[SC_IJTAG_SIB_COUNT] = {8, -1, -1, -1, -1, -1, -1, -1, -1, -1};
+static const int sc_ijtag_port[SC_IJTAG_SIB_COUNT] = {-1, 0, 1, 2, 3, 4, 5, 6, 7, -1};
+static const int sc_ijtag_int[SC_IJTAG_SIB_COUNT] = {-1, -1, -1, -1, -1, -1, -1, -1, -1, 0};
+static const int sc_ijtag_depth[SC_IJTAG_SIB_COUNT] = {0, 1, 1, 1, 1, 1, 1, 1, 1, 0};
+static const struct sc_ijtag_int_format sc_ijtag_int_tdr[SC_IJTAG_INT_COUNT] = {{"MBIST", 40, 0, 32, 32, 6, 38, 39, 32, 33, 34, 35}};
 
 #endif
