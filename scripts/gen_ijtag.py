@@ -59,6 +59,9 @@ REGISTER_ACCESS = {
             "tck": "i_tck",
         },
         "length": 40,
+        # TCK cycles in Run-Test/Idle after the Update-DR of an access before
+        # its result can be captured
+        "settle": 16,
         "shifted": {"wdata": (31, 0), "word": (37, 32), "write": (38, 38), "tag": (39, 39)},
         "captured": {"rdata": (31, 0), "done": (32, 32), "refused": (33, 33), "ready": (34, 34),
                      "dropped": (35, 35), "tag": (39, 39)},
@@ -281,7 +284,8 @@ def emit_c(net):
     lines += [f"#define SC_IJTAG_INT_{name} {i}" for i, name in enumerate(net["internal_names"])]
     lines += [
         "",
-        "/* Register-access TDR: length, then the low bit and width of each field */",
+        "/* Register-access TDR: length, the low bit and width of each field, and the",
+        "   TCK cycles an access needs in Run-Test/Idle before its result is captured */",
         "struct sc_ijtag_int_format {",
         "  const char *name;",
         "  int length;",
@@ -289,6 +293,7 @@ def emit_c(net):
         "  int word_lsb, word_width;",
         "  int write, tag;",
         "  int done, refused, ready, dropped;",
+        "  int settle;",
         "};",
         "",
     ]
@@ -299,7 +304,7 @@ def emit_c(net):
         values = [tdr["length"], shifted["wdata"][1], field_bits(shifted["wdata"]),
                   shifted["word"][1], field_bits(shifted["word"]), shifted["write"][1],
                   shifted["tag"][1], captured["done"][1], captured["refused"][1],
-                  captured["ready"][1], captured["dropped"][1]]
+                  captured["ready"][1], captured["dropped"][1], tdr["settle"]]
         formats.append(f'{{"{name}", {int_list(values)}}}')
     names = ", ".join(f'"{n}"' for n in net["names"])
     lines += [

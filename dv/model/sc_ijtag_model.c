@@ -8,6 +8,9 @@
 static struct sc_ijtag_instrument instruments[SC_IJTAG_PORT_COUNT];
 static int instruments_ready;
 static struct sc_ijtag_net tap_net;
+static int int_attached[SC_IJTAG_INT_COUNT];
+static int int_refusing[SC_IJTAG_INT_COUNT];
+static int int_refused_from[SC_IJTAG_INT_COUNT];
 
 /* Host SIB of each port */
 static int port_host(int port) {
@@ -107,7 +110,91 @@ uint64_t sc_ijtag_capture_value(const struct sc_ijtag_net *net, int port) {
   return (net->tdr_update[port] ^ pattern) & sc_ijtag_tdr_mask(port);
 }
 
-void sc_ijtag_net_reset(struct sc_ijtag_net *net) { memset(net, 0, sizeof(*net)); }
+/* Host SIB of each internal segment */
+static int int_host(int segment) {
+  for (int i = 0; i < SC_IJTAG_SIB_COUNT; i++) {
+    if (sc_ijtag_int[i] == segment) {
+      return i;
+    }
+  }
+  return -1;
+}
+
+void sc_ijtag_model_attach(int segment, int attached) { int_attached[segment] = attached != 0; }
+
+int sc_ijtag_model_attached(int segment) { return int_attached[segment]; }
+
+void sc_ijtag_model_refuse_from(int segment, int word) {
+  int_refusing[segment] = 1;
+  int_refused_from[segment] = word;
+}
+
+static uint64_t field_mask(int width) { return width >= 64 ? ~0ull : (1ull << width) - 1; }
+
+uint64_t sc_ijtag_int_mask(int segment) { return field_mask(sc_ijtag_int_tdr[segment].length); }
+
+/* Word to shift into a register-access TDR for one access */
+uint64_t sc_ijtag_int_word(int segment, int tag, int write, int word, uint32_t data) {
+  const struct sc_ijtag_int_format *tdr = &sc_ijtag_int_tdr[segment];
+  uint64_t value = ((uint64_t)data & field_mask(tdr->data_width)) << tdr->data_lsb;
+  value |= ((uint64_t)word & field_mask(tdr->word_width)) << tdr->word_lsb;
+  value |= (uint64_t)(write != 0) << tdr->write;
+  value |= (uint64_t)(tag != 0) << tdr->tag;
+  return value;
+}
+
+/* Capture: data of the last completed access, its flags and the accepted tag */
+uint64_t sc_ijtag_int_capture_value(const struct sc_ijtag_net *net, int segment) {
+  const struct sc_ijtag_int_format *tdr = &sc_ijtag_int_tdr[segment];
+  const struct sc_ijtag_int_state *state = &net->internal[segment];
+  uint64_t value = ((uint64_t)state->rdata & field_mask(tdr->data_width)) << tdr->data_lsb;
+  value |= (uint64_t)(state->done != 0) << tdr->done;
+  value |= (uint64_t)(state->refused != 0) << tdr->refused;
+  value |= 1ull << tdr->ready;
+  value |= (uint64_t)(state->tag != 0) << tdr->tag;
+  return value;
+}
+
+/* Update-DR: an access goes out only with a tag other than the accepted one */
+static void int_update(struct sc_ijtag_net *net, int segment) {
+  const struct sc_ijtag_int_format *tdr = &sc_ijtag_int_tdr[segment];
+  struct sc_ijtag_int_state *state = &net->internal[segment];
+  uint64_t value = state->shift;
+  int tag = (int)((value >> tdr->tag) & 1u);
+  int write = (int)((value >> tdr->write) & 1u);
+  int word = (int)((value >> tdr->word_lsb) & field_mask(tdr->word_width));
+  uint32_t data = (uint32_t)((value >> tdr->data_lsb) & field_mask(tdr->data_width));
+  state->last = value;
+  if (tag == state->tag) {
+    return;
+  }
+  state->tag = tag;
+  state->accesses++;
+  state->done = 1;
+  state->refused = (int_refusing[segment] && word >= int_refused_from[segment]) ||
+                   word >= SC_IJTAG_INT_WORDS;
+  state->rdata = 0;
+  if (state->refused) {
+    return;
+  }
+  if (write) {
+    state->regs[word] = data;
+  } else {
+    state->rdata = state->regs[word];
+  }
+}
+
+void sc_ijtag_net_power_on(struct sc_ijtag_net *net) { memset(net, 0, sizeof(*net)); }
+
+void sc_ijtag_net_reset(struct sc_ijtag_net *net) {
+  struct sc_ijtag_int_state kept[SC_IJTAG_INT_COUNT];
+  memcpy(kept, net->internal, sizeof(kept));
+  memset(net, 0, sizeof(*net));
+  for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
+    net->internal[segment].accesses = kept[segment].accesses;
+    memcpy(net->internal[segment].regs, kept[segment].regs, sizeof(kept[segment].regs));
+  }
+}
 
 int sc_ijtag_net_on_path(const struct sc_ijtag_net *net, int sib) {
   int parent = sc_ijtag_parent[sib];
@@ -121,6 +208,16 @@ int sc_ijtag_net_selected(const struct sc_ijtag_net *net, int sib) {
 int sc_ijtag_net_port_selected(const struct sc_ijtag_net *net, int port) {
   int host = port_host(port);
   return host >= 0 && sc_ijtag_net_selected(net, host);
+}
+
+int sc_ijtag_net_int_selected(const struct sc_ijtag_net *net, int segment) {
+  int host = int_host(segment);
+  return host >= 0 && sc_ijtag_net_selected(net, host);
+}
+
+/* An unattached internal segment has no cells */
+static int int_present(const struct sc_ijtag_net *net, int segment) {
+  return int_attached[segment] && sc_ijtag_net_int_selected(net, segment);
 }
 
 /* Scan input of a SIB: the previous SIB's cell, or the input of its segment */
@@ -139,6 +236,10 @@ static int hosted_output(const struct sc_ijtag_net *net, int sib) {
   if (sc_ijtag_last_child[sib] >= 0) {
     return net->shift[sc_ijtag_last_child[sib]];
   }
+  if (sc_ijtag_int[sib] >= 0) {
+    int segment = sc_ijtag_int[sib];
+    return int_attached[segment] ? (int)(net->internal[segment].shift & 1u) : 0;
+  }
   return (int)(net->tdr_shift[sc_ijtag_port[sib]] & 1u);
 }
 
@@ -152,6 +253,11 @@ void sc_ijtag_net_capture(struct sc_ijtag_net *net) {
   for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
     if (sc_ijtag_net_port_selected(&old, port)) {
       net->tdr_shift[port] = sc_ijtag_capture_value(&old, port);
+    }
+  }
+  for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
+    if (int_present(&old, segment)) {
+      net->internal[segment].shift = sc_ijtag_int_capture_value(&old, segment);
     }
   }
 }
@@ -174,6 +280,13 @@ void sc_ijtag_net_shift(struct sc_ijtag_net *net, int tdi) {
       net->tdr_shift[port] = (old.tdr_shift[port] >> 1) | (in << (length - 1));
     }
   }
+  for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
+    if (int_present(&old, segment)) {
+      uint64_t in = (uint64_t)scan_input(&old, int_host(segment), tdi);
+      int length = sc_ijtag_int_tdr[segment].length;
+      net->internal[segment].shift = (old.internal[segment].shift >> 1) | (in << (length - 1));
+    }
+  }
 }
 
 void sc_ijtag_net_update(struct sc_ijtag_net *net) {
@@ -187,6 +300,11 @@ void sc_ijtag_net_update(struct sc_ijtag_net *net) {
     if (sc_ijtag_net_port_selected(&old, port)) {
       net->tdr_update[port] = old.tdr_shift[port];
       net->tdr_count[port] = (old.tdr_count[port] + 1) & 0xffffu;
+    }
+  }
+  for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
+    if (int_present(&old, segment)) {
+      int_update(net, segment);
     }
   }
 }
@@ -204,7 +322,7 @@ static int list_segment(const struct sc_ijtag_net *net, int last, struct sc_ijta
     if (count >= max_cells) {
       return -1;
     }
-    cells[count++] = (struct sc_ijtag_cell){sib, -1, 0};
+    cells[count++] = (struct sc_ijtag_cell){sib, -1, 0, -1};
     if (!net->update[sib]) {
       continue;
     }
@@ -213,13 +331,21 @@ static int list_segment(const struct sc_ijtag_net *net, int last, struct sc_ijta
       if (count < 0) {
         return -1;
       }
+    } else if (sc_ijtag_int[sib] >= 0) {
+      int segment = sc_ijtag_int[sib];
+      for (int bit = 0; int_attached[segment] && bit < sc_ijtag_int_tdr[segment].length; bit++) {
+        if (count >= max_cells) {
+          return -1;
+        }
+        cells[count++] = (struct sc_ijtag_cell){-1, -1, bit, segment};
+      }
     } else {
       int port = sc_ijtag_port[sib];
       for (int bit = 0; bit < instruments[port].length; bit++) {
         if (count >= max_cells) {
           return -1;
         }
-        cells[count++] = (struct sc_ijtag_cell){-1, port, bit};
+        cells[count++] = (struct sc_ijtag_cell){-1, port, bit, -1};
       }
     }
   }
@@ -238,6 +364,15 @@ int sc_ijtag_net_equal(const struct sc_ijtag_net *a, const struct sc_ijtag_net *
   }
   for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
     if (a->tdr_update[port] != b->tdr_update[port] || a->tdr_count[port] != b->tdr_count[port]) {
+      return 0;
+    }
+  }
+  for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
+    const struct sc_ijtag_int_state *x = &a->internal[segment];
+    const struct sc_ijtag_int_state *y = &b->internal[segment];
+    if (x->last != y->last || x->tag != y->tag || x->done != y->done || x->refused != y->refused ||
+        x->rdata != y->rdata || x->accesses != y->accesses ||
+        memcmp(x->regs, y->regs, sizeof(x->regs)) != 0) {
       return 0;
     }
   }

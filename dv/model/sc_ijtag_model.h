@@ -18,6 +18,9 @@ extern "C" {
 /* Capture pattern multiplier of the instrument models */
 #define SC_IJTAG_CAPTURE_KEY 0x9e3779b97f4a7c15ull
 
+/* Words of the register file behind a register-access TDR */
+#define SC_IJTAG_INT_WORDS 64
+
 /* One external instrument: a TDR on its port */
 struct sc_ijtag_instrument {
   char name[SC_IJTAG_NAME_MAX];
@@ -25,20 +28,36 @@ struct sc_ijtag_instrument {
   int length;
 };
 
-/* Network state: SIB cells and the instrument registers behind the ports */
+/* Register-access TDR of an internal segment and the register file behind it.
+   Every access completes before the next Capture-DR and the core is never in
+   reset, so ready is always 1 and no access is dropped. */
+struct sc_ijtag_int_state {
+  uint64_t shift;
+  uint64_t last;     /* word of the last Update-DR, which a retargeter shifts back */
+  int tag;           /* tag of the last accepted access */
+  int done;
+  int refused;
+  uint32_t rdata;
+  unsigned accesses; /* accepted accesses, kept over a TAP reset */
+  uint32_t regs[SC_IJTAG_INT_WORDS];
+};
+
+/* Network state: SIB cells and the registers behind the ports and internal segments */
 struct sc_ijtag_net {
   int shift[SC_IJTAG_SIB_COUNT];
   int update[SC_IJTAG_SIB_COUNT];
   uint64_t tdr_shift[SC_IJTAG_PORT_COUNT];
   uint64_t tdr_update[SC_IJTAG_PORT_COUNT];
   unsigned tdr_count[SC_IJTAG_PORT_COUNT];
+  struct sc_ijtag_int_state internal[SC_IJTAG_INT_COUNT];
 };
 
 /* One cell of the active path, position 0 next to TDO */
 struct sc_ijtag_cell {
-  int sib;  /* SIB shift cell, or -1 */
-  int port; /* instrument port, or -1 */
-  int bit;  /* bit of the instrument register */
+  int sib;     /* SIB shift cell, or -1 */
+  int port;    /* instrument port, or -1 */
+  int bit;     /* bit of the instrument register or internal TDR */
+  int segment; /* internal segment, or -1 */
 };
 
 /* Instrument descriptions, read once from instruments.txt */
@@ -50,11 +69,24 @@ int sc_ijtag_find_sib(const char *name);
 uint64_t sc_ijtag_tdr_mask(int port);
 uint64_t sc_ijtag_capture_value(const struct sc_ijtag_net *net, int port);
 
-/* Cycle-level network, called with IJTAG the current instruction */
+/* Internal segments. An unattached segment stands for a scan input tied to 0,
+   as sc_top has it until the memory BIST TDR is connected; segments start
+   unattached. A register word from refused_from up is refused. */
+void sc_ijtag_model_attach(int segment, int attached);
+int sc_ijtag_model_attached(int segment);
+void sc_ijtag_model_refuse_from(int segment, int word);
+uint64_t sc_ijtag_int_mask(int segment);
+uint64_t sc_ijtag_int_capture_value(const struct sc_ijtag_net *net, int segment);
+uint64_t sc_ijtag_int_word(int segment, int tag, int write, int word, uint32_t data);
+
+/* Cycle-level network, called with IJTAG the current instruction. A TAP reset
+   keeps the register files; power-on clears them too. */
+void sc_ijtag_net_power_on(struct sc_ijtag_net *net);
 void sc_ijtag_net_reset(struct sc_ijtag_net *net);
 int sc_ijtag_net_on_path(const struct sc_ijtag_net *net, int sib);
 int sc_ijtag_net_selected(const struct sc_ijtag_net *net, int sib);
 int sc_ijtag_net_port_selected(const struct sc_ijtag_net *net, int port);
+int sc_ijtag_net_int_selected(const struct sc_ijtag_net *net, int segment);
 void sc_ijtag_net_capture(struct sc_ijtag_net *net);
 void sc_ijtag_net_shift(struct sc_ijtag_net *net, int tdi);
 void sc_ijtag_net_update(struct sc_ijtag_net *net);
@@ -79,6 +111,7 @@ enum sc_ijtag_op {
   SC_IJTAG_OP_FLIP_UPDATE = 8,
   SC_IJTAG_OP_CHECK = 9,
   SC_IJTAG_OP_MESSAGE = 10,
+  SC_IJTAG_OP_IDLE = 11, /* length TCK cycles in Run-Test/Idle for an access to complete */
   SC_IJTAG_OP_ERROR = -1
 };
 

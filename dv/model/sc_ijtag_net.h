@@ -9,7 +9,8 @@
 
 #define SC_IJTAG_INT_MBIST 0
 
-/* Register-access TDR: length, then the low bit and width of each field */
+/* Register-access TDR: length, the low bit and width of each field, and the
+   TCK cycles an access needs in Run-Test/Idle before its result is captured */
 struct sc_ijtag_int_format {
   const char *name;
   int length;
@@ -17,6 +18,7 @@ struct sc_ijtag_int_format {
   int word_lsb, word_width;
   int write, tag;
   int done, refused, ready, dropped;
+  int settle;
 };
 
 static const char *const sc_ijtag_name[SC_IJTAG_SIB_COUNT] = {"SIB_EXT", "SIB_INST0", "SIB_INST1", "SIB_INST2", "SIB_INST3", "SIB_INST4", "SIB_INST5", "SIB_INST6", "SIB_INST7", "SIB_MBIST"};
@@ -26,6 +28,6 @@ static const int sc_ijtag_last_child[SC_IJTAG_SIB_COUNT] = {8, -1, -1, -1, -1, -
 static const int sc_ijtag_port[SC_IJTAG_SIB_COUNT] = {-1, 0, 1, 2, 3, 4, 5, 6, 7, -1};
 static const int sc_ijtag_int[SC_IJTAG_SIB_COUNT] = {-1, -1, -1, -1, -1, -1, -1, -1, -1, 0};
 static const int sc_ijtag_depth[SC_IJTAG_SIB_COUNT] = {0, 1, 1, 1, 1, 1, 1, 1, 1, 0};
-static const struct sc_ijtag_int_format sc_ijtag_int_tdr[SC_IJTAG_INT_COUNT] = {{"MBIST", 40, 0, 32, 32, 6, 38, 39, 32, 33, 34, 35}};
+static const struct sc_ijtag_int_format sc_ijtag_int_tdr[SC_IJTAG_INT_COUNT] = {{"MBIST", 40, 0, 32, 32, 6, 38, 39, 32, 33, 34, 35, 16}};
 
 #endif

@@ -10,7 +10,8 @@
 
 #define MAX_COMMANDS 4096
 #define MAX_ACCESSES 64
-#define MAX_OPS 64
+#define MAX_OPS 256
+#define MAX_REGISTER_ACCESSES 32
 #define MAX_SCANS_PER_APPLY 8
 #define MESSAGE_MAX 256
 #define ERROR_MAX 1024
@@ -29,10 +30,13 @@ enum command_kind {
 
 enum abort_kind { ABORT_NONE, ABORT_TRST, ABORT_TMS };
 
-/* A register of the network: a SIB or an instrument TDR */
+/* A register of the network: a SIB, an instrument TDR, or a register word
+   behind the register-access TDR of an internal segment */
 struct target {
   int sib;
   int port;
+  int segment;
+  int word;
 };
 
 struct command {
@@ -122,12 +126,36 @@ static int parse_value(const char *text, uint64_t *value) {
   return (*end || end == text) ? -1 : 0;
 }
 
+/* Resolve REG[<word>] of an internal segment */
+static int parse_register(int segment, const char *text, struct target *target, int line) {
+  char word_text[SC_IJTAG_NAME_MAX];
+  size_t length = strlen(text);
+  uint64_t word;
+  if (strncmp(text, "REG[", 4) != 0 || length < 6 || text[length - 1] != ']' ||
+      length - 5 >= sizeof(word_text)) {
+    return fail(line, "%s has registers REG[<word>], not %s", sc_ijtag_int_tdr[segment].name, text);
+  }
+  memcpy(word_text, text + 4, length - 5);
+  word_text[length - 5] = '\0';
+  if (parse_value(word_text, &word) || word >> sc_ijtag_int_tdr[segment].word_width) {
+    return fail(line, "bad register word %s", word_text);
+  }
+  if (!sc_ijtag_model_attached(segment)) {
+    return fail(line, "%s is not attached to the network", sc_ijtag_int_tdr[segment].name);
+  }
+  target->segment = segment;
+  target->word = (int)word;
+  return 0;
+}
+
 /* Resolve <instance>.<register> or a SIB name */
 static int parse_target(const char *text, struct target *target, int line) {
   char instance[SC_IJTAG_NAME_MAX];
   const char *dot = strchr(text, '.');
   target->sib = -1;
   target->port = -1;
+  target->segment = -1;
+  target->word = 0;
   if (!dot) {
     target->sib = sc_ijtag_find_sib(text);
     return target->sib < 0 ? fail(line, "unknown SIB %s", text) : 0;
@@ -137,6 +165,11 @@ static int parse_target(const char *text, struct target *target, int line) {
   }
   memcpy(instance, text, (size_t)(dot - text));
   instance[dot - text] = '\0';
+  for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
+    if (strcmp(sc_ijtag_int_tdr[segment].name, instance) == 0) {
+      return parse_register(segment, dot + 1, target, line);
+    }
+  }
   target->port = sc_ijtag_find_instrument(instance);
   if (target->port < 0) {
     return fail(line, "unknown instance %s", instance);
@@ -148,7 +181,20 @@ static int parse_target(const char *text, struct target *target, int line) {
 }
 
 static uint64_t target_mask(const struct target *target) {
+  if (target->segment >= 0) {
+    int width = sc_ijtag_int_tdr[target->segment].data_width;
+    return width >= 64 ? ~0ull : (1ull << width) - 1;
+  }
   return target->port >= 0 ? sc_ijtag_tdr_mask(target->port) : 1u;
+}
+
+static int host_of(const int *table, int value) {
+  for (int i = 0; i < SC_IJTAG_SIB_COUNT; i++) {
+    if (table[i] == value) {
+      return i;
+    }
+  }
+  return -1;
 }
 
 static int parse_line(char *line, int line_number) {
@@ -305,14 +351,9 @@ static int ensure_ijtag(int line) {
 
 /* Whether a SIB must be open for a target to be on the path */
 static int needed_open(int sib, const struct target *target) {
-  int node = target->port >= 0 ? -1 : sc_ijtag_parent[target->sib];
-  if (target->port >= 0) {
-    for (int i = 0; i < SC_IJTAG_SIB_COUNT; i++) {
-      if (sc_ijtag_port[i] == target->port) {
-        node = i;
-      }
-    }
-  }
+  int node = target->segment >= 0 ? host_of(sc_ijtag_int, target->segment)
+             : target->port >= 0  ? host_of(sc_ijtag_port, target->port)
+                                  : sc_ijtag_parent[target->sib];
   for (; node >= 0; node = sc_ijtag_parent[node]) {
     if (node == sib) {
       return 1;
@@ -322,6 +363,9 @@ static int needed_open(int sib, const struct target *target) {
 }
 
 static int target_on_path(const struct target *target) {
+  if (target->segment >= 0) {
+    return sc_ijtag_net_int_selected(&rt.shadow, target->segment);
+  }
   if (target->port >= 0) {
     return sc_ijtag_net_port_selected(&rt.shadow, target->port);
   }
@@ -330,7 +374,10 @@ static int target_on_path(const struct target *target) {
 
 static const char *target_name(const struct target *target) {
   static char name[2 * SC_IJTAG_NAME_MAX + 2];
-  if (target->port >= 0) {
+  if (target->segment >= 0) {
+    snprintf(name, sizeof(name), "%s.REG[0x%02x]", sc_ijtag_int_tdr[target->segment].name,
+             target->word);
+  } else if (target->port >= 0) {
     snprintf(name, sizeof(name), "%s.%s", sc_ijtag_instrument(target->port)->name,
              sc_ijtag_instrument(target->port)->reg);
   } else {
@@ -339,12 +386,30 @@ static const char *target_name(const struct target *target) {
   return name;
 }
 
-/* Plan one DR scan of an iApply group; returns 1 once every target was on the path */
-static int plan_scan(const struct command *apply) {
+/* Word a register-access TDR holds after a scan: the last word with the
+   accepted tag, or the next access with the tag flipped */
+static uint64_t internal_content(int segment, int carry) {
+  const struct sc_ijtag_int_state *state = &rt.shadow.internal[segment];
+  int tag_bit = sc_ijtag_int_tdr[segment].tag;
+  if (carry >= 0 && rt.accesses[carry].target.segment == segment) {
+    const struct access *access = &rt.accesses[carry];
+    return sc_ijtag_int_word(segment, !state->tag, access->write, access->target.word,
+                             (uint32_t)access->write_value);
+  }
+  return (state->last & ~(1ull << tag_bit)) | ((uint64_t)state->tag << tag_bit);
+}
+
+/* Plan one DR scan of an iApply group. The first scan with every target on
+   the path checks the reads of SIBs and instruments; carry names the register
+   access it issues and capture_of the register read whose data it captures.
+   Returns 1 when the group may end with this scan. */
+static int plan_scan(const struct command *apply, int first, int carry, int capture_of) {
   struct sc_ijtag_cell cells[SC_IJTAG_PATH_MAX];
   unsigned char content[SC_IJTAG_PATH_MAX];
   uint64_t captured[SC_IJTAG_PORT_COUNT] = {0};
+  uint64_t captured_internal[SC_IJTAG_INT_COUNT] = {0};
   int captured_sib[SC_IJTAG_SIB_COUNT] = {0};
+  unsigned accesses_before[SC_IJTAG_INT_COUNT];
   int length = sc_ijtag_net_path(&rt.shadow, cells, SC_IJTAG_PATH_MAX);
   int final = 1;
   struct op *op;
@@ -356,6 +421,9 @@ static int plan_scan(const struct command *apply) {
     if (!target_on_path(&rt.accesses[a].target)) {
       final = 0;
     }
+  }
+  if (!final) {
+    carry = -1;
   }
 
   /* Choose the content of every cell after the scan */
@@ -376,6 +444,8 @@ static int plan_scan(const struct command *apply) {
         }
       }
       content[c] = (unsigned char)value;
+    } else if (cells[c].segment >= 0) {
+      content[c] = (unsigned char)((internal_content(cells[c].segment, carry) >> cells[c].bit) & 1u);
     } else {
       int port = cells[c].port;
       uint64_t value = rt.shadow.tdr_update[port];
@@ -411,6 +481,10 @@ static int plan_scan(const struct command *apply) {
   for (int port = 0; port < SC_IJTAG_PORT_COUNT; port++) {
     captured[port] = rt.shadow.tdr_shift[port];
   }
+  for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
+    captured_internal[segment] = rt.shadow.internal[segment].shift;
+    accesses_before[segment] = rt.shadow.internal[segment].accesses;
+  }
   for (int sib = 0; sib < SC_IJTAG_SIB_COUNT; sib++) {
     captured_sib[sib] = rt.shadow.shift[sib];
   }
@@ -418,49 +492,77 @@ static int plan_scan(const struct command *apply) {
     op->expect[c] = (unsigned char)sc_ijtag_net_tdo(&rt.shadow);
     op->care[c] = cells[c].sib >= 0;
     op->tdi[c] = content[c];
-    sc_ijtag_net_shift(&rt.shadow, op->tdi[c]);
-  }
-  if (final) {
-    for (int a = 0; a < rt.access_count; a++) {
-      const struct access *access = &rt.accesses[a];
-      uint64_t predicted;
-      if (!access->read) {
-        continue;
-      }
-      if (access->target.port >= 0) {
-        predicted = captured[access->target.port];
-        for (int c = 0; c < length; c++) {
-          if (cells[c].port == access->target.port) {
-            op->care[c] = 1;
-          }
-        }
-      } else {
-        predicted = (uint64_t)captured_sib[access->target.sib];
-      }
-      if (access->read_has_value && access->read_value != predicted) {
-        return fail(access->line, "iRead %s expects 0x%" PRIx64 ", the model predicts 0x%" PRIx64,
-                    target_name(&access->target), access->read_value, predicted);
-      }
-      rt.reads++;
+    if (op->kind == SC_IJTAG_OP_DR || c < op->abort_bit) {
+      sc_ijtag_net_shift(&rt.shadow, op->tdi[c]);
     }
+  }
+  for (int a = 0; a < rt.access_count; a++) {
+    const struct access *access = &rt.accesses[a];
+    uint64_t predicted;
+    if (!access->read || access->target.segment >= 0 || !final || !first) {
+      continue;
+    }
+    if (access->target.port >= 0) {
+      predicted = captured[access->target.port];
+      for (int c = 0; c < length; c++) {
+        if (cells[c].port == access->target.port) {
+          op->care[c] = 1;
+        }
+      }
+    } else {
+      predicted = (uint64_t)captured_sib[access->target.sib];
+    }
+    if (access->read_has_value && access->read_value != predicted) {
+      return fail(access->line, "iRead %s expects 0x%" PRIx64 ", the model predicts 0x%" PRIx64,
+                  target_name(&access->target), access->read_value, predicted);
+    }
+    rt.reads++;
+  }
+
+  /* The data of a register read come back in the capture of a later scan */
+  if (capture_of >= 0) {
+    const struct access *access = &rt.accesses[capture_of];
+    int segment = access->target.segment;
+    const struct sc_ijtag_int_format *tdr = &sc_ijtag_int_tdr[segment];
+    uint64_t predicted = (captured_internal[segment] >> tdr->data_lsb) & target_mask(&access->target);
+    for (int c = 0; c < length; c++) {
+      int bit = cells[c].bit;
+      if (cells[c].segment == segment &&
+          ((bit >= tdr->data_lsb && bit < tdr->data_lsb + tdr->data_width) || bit == tdr->done ||
+           bit == tdr->refused)) {
+        op->care[c] = 1;
+      }
+    }
+    if (access->read_has_value && access->read_value != predicted) {
+      return fail(access->line, "iRead %s expects 0x%" PRIx64 ", the model predicts 0x%" PRIx64,
+                  target_name(&access->target), access->read_value, predicted);
+    }
+    rt.reads++;
   }
   if (op->kind == SC_IJTAG_OP_DR) {
     sc_ijtag_net_update(&rt.shadow);
   } else {
-    /* Either reset leaves every SIB closed and every instrument at reset */
+    /* Five TMS high leave Shift-DR with TDI low and pass Update-DR, which a
+       register-access TDR takes as an access when its tag cell has flipped.
+       Either reset then leaves every SIB closed and every TDR at reset. */
+    if (op->kind == SC_IJTAG_OP_DR_TMS_RESET) {
+      sc_ijtag_net_shift(&rt.shadow, 0);
+      sc_ijtag_net_update(&rt.shadow);
+    }
     sc_ijtag_net_reset(&rt.shadow);
     rt.ir = IR_IDCODE;
   }
   rt.scans++;
-  snprintf(op->message, sizeof(op->message), "%d-bit scan%s", length, final ? "" : " (opening)");
+  snprintf(op->message, sizeof(op->message), "%d-bit scan%s%s", length, final ? "" : " (opening)",
+           carry >= 0 ? ", register access" : "");
   close_op(op);
 
-  /* Confirm that the writes took effect */
+  /* Confirm that the writes took effect and that each scan issued the access it carried */
   if (final && op->kind == SC_IJTAG_OP_DR) {
     for (int a = 0; a < rt.access_count; a++) {
       const struct access *access = &rt.accesses[a];
       uint64_t now;
-      if (!access->write) {
+      if (!access->write || access->target.segment >= 0) {
         continue;
       }
       now = access->target.port >= 0 ? rt.shadow.tdr_update[access->target.port]
@@ -470,11 +572,50 @@ static int plan_scan(const struct command *apply) {
                     target_name(&access->target), now, access->write_value);
       }
     }
+    for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
+      int issued = carry >= 0 && rt.accesses[carry].target.segment == segment;
+      if (rt.shadow.internal[segment].accesses != accesses_before[segment] + (unsigned)issued) {
+        return fail(apply->line, "%s took %u accesses in a scan that carried %d",
+                    sc_ijtag_int_tdr[segment].name,
+                    rt.shadow.internal[segment].accesses - accesses_before[segment], issued);
+      }
+    }
   }
   return final || op->kind != SC_IJTAG_OP_DR;
 }
 
+/* Wait in Run-Test/Idle for a register access to complete */
+static int plan_idle(const struct command *apply, int segment) {
+  struct op *op = new_op(SC_IJTAG_OP_IDLE, apply->line);
+  if (!op) {
+    return -1;
+  }
+  op->length = sc_ijtag_int_tdr[segment].settle;
+  close_op(op);
+  return 0;
+}
+
 static int plan_apply(const struct command *apply) {
+  int internal[MAX_REGISTER_ACCESSES];
+  int internal_count = 0;
+  int done = 0;
+  struct op *check;
+
+  /* Register accesses go one per scan in the order written */
+  for (int a = 0; a < rt.access_count; a++) {
+    if (rt.accesses[a].target.segment < 0) {
+      continue;
+    }
+    if (internal_count >= MAX_REGISTER_ACCESSES) {
+      return fail(apply->line, "more than %d register accesses in one group",
+                  MAX_REGISTER_ACCESSES);
+    }
+    internal[internal_count++] = a;
+  }
+  if (internal_count > 0 && apply->abort_kind != ABORT_NONE) {
+    return fail(apply->line, "a group with register accesses cannot be aborted");
+  }
+
   /* A group may close a SIB above one of its targets only in its single scan */
   for (int a = 0; a < rt.access_count; a++) {
     const struct access *access = &rt.accesses[a];
@@ -482,40 +623,60 @@ static int plan_apply(const struct command *apply) {
       continue;
     }
     for (int b = 0; b < rt.access_count; b++) {
-      const struct target *target = &rt.accesses[b].target;
-      if (needed_open(access->target.sib, target) && !target_on_path(target)) {
+      const struct access *other = &rt.accesses[b];
+      int scans_after = other->target.segment >= 0 && (internal_count > 1 || other->read);
+      if (needed_open(access->target.sib, &other->target) &&
+          (!target_on_path(&other->target) || scans_after)) {
         return fail(access->line, "%s is closed before %s is reached",
-                    sc_ijtag_name[access->target.sib], target_name(target));
+                    sc_ijtag_name[access->target.sib], target_name(&other->target));
       }
     }
   }
-  for (int scan = 0; scan < MAX_SCANS_PER_APPLY; scan++) {
-    int done = plan_scan(apply);
+
+  /* Open the path, then issue the first register access with the other targets */
+  for (int scan = 0; scan < MAX_SCANS_PER_APPLY && !done; scan++) {
+    done = plan_scan(apply, 1, internal_count > 0 ? internal[0] : -1, -1);
     if (done < 0) {
       return -1;
     }
-    if (done) {
-      struct op *check;
-      rt.access_count = 0;
-      if (apply->abort_kind != ABORT_NONE) {
-        return 0;
-      }
-      check = new_op(SC_IJTAG_OP_CHECK, apply->line);
-      if (!check) {
-        return -1;
-      }
-      close_op(check);
-      return 0;
+  }
+  if (!done) {
+    return fail(apply->line, "targets not reached in %d scans", MAX_SCANS_PER_APPLY);
+  }
+  if (apply->abort_kind != ABORT_NONE) {
+    rt.access_count = 0;
+    return 0;
+  }
+
+  /* Issue the other register accesses, each scan capturing the read before it */
+  for (int i = 0; i < internal_count; i++) {
+    const struct access *access = &rt.accesses[internal[i]];
+    int next = i + 1 < internal_count ? internal[i + 1] : -1;
+    if (plan_idle(apply, access->target.segment)) {
+      return -1;
+    }
+    if (next < 0 && !access->read) {
+      break;
+    }
+    if (plan_scan(apply, 0, next, access->read ? internal[i] : -1) < 0) {
+      return -1;
     }
   }
-  return fail(apply->line, "targets not reached in %d scans", MAX_SCANS_PER_APPLY);
+  rt.access_count = 0;
+  check = new_op(SC_IJTAG_OP_CHECK, apply->line);
+  if (!check) {
+    return -1;
+  }
+  close_op(check);
+  return 0;
 }
 
 static int add_access(const struct command *command) {
   struct access *access = NULL;
-  for (int a = 0; a < rt.access_count; a++) {
+  for (int a = 0; a < rt.access_count && command->target.segment < 0; a++) {
     struct target *target = &rt.accesses[a].target;
-    if (target->sib == command->target.sib && target->port == command->target.port) {
+    if (target->sib == command->target.sib && target->port == command->target.port &&
+        target->segment < 0) {
       access = &rt.accesses[a];
     }
   }
@@ -665,6 +826,7 @@ static int random_group(void) {
     if (!command) {
       return -1;
     }
+    command->target.segment = -1;
     if ((draw >> 4) % 5 < 3) {
       command->target.sib = -1;
       command->target.port = (int)((draw >> 8) % SC_IJTAG_PORT_COUNT);

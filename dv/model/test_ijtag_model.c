@@ -41,72 +41,210 @@ static void test_network(void) {
   int length;
   printf("network: paths and captures\n");
 
-  /* After reset the path is SIB_EXT's cell alone */
-  sc_ijtag_net_reset(&net);
-  CHECK_EQ(path_length(&net), 1);
-  net_scan(&net, 1, 1, &tdo);
+  /* After reset the path is SIB_EXT and SIB_MBIST, SIB_MBIST next to TDO */
+  sc_ijtag_net_power_on(&net);
+  length = sc_ijtag_net_path(&net, cells, SC_IJTAG_PATH_MAX);
+  CHECK_EQ(length, 2);
+  CHECK_EQ(cells[0].sib, 9);
+  CHECK_EQ(cells[1].sib, 0);
+  net_scan(&net, 2, 0x2, &tdo);
   CHECK_EQ(tdo, 0);
   CHECK_EQ(net.update[0], 1);
+  CHECK_EQ(net.update[9], 0);
 
-  /* SIB_EXT open: SIB_INST0 next to TDI, SIB_EXT next to TDO */
+  /* SIB_EXT open: SIB_INST0 next to TDI, then SIB_EXT and SIB_MBIST */
   length = sc_ijtag_net_path(&net, cells, SC_IJTAG_PATH_MAX);
-  CHECK_EQ(length, 9);
-  CHECK_EQ(cells[0].sib, 0);
+  CHECK_EQ(length, 10);
+  CHECK_EQ(cells[0].sib, 9);
+  CHECK_EQ(cells[1].sib, 0);
   for (int k = 0; k < 8; k++) {
-    CHECK_EQ(cells[8 - k].sib, 1 + k);
+    CHECK_EQ(cells[9 - k].sib, 1 + k);
   }
 
-  /* Capture shows SIB_EXT open; open SIB_INST3 (position 5) and keep SIB_EXT */
-  net_scan(&net, 9, 0x021, &tdo);
-  CHECK_EQ(tdo, 0x001);
+  /* Capture shows SIB_EXT open; open SIB_INST3 (position 6) and keep SIB_EXT */
+  net_scan(&net, 10, 0x042, &tdo);
+  CHECK_EQ(tdo, 0x002);
   CHECK_EQ(net.update[4], 1);
   length = sc_ijtag_net_path(&net, cells, SC_IJTAG_PATH_MAX);
-  CHECK_EQ(length, 21);
-  CHECK_EQ(cells[5].sib, 4);
+  CHECK_EQ(length, 22);
+  CHECK_EQ(cells[6].sib, 4);
   for (int bit = 0; bit < 12; bit++) {
-    CHECK_EQ(cells[6 + bit].port, 3);
-    CHECK_EQ(cells[6 + bit].bit, bit);
+    CHECK_EQ(cells[7 + bit].port, 3);
+    CHECK_EQ(cells[7 + bit].bit, bit);
+    CHECK_EQ(cells[7 + bit].segment, -1);
   }
-  CHECK_EQ(cells[18].sib, 3);
-  CHECK_EQ(cells[20].sib, 1);
+  CHECK_EQ(cells[19].sib, 3);
+  CHECK_EQ(cells[21].sib, 1);
 
   /* Write 0xa5c into INST3; the capture is still the reset value */
   {
-    uint64_t tdi = 0x1 | (1u << 5) | (0xa5cull << 6);
-    net_scan(&net, 21, tdi, &tdo);
-    CHECK_EQ(tdo, 0x1 | (1u << 5));
+    uint64_t tdi = 0x2 | (1u << 6) | (0xa5cull << 7);
+    net_scan(&net, 22, tdi, &tdo);
+    CHECK_EQ(tdo, 0x2 | (1u << 6));
     CHECK_EQ(net.tdr_update[3], 0xa5c);
     CHECK_EQ(net.tdr_count[3], 1);
   }
 
   /* Next capture: update XOR the low 12 bits of the key times one */
-  net_scan(&net, 21, 0, &tdo);
-  CHECK_EQ((tdo >> 6) & 0xfff, 0xa5c ^ 0xc15);
+  net_scan(&net, 22, 0, &tdo);
+  CHECK_EQ((tdo >> 7) & 0xfff, 0xa5c ^ 0xc15);
   CHECK_EQ(net.tdr_count[3], 2);
   CHECK_EQ(net.update[0], 0);
   CHECK_EQ(net.update[4], 0);
 
-  /* The scan closed everything: one bit again, INST3 kept its count */
-  CHECK_EQ(path_length(&net), 1);
-  net_scan(&net, 1, 1, &tdo);
-  CHECK_EQ(path_length(&net), 9);
+  /* The scan closed everything: two bits again, INST3 kept its count */
+  CHECK_EQ(path_length(&net), 2);
+  net_scan(&net, 2, 0x2, &tdo);
+  CHECK_EQ(path_length(&net), 10);
   CHECK_EQ(net.tdr_count[3], 2);
   CHECK_EQ(net.tdr_update[3], 0);
 
   /* A closed SIB_EXT keeps the leaf update cells */
-  net_scan(&net, 9, 0x1fe, &tdo);
-  CHECK_EQ(length = path_length(&net), 1);
+  net_scan(&net, 10, 0x3fc, &tdo);
+  CHECK_EQ(length = path_length(&net), 2);
   for (int k = 1; k < 9; k++) {
     CHECK_EQ(net.update[k], 1);
   }
-  net_scan(&net, 1, 1, &tdo);
-  CHECK_EQ(path_length(&net), 9 + 1 + 3 + 7 + 12 + 16 + 24 + 33 + 40);
+  net_scan(&net, 2, 0x2, &tdo);
+  CHECK_EQ(path_length(&net), 10 + 1 + 3 + 7 + 12 + 16 + 24 + 33 + 40);
 
   /* Scan input of port 0 is TDI, of port k the cell of SIB_INST(k-1) */
   CHECK_EQ(sc_ijtag_net_scan_input_port(&net, 0, 1), 1);
   CHECK_EQ(sc_ijtag_net_scan_input_port(&net, 0, 0), 0);
   net.shift[2] = 1;
   CHECK_EQ(sc_ijtag_net_scan_input_port(&net, 2, 0), 1);
+}
+
+/* Scan of the path with SIB_MBIST open and SIB_EXT closed: SIB_MBIST's cell
+   next to TDO, the 40-bit TDR from bit 0, SIB_EXT next to TDI */
+static uint64_t mbist_scan(struct sc_ijtag_net *net, int keep_open, uint64_t word) {
+  uint64_t tdo;
+  CHECK_EQ(path_length(net), 42);
+  net_scan(net, 42, (uint64_t)(keep_open != 0) | (word << 1), &tdo);
+  CHECK_EQ(tdo & 1u, 1);
+  CHECK_EQ(tdo >> 41, 0);
+  return (tdo >> 1) & sc_ijtag_int_mask(SC_IJTAG_INT_MBIST);
+}
+
+/* Register-access TDR behind SIB_MBIST, worked out from the TDR format */
+static void test_internal(void) {
+  const int mbist = SC_IJTAG_INT_MBIST;
+  const uint64_t ready = 1ull << 34;
+  const uint64_t done = 1ull << 32;
+  const uint64_t refused = 1ull << 33;
+  const uint64_t tag = 1ull << 39;
+  struct sc_ijtag_net net;
+  struct sc_ijtag_int_state *tdr = &net.internal[mbist];
+  struct sc_ijtag_cell cells[SC_IJTAG_PATH_MAX];
+  uint64_t tdo;
+  uint64_t captured;
+  printf("network: register-access TDR behind SIB_MBIST\n");
+
+  /* The table gives the TDR format */
+  CHECK_EQ(SC_IJTAG_INT_COUNT, 1);
+  CHECK_EQ(sc_ijtag_int_tdr[mbist].length, 40);
+  CHECK_EQ(sc_ijtag_int_tdr[mbist].tag, 39);
+  CHECK_EQ(sc_ijtag_int_tdr[mbist].write, 38);
+  CHECK_EQ(sc_ijtag_int_tdr[mbist].word_lsb, 32);
+  CHECK_EQ(sc_ijtag_int_word(mbist, 1, 1, 0x05, 0x12345678u), tag | (1ull << 38) | (5ull << 32) |
+                                                                  0x12345678u);
+
+  /* Open SIB_MBIST: the TDR comes between SIB_MBIST's cell and SIB_EXT */
+  sc_ijtag_model_attach(mbist, 1);
+  sc_ijtag_net_power_on(&net);
+  net_scan(&net, 2, 0x1, &tdo);
+  CHECK_EQ(tdo, 0);
+  CHECK_EQ(sc_ijtag_net_path(&net, cells, SC_IJTAG_PATH_MAX), 42);
+  CHECK_EQ(cells[0].sib, 9);
+  for (int bit = 0; bit < 40; bit++) {
+    CHECK_EQ(cells[1 + bit].segment, mbist);
+    CHECK_EQ(cells[1 + bit].bit, bit);
+    CHECK_EQ(cells[1 + bit].port, -1);
+  }
+  CHECK_EQ(cells[41].sib, 0);
+
+  /* A write with tag 1 is accepted; the capture before it shows the reset state */
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 1, 0x05, 0x12345678u));
+  CHECK_EQ(captured, ready);
+  CHECK_EQ(tdr->accesses, 1);
+  CHECK_EQ(tdr->regs[5], 0x12345678u);
+  CHECK_EQ(tdr->tag, 1);
+
+  /* Shifting the same word back repeats nothing, and shows the write done */
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 1, 0x05, 0x12345678u));
+  CHECK_EQ(captured, tag | ready | done);
+  CHECK_EQ(tdr->accesses, 1);
+
+  /* Another word with the accepted tag is no access either */
+  mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 1, 0x05, 0xdeadbeefu));
+  CHECK_EQ(tdr->accesses, 1);
+  CHECK_EQ(tdr->regs[5], 0x12345678u);
+  CHECK_EQ(tdr->last, sc_ijtag_int_word(mbist, 1, 1, 0x05, 0xdeadbeefu));
+
+  /* A read with tag 0: the data come back in the next capture */
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 0, 0, 0x05, 0));
+  CHECK_EQ(captured, tag | ready | done);
+  CHECK_EQ(tdr->accesses, 2);
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 0, 0, 0x05, 0));
+  CHECK_EQ(captured, ready | done | 0x12345678u);
+  CHECK_EQ(tdr->accesses, 2);
+
+  /* Closing SIB_MBIST with the TDR on the path updates it, but repeats nothing */
+  mbist_scan(&net, 0, sc_ijtag_int_word(mbist, 0, 0, 0x05, 0));
+  CHECK_EQ(tdr->accesses, 2);
+  CHECK_EQ(path_length(&net), 2);
+  CHECK_EQ(net.update[9], 0);
+
+  /* A closed SIB_MBIST keeps the TDR out of every scan */
+  net_scan(&net, 2, 0x0, &tdo);
+  CHECK_EQ(tdr->accesses, 2);
+  CHECK_EQ(tdr->rdata, 0x12345678u);
+
+  /* A closing scan with a new tag issues its one access, since the TDR is still selected */
+  net_scan(&net, 2, 0x1, &tdo);
+  mbist_scan(&net, 0, sc_ijtag_int_word(mbist, 1, 1, 0x06, 0x0000abcdu));
+  CHECK_EQ(tdr->accesses, 3);
+  CHECK_EQ(tdr->regs[6], 0x0000abcdu);
+  CHECK_EQ(tdr->rdata, 0);
+
+  /* A refused word changes nothing and reads 0 */
+  sc_ijtag_model_refuse_from(mbist, 0x30);
+  net_scan(&net, 2, 0x1, &tdo);
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 0, 1, 0x31, 0x55555555u));
+  CHECK_EQ(captured, tag | ready | done);
+  CHECK_EQ(tdr->accesses, 4);
+  CHECK_EQ(tdr->regs[0x31], 0);
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 0, 0x31, 0));
+  CHECK_EQ(captured, ready | done | refused);
+  CHECK_EQ(tdr->accesses, 5);
+  sc_ijtag_model_refuse_from(mbist, SC_IJTAG_INT_WORDS);
+
+  /* A TAP reset clears the TDR and the accepted tag, and keeps the registers */
+  sc_ijtag_net_reset(&net);
+  CHECK_EQ(tdr->tag, 0);
+  CHECK_EQ(tdr->done, 0);
+  CHECK_EQ(tdr->refused, 0);
+  CHECK_EQ(tdr->last, 0);
+  CHECK_EQ(tdr->regs[5], 0x12345678u);
+  CHECK_EQ(tdr->accesses, 5);
+  net_scan(&net, 2, 0x1, &tdo);
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 0, 0x06, 0));
+  CHECK_EQ(captured, ready);
+  CHECK_EQ(tdr->accesses, 6);
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 0, 0x06, 0));
+  CHECK_EQ(captured, tag | ready | done | 0x0000abcdu);
+
+  /* Unattached, the segment is a scan input tied to 0 and SIB_MBIST closes again */
+  sc_ijtag_model_attach(mbist, 0);
+  sc_ijtag_net_power_on(&net);
+  net_scan(&net, 2, 0x1, &tdo);
+  CHECK_EQ(path_length(&net), 2);
+  net_scan(&net, 2, 0x3, &tdo);
+  CHECK_EQ(tdo, 0x1);
+  CHECK_EQ(net.update[9], 0);
+  CHECK_EQ(net.update[0], 1);
+  CHECK_EQ(tdr->accesses, 0);
+  sc_ijtag_model_attach(mbist, 1);
 }
 
 /* One TCK period of the TAP model, returning TDO before the rising edge */
@@ -174,12 +312,16 @@ static int shift_compare(int bits, int leave) {
   return mismatches;
 }
 
+/* Scans that passed through the open memory BIST TDR */
+static int mbist_scans;
+
 /* Run every operation of one PDL file, or of a random stream, on the TAP model */
 static int run_pdl(const char *path, int *scans) {
   int op;
   int mismatches = 0;
   int opened;
   sc_tap_model_init(IDCODE_VALUE);
+  sc_ijtag_net_power_on(sc_ijtag_tap_net());
   cycle(0, 0);
   opened = path ? sc_ijtag_rt_open(path) : sc_ijtag_rt_open_random(RANDOM_SEED, RANDOM_GROUPS);
   if (opened) {
@@ -200,6 +342,7 @@ static int run_pdl(const char *path, int *scans) {
         break;
       }
       case SC_IJTAG_OP_DR:
+        mbist_scans += sc_ijtag_net_int_selected(sc_ijtag_tap_net(), SC_IJTAG_INT_MBIST);
         goto_state(SC_TAP_SHIFT_DR);
         CHECK_EQ(sc_tap_model_dr_length(), sc_ijtag_rt_length());
         mismatches += shift_compare(sc_ijtag_rt_length(), 1);
@@ -235,6 +378,12 @@ static int run_pdl(const char *path, int *scans) {
         }
         cycle(1, 0);
         cycle(0, 0);
+        break;
+      case SC_IJTAG_OP_IDLE:
+        goto_state(SC_TAP_RUN_IDLE);
+        for (int i = 0; i < sc_ijtag_rt_length(); i++) {
+          cycle(0, 0);
+        }
         break;
       case SC_IJTAG_OP_MESSAGE:
         printf("  %s\n", sc_ijtag_rt_message());
@@ -295,6 +444,12 @@ static void test_refusals(void) {
       "iWrite INST3.TDR 0x1\niWrite SIB_EXT 0\niApply\n",
       "iWrite SIB_INST9 1\niApply\n",
       "iFrobnicate\n",
+      "iRead MBIST.REG[0x03] 0x5\niApply\n",
+      "iWrite MBIST.REG[0x40] 0x1\niApply\n",
+      "iWrite MBIST.TDR 0x1\niApply\n",
+      "iWrite MBIST.REG[0x03] 0x100000000\niApply\n",
+      "iWrite MBIST.REG[0x03] 0x1\niApply abort tms 3\n",
+      "iWrite MBIST.REG[0x03] 0x1\niRead MBIST.REG[0x03]\niWrite SIB_MBIST 0\niApply\n",
   };
   char path[] = "/tmp/sc_ijtag_refusal_XXXXXX";
   printf("refusals\n");
@@ -311,6 +466,22 @@ static void test_refusals(void) {
     remove(path);
     strcpy(path, "/tmp/sc_ijtag_refusal_XXXXXX");
   }
+
+  /* Register accesses need the TDR attached */
+  {
+    int fd = mkstemp(path);
+    FILE *file;
+    int scans;
+    CHECK(fd >= 0, "mkstemp");
+    file = fdopen(fd, "w");
+    fputs("iWrite MBIST.REG[0x01] 0x1\niApply\n", file);
+    fclose(file);
+    sc_ijtag_model_attach(SC_IJTAG_INT_MBIST, 0);
+    CHECK(run_pdl(path, &scans) < 0, "access to an unattached TDR was accepted");
+    printf("  refused as expected: %s\n", sc_ijtag_rt_message());
+    sc_ijtag_model_attach(SC_IJTAG_INT_MBIST, 1);
+    remove(path);
+  }
 }
 
 int main(int argc, char **argv) {
@@ -321,13 +492,19 @@ int main(int argc, char **argv) {
   snprintf(path, sizeof(path), "%.400s/instruments.txt", dir);
   CHECK(sc_ijtag_instruments_load(path) == 0, "instrument descriptions");
   test_network();
+  test_internal();
+  sc_ijtag_model_attach(SC_IJTAG_INT_MBIST, 1);
   test_refusals();
   test_cases(dir, &files, &failed);
   {
     int scans = 0;
     printf("random stream, seed %d, %d groups\n", RANDOM_SEED, RANDOM_GROUPS);
+    mbist_scans = 0;
     CHECK(run_pdl(NULL, &scans) == 0, "random stream failed");
-    printf("random stream: %d scans, %d reads\n", scans, sc_ijtag_rt_reads());
+    printf("random stream: %d scans, %d reads, %d through the open memory BIST TDR\n", scans,
+           sc_ijtag_rt_reads(), mbist_scans);
+    CHECK(mbist_scans > 0, "the random stream never opened SIB_MBIST");
+    CHECK_EQ(sc_ijtag_tap_net()->internal[SC_IJTAG_INT_MBIST].accesses, 0);
   }
   printf("%d checks, %d PDL cases, %d failed\n", checks, files, failed);
   if (failed || files == 0) {
