@@ -178,6 +178,26 @@ Module sc_ijtag {
     Port o_port_reset;
   }
 
+  // Internal segments, with the shared enables and reset of the ports
+  ScanOutPort o_int_si[0:0] {
+    Source
+      SIB_MBIST.o_segment_si;
+  }
+  ToSelectPort o_int_sel[0:0] {
+    Source
+      SIB_MBIST.o_segment_sel;
+  }
+  ScanInPort i_int_so[0:0];
+  ScanInterface int_mbist {
+    Port o_int_si[0];
+    Port i_int_so[0];
+    Port o_int_sel[0];
+    Port o_port_capture;
+    Port o_port_shift;
+    Port o_port_update;
+    Port o_port_reset;
+  }
+
   // SIBs in table order
   Instance SIB_EXT Of sc_ijtag_sib {
     InputPort i_si = i_tdi;
@@ -262,7 +282,7 @@ Module sc_ijtag {
   }
   Instance SIB_MBIST Of sc_ijtag_sib {
     InputPort i_si = SIB_EXT.o_so;
-    InputPort i_segment_so = SIB_MBIST.o_so;
+    InputPort i_segment_so = i_int_so[0];
     InputPort i_active = i_select;
     InputPort i_capture = i_capture;
     InputPort i_shift = i_shift;
@@ -357,11 +377,106 @@ Module sc_top {
 
   Instance u_ijtag Of sc_ijtag {
     InputPort i_port_so[7:0] = i_ijtag_so[7:0];
+    InputPort i_int_so[0:0] = u_mbist.o_tdr_so;
+  }
+  Instance u_mbist Of sc_mbist {
+    InputPort i_tdr_si = u_ijtag.o_int_si[0];
+    InputPort i_tdr_select = u_ijtag.o_int_sel[0];
+    InputPort i_tdr_capture = u_ijtag.o_port_capture;
+    InputPort i_tdr_shift = u_ijtag.o_port_shift;
+    InputPort i_tdr_update = u_ijtag.o_port_update;
+    InputPort i_tap_reset = u_ijtag.o_port_reset;
   }
   AccessLink tap Of STD_1149_1_2001 {
     BSDLEntity sc_top;
     IJTAG {
       ScanInterface { u_ijtag.tap; }
     }
+  }
+}
+
+// Register-access TDR of MBIST. Capture-DR loads the result of the last
+// access, which the access logic behind i_result stands for. Update-DR issues
+// an access only when tag differs from the tag of the last accepted access, so
+// a retargeter flips tag for each access and shifts accepted_tag back in every
+// other scan, which then repeats nothing.
+Module sc_mbist_tdr {
+  ScanInPort i_si;
+  ScanOutPort o_so { Source tdr[0]; }
+  SelectPort i_select;
+  CaptureEnPort i_capture;
+  ShiftEnPort i_shift;
+  UpdateEnPort i_update;
+  ResetPort i_tap_reset { ActivePolarity 1; }
+  TCKPort i_tck;
+  ScanInterface client {
+    Port i_si;
+    Port o_so;
+    Port i_select;
+    Port i_capture;
+    Port i_shift;
+    Port i_update;
+    Port i_tap_reset;
+    Port i_tck;
+  }
+  DataInPort i_result[39:0];
+
+  ScanRegister tdr[39:0] {
+    ScanInSource i_si;
+    CaptureSource i_result[39:0];
+    ResetValue 40'h0;
+  }
+
+  // Shifted in
+  Alias wdata[31:0] = tdr[31:0];
+  Alias word[5:0] = tdr[37:32];
+  Alias access = tdr[38] {
+    RefEnum access;
+  }
+  Alias tag = tdr[39] {
+    Attribute FLIP_PER_ACCESS = 1;
+  }
+
+  // Captured
+  Alias rdata[31:0] = tdr[31:0];
+  Alias done = tdr[32];
+  Alias refused = tdr[33];
+  Alias ready = tdr[34];
+  Alias dropped = tdr[35];
+  Alias accepted_tag = tdr[39];
+
+  Enum access {
+    read = 1'b0;
+    write = 1'b1;
+  }
+}
+
+// Block holding the MBIST TDR
+Module sc_mbist {
+  ScanInPort i_tdr_si;
+  ScanOutPort o_tdr_so { Source u_tdr.o_so; }
+  SelectPort i_tdr_select;
+  CaptureEnPort i_tdr_capture;
+  ShiftEnPort i_tdr_shift;
+  UpdateEnPort i_tdr_update;
+  ResetPort i_tap_reset { ActivePolarity 1; }
+  TCKPort i_tck;
+  ScanInterface tdr {
+    Port i_tdr_si;
+    Port o_tdr_so;
+    Port i_tdr_select;
+    Port i_tdr_capture;
+    Port i_tdr_shift;
+    Port i_tdr_update;
+    Port i_tap_reset;
+    Port i_tck;
+  }
+  Instance u_tdr Of sc_mbist_tdr {
+    InputPort i_si = i_tdr_si;
+    InputPort i_select = i_tdr_select;
+    InputPort i_capture = i_tdr_capture;
+    InputPort i_shift = i_tdr_shift;
+    InputPort i_update = i_tdr_update;
+    InputPort i_tap_reset = i_tap_reset;
   }
 }

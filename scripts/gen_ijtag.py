@@ -47,6 +47,8 @@ REGISTER_ACCESS = {
     "MBIST": {
         "module": "sc_mbist",
         "instance": "u_mbist",
+        "tdr_module": "sc_mbist_tdr",
+        "tdr_instance": "u_tdr",
         "package": "sc_mbist_regs_pkg",
         "ports": {
             "si": "i_tdr_si",
@@ -82,6 +84,17 @@ IJTAG_PORTS = {
     "shift": "o_ijtag_shift",
     "update": "o_ijtag_update",
     "reset": "o_ijtag_reset",
+}
+
+# Internal segment ports of sc_ijtag in the ICL, enables and reset shared
+INTERNAL_PORTS = {
+    "si": "o_int_si",
+    "so": "i_int_so",
+    "sel": "o_int_sel",
+    "capture": "o_port_capture",
+    "shift": "o_port_shift",
+    "update": "o_port_update",
+    "reset": "o_port_reset",
 }
 
 # The same ports on sc_ijtag in the ICL
@@ -368,9 +381,14 @@ def emit_icl(net, opcode):
     def hosted_output(i):
         if net["port"][i] >= 0:
             return f"i_port_so[{net['port'][i]}]"
+        if net["internal"][i] >= 0:
+            return f"i_int_so[{net['internal'][i]}]"
         return f"{names[net['last_child'][i]]}.o_so"
 
     port_sib = {net["port"][i]: names[i] for i in range(len(names)) if net["port"][i] >= 0}
+    int_sib = {net["internal"][i]: names[i] for i in range(len(names)) if net["internal"][i] >= 0}
+    internal = net["internal_names"]
+    int_msb = len(internal) - 1
     msb = ports - 1
     lines = [f"// {GENERATED}", ""]
 
@@ -448,6 +466,14 @@ def emit_icl(net, opcode):
     ]
     for k in range(ports):
         icl_block(lines, f"ScanInterface port{k}", icl_port_refs(k, NETWORK_PORTS))
+    lines += ["", "  // Internal segments, with the shared enables and reset of the ports"]
+    icl_vector_source(lines, "ScanOutPort", "o_int_si", len(internal),
+                      [f"{int_sib[k]}.o_segment_si" for k in range(len(internal))])
+    icl_vector_source(lines, "ToSelectPort", "o_int_sel", len(internal),
+                      [f"{int_sib[k]}.o_segment_sel" for k in range(len(internal))])
+    lines.append(f"  ScanInPort i_int_so[{int_msb}:0];")
+    for k, name in enumerate(internal):
+        icl_block(lines, f"ScanInterface int_{name.lower()}", icl_port_refs(k, INTERNAL_PORTS))
     lines += ["", "  // SIBs in table order"]
     for i, name in enumerate(names):
         items = [
@@ -480,8 +506,22 @@ def emit_icl(net, opcode):
     for k in range(ports):
         icl_block(lines, f"ScanInterface port{k}", icl_port_refs(k, IJTAG_PORTS))
     lines.append("")
+    int_so = ", ".join(f"{REGISTER_ACCESS[name]['instance']}.{REGISTER_ACCESS[name]['ports']['so']}"
+                       for name in reversed(internal))
     icl_block(lines, "Instance u_ijtag Of sc_ijtag",
-              [f"InputPort {inner['so']}[{msb}:0] = {top['so']}[{msb}:0];"])
+              [f"InputPort {inner['so']}[{msb}:0] = {top['so']}[{msb}:0];",
+               f"InputPort i_int_so[{int_msb}:0] = {int_so};"])
+    for k, name in enumerate(internal):
+        tdr = REGISTER_ACCESS[name]
+        port = tdr["ports"]
+        icl_block(lines, f"Instance {tdr['instance']} Of {tdr['module']}", [
+            f"InputPort {port['si']} = u_ijtag.o_int_si[{k}];",
+            f"InputPort {port['sel']} = u_ijtag.o_int_sel[{k}];",
+            f"InputPort {port['capture']} = u_ijtag.{inner['capture']};",
+            f"InputPort {port['shift']} = u_ijtag.{inner['shift']};",
+            f"InputPort {port['update']} = u_ijtag.{inner['update']};",
+            f"InputPort {port['reset']} = u_ijtag.{inner['reset']};",
+        ])
     lines += [
         "  AccessLink tap Of STD_1149_1_2001 {",
         "    BSDLEntity sc_top;",
@@ -492,7 +532,100 @@ def emit_icl(net, opcode):
         "}",
         "",
     ]
+    for name in internal:
+        lines += emit_icl_tdr(name, REGISTER_ACCESS[name])
     return "\n".join(lines)
+
+
+def emit_icl_tdr(name, tdr):
+    """Module of a register-access TDR and the block that holds it."""
+    port = tdr["ports"]
+    length = tdr["length"]
+    shifted, captured = tdr["shifted"], tdr["captured"]
+    tag = shifted["tag"][1]
+    lines = [
+        f"// Register-access TDR of {name}. Capture-DR loads the result of the last",
+        "// access, which the access logic behind i_result stands for. Update-DR issues",
+        f"// an access only when tag differs from the tag of the last accepted access, so",
+        "// a retargeter flips tag for each access and shifts accepted_tag back in every",
+        "// other scan, which then repeats nothing.",
+        f"Module {tdr['tdr_module']} {{",
+        "  ScanInPort i_si;",
+        "  ScanOutPort o_so { Source tdr[0]; }",
+        "  SelectPort i_select;",
+        "  CaptureEnPort i_capture;",
+        "  ShiftEnPort i_shift;",
+        "  UpdateEnPort i_update;",
+        "  ResetPort i_tap_reset { ActivePolarity 1; }",
+        "  TCKPort i_tck;",
+    ]
+    icl_block(lines, "ScanInterface client",
+              [f"Port {p};" for p in ("i_si", "o_so", "i_select", "i_capture", "i_shift",
+                                      "i_update", "i_tap_reset", "i_tck")])
+    lines += [
+        f"  DataInPort i_result[{length - 1}:0];",
+        "",
+    ]
+    icl_block(lines, f"ScanRegister tdr[{length - 1}:0]",
+              ["ScanInSource i_si;", f"CaptureSource i_result[{length - 1}:0];",
+               f"ResetValue {length}'h0;"])
+    lines += ["", "  // Shifted in"]
+    for field, (high, low) in shifted.items():
+        field = ICL_ALIAS.get(("shifted", field), field)
+        body = []
+        if field == "access":
+            body = ["RefEnum access;"]
+        if field == "tag":
+            body = ["Attribute FLIP_PER_ACCESS = 1;"]
+        head = f"Alias {field}{icl_width(high, low)} = tdr{icl_bits(high, low)}"
+        if body:
+            icl_block(lines, head, body)
+        else:
+            lines.append(f"  {head};")
+    lines += ["", "  // Captured"]
+    for field, (high, low) in captured.items():
+        alias = ICL_ALIAS.get(("captured", field), field)
+        lines.append(f"  Alias {alias}{icl_width(high, low)} = tdr{icl_bits(high, low)};")
+    lines.append("")
+    icl_block(lines, "Enum access", ["read = 1'b0;", "write = 1'b1;"])
+    lines += ["}", ""]
+
+    # Block that holds the TDR, under the port names it has in the RTL
+    lines += [f"// Block holding the {name} TDR", f"Module {tdr['module']} {{"]
+    lines += [
+        f"  ScanInPort {port['si']};",
+        f"  ScanOutPort {port['so']} {{ Source {tdr['tdr_instance']}.o_so; }}",
+        f"  SelectPort {port['sel']};",
+        f"  CaptureEnPort {port['capture']};",
+        f"  ShiftEnPort {port['shift']};",
+        f"  UpdateEnPort {port['update']};",
+        f"  ResetPort {port['reset']} {{ ActivePolarity 1; }}",
+        f"  TCKPort {port['tck']};",
+    ]
+    icl_block(lines, "ScanInterface tdr", [f"Port {port[key]};" for key in (
+        "si", "so", "sel", "capture", "shift", "update", "reset", "tck")])
+    icl_block(lines, f"Instance {tdr['tdr_instance']} Of {tdr['tdr_module']}", [
+        f"InputPort i_si = {port['si']};",
+        f"InputPort i_select = {port['sel']};",
+        f"InputPort i_capture = {port['capture']};",
+        f"InputPort i_shift = {port['shift']};",
+        f"InputPort i_update = {port['update']};",
+        f"InputPort i_tap_reset = {port['reset']};",
+    ])
+    lines += ["}", ""]
+    return lines
+
+
+# ICL names of the fields where the table's name would be unclear
+ICL_ALIAS = {("shifted", "write"): "access", ("captured", "tag"): "accepted_tag"}
+
+
+def icl_width(high, low):
+    return "" if high == low else f"[{high - low}:0]"
+
+
+def icl_bits(high, low):
+    return f"[{high}]" if high == low else f"[{high}:{low}]"
 
 
 def emit_pdl(net):
@@ -524,7 +657,49 @@ def emit_pdl(net):
         lines.append(f"# Close the segment of instrument port {port}, leaving the SIBs above it open")
         lines.append(f"iProc close_port{port} {{}} {{")
         lines += [f"  iWrite u_ijtag.{sibs[-1]}.cell 0b0", "  iApply", "}", ""]
+    for name in net["internal_names"]:
+        lines += emit_pdl_access(name, REGISTER_ACCESS[name])
     return "\n".join(lines)
+
+
+def emit_pdl_access(name, tdr):
+    """Register write and read through a register-access TDR, tag flipped per access."""
+    path = f"{tdr['instance']}.{tdr['tdr_instance']}"
+    prefix = name.lower()
+    issue = [
+        f"  iRead {path}.accepted_tag",
+        "  iApply",
+        f"  set tag [iGetReadData {path}.accepted_tag -bin]",
+        f"  iWrite {path}.word $word",
+    ]
+    flip = [
+        f"  iWrite {path}.tag [expr {{[string index $tag end] == \"1\" ? 0 : 1}}]",
+        "  iApply",
+        f"  iRunLoop {tdr['settle']} -tck",
+    ]
+    lines = [
+        f"# Write a register of {name} through its TDR. The first scan reads the tag of",
+        "# the last accepted access, the second issues the write with the tag flipped.",
+        f"iProc {prefix}_write {{word data}} {{",
+    ]
+    lines += issue + [f"  iWrite {path}.wdata $data", f"  iWrite {path}.access write"] + flip
+    lines += [
+        "}",
+        "",
+        f"# Read a register of {name} through its TDR. The data come back in the capture",
+        "# of the third scan, which shifts the accepted tag back and so issues nothing.",
+        f"iProc {prefix}_read {{word expected}} {{",
+    ]
+    lines += issue + [f"  iWrite {path}.wdata 0", f"  iWrite {path}.access read"] + flip
+    lines += [
+        f"  iRead {path}.rdata $expected",
+        f"  iRead {path}.done 0b1",
+        f"  iRead {path}.refused 0b0",
+        "  iApply",
+        "}",
+        "",
+    ]
+    return lines
 
 
 def icl_port_refs(k, names):
