@@ -39,8 +39,10 @@ package sc_ijtag_pkg;
   // Nesting depth, 0 at the top level
   localparam int IJTAG_DEPTH[IJTAG_SIB_COUNT] = '{0, 1, 1, 1, 1, 1, 1, 1, 1, 0};
 
-  // Register-access TDR of each internal segment: length and tag bit
+  // Register-access TDR of each internal segment: length, tag bit, and the
+  // TCK cycles an access needs before its result is captured
   localparam int unsigned IJTAG_INT_LENGTH[IJTAG_INT_COUNT] = '{40};
   localparam int unsigned IJTAG_INT_TAG[IJTAG_INT_COUNT] = '{39};
+  localparam int unsigned IJTAG_INT_SETTLE[IJTAG_INT_COUNT] = '{16};
 
 endpackage

@@ -272,11 +272,14 @@ def emit_sv(net):
         "  // Nesting depth, 0 at the top level",
         f"  localparam int IJTAG_DEPTH[IJTAG_SIB_COUNT] = '{{{int_list(net['depth'])}}};",
         "",
-        "  // Register-access TDR of each internal segment: length and tag bit",
+        "  // Register-access TDR of each internal segment: length, tag bit, and the",
+        "  // TCK cycles an access needs before its result is captured",
         "  localparam int unsigned IJTAG_INT_LENGTH[IJTAG_INT_COUNT] = "
         f"'{{{int_list(f['length'] for f in formats)}}};",
         "  localparam int unsigned IJTAG_INT_TAG[IJTAG_INT_COUNT] = "
         f"'{{{int_list(f['shifted']['tag'][1] for f in formats)}}};",
+        "  localparam int unsigned IJTAG_INT_SETTLE[IJTAG_INT_COUNT] = "
+        f"'{{{int_list(f['settle'] for f in formats)}}};",
         "",
         "endpackage",
         "",

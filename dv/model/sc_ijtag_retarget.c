@@ -835,6 +835,12 @@ static int random_group(void) {
       command->target.sib = (int)((draw >> 8) % SC_IJTAG_SIB_COUNT);
       command->target.port = -1;
       command->value = (draw >> 16) & 1u;
+
+      /* An open SIB over a tied-off segment closes at every scan, so only close it */
+      if (sc_ijtag_int[command->target.sib] >= 0 &&
+          !sc_ijtag_model_attached(sc_ijtag_int[command->target.sib])) {
+        command->value = 0;
+      }
     }
     command->has_value = write;
     group[i] = command;

@@ -1,8 +1,14 @@
 rtl/sc_pkg.sv
 rtl/sc_ijtag_pkg.sv
+rtl/sc_mbist_pkg.sv
+rtl/sc_mbist_regs_pkg.sv
 rtl/sc_sync.sv
+rtl/sc_sync_rst.sv
+rtl/sc_xside.sv
+rtl/sc_xhs.sv
 rtl/sc_tap.sv
 rtl/sc_ijtag_sib.sv
 rtl/sc_ijtag.sv
+rtl/sc_mbist_tdr.sv
 dv/unit/ijtag/tb_ijtag_instrument.sv
 dv/unit/ijtag/tb_ijtag.sv

@@ -3,6 +3,7 @@
 module tb_ijtag;
   import sc_pkg::*;
   import sc_ijtag_pkg::*;
+  import sc_mbist_regs_pkg::*;
 
   timeunit 1ns; timeprecision 1ps;
 
@@ -14,6 +15,19 @@ module tb_ijtag;
   localparam int MAX_LENGTH = 16;
   localparam int MAX_SCAN = 128;
   localparam int RANDOM_STEPS = 600;
+
+  // Memory BIST TDR on the internal segment
+  localparam int TOP_SIBS = 2;
+  localparam int MBIST = int'(IJTAG_INT_MBIST);
+  localparam int TDR_LENGTH = int'(IJTAG_INT_LENGTH[IJTAG_INT_MBIST]);
+  localparam int SETTLE = int'(IJTAG_INT_SETTLE[IJTAG_INT_MBIST]);
+
+  // The register file of the testbench refuses every word from 6'h30 up
+  localparam logic [MB_WORD_WIDTH-1:0] REFUSED_FROM = 6'h30;
+
+  // TCK cycles after a reset within which the TDR may still report the core
+  // in reset; no scan captures or updates the TDR inside them
+  localparam int READY_WAIT = 16;
 
   // Core cycles allowed from a corrupted cell to the fault detection input
   localparam int ALARM_WAIT = 40;
@@ -32,9 +46,12 @@ module tb_ijtag;
   };
 
   typedef logic [MAX_SCAN-1:0] bits_t;
+  typedef logic [TDR_LENGTH-1:0] tdr_t;
 
-  // One cell of the active path: a SIB shift cell or a bit of an instrument register
+  // One cell of the active path: a SIB shift cell, a bit of an instrument
+  // register or a bit of the memory BIST TDR
   typedef struct packed {
+    bit internal;
     bit instrument;
     int index;
     int position;
@@ -59,6 +76,9 @@ module tb_ijtag;
   logic [PORTS-1:0] ijtag_si;
   logic [PORTS-1:0] ijtag_so;
   logic ijtag_reset;
+  logic [IJTAG_INT_COUNT-1:0] int_sel;
+  logic [IJTAG_INT_COUNT-1:0] int_si;
+  logic [IJTAG_INT_COUNT-1:0] int_so;
 
   // Wires between the units, named as in sc_top
   logic core_rst_n;
@@ -136,8 +156,56 @@ module tb_ijtag;
       .o_port_sel    (ijtag_sel),
       .o_port_si     (ijtag_si),
       .i_port_so     (ijtag_so),
+      .o_int_sel     (int_sel),
+      .o_int_si      (int_si),
+      .i_int_so      (int_so),
       .o_parity_error(ijtag_parity_error)
   );
+
+  // Memory BIST TDR on the internal segment, wired as in sc_top
+  logic           tdr_req_valid;
+  mb_access_req_t tdr_req;
+  logic           tdr_rsp_valid;
+  mb_access_rsp_t tdr_rsp;
+
+  sc_mbist_tdr u_mbist_tdr (
+      .i_tck      (tck),
+      .i_tap_reset(tap_reset),
+      .i_select   (int_sel[MBIST]),
+      .i_capture  (ijtag_capture),
+      .i_shift    (ijtag_shift),
+      .i_update   (ijtag_update),
+      .i_si       (int_si[MBIST]),
+      .o_so       (int_so[MBIST]),
+      .i_clk      (clk),
+      .i_rst_n    (core_rst_n),
+      .o_req_valid(tdr_req_valid),
+      .o_req      (tdr_req),
+      .i_rsp_valid(tdr_rsp_valid),
+      .i_rsp      (tdr_rsp)
+  );
+
+  // Register file on the core side: answers each request in the next cycle
+  mb_data_t    core_regs         [64];
+  int unsigned core_requests = 0;
+
+  always_ff @(posedge clk) begin
+    tdr_rsp_valid <= 1'b0;
+    tdr_rsp       <= '0;
+    if (!core_rst_n) begin
+      tdr_rsp_valid <= 1'b0;
+    end else if (tdr_req_valid) begin
+      core_requests <= core_requests + 1;
+      tdr_rsp_valid <= 1'b1;
+      if (tdr_req.word >= REFUSED_FROM) begin
+        tdr_rsp.error <= 1'b1;
+      end else if (tdr_req.write) begin
+        core_regs[tdr_req.word] <= tdr_req.wdata;
+      end else begin
+        tdr_rsp.rdata <= core_regs[tdr_req.word];
+      end
+    end
+  end
 
   assign ijtag_reset = tap_reset;
 
@@ -156,7 +224,7 @@ module tb_ijtag;
   );
 
   // External instruments, one per port
-  logic [MAX_LENGTH-1:0] instr_shift[PORTS];
+  logic [MAX_LENGTH-1:0] instr_shift [PORTS];
   logic [MAX_LENGTH-1:0] instr_update[PORTS];
 
   for (genvar k = 0; k < PORTS; k++) begin : g_instr
@@ -191,6 +259,21 @@ module tb_ijtag;
   bit ref_update[SIBS];
   logic [MAX_LENGTH-1:0] ref_instr_shift[PORTS];
   logic [MAX_LENGTH-1:0] ref_instr_update[PORTS];
+
+  // Reference of the memory BIST TDR from its format, and of the register
+  // file behind it. Each access completes before the next capture, because
+  // every scan that issues one is followed by SETTLE cycles in Run-Test/Idle.
+  tdr_t ref_tdr_shift;
+  tdr_t ref_tdr_last;
+  bit ref_tdr_tag;
+  bit ref_tdr_done;
+  bit ref_tdr_refused;
+  mb_data_t ref_tdr_rdata;
+  mb_data_t ref_regs[64];
+  int unsigned ref_accesses = 0;
+  bit ref_access_issued = 1'b0;
+  int ref_since_reset = 0;
+  int unsigned settle_longest = 0;
 
   // Statistics
   int unsigned scans = 0;
@@ -248,18 +331,22 @@ module tb_ijtag;
   endfunction
 
   function automatic cell_t sib_cell(int sib);
-    return '{instrument: 1'b0, index: sib, position: 0};
+    return '{internal: 1'b0, instrument: 1'b0, index: sib, position: 0};
   endfunction
 
   function automatic cell_t instr_cell(int port, int position);
-    return '{instrument: 1'b1, index: port, position: position};
+    return '{internal: 1'b0, instrument: 1'b1, index: port, position: position};
+  endfunction
+
+  function automatic cell_t tdr_cell(int position);
+    return '{internal: 1'b1, instrument: 1'b0, index: MBIST, position: position};
   endfunction
 
   // List the path from TDI to TDO: each segment in table order, and an open
   // SIB's hosted segment on the TDI side of its own shift cell
   function automatic void build_path(ref cell_t path[$]);
     int frame_parent[$];
-    int frame_next[$];
+    int frame_next  [$];
     path.delete();
     frame_parent.push_back(-1);
     frame_next.push_back(0);
@@ -280,6 +367,9 @@ module tb_ijtag;
             path.push_back(instr_cell(IJTAG_PORT[row], b));
           end
           path.push_back(sib_cell(row));
+        end else if (IJTAG_INT[row] >= 0) begin
+          for (int b = TDR_LENGTH - 1; b >= 0; b--) path.push_back(tdr_cell(b));
+          path.push_back(sib_cell(row));
         end else begin
           frame_parent.push_back(row);
           frame_next.push_back(row + 1);
@@ -289,13 +379,58 @@ module tb_ijtag;
   endfunction
 
   function automatic bit cell_value(cell_t target);
+    if (target.internal) return ref_tdr_shift[target.position];
     if (target.instrument) return ref_instr_shift[target.index][target.position];
     return ref_shift[target.index];
   endfunction
 
   function automatic void set_cell(cell_t target, bit value);
-    if (target.instrument) ref_instr_shift[target.index][target.position] = value;
+    if (target.internal) ref_tdr_shift[target.position] = value;
+    else if (target.instrument) ref_instr_shift[target.index][target.position] = value;
     else ref_shift[target.index] = value;
+  endfunction
+
+  // Capture of the TDR: result of the last access and the accepted tag
+  function automatic tdr_t ref_tdr_captured();
+    tdr_t captured = '0;
+    captured[MB_DATA_WIDTH-1:0] = ref_tdr_rdata;
+    captured[MB_TDR_DONE]       = ref_tdr_done;
+    captured[MB_TDR_ERROR]      = ref_tdr_refused;
+    captured[MB_TDR_READY]      = 1'b1;
+    captured[MB_TDR_TAG]        = ref_tdr_tag;
+    return captured;
+  endfunction
+
+  // Update-DR with the TDR selected: an access only for a new tag
+  function automatic void ref_tdr_update();
+    mb_word_t word = ref_tdr_shift[MB_TDR_WORD+:MB_WORD_WIDTH];
+    ref_tdr_last = ref_tdr_shift;
+    if (ref_tdr_shift[MB_TDR_TAG] == ref_tdr_tag) return;
+    ref_tdr_tag     = ref_tdr_shift[MB_TDR_TAG];
+    ref_tdr_done    = 1'b1;
+    ref_tdr_refused = word >= REFUSED_FROM;
+    ref_tdr_rdata   = '0;
+    ref_accesses++;
+    ref_access_issued = 1'b1;
+    if (ref_tdr_refused) return;
+    if (ref_tdr_shift[MB_TDR_WRITE]) ref_regs[word] = ref_tdr_shift[MB_DATA_WIDTH-1:0];
+    else ref_tdr_rdata = ref_regs[word];
+  endfunction
+
+  // Word a retargeter shifts back: the last one, with the accepted tag
+  function automatic tdr_t tdr_keep();
+    tdr_t word = ref_tdr_last;
+    word[MB_TDR_TAG] = ref_tdr_tag;
+    return word;
+  endfunction
+
+  function automatic tdr_t access_word(bit tag, bit write, mb_word_t word, mb_data_t data);
+    tdr_t value = '0;
+    value[MB_DATA_WIDTH-1:0]          = data;
+    value[MB_TDR_WORD+:MB_WORD_WIDTH] = word;
+    value[MB_TDR_WRITE]               = write;
+    value[MB_TDR_TAG]                 = tag;
+    return value;
   endfunction
 
   function automatic void ref_reset();
@@ -307,6 +442,15 @@ module tb_ijtag;
       ref_instr_shift[k]  = '0;
       ref_instr_update[k] = '0;
     end
+
+    // The register file is on the core side and keeps its words
+    ref_tdr_shift   = '0;
+    ref_tdr_last    = '0;
+    ref_tdr_tag     = 1'b0;
+    ref_tdr_done    = 1'b0;
+    ref_tdr_refused = 1'b0;
+    ref_tdr_rdata   = '0;
+    ref_since_reset = 0;
   endfunction
 
   // Step the reference at a rising TCK edge
@@ -319,7 +463,13 @@ module tb_ijtag;
       ref_reset();
     end else if (ref_ir == IR_IJTAG) begin
       build_path(path);
+      if ((ref_state == TAP_CAPTURE_DR || ref_state == TAP_UPDATE_DR) && segment_selected(
+              SIB_MBIST
+          ) && ref_since_reset < READY_WAIT) begin
+        $fatal(1, "ijtag: the TDR is scanned %0d TCK cycles after a reset", ref_since_reset);
+      end
       if (ref_state == TAP_CAPTURE_DR) begin
+        if (segment_selected(SIB_MBIST)) ref_tdr_shift = ref_tdr_captured();
         for (int sib = 0; sib < SIBS; sib++) begin
           if (on_path(sib)) begin
             ref_shift[sib] = ref_update[sib];
@@ -341,6 +491,7 @@ module tb_ijtag;
           if (updating[sib] && ref_update[sib] && IJTAG_PORT[sib] >= 0) begin
             ref_instr_update[IJTAG_PORT[sib]] = ref_instr_shift[IJTAG_PORT[sib]];
           end
+          if (updating[sib] && ref_update[sib] && IJTAG_INT[sib] >= 0) ref_tdr_update();
         end
         for (int sib = 0; sib < SIBS; sib++) begin
           if (updating[sib]) ref_update[sib] = ref_shift[sib];
@@ -348,6 +499,7 @@ module tb_ijtag;
       end
     end
 
+    if (ref_state != TAP_TEST_LOGIC_RESET && ref_since_reset < READY_WAIT) ref_since_reset++;
     if (ref_state == TAP_CAPTURE_IR) ref_ir_shift = IR_CAPTURE;
     else if (ref_state == TAP_SHIFT_IR) ref_ir_shift = {tdi_bit, ref_ir_shift[IR_WIDTH-1:1]};
     ref_state = next_state(ref_state, tms_bit);
@@ -382,6 +534,20 @@ module tb_ijtag;
       $fatal(1, "ijtag: o_ijtag_reset %b in %s", ijtag_reset, ref_state.name());
     end
 
+    if (int_sel[MBIST] !== segment_selected(SIB_MBIST)) begin
+      $fatal(1, "ijtag: o_int_sel %b in %s", int_sel[MBIST], ref_state.name());
+    end
+    if (segment_selected(SIB_MBIST)) begin
+      foreach (path[j]) begin
+        if (path[j].internal && path[j].position == TDR_LENGTH - 1 &&
+            int_si[MBIST] !== ((j == 0) ? tdi : cell_value(
+                path[j-1]
+            ))) begin
+          $fatal(1, "ijtag: o_int_si %b wrong", int_si[MBIST]);
+        end
+      end
+    end
+
     // Scan input of each selected instrument: the cell before it on the path, or TDI
     for (int k = 0; k < PORTS; k++) begin
       if (sel_expected[k]) begin
@@ -409,6 +575,20 @@ module tb_ijtag;
       if (instr_update[k] !== ref_instr_update[k] || instr_shift[k] !== ref_instr_shift[k]) begin
         $fatal(1, "ijtag: %s: instrument %0d update %h shift %h, expected %h %h", where, k,
                instr_update[k], instr_shift[k], ref_instr_update[k], ref_instr_shift[k]);
+      end
+    end
+    if (u_mbist_tdr.shift_r !== ref_tdr_shift || u_mbist_tdr.tag_r !== ref_tdr_tag) begin
+      $fatal(1, "ijtag: %s: TDR %h tag %b, expected %h %b", where, u_mbist_tdr.shift_r,
+             u_mbist_tdr.tag_r, ref_tdr_shift, ref_tdr_tag);
+    end
+    if (core_requests != ref_accesses) begin
+      $fatal(1, "ijtag: %s: %0d register accesses, expected %0d", where, core_requests,
+             ref_accesses);
+    end
+    foreach (ref_regs[word]) begin
+      if (core_regs[word] !== ref_regs[word]) begin
+        $fatal(1, "ijtag: %s: register %02h holds %h, expected %h", where, word, core_regs[word],
+               ref_regs[word]);
       end
     end
   endfunction
@@ -466,10 +646,34 @@ module tb_ijtag;
     repeat (cycles) clock(1'b0, 1'b0, unused);
   endtask
 
+  // Wait in Run-Test/Idle until the TDR reports the core ready again
+  task automatic wait_ready();
+    if (ref_ir == IR_IJTAG && segment_selected(SIB_MBIST) && ref_since_reset < READY_WAIT) begin
+      idle(READY_WAIT - ref_since_reset);
+    end
+  endtask
+
+  // Wait in Run-Test/Idle for an access to complete, and check that SETTLE cycles are enough
+  task automatic settle();
+    int unsigned cycles = 0;
+    if (!ref_access_issued) return;
+    ref_access_issued = 1'b0;
+    while ((u_mbist_tdr.awaiting_r || !u_mbist_tdr.req_ready) && cycles < SETTLE) begin
+      idle(1);
+      cycles++;
+    end
+    if (u_mbist_tdr.awaiting_r || !u_mbist_tdr.req_ready) begin
+      $fatal(1, "ijtag: a register access took more than %0d TCK cycles", SETTLE);
+    end
+    if (cycles > settle_longest) settle_longest = cycles;
+    idle(SETTLE - cycles);
+  endtask
+
   // Scan the data register from Run-Test/Idle back to it, through Pause-DR after bit pause_at
   task automatic scan_dr(input int length, input bits_t data_in, output bits_t data_out,
                          input int pause_at);
     bit out_bit;
+    wait_ready();
     data_out = '0;
     clock(1'b1, 1'b0, out_bit);
     clock(1'b0, 1'b0, out_bit);
@@ -488,6 +692,7 @@ module tb_ijtag;
     clock(1'b1, 1'b0, out_bit);
     clock(1'b0, 1'b0, out_bit);
     scans++;
+    settle();
   endtask
 
   task automatic scan_ir(input logic [IR_WIDTH-1:0] code);
@@ -531,15 +736,18 @@ module tb_ijtag;
     return path.size();
   endfunction
 
-  // Scan the path once, loading the SIB shift cells with the given values
-  // and the instrument cells with random bits
+  // Scan the path once, loading the SIB shift cells with the given values,
+  // the instrument cells with random bits and the TDR with the word it keeps
   task automatic write_path(input bit values[SIBS], input string where);
     cell_t path[$];
     bits_t data_in;
     bits_t data_out;
+    tdr_t keep = tdr_keep();
     build_path(path);
     foreach (path[j]) begin
-      data_in[path.size()-1-j] = path[j].instrument ? bit'($urandom_range(1)) : values[path[j].index];
+      if (path[j].internal) data_in[path.size()-1-j] = keep[path[j].position];
+      else if (path[j].instrument) data_in[path.size()-1-j] = bit'($urandom_range(1));
+      else data_in[path.size()-1-j] = values[path[j].index];
     end
     scan_dr(path.size(), data_in, data_out, -1);
     compare_state(where);
@@ -550,8 +758,8 @@ module tb_ijtag;
     int length = path_length() + extra;
     if (length < 0) length = 0;
     path_seen[path_length()]++;
-    scan_dr(length, random_bits(), data_out, ($urandom_range(3) == 0) ? int'($urandom_range(
-            length)) : -1);
+    scan_dr(length, random_bits(), data_out, ($urandom_range(3) == 0) ? int'($urandom_range(length
+            )) : -1);
     compare_state(where);
   endtask
 
@@ -566,11 +774,12 @@ module tb_ijtag;
     bits_t data_out;
     trst_pulse();
     scan_ir(IR_IJTAG);
-    if (path_length() != 1) $fatal(1, "ijtag: reference path %0d after TRST", path_length());
+    if (path_length() != TOP_SIBS) $fatal(1, "ijtag: reference path %0d after TRST", path_length());
     scan_dr(20, random_bits(), data_out, -1);
     compare_state("after TRST");
-    if (data_out[0] !== 1'b0) $fatal(1, "ijtag: SIB_EXT captured open after TRST");
-    $display("ijtag: one-bit path after TRST passed");
+    if (data_out[1:0] !== 2'b00)
+      $fatal(1, "ijtag: top-level SIBs captured %b after TRST", data_out[1:0]);
+    $display("ijtag: %0d-bit path after TRST passed", TOP_SIBS);
   endtask
 
   task automatic check_open_ext();
@@ -578,17 +787,21 @@ module tb_ijtag;
     bits_t data_out;
     values[SIB_EXT] = 1'b1;
     write_path(values, "open SIB_EXT");
-    if (path_length() != 1 + PORTS) $fatal(1, "ijtag: path %0d with SIB_EXT open", path_length());
-    scan_dr(1 + PORTS + 12, random_bits(), data_out, 4);
+    if (path_length() != TOP_SIBS + PORTS) begin
+      $fatal(1, "ijtag: path %0d with SIB_EXT open", path_length());
+    end
+    scan_dr(TOP_SIBS + PORTS + 12, random_bits(), data_out, 4);
     compare_state("scan through SIB_EXT");
-    if (data_out[PORTS:0] !== 9'h001) $fatal(1, "ijtag: capture %h through SIB_EXT", data_out[PORTS:0]);
-    $display("ijtag: SIB_EXT open, %0d-bit path passed", 1 + PORTS);
+    if (data_out[PORTS+1:0] !== 10'h002) begin
+      $fatal(1, "ijtag: capture %h through SIB_EXT", data_out[PORTS+1:0]);
+    end
+    $display("ijtag: SIB_EXT open, %0d-bit path passed", TOP_SIBS + PORTS);
   endtask
 
   task automatic check_several_open();
     bit values[SIBS] = '{default: 1'b0};
     logic [PORTS-1:0] expected_sel = 8'b1001_1010;
-    int expected_length = 1 + PORTS;
+    int expected_length = TOP_SIBS + PORTS;
     values[SIB_EXT] = 1'b1;
     write_path(values, "open SIB_EXT alone");
     write_path(values, "close the instruments");
@@ -619,7 +832,7 @@ module tb_ijtag;
     // Open SIB_EXT with three instruments
     values = '{default: 1'b0};
     values[SIB_EXT] = 1'b1;
-    open_length = 1 + PORTS;
+    open_length = TOP_SIBS + PORTS;
     foreach (values[sib]) begin
       if (IJTAG_PORT[sib] inside {2, 5, 6}) begin
         values[sib] = 1'b1;
@@ -700,6 +913,194 @@ module tb_ijtag;
     $display("ijtag: five TMS high closed every SIB passed");
   endtask
 
+  // Scan with SIB_MBIST open, loading the TDR with a word, keeping every other
+  // cell, and closing SIB_MBIST unless told to keep it open; returns the TDR's capture
+  task automatic tdr_scan(input tdr_t word, input bit keep_open, output tdr_t captured,
+                          input string where);
+    cell_t path[$];
+    bits_t data_in;
+    bits_t data_out;
+    if (!segment_selected(SIB_MBIST)) $fatal(1, "ijtag: %s: SIB_MBIST is not open", where);
+    build_path(path);
+    foreach (path[j]) begin
+      int position = path.size() - 1 - j;
+      if (path[j].internal) data_in[position] = word[path[j].position];
+      else if (path[j].instrument)
+        data_in[position] = ref_instr_update[path[j].index][path[j].position];
+      else if (path[j].index == SIB_MBIST) data_in[position] = keep_open;
+      else data_in[position] = ref_update[path[j].index];
+    end
+    scan_dr(path.size(), data_in, data_out, -1);
+    foreach (path[j]) begin
+      if (path[j].internal) captured[path[j].position] = data_out[path.size()-1-j];
+    end
+    compare_state(where);
+  endtask
+
+  // One register access through the TDR with the tag flipped
+  task automatic tdr_access(input bit write, input mb_word_t word, input mb_data_t data,
+                            output tdr_t captured, input string where);
+    int unsigned requests_before = core_requests;
+    tdr_scan(access_word(!ref_tdr_tag, write, word, data), 1'b1, captured, where);
+    if (core_requests != requests_before + 1)
+      $fatal(1, "ijtag: %s issued %0d accesses", where, core_requests - requests_before);
+  endtask
+
+  // Read a register: the data come back in the capture of the next scan
+  task automatic tdr_read(input mb_word_t word, input mb_data_t expected, input bit refused,
+                          input string where);
+    tdr_t captured;
+    int unsigned requests_before;
+    tdr_access(1'b0, word, '0, captured, where);
+    requests_before = core_requests;
+    tdr_scan(tdr_keep(), 1'b1, captured, where);
+    if (core_requests != requests_before)
+      $fatal(1, "ijtag: %s: the scan after a read repeated it", where);
+    if (captured[MB_DATA_WIDTH-1:0] !== expected || captured[MB_TDR_DONE] !== 1'b1 ||
+        captured[MB_TDR_ERROR] !== refused || captured[MB_TDR_READY] !== 1'b1 ||
+        captured[MB_TDR_DROPPED] !== 1'b0) begin
+      $fatal(1, "ijtag: %s: captured %h, expected data %h refused %b", where, captured, expected,
+             refused);
+    end
+  endtask
+
+  task automatic open_mbist_alone(input string where);
+    bit values[SIBS] = '{default: 1'b0};
+    values[SIB_MBIST] = 1'b1;
+    write_path(values, where);
+    if (path_length() != TOP_SIBS + TDR_LENGTH) begin
+      $fatal(1, "ijtag: %s: path %0d with SIB_MBIST open", where, path_length());
+    end
+    if (int_sel !== 1'b1) $fatal(1, "ijtag: %s: o_int_sel %b", where, int_sel);
+  endtask
+
+  task automatic check_mbist_access();
+    tdr_t captured;
+    trst_pulse();
+    scan_ir(IR_IJTAG);
+    open_mbist_alone("open SIB_MBIST");
+
+    // Write two registers, then read both back
+    tdr_access(1'b1, 6'h05, 32'h1234_5678, captured, "write register 05");
+    if (captured !== (tdr_t'(1) << MB_TDR_READY)) begin
+      $fatal(1, "ijtag: TDR captured %h before its first access", captured);
+    end
+    tdr_access(1'b1, 6'h06, 32'hcafe_f00d, captured, "write register 06");
+    if (captured[MB_TDR_DONE] !== 1'b1 || captured[MB_TDR_TAG] !== 1'b1) begin
+      $fatal(1, "ijtag: TDR captured %h after the first write", captured);
+    end
+    tdr_read(6'h05, 32'h1234_5678, 1'b0, "read register 05");
+    tdr_read(6'h06, 32'hcafe_f00d, 1'b0, "read register 06");
+
+    // A refused word changes nothing and reads 0
+    tdr_access(1'b1, 6'h31, 32'h5555_5555, captured, "write refused word 31");
+    tdr_read(6'h31, '0, 1'b1, "read refused word 31");
+    $display("ijtag: register writes and reads through SIB_MBIST, tag flipped per access, passed");
+  endtask
+
+  // Scans that pass through or close SIB_MBIST issue nothing
+  task automatic check_mbist_repeat();
+    bit values[SIBS] = '{default: 1'b0};
+    tdr_t captured;
+    int unsigned requests_before = core_requests;
+
+    // Open and close SIB_EXT and an instrument with the TDR on the path
+    values[SIB_MBIST] = 1'b1;
+    values[SIB_EXT]   = 1'b1;
+    write_path(values, "open SIB_EXT through the TDR");
+    values[SIB_INST5] = 1'b1;
+    write_path(values, "open SIB_INST5 through the TDR");
+    values[SIB_EXT] = 1'b0;
+    write_path(values, "close SIB_EXT through the TDR");
+
+    // Another word with the accepted tag is no access either
+    tdr_scan(access_word(ref_tdr_tag, 1'b1, 6'h05, 32'hdead_beef), 1'b1, captured,
+             "new word with the accepted tag");
+    if (core_requests != requests_before) $fatal(1, "ijtag: a pass-through scan issued an access");
+    $display("ijtag: %0d pass-through scans issued no access passed", 4);
+
+    // Close SIB_MBIST while the TDR is on the path, with the old word and with another one
+    tdr_scan(tdr_keep(), 1'b0, captured, "close SIB_MBIST keeping the TDR");
+    if (path_length() != TOP_SIBS) $fatal(1, "ijtag: SIB_MBIST still open");
+    open_mbist_alone("reopen SIB_MBIST");
+    tdr_scan(access_word(ref_tdr_tag, 1'b1, 6'h06, 32'h0bad_0bad), 1'b0, captured,
+             "close SIB_MBIST with another word");
+    if (core_requests != requests_before) $fatal(1, "ijtag: closing SIB_MBIST issued an access");
+    if (core_regs[5] !== 32'h1234_5678 || core_regs[6] !== 32'hcafe_f00d) begin
+      $fatal(1, "ijtag: registers changed by closing scans");
+    end
+    open_mbist_alone("reopen SIB_MBIST for a read");
+    tdr_read(6'h06, 32'hcafe_f00d, 1'b0, "read after the closing scans");
+    $display("ijtag: closing SIB_MBIST with the TDR on the path issued no access passed");
+  endtask
+
+  // Enter Shift-DR with SIB_MBIST open, shift some bits, then reset the TAP
+  task automatic abort_scan(input bit use_trst, input int bits, input bit tag_cell);
+    cell_t path[$];
+    bits_t data_in = random_bits();
+    bits_t data_out;
+    bit out_bit;
+    int tag_position = -1;
+    wait_ready();
+    build_path(path);
+
+    // Five TMS high pass Update-DR after one more shift with TDI low, so put
+    // the chosen bit where that leaves the TDR's tag cell
+    foreach (path[j]) begin
+      if (path[j].internal && path[j].position == MB_TDR_TAG) tag_position = j;
+    end
+    if (!use_trst && tag_position > 0 && bits - tag_position >= 1) begin
+      data_in[bits-tag_position] = tag_cell;
+    end
+    clock(1'b1, 1'b0, out_bit);
+    clock(1'b0, 1'b0, out_bit);
+    clock(1'b0, 1'b0, out_bit);
+    for (int i = 0; i < bits; i++) clock(1'b0, data_in[i], out_bit);
+    if (use_trst) trst_pulse();
+    else tms_reset();
+    settle();
+    compare_state(use_trst ? "TRST in Shift-DR" : "five TMS high in Shift-DR");
+  endtask
+
+  task automatic check_mbist_reset();
+    tdr_t captured;
+    int unsigned requests_before;
+
+    // TRST in Shift-DR: no Update-DR, so no access
+    open_mbist_alone("open SIB_MBIST before TRST");
+    requests_before = core_requests;
+    abort_scan(1'b1, 23, 1'b0);
+    if (core_requests != requests_before || ref_tdr_tag !== 1'b0)
+      $fatal(1, "ijtag: TRST issued an access");
+    scan_ir(IR_IJTAG);
+    open_mbist_alone("open SIB_MBIST after TRST");
+    tdr_access(1'b1, 6'h07, 32'h7777_0007, captured, "write after TRST");
+    tdr_read(6'h07, 32'h7777_0007, 1'b0, "read after TRST");
+
+    // Five TMS high in Shift-DR leave the tag cell as the accepted tag
+    requests_before = core_requests;
+    abort_scan(1'b0, 50, ref_tdr_tag);
+    if (core_requests != requests_before)
+      $fatal(1, "ijtag: TMS reset with the accepted tag issued an access");
+    scan_ir(IR_IJTAG);
+    open_mbist_alone("open SIB_MBIST after five TMS high");
+    tdr_read(6'h05, 32'h1234_5678, 1'b0, "read after five TMS high");
+
+    // With the tag cell flipped, the Update-DR on the way takes the partial word as an access
+    requests_before = core_requests;
+    abort_scan(1'b0, 50, !ref_tdr_tag);
+    if (core_requests != requests_before + 1) begin
+      $fatal(1, "ijtag: TMS reset with a flipped tag cell issued %0d accesses",
+             core_requests - requests_before);
+    end
+    $display("ijtag: five TMS high from Shift-DR passed Update-DR and issued one access");
+    scan_ir(IR_IJTAG);
+    open_mbist_alone("open SIB_MBIST after the partial access");
+    tdr_access(1'b1, 6'h08, 32'h8888_0008, captured, "write after the partial access");
+    tdr_read(6'h08, 32'h8888_0008, 1'b0, "read after the partial access");
+    $display("ijtag: TAP resets in Shift-DR with SIB_MBIST open, then clean accesses, passed");
+  endtask
+
   task automatic check_random();
     bit values[SIBS];
     int unsigned choice;
@@ -724,8 +1125,8 @@ module tb_ijtag;
       foreach (open_seen[sib]) open_seen[sib] += ref_update[sib];
       check_no_fault("random");
     end
-    foreach (path_seen[length]) $display("ijtag: path of %0d cells in %0d scans", length,
-                                         path_seen[length]);
+    foreach (path_seen[length])
+      $display("ijtag: path of %0d cells in %0d scans", length, path_seen[length]);
     foreach (open_seen[sib]) begin
       if (open_seen[sib] == 0) $fatal(1, "ijtag: SIB %0d was never open", sib);
     end
@@ -747,7 +1148,7 @@ module tb_ijtag;
   endtask
 
   task automatic check_parity();
-    bit values[SIBS] = '{default: 1'b1};
+    bit values  [SIBS] = '{default: 1'b1};
     bit flipped;
 
     write_path(values, "open SIB_EXT for parity");
@@ -803,6 +1204,9 @@ module tb_ijtag;
     $display("ijtag: parity of the update cells into the core passed");
   endtask
 
+  // A core reset makes the TDR report the core in reset for a while
+  always @(negedge rst_n) ref_since_reset = 0;
+
   // A fault-free network never raises the parity error
   always @(posedge clk) begin
     if (fault_check_on && ijtag_parity_error_core === 1'b1) begin
@@ -817,6 +1221,10 @@ module tb_ijtag;
 
   initial begin
     process::self().srandom(SEED_IJTAG);
+    foreach (core_regs[word]) begin
+      core_regs[word] = '0;
+      ref_regs[word]  = '0;
+    end
     tck    = 1'b0;
     tms    = 1'b1;
     tdi    = 1'b0;
@@ -839,10 +1247,14 @@ module tb_ijtag;
     check_closed_hold();
     check_instruction_change();
     check_tms_reset();
+    check_mbist_access();
+    check_mbist_repeat();
+    check_mbist_reset();
     check_random();
     check_parity();
 
-    $display("ijtag: %0d scans", scans);
+    $display("ijtag: %0d scans, %0d register accesses, longest access %0d of %0d TCK cycles",
+             scans, core_requests, settle_longest, SETTLE);
     $display("TEST PASSED");
     $finish;
   end
