@@ -302,7 +302,7 @@ is loaded on the falling edge of TCK in Test-Logic-Reset (at once on TRST).
    * - IJTAG
      - ``8'h14``
      - instrument network (section "Instrument network")
-     - 1 after a TAP reset, then set by the SIBs
+     - 2 after a TAP reset, then set by the SIBs
    * - BYPASS
      - ``8'hff``, and every other code
      - BYPASS, captures 0
@@ -448,19 +448,22 @@ Instrument network
 While IJTAG (``8'h14``) is the current instruction, the data register between
 TDI and TDO is an IEEE 1687 network of segment insertion bits (SIBs). It
 reaches up to eight instrument test data registers (TDRs) outside the block,
-each through its own port. The network is built from one table, which also
-gives the package ``sc_ijtag_pkg``, the reference model's topology and the
-ICL that ships with the block (``icl/sc_ijtag.icl``). Every other instruction
-behaves as before, and TDO still changes on the falling edge of TCK.
+each through its own port, and the register-access TDR of the memory BIST
+inside the block. The network is built from one table, which also gives the
+package ``sc_ijtag_pkg``, the reference model's topology and the ICL that
+ships with the block (``icl/sc_ijtag.icl``). Every other instruction behaves
+as before, and TDO still changes on the falling edge of TCK.
 
 Topology
 ~~~~~~~~
 
-``SIB_EXT`` is the only SIB at the top level. Its segment holds
-``SIB_INST0`` to ``SIB_INST7`` in that order from the TDI side, and
-``SIB_INSTk`` hosts instrument port ``k``. The index of a SIB is its bit in
-the update cells ``u_ijtag.update_r`` and the shift cells
-``u_ijtag.shift_r``.
+``SIB_EXT`` and ``SIB_MBIST`` form the top level, in that order from the TDI
+side. The segment of ``SIB_EXT`` holds ``SIB_INST0`` to ``SIB_INST7`` in that
+order from the TDI side, and ``SIB_INSTk`` hosts instrument port ``k``.
+``SIB_MBIST`` hosts an internal segment, the register-access TDR of the
+memory BIST. The index of a SIB is its bit in the update cells
+``u_ijtag.update_r`` and the shift cells ``u_ijtag.shift_r``, and new SIBs
+are appended to the table, so the indices of the older ones stay.
 
 .. list-table::
    :header-rows: 1
@@ -477,29 +480,37 @@ the update cells ``u_ijtag.update_r`` and the shift cells
      - ``SIB_INST0`` to ``SIB_INST7``
      - segment of ``SIB_EXT``
      - instrument port 0 to 7
+   * - 9
+     - ``SIB_MBIST``
+     - top level, between ``SIB_EXT`` and TDO
+     - the memory BIST TDR (internal segment 0, ``IJTAG_INT_MBIST``)
 
-After a TAP reset the path is 1 bit long, the shift cell of ``SIB_EXT``.
-With ``SIB_EXT`` open and every instrument SIB closed, the path is 9 bits
-long, in this order from TDI: ``SIB_INST0``, ``SIB_INST1``, ..., ``SIB_INST7``,
-``SIB_EXT``. Bits are numbered from the TDO end, so bit 0 is the first bit
-that you shift out and the last that you shift in.
+After a TAP reset the path is 2 bits long: the shift cell of ``SIB_MBIST`` at
+bit 0 and that of ``SIB_EXT`` at bit 1. With ``SIB_EXT`` open and every other
+SIB closed, the path is 10 bits long, in this order from TDI: ``SIB_INST0``,
+``SIB_INST1``, ..., ``SIB_INST7``, ``SIB_EXT``, ``SIB_MBIST``. Bits are
+numbered from the TDO end, so bit 0 is the first bit that you shift out and
+the last that you shift in.
 
 .. list-table::
    :header-rows: 1
 
-   * - Bit of the 9-bit scan
+   * - Bit of the 10-bit scan
      - Shift cell of
    * - 0
+     - ``SIB_MBIST``
+   * - 1
      - ``SIB_EXT``
-   * - 1 to 8
-     - ``SIB_INST7`` to ``SIB_INST0`` (bit ``8 - k`` is ``SIB_INSTk``)
+   * - 2 to 9
+     - ``SIB_INST7`` to ``SIB_INST0`` (bit ``9 - k`` is ``SIB_INSTk``)
 
 When ``SIB_INSTk`` is also open, the ``Lk`` bits of instrument ``k``'s TDR
 sit on the TDI side of the shift cell of ``SIB_INSTk``, and the path grows by
-``Lk`` bits: ``SIB_INSTk`` stays at bit ``8 - k``, the TDR takes bits
-``9 - k`` to ``8 - k + Lk`` (its TDO end at the lower bit) and the SIBs on the
-TDI side move up by ``Lk``. A path through several open instruments adds each
-length in the same way.
+``Lk`` bits: ``SIB_INSTk`` stays at bit ``9 - k``, the TDR takes bits
+``10 - k`` to ``9 - k + Lk`` (its TDO end at the lower bit) and the SIBs on the
+TDI side move up by ``Lk``. When ``SIB_MBIST`` is open, its 40-bit TDR takes
+bits 1 to 40 in the same way and every cell on its TDI side moves up by 40. A
+path through several open segments adds each length in the same way.
 
 SIB behavior
 ~~~~~~~~~~~~
@@ -520,7 +531,8 @@ the rising edge of ``i_tck``.
      - S takes U
    * - Shift-DR
      - S takes the hosted segment's output when U is 1 (the last SIB of the
-       segment, or ``i_ijtag_so[k]``), and its scan input when U is 0
+       segment, ``i_ijtag_so[k]`` or the internal TDR's scan output), and its
+       scan input when U is 0
    * - Update-DR
      - U takes S
    * - Test-Logic-Reset
@@ -534,9 +546,11 @@ segment. Because every scan captures U into S, you keep every SIB as it is by
 shifting the captured bits back in, and you open or close a SIB by shifting
 in a 1 or a 0 at its bit.
 
-To reach instrument ``k`` from reset, load IJTAG, scan 1 bit with value 1 to
-open ``SIB_EXT``, then scan 9 bits with bit 0 and bit ``8 - k`` set. The next
-scan is ``9 + Lk`` bits long and shifts the instrument's TDR.
+To reach instrument ``k`` from reset, load IJTAG, scan 2 bits with value
+``2'b10`` to open ``SIB_EXT``, then scan 10 bits with bit 1 and bit ``9 - k``
+set. The next scan is ``10 + Lk`` bits long and shifts the instrument's TDR.
+To reach the memory BIST TDR from reset, scan 2 bits with value ``2'b01``. The
+next scan is 42 bits long, with the TDR at bits 1 to 40.
 
 Instrument ports
 ~~~~~~~~~~~~~~~~
@@ -578,12 +592,52 @@ The enables are shared, so an instrument must qualify them with its select.
 While a segment is not selected its instrument sees no enable, even though
 the shared enables pulse for the scans of other segments.
 
+Memory BIST TDR
+~~~~~~~~~~~~~~~
+
+``sc_ijtag`` has one internal segment port per internal segment, with the
+shared enables and TAP reset of the instrument ports. ``sc_top`` connects the
+one of ``SIB_MBIST`` to the register-access TDR of ``sc_mbist``, whose format
+is in *Memory BIST units*, section "Register-access TDR".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``sc_ijtag``
+     - Direction
+     - Meaning
+   * - ``o_int_sel[IJTAG_INT_COUNT-1:0]``
+     - out
+     - bit ``i``: the internal segment ``i`` is selected (IJTAG is the
+       instruction, no TAP reset, and its SIB is open)
+   * - ``o_int_si[IJTAG_INT_COUNT-1:0]``
+     - out
+     - bit ``i``: scan data into internal segment ``i``, the scan input of
+       its SIB
+   * - ``i_int_so[IJTAG_INT_COUNT-1:0]``
+     - in
+     - bit ``i``: scan data out of internal segment ``i``, into the shift cell
+       of its SIB while that SIB is open
+
+Update-DR issues a register access only when the tag bit (bit 39) differs
+from the tag of the last accepted access. So you flip the tag for each access
+and shift the accepted tag back in every other scan, and a scan that passes
+through the TDR or closes ``SIB_MBIST`` repeats nothing. The read data, done
+and refused bits of an access are captured by the next scan. Allow 16 TCK
+cycles in Run-Test/Idle after the Update-DR of an access before that capture
+(``IJTAG_INT_SETTLE``). ``make unit-ijtag`` checks that every access of its
+run completes within them, with TCK at 20 MHz and the core clock at 80 MHz.
+
+``sc_top`` does not yet connect ``sc_mbist``. Until it does, the internal
+scan input of ``SIB_MBIST`` is tied to 0, so ``SIB_MBIST`` opens as any SIB
+but hosts no cell, and the next scan shifts 0 into its cell and closes it.
+
 Reset and parity
 ~~~~~~~~~~~~~~~~
 
 ``i_trst_n`` low resets every S and U at once, and the Test-Logic-Reset state
 resets them at the next rising edge of TCK. After either, every SIB is closed,
-every select is low and the path is the 1-bit top level.
+every select is low and the path is the 2-bit top level.
 
 The U cells carry a parity bit that raises the fault detection alarm on a
 mismatch, as the section "Instrument network parity" gives. A fault-free
@@ -592,20 +646,34 @@ network never raises it.
 ICL
 ~~~
 
-The ICL describes three modules: ``sc_ijtag_sib`` (the SIB, with a
+The ICL describes five modules: ``sc_ijtag_sib`` (the SIB, with a
 ``ScanRegister`` cell that captures its own update stage, reset value 0, and a
 ``ScanMux`` in front of it selected by that update stage), ``sc_ijtag`` (the
-SIBs in table order, with one host ``ScanInterface`` per instrument port) and
-``sc_top`` (the network and its ports, and an ``AccessLink`` to the TAP for
-the instruction IJTAG, opcode ``8'h14``). In ICL a ``ScanRegister`` read as a
-data signal stands for its update stage, so the cell of ``sc_ijtag_sib`` is
-both S and U. Instrument TDRs take TCK from the chip, so the port interfaces
-carry no TCK.
+SIBs in table order, with one host ``ScanInterface`` per instrument port and
+per internal segment), ``sc_mbist_tdr`` (the 40-bit register-access TDR),
+``sc_mbist`` (the block that holds it, under its RTL port names) and
+``sc_top`` (the network, the memory BIST instance ``u_mbist`` and the ports,
+and an ``AccessLink`` to the TAP for the instruction IJTAG, opcode
+``8'h14``). In ICL a ``ScanRegister`` read as a data signal stands for its
+update stage, so the cell of ``sc_ijtag_sib`` is both S and U. Instrument
+TDRs take TCK from the chip, so the port interfaces carry no TCK.
+
+``sc_mbist_tdr`` names its fields by aliases: ``wdata``, ``word``, ``access``
+(an enum, ``read`` or ``write``) and ``tag`` as shifted in, and ``rdata``,
+``done``, ``refused``, ``ready``, ``dropped`` and ``accepted_tag`` as
+captured. The capture source ``i_result`` stands for the access logic, which
+ICL cannot describe, and the attribute ``FLIP_PER_ACCESS`` of ``tag`` tells a
+retargeter to flip it for each access.
 
 The PDL procedures for ``sc_top`` (``icl/sc_ijtag.pdl``) follow the scans of
 the section "SIB behavior": ``close_all`` closes every SIB by a TAP reset,
 ``open_portk`` writes 1 into every SIB from ``SIB_EXT`` down to
 ``SIB_INSTk``, and ``close_portk`` writes 0 into ``SIB_INSTk`` alone.
+``mbist_write word data`` reads the accepted tag in one scan and issues the
+write with the tag flipped in the next. ``mbist_read word expected`` does the
+same for a read and compares the read data, done and refused in a third scan,
+which shifts the accepted tag back and so issues nothing. Both wait the
+settle cycles in Run-Test/Idle after the access.
 ``make ijtag-tables-check`` compares the ICL and the PDL with a fresh
 generation from the table, but no ICL or PDL parser or retargeter checks
 them.
@@ -637,6 +705,15 @@ Concurrent events in the network
        instruments update with the bits shifted so far, and the next edge in
        Test-Logic-Reset closes every SIB while ``o_ijtag_reset`` resets the
        instruments. Use TRST when the partial update must not happen.
+   * - five TCK with TMS high from Shift-DR with ``SIB_MBIST`` open
+     - the memory BIST TDR takes the partial word at that Update-DR as an
+       access when its tag cell holds the other tag than the accepted one,
+       and the register access goes to the core although the TDR is reset
+       right after. Use TRST to abandon a scan through the open TDR.
+   * - one Update-DR that closes ``SIB_MBIST``
+     - the TDR is still selected at that edge and updates. With the accepted
+       tag in the tag cell nothing is issued, with the other tag one access
+       is.
    * - an instruction change while SIBs are open
      - every U and S is kept. From the falling edge in Update-IR that loads
        the other instruction, no SIB is on the active path, every select is
@@ -648,9 +725,9 @@ Concurrent events in the network
        path of ``L`` bits, the cell at bit ``p`` holds the bit captured at
        bit ``p + n`` when ``p + n < L``, and otherwise the bit shifted in
        ``p + n - L`` places after the first. Update-DR then loads every U on
-       the path from its cell (a 1-bit scan on the 9-bit path gives
-       ``SIB_EXT`` the state of ``SIB_INST7`` and ``SIB_INST0`` the bit
-       shifted in).
+       the path from its cell (a 1-bit scan on the 10-bit path gives
+       ``SIB_MBIST`` the state of ``SIB_EXT``, ``SIB_EXT`` that of
+       ``SIB_INST7`` and ``SIB_INST0`` the bit shifted in).
 
 Configuration registers
 -----------------------

@@ -24,14 +24,15 @@ module sc_ijtag_path
   end
 
   // Add up the path as IJTAG would see it. Instrument k's TDR counts k + 1
-  // bits, so that opening or closing any one port changes the length. A
-  // parent comes before its rows in the table, so the segments add up from
-  // the last row.
+  // bits, so that opening or closing any one port changes the length, and an
+  // internal segment counts its register-access TDR. A parent comes before
+  // its rows in the table, so the segments add up from the last row.
   always_comb begin
     length_t hosted[IJTAG_SIB_COUNT];
     o_length = '0;
     for (int sib = 0; sib < IJTAG_SIB_COUNT; sib++) begin
-      hosted[sib] = (IJTAG_PORT[sib] >= 0) ? LENGTH_WIDTH'(IJTAG_PORT[sib] + 1) : '0;
+      hosted[sib] = (IJTAG_PORT[sib] >= 0) ? LENGTH_WIDTH'(IJTAG_PORT[sib] + 1) :
+          (IJTAG_INT[sib] >= 0) ? LENGTH_WIDTH'(IJTAG_INT_LENGTH[IJTAG_INT[sib]]) : '0;
     end
     for (int sib = IJTAG_SIB_COUNT - 1; sib >= 0; sib--) begin
       if (IJTAG_PARENT[sib] < 0) begin

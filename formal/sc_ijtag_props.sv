@@ -12,6 +12,7 @@ module sc_ijtag_props
     input logic                            i_tms,
     input logic                            i_tdi,
     input logic     [IJTAG_PORT_COUNT-1:0] i_ijtag_so,
+    input logic     [ IJTAG_INT_COUNT-1:0] i_int_so,
     input logic                            i_bsr_tdo,
     input logic                            i_core_reset,
     input logic                            i_owned,
@@ -70,6 +71,8 @@ module sc_ijtag_props
   reg_req_t req;
   logic [IJTAG_PORT_COUNT-1:0] ijtag_sel;
   logic [IJTAG_PORT_COUNT-1:0] ijtag_si;
+  logic [IJTAG_INT_COUNT-1:0] int_sel;
+  logic [IJTAG_INT_COUNT-1:0] int_si;
   logic parity_error;
 
   // Reference TAP
@@ -89,6 +92,8 @@ module sc_ijtag_props
   logic past_update_dr_r;
   logic past_reset_r;
   length_t past_length_r;
+  logic [IJTAG_INT_COUNT-1:0] past_int_sel_r;
+  logic past_ijtag_r;
 
   sc_tap u_tap (
       .i_tck          (i_tck),
@@ -135,6 +140,9 @@ module sc_ijtag_props
       .o_port_sel    (ijtag_sel),
       .o_port_si     (ijtag_si),
       .i_port_so     (i_ijtag_so),
+      .o_int_sel     (int_sel),
+      .o_int_si      (int_si),
+      .i_int_so      (i_int_so),
       .o_parity_error(parity_error)
   );
 
@@ -175,6 +183,8 @@ module sc_ijtag_props
       past_update_dr_r <= 1'b0;
       past_reset_r     <= 1'b1;
       past_length_r    <= LENGTH_WIDTH'(RESET_LENGTH);
+      past_int_sel_r   <= '0;
+      past_ijtag_r     <= 1'b0;
     end else begin
       past_shift_r     <= u_ijtag.shift_r;
       past_update_r    <= u_ijtag.update_r;
@@ -182,6 +192,8 @@ module sc_ijtag_props
       past_update_dr_r <= ijtag && (state == TAP_UPDATE_DR);
       past_reset_r     <= (state == TAP_TEST_LOGIC_RESET);
       past_length_r    <= length;
+      past_int_sel_r   <= int_sel;
+      past_ijtag_r     <= ijtag;
     end
   end
 
@@ -201,6 +213,10 @@ module sc_ijtag_props
     for (int port = 0; port < IJTAG_PORT_COUNT; port++) begin
       cover (ijtag_sel[port] && ijtag_update);
     end
+    for (int segment = 0; segment < IJTAG_INT_COUNT; segment++) begin
+      cover (int_sel[segment] && ijtag_update);
+      cover (past_int_sel_r[segment] && !int_sel[segment] && past_update_dr_r);
+    end
     cover (ijtag_capture && (length > LENGTH_WIDTH'(IJTAG_SIB_COUNT)));
     cover (past_update_dr_r && (length != past_length_r));
     cover (!ijtag && (open != '0) && (state == TAP_SHIFT_DR));
@@ -215,10 +231,14 @@ module sc_ijtag_props
       assert (ijtag_update == (ijtag && (state == TAP_UPDATE_DR)));
       assert (tap_reset == (state == TAP_TEST_LOGIC_RESET));
 
-      // A port select only with IJTAG and every SIB above the port open
+      // A port or internal segment selected exactly with IJTAG, no TAP reset and
+      // every SIB above it open, since the selects gate the shared enables
       for (int sib = 0; sib < IJTAG_SIB_COUNT; sib++) begin
         if (IJTAG_PORT[sib] >= 0) begin
-          assert (!ijtag_sel[IJTAG_PORT[sib]] || selected[sib]);
+          assert (ijtag_sel[IJTAG_PORT[sib]] == (selected[sib] && !tap_reset));
+        end
+        if (IJTAG_INT[sib] >= 0) begin
+          assert (int_sel[IJTAG_INT[sib]] == (selected[sib] && !tap_reset));
         end
       end
     end
@@ -236,6 +256,11 @@ module sc_ijtag_props
     if (CHECKS[CHECK_PATH]) begin
       assert (past_update_dr_r || past_reset_r || (u_ijtag.update_r == past_update_r));
       assert (past_update_dr_r || past_reset_r || (length == past_length_r));
+
+      // Under IJTAG an internal segment joins or leaves the path only at
+      // Update-DR or a TAP reset, never during a scan
+      assert (past_update_dr_r || past_reset_r || (state == TAP_TEST_LOGIC_RESET) || !ijtag ||
+              !past_ijtag_r || (int_sel == past_int_sel_r));
     end
 
     // A fault-free network never raises its parity error

@@ -13,6 +13,7 @@ module sc_ijtag_sva
     input logic                        i_shift,
     input logic                        i_update,
     input logic [IJTAG_PORT_COUNT-1:0] i_port_sel,
+    input logic [ IJTAG_INT_COUNT-1:0] i_int_sel,
     input logic [ IJTAG_SIB_COUNT-1:0] i_shift_cells,
     input logic [ IJTAG_SIB_COUNT-1:0] i_update_cells,
     input logic [ IJTAG_SIB_COUNT-1:0] i_capture_en,
@@ -34,6 +35,8 @@ module sc_ijtag_sva
 
   // Hits of the properties that need a reachable case
   int unsigned                       hits_port_update = 0;
+  int unsigned                       hits_int_update = 0;
+  int unsigned                       hits_int_closed = 0;
   int unsigned                       hits_length_change = 0;
   int unsigned                       hits_held_off_path = 0;
   int unsigned                       hits_other_instruction = 0;
@@ -87,11 +90,24 @@ module sc_ijtag_sva
 
   for (genvar sib = 0; sib < IJTAG_SIB_COUNT; sib++) begin : g_sib
 
-    // A port select only with IJTAG and every SIB above the port open
+    // A port or internal segment selected exactly with IJTAG, no TAP reset and
+    // every SIB above it open
     if (IJTAG_PORT[sib] >= 0) begin : g_port
       a_port_select :
       assert property (@(posedge i_tck) disable iff (!i_trst_n)
-          i_port_sel[IJTAG_PORT[sib]] |-> selected[sib]);
+          i_port_sel[IJTAG_PORT[sib]] == (selected[sib] && !reset_state));
+    end
+    if (IJTAG_INT[sib] >= 0) begin : g_internal
+      a_internal_select :
+      assert property (@(posedge i_tck) disable iff (!i_trst_n)
+          i_int_sel[IJTAG_INT[sib]] == (selected[sib] && !reset_state));
+
+      // Under IJTAG the segment joins or leaves the path only at Update-DR or a TAP reset
+      a_internal_at_update :
+      assert property (@(posedge i_tck) disable iff (!i_trst_n)
+          ijtag && !update_dr && !reset_state ##1 ijtag |-> trst_seen_r || $stable(
+          i_int_sel[IJTAG_INT[sib]]
+      ));
     end
 
     // No enable inside a SIB off the active path, and both cells kept
@@ -131,6 +147,13 @@ module sc_ijtag_sva
     if (i_trst_n) begin
       if (update_dr && (i_port_sel != '0)) begin
         hits_port_update <= hits_port_update + 1;
+      end
+      if (update_dr && (i_int_sel != '0)) begin
+        hits_int_update <= hits_int_update + 1;
+      end
+      if ((i_capture || i_shift || i_update) && (i_int_sel == '0) &&
+          (i_update_cells & ~active) != '0) begin
+        hits_int_closed <= hits_int_closed + 1;
       end
       if (update_dr && (i_update_cells != i_shift_cells)) begin
         hits_length_change <= hits_length_change + 1;

@@ -14,6 +14,7 @@ module tb_ijtag_sva;
   logic tms = 1'b1;
   logic tdi = 1'b0;
   logic [IJTAG_PORT_COUNT-1:0] port_so = '0;
+  logic [IJTAG_INT_COUNT-1:0] int_so = '0;
   logic done = 1'b0;
 
   // TAP and network, wired as in sc_top
@@ -35,6 +36,9 @@ module tb_ijtag_sva;
   reg_req_t req;
   logic [IJTAG_PORT_COUNT-1:0] port_sel;
   logic [IJTAG_PORT_COUNT-1:0] port_si;
+  logic [IJTAG_INT_COUNT-1:0] int_sel;
+  logic [IJTAG_INT_COUNT-1:0] int_si;
+  logic [IJTAG_INT_COUNT-1:0] ints_seen = '0;
   logic parity_error;
   logic [IJTAG_SIB_COUNT-1:0] capture_en;
   logic [IJTAG_SIB_COUNT-1:0] shift_en;
@@ -89,6 +93,9 @@ module tb_ijtag_sva;
       .o_port_sel    (port_sel),
       .o_port_si     (port_si),
       .i_port_so     (port_so),
+      .o_int_sel     (int_sel),
+      .o_int_si      (int_si),
+      .i_int_so      (int_so),
       .o_parity_error(parity_error)
   );
 
@@ -109,6 +116,7 @@ module tb_ijtag_sva;
       .i_shift       (ijtag_shift),
       .i_update      (ijtag_update),
       .i_port_sel    (port_sel),
+      .i_int_sel     (int_sel),
       .i_shift_cells (u_ijtag.shift_r),
       .i_update_cells(u_ijtag.update_r),
       .i_capture_en  (capture_en),
@@ -123,6 +131,7 @@ module tb_ijtag_sva;
     tms = tms_value;
     tdi = tdi_value;
     port_so = IJTAG_PORT_COUNT'($urandom);
+    int_so = IJTAG_INT_COUNT'($urandom);
   endtask
 
   // Load an instruction from Run-Test/Idle
@@ -168,6 +177,7 @@ module tb_ijtag_sva;
   always @(posedge tck) begin
     if (trst_n) begin
       ports_seen <= ports_seen | port_sel;
+      ints_seen  <= ints_seen | int_sel;
     end
   end
 
@@ -221,12 +231,14 @@ module tb_ijtag_sva;
 
     // Every property must have been exercised
     $display(
-        "tb_ijtag_sva: %0d port updates, %0d path changes, %0d enables with SIBs off the path, %0d IJTAG-less scans with SIBs open, %0d TRST in Shift-DR, ports selected %b",
-        u_sva.hits_port_update, u_sva.hits_length_change, u_sva.hits_held_off_path,
-        u_sva.hits_other_instruction, trst_in_shift, ports_seen);
+        "tb_ijtag_sva: %0d port updates, %0d internal segment updates, %0d path changes, %0d enables with SIBs off the path, %0d enables with an internal segment closed, %0d IJTAG-less scans with SIBs open, %0d TRST in Shift-DR, ports selected %b, internal segments %b",
+        u_sva.hits_port_update, u_sva.hits_int_update, u_sva.hits_length_change,
+        u_sva.hits_held_off_path, u_sva.hits_int_closed, u_sva.hits_other_instruction,
+        trst_in_shift, ports_seen, ints_seen);
     if ((u_sva.hits_port_update == 0) || (u_sva.hits_length_change == 0) ||
         (u_sva.hits_held_off_path == 0) || (u_sva.hits_other_instruction == 0) ||
-        (trst_in_shift == 0) || (ports_seen != '1)) begin
+        (u_sva.hits_int_update == 0) || (u_sva.hits_int_closed == 0) ||
+        (trst_in_shift == 0) || (ports_seen != '1) || (ints_seen != '1)) begin
       $error("tb_ijtag_sva: a property was never exercised");
       $finish;
     end
