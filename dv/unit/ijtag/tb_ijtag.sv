@@ -1147,20 +1147,17 @@ module tb_ijtag;
     $display("ijtag: %s raised the parity error after %0d core cycles", what, cycles);
   endtask
 
-  task automatic check_parity();
-    bit values  [SIBS] = '{default: 1'b1};
-    bit flipped;
+  // Run TCK for four cycles with one update cell forced to its inverse
+  // Run TCK for four cycles with one update cell forced to its inverse. The
+  // whole vector is forced, because a force takes no variable bit select.
+  logic [SIBS-1:0] forced_update;
 
-    write_path(values, "open SIB_EXT for parity");
-    write_path(values, "open every SIB for parity");
-    check_no_fault("before parity");
-
-    // Flip one update cell while TCK runs
+  task automatic flip_update_cell(input int sib, input string what);
     $assertoff;
-    flipped = u_ijtag.update_r[SIB_INST3];
-    force u_ijtag.update_r[SIB_INST3] = !flipped;
+    forced_update = u_ijtag.update_r ^ (SIBS'(1) << sib);
+    force u_ijtag.update_r = forced_update;
     fork
-      expect_alarm("flipped SIB_INST3 update cell");
+      expect_alarm(what);
       begin
         repeat (4) begin
           tck = 1'b1;
@@ -1170,9 +1167,11 @@ module tb_ijtag;
         end
       end
     join
-    release u_ijtag.update_r[SIB_INST3];
+    release u_ijtag.update_r;
+  endtask
 
-    // Clear both sides, then flip the parity flop itself
+  // Clear both sides after an alarm and open every SIB again
+  task automatic clear_alarm(input bit values[SIBS]);
     tms_reset();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -1185,7 +1184,23 @@ module tb_ijtag;
     write_path(values, "reopen SIB_EXT for parity");
     idle(4);
     check_no_fault("after core reset");
+  endtask
 
+  task automatic check_parity();
+    bit values  [SIBS] = '{default: 1'b1};
+    bit flipped;
+
+    write_path(values, "open SIB_EXT for parity");
+    write_path(values, "open every SIB for parity");
+    check_no_fault("before parity");
+
+    // Flip one update cell of each level while TCK runs
+    flip_update_cell(SIB_INST3, "flipped SIB_INST3 update cell");
+    clear_alarm(values);
+    flip_update_cell(SIB_MBIST, "flipped SIB_MBIST update cell");
+    clear_alarm(values);
+
+    // Flip the parity flop itself
     $assertoff;
     flipped = u_ijtag.parity_r;
     force u_ijtag.parity_r = !flipped;
