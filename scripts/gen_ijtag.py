@@ -179,7 +179,7 @@ def field_bits(field):
 
 
 def check_format(name, tdr):
-    """Fields of a register-access TDR must tile it and hold one tag bit."""
+    """Fields of a register-access TDR must fit it without overlap and hold one tag bit."""
     for group in ("shifted", "captured"):
         used = set()
         for field, (msb, lsb) in tdr[group].items():
