@@ -8,12 +8,16 @@ compare the committed files with a fresh generation instead of writing.
 
 Each row of NETWORK is one SIB: its name, the SIB whose segment holds it (None
 at the top level) and what its own segment hosts ("sibs" for the rows that
-name it as parent, or ("port", N) for external instrument port N). Rows that
-share a parent form that segment in table order, from the TDI side to the TDO
-side, and the top-level rows form the path from TDI to TDO in the same way.
+name it as parent, ("port", N) for external instrument port N, or
+("internal", NAME) for the register-access TDR NAME of REGISTER_ACCESS inside
+the block). Rows that share a parent form that segment in table order, from
+the TDI side to the TDO side, and the top-level rows form the path from TDI to
+TDO in the same way. New rows are appended, so that the SIB indices of the
+older rows stay.
 
-The ICL takes the IJTAG opcode from rtl/sc_pkg.sv. No ICL or PDL parser is at
-hand, so both are checked only against a fresh generation.
+The ICL takes the IJTAG opcode from rtl/sc_pkg.sv, and each register-access
+TDR is compared with the field positions of its RTL package. No ICL or PDL
+parser is at hand, so both are checked only against a fresh generation.
 """
 
 import argparse
@@ -33,7 +37,43 @@ NETWORK = (
     ("SIB_INST5", "SIB_EXT", ("port", 5)),
     ("SIB_INST6", "SIB_EXT", ("port", 6)),
     ("SIB_INST7", "SIB_EXT", ("port", 7)),
+    ("SIB_MBIST", None, ("internal", "MBIST")),
 )
+
+# Register-access TDRs on internal segments. An access goes out at Update-DR
+# only when the shifted tag differs from the tag of the last accepted access.
+# Bit 0 is the cell next to the segment's scan output; fields are (msb, lsb).
+REGISTER_ACCESS = {
+    "MBIST": {
+        "module": "sc_mbist",
+        "instance": "u_mbist",
+        "tdr_module": "sc_mbist_tdr",
+        "tdr_instance": "u_tdr",
+        "package": "sc_mbist_regs_pkg",
+        "ports": {
+            "si": "i_tdr_si",
+            "so": "o_tdr_so",
+            "sel": "i_tdr_select",
+            "capture": "i_tdr_capture",
+            "shift": "i_tdr_shift",
+            "update": "i_tdr_update",
+            "reset": "i_tap_reset",
+            "tck": "i_tck",
+        },
+        "length": 40,
+        # TCK cycles in Run-Test/Idle after the Update-DR of an access before
+        # its result can be captured
+        "settle": 16,
+        "shifted": {"wdata": (31, 0), "word": (37, 32), "write": (38, 38), "tag": (39, 39)},
+        "captured": {"rdata": (31, 0), "done": (32, 32), "refused": (33, 33), "ready": (34, 34),
+                     "dropped": (35, 35), "tag": (39, 39)},
+        # Names of the RTL package for the same positions
+        "rtl": {"length": "MB_TDR_WIDTH", "word": "MB_TDR_WORD", "write": "MB_TDR_WRITE",
+                "tag": "MB_TDR_TAG", "done": "MB_TDR_DONE", "refused": "MB_TDR_ERROR",
+                "ready": "MB_TDR_READY", "dropped": "MB_TDR_DROPPED",
+                "data_width": "MB_DATA_WIDTH", "word_width": "MB_WORD_WIDTH"},
+    },
+}
 
 # Ports of sc_top for the instrument TDRs
 IJTAG_PORTS = {
@@ -44,6 +84,17 @@ IJTAG_PORTS = {
     "shift": "o_ijtag_shift",
     "update": "o_ijtag_update",
     "reset": "o_ijtag_reset",
+}
+
+# Internal segment ports of sc_ijtag in the ICL, enables and reset shared
+INTERNAL_PORTS = {
+    "si": "o_int_si",
+    "so": "i_int_so",
+    "sel": "o_int_sel",
+    "capture": "o_port_capture",
+    "shift": "o_port_shift",
+    "update": "o_port_update",
+    "reset": "o_port_reset",
 }
 
 # The same ports on sc_ijtag in the ICL
@@ -85,16 +136,25 @@ def derive(network):
             raise ValueError(f"{name} hosts an empty segment")
 
     port = []
+    internal = []
+    internal_names = []
     for name, _, segment in network:
-        if segment == "sibs":
-            port.append(-1)
-        elif isinstance(segment, tuple) and segment[0] == "port":
-            port.append(segment[1])
+        kind = segment[0] if isinstance(segment, tuple) else segment
+        port.append(segment[1] if kind == "port" else -1)
+        if kind == "internal":
+            if segment[1] not in REGISTER_ACCESS or segment[1] in internal_names:
+                raise ValueError(f"{name}: internal segment {segment[1]} unknown or used twice")
+            internal.append(len(internal_names))
+            internal_names.append(segment[1])
         else:
+            internal.append(-1)
+        if kind not in ("sibs", "port", "internal"):
             raise ValueError(f"{name}: unknown segment {segment}")
     ports = sorted(p for p in port if p >= 0)
     if ports != list(range(len(ports))):
         raise ValueError("external ports must be numbered 0 to N-1 once each")
+    if not internal_names:
+        raise ValueError("the network needs an internal segment for the package arrays")
 
     depth = []
     for p in parent:
@@ -107,8 +167,68 @@ def derive(network):
         "port": port,
         "depth": depth,
         "port_count": len(ports),
+        "internal": internal,
+        "internal_names": internal_names,
         "top_last": last_seen[-1],
     }
+
+
+def field_bits(field):
+    msb, lsb = field
+    return msb - lsb + 1
+
+
+def check_format(name, tdr):
+    """Fields of a register-access TDR must fit it without overlap and hold one tag bit."""
+    for group in ("shifted", "captured"):
+        used = set()
+        for field, (msb, lsb) in tdr[group].items():
+            bits = set(range(lsb, msb + 1))
+            if msb < lsb or msb >= tdr["length"] or used & bits:
+                raise ValueError(f"{name}: {group} field {field} overlaps or lies outside")
+            used |= bits
+    if tdr["shifted"]["tag"] != tdr["captured"]["tag"] or field_bits(tdr["shifted"]["tag"]) != 1:
+        raise ValueError(f"{name}: the tag must be one bit, shifted and captured at one place")
+    if field_bits(tdr["shifted"]["write"]) != 1:
+        raise ValueError(f"{name}: the access kind must be one bit")
+    if tdr["shifted"]["wdata"] != tdr["captured"]["rdata"]:
+        raise ValueError(f"{name}: write and read data must share their bits")
+
+
+def read_localparams(text):
+    """Integer localparams of a package, with + and - of earlier ones."""
+    values = {}
+    for match in re.finditer(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([\w\s+\-]+);", text):
+        expression = match.group(2)
+        for word in re.findall(r"[A-Za-z_]\w*", expression):
+            if word not in values:
+                break
+        else:
+            values[match.group(1)] = eval(re.sub(r"[A-Za-z_]\w*",
+                                                 lambda m: str(values[m.group(0)]), expression))
+    return values
+
+
+def check_rtl_format(root, name, tdr):
+    """Compare the table's TDR with the positions its RTL package gives."""
+    path = root / "rtl" / f"{tdr['package']}.sv"
+    values = read_localparams(path.read_text())
+    table = {
+        "length": tdr["length"],
+        "word": tdr["shifted"]["word"][1],
+        "write": tdr["shifted"]["write"][1],
+        "tag": tdr["shifted"]["tag"][1],
+        "done": tdr["captured"]["done"][1],
+        "refused": tdr["captured"]["refused"][1],
+        "ready": tdr["captured"]["ready"][1],
+        "dropped": tdr["captured"]["dropped"][1],
+        "data_width": field_bits(tdr["shifted"]["wdata"]),
+        "word_width": field_bits(tdr["shifted"]["word"]),
+    }
+    for key, rtl_name in tdr["rtl"].items():
+        if values.get(rtl_name) != table[key]:
+            raise ValueError(f"{name}: {key} is {table[key]} in the table, "
+                             f"{rtl_name} = {values.get(rtl_name)} in {path}")
 
 
 def int_list(values):
@@ -121,12 +241,17 @@ def emit_sv(net):
     lines += [
         f"  localparam int unsigned IJTAG_SIB_COUNT = {count};",
         f"  localparam int unsigned IJTAG_PORT_COUNT = {net['port_count']};",
+        f"  localparam int unsigned IJTAG_INT_COUNT = {len(net['internal_names'])};",
         f"  localparam int unsigned IJTAG_MAX_DEPTH = {max(net['depth'])};",
         f"  localparam int IJTAG_TOP_LAST = {net['top_last']};",
         "",
     ]
     for i, name in enumerate(net["names"]):
         lines.append(f"  localparam int unsigned {name} = {i};")
+    lines.append("")
+    for i, name in enumerate(net["internal_names"]):
+        lines.append(f"  localparam int unsigned IJTAG_INT_{name} = {i};")
+    formats = [REGISTER_ACCESS[name] for name in net["internal_names"]]
     lines += [
         "",
         "  // Enclosing SIB, -1 at the top level",
@@ -135,14 +260,26 @@ def emit_sv(net):
         "  // Previous SIB of the same segment, -1 for the first",
         f"  localparam int IJTAG_PREV[IJTAG_SIB_COUNT] = '{{{int_list(net['prev'])}}};",
         "",
-        "  // Last SIB of the hosted segment, -1 where the segment is a port",
+        "  // Last SIB of the hosted segment, -1 where it is a port or internal",
         f"  localparam int IJTAG_LAST_CHILD[IJTAG_SIB_COUNT] = '{{{int_list(net['last_child'])}}};",
         "",
         "  // External instrument port of the hosted segment, -1 for none",
         f"  localparam int IJTAG_PORT[IJTAG_SIB_COUNT] = '{{{int_list(net['port'])}}};",
         "",
+        "  // Internal segment hosted, -1 for none",
+        f"  localparam int IJTAG_INT[IJTAG_SIB_COUNT] = '{{{int_list(net['internal'])}}};",
+        "",
         "  // Nesting depth, 0 at the top level",
         f"  localparam int IJTAG_DEPTH[IJTAG_SIB_COUNT] = '{{{int_list(net['depth'])}}};",
+        "",
+        "  // Register-access TDR of each internal segment: length, tag bit, and the",
+        "  // TCK cycles an access needs before its result is captured",
+        "  localparam int unsigned IJTAG_INT_LENGTH[IJTAG_INT_COUNT] = "
+        f"'{{{int_list(f['length'] for f in formats)}}};",
+        "  localparam int unsigned IJTAG_INT_TAG[IJTAG_INT_COUNT] = "
+        f"'{{{int_list(f['shifted']['tag'][1] for f in formats)}}};",
+        "  localparam int unsigned IJTAG_INT_SETTLE[IJTAG_INT_COUNT] = "
+        f"'{{{int_list(f['settle'] for f in formats)}}};",
         "",
         "endpackage",
         "",
@@ -156,9 +293,35 @@ def emit_c(net):
     lines += [
         f"#define SC_IJTAG_SIB_COUNT {count}",
         f"#define SC_IJTAG_PORT_COUNT {net['port_count']}",
+        f"#define SC_IJTAG_INT_COUNT {len(net['internal_names'])}",
         f"#define SC_IJTAG_TOP_LAST {net['top_last']}",
         "",
     ]
+    lines += [f"#define SC_IJTAG_INT_{name} {i}" for i, name in enumerate(net["internal_names"])]
+    lines += [
+        "",
+        "/* Register-access TDR: length, the low bit and width of each field, and the",
+        "   TCK cycles an access needs in Run-Test/Idle before its result is captured */",
+        "struct sc_ijtag_int_format {",
+        "  const char *name;",
+        "  int length;",
+        "  int data_lsb, data_width;",
+        "  int word_lsb, word_width;",
+        "  int write, tag;",
+        "  int done, refused, ready, dropped;",
+        "  int settle;",
+        "};",
+        "",
+    ]
+    formats = []
+    for name in net["internal_names"]:
+        tdr = REGISTER_ACCESS[name]
+        shifted, captured = tdr["shifted"], tdr["captured"]
+        values = [tdr["length"], shifted["wdata"][1], field_bits(shifted["wdata"]),
+                  shifted["word"][1], field_bits(shifted["word"]), shifted["write"][1],
+                  shifted["tag"][1], captured["done"][1], captured["refused"][1],
+                  captured["ready"][1], captured["dropped"][1], tdr["settle"]]
+        formats.append(f'{{"{name}", {int_list(values)}}}')
     names = ", ".join(f'"{n}"' for n in net["names"])
     lines += [
         f"static const char *const sc_ijtag_name[SC_IJTAG_SIB_COUNT] = {{{names}}};",
@@ -166,7 +329,10 @@ def emit_c(net):
         f"static const int sc_ijtag_prev[SC_IJTAG_SIB_COUNT] = {{{int_list(net['prev'])}}};",
         f"static const int sc_ijtag_last_child[SC_IJTAG_SIB_COUNT] = {{{int_list(net['last_child'])}}};",
         f"static const int sc_ijtag_port[SC_IJTAG_SIB_COUNT] = {{{int_list(net['port'])}}};",
+        f"static const int sc_ijtag_int[SC_IJTAG_SIB_COUNT] = {{{int_list(net['internal'])}}};",
         f"static const int sc_ijtag_depth[SC_IJTAG_SIB_COUNT] = {{{int_list(net['depth'])}}};",
+        "static const struct sc_ijtag_int_format sc_ijtag_int_tdr[SC_IJTAG_INT_COUNT] = {"
+        + ", ".join(formats) + "};",
         "",
         "#endif",
         "",
@@ -218,9 +384,14 @@ def emit_icl(net, opcode):
     def hosted_output(i):
         if net["port"][i] >= 0:
             return f"i_port_so[{net['port'][i]}]"
+        if net["internal"][i] >= 0:
+            return f"i_int_so[{net['internal'][i]}]"
         return f"{names[net['last_child'][i]]}.o_so"
 
     port_sib = {net["port"][i]: names[i] for i in range(len(names)) if net["port"][i] >= 0}
+    int_sib = {net["internal"][i]: names[i] for i in range(len(names)) if net["internal"][i] >= 0}
+    internal = net["internal_names"]
+    int_msb = len(internal) - 1
     msb = ports - 1
     lines = [f"// {GENERATED}", ""]
 
@@ -298,6 +469,14 @@ def emit_icl(net, opcode):
     ]
     for k in range(ports):
         icl_block(lines, f"ScanInterface port{k}", icl_port_refs(k, NETWORK_PORTS))
+    lines += ["", "  // Internal segments, with the shared enables and reset of the ports"]
+    icl_vector_source(lines, "ScanOutPort", "o_int_si", len(internal),
+                      [f"{int_sib[k]}.o_segment_si" for k in range(len(internal))])
+    icl_vector_source(lines, "ToSelectPort", "o_int_sel", len(internal),
+                      [f"{int_sib[k]}.o_segment_sel" for k in range(len(internal))])
+    lines.append(f"  ScanInPort i_int_so[{int_msb}:0];")
+    for k, name in enumerate(internal):
+        icl_block(lines, f"ScanInterface int_{name.lower()}", icl_port_refs(k, INTERNAL_PORTS))
     lines += ["", "  // SIBs in table order"]
     for i, name in enumerate(names):
         items = [
@@ -330,8 +509,22 @@ def emit_icl(net, opcode):
     for k in range(ports):
         icl_block(lines, f"ScanInterface port{k}", icl_port_refs(k, IJTAG_PORTS))
     lines.append("")
+    int_so = ", ".join(f"{REGISTER_ACCESS[name]['instance']}.{REGISTER_ACCESS[name]['ports']['so']}"
+                       for name in reversed(internal))
     icl_block(lines, "Instance u_ijtag Of sc_ijtag",
-              [f"InputPort {inner['so']}[{msb}:0] = {top['so']}[{msb}:0];"])
+              [f"InputPort {inner['so']}[{msb}:0] = {top['so']}[{msb}:0];",
+               f"InputPort i_int_so[{int_msb}:0] = {int_so};"])
+    for k, name in enumerate(internal):
+        tdr = REGISTER_ACCESS[name]
+        port = tdr["ports"]
+        icl_block(lines, f"Instance {tdr['instance']} Of {tdr['module']}", [
+            f"InputPort {port['si']} = u_ijtag.o_int_si[{k}];",
+            f"InputPort {port['sel']} = u_ijtag.o_int_sel[{k}];",
+            f"InputPort {port['capture']} = u_ijtag.{inner['capture']};",
+            f"InputPort {port['shift']} = u_ijtag.{inner['shift']};",
+            f"InputPort {port['update']} = u_ijtag.{inner['update']};",
+            f"InputPort {port['reset']} = u_ijtag.{inner['reset']};",
+        ])
     lines += [
         "  AccessLink tap Of STD_1149_1_2001 {",
         "    BSDLEntity sc_top;",
@@ -342,7 +535,100 @@ def emit_icl(net, opcode):
         "}",
         "",
     ]
+    for name in internal:
+        lines += emit_icl_tdr(name, REGISTER_ACCESS[name])
     return "\n".join(lines)
+
+
+def emit_icl_tdr(name, tdr):
+    """Module of a register-access TDR and the block that holds it."""
+    port = tdr["ports"]
+    length = tdr["length"]
+    shifted, captured = tdr["shifted"], tdr["captured"]
+    tag = shifted["tag"][1]
+    lines = [
+        f"// Register-access TDR of {name}. Capture-DR loads the result of the last",
+        "// access, which the access logic behind i_result stands for. Update-DR issues",
+        f"// an access only when tag differs from the tag of the last accepted access, so",
+        "// a retargeter flips tag for each access and shifts accepted_tag back in every",
+        "// other scan, which then repeats nothing.",
+        f"Module {tdr['tdr_module']} {{",
+        "  ScanInPort i_si;",
+        "  ScanOutPort o_so { Source tdr[0]; }",
+        "  SelectPort i_select;",
+        "  CaptureEnPort i_capture;",
+        "  ShiftEnPort i_shift;",
+        "  UpdateEnPort i_update;",
+        "  ResetPort i_tap_reset { ActivePolarity 1; }",
+        "  TCKPort i_tck;",
+    ]
+    icl_block(lines, "ScanInterface client",
+              [f"Port {p};" for p in ("i_si", "o_so", "i_select", "i_capture", "i_shift",
+                                      "i_update", "i_tap_reset", "i_tck")])
+    lines += [
+        f"  DataInPort i_result[{length - 1}:0];",
+        "",
+    ]
+    icl_block(lines, f"ScanRegister tdr[{length - 1}:0]",
+              ["ScanInSource i_si;", f"CaptureSource i_result[{length - 1}:0];",
+               f"ResetValue {length}'h0;"])
+    lines += ["", "  // Shifted in"]
+    for field, (high, low) in shifted.items():
+        field = ICL_ALIAS.get(("shifted", field), field)
+        body = []
+        if field == "access":
+            body = ["RefEnum access;"]
+        if field == "tag":
+            body = ["Attribute FLIP_PER_ACCESS = 1;"]
+        head = f"Alias {field}{icl_width(high, low)} = tdr{icl_bits(high, low)}"
+        if body:
+            icl_block(lines, head, body)
+        else:
+            lines.append(f"  {head};")
+    lines += ["", "  // Captured"]
+    for field, (high, low) in captured.items():
+        alias = ICL_ALIAS.get(("captured", field), field)
+        lines.append(f"  Alias {alias}{icl_width(high, low)} = tdr{icl_bits(high, low)};")
+    lines.append("")
+    icl_block(lines, "Enum access", ["read = 1'b0;", "write = 1'b1;"])
+    lines += ["}", ""]
+
+    # Block that holds the TDR, under the port names it has in the RTL
+    lines += [f"// Block holding the {name} TDR", f"Module {tdr['module']} {{"]
+    lines += [
+        f"  ScanInPort {port['si']};",
+        f"  ScanOutPort {port['so']} {{ Source {tdr['tdr_instance']}.o_so; }}",
+        f"  SelectPort {port['sel']};",
+        f"  CaptureEnPort {port['capture']};",
+        f"  ShiftEnPort {port['shift']};",
+        f"  UpdateEnPort {port['update']};",
+        f"  ResetPort {port['reset']} {{ ActivePolarity 1; }}",
+        f"  TCKPort {port['tck']};",
+    ]
+    icl_block(lines, "ScanInterface tdr", [f"Port {port[key]};" for key in (
+        "si", "so", "sel", "capture", "shift", "update", "reset", "tck")])
+    icl_block(lines, f"Instance {tdr['tdr_instance']} Of {tdr['tdr_module']}", [
+        f"InputPort i_si = {port['si']};",
+        f"InputPort i_select = {port['sel']};",
+        f"InputPort i_capture = {port['capture']};",
+        f"InputPort i_shift = {port['shift']};",
+        f"InputPort i_update = {port['update']};",
+        f"InputPort i_tap_reset = {port['reset']};",
+    ])
+    lines += ["}", ""]
+    return lines
+
+
+# ICL names of the fields where the table's name would be unclear
+ICL_ALIAS = {("shifted", "write"): "access", ("captured", "tag"): "accepted_tag"}
+
+
+def icl_width(high, low):
+    return "" if high == low else f"[{high - low}:0]"
+
+
+def icl_bits(high, low):
+    return f"[{high}]" if high == low else f"[{high}:{low}]"
 
 
 def emit_pdl(net):
@@ -374,7 +660,49 @@ def emit_pdl(net):
         lines.append(f"# Close the segment of instrument port {port}, leaving the SIBs above it open")
         lines.append(f"iProc close_port{port} {{}} {{")
         lines += [f"  iWrite u_ijtag.{sibs[-1]}.cell 0b0", "  iApply", "}", ""]
+    for name in net["internal_names"]:
+        lines += emit_pdl_access(name, REGISTER_ACCESS[name])
     return "\n".join(lines)
+
+
+def emit_pdl_access(name, tdr):
+    """Register write and read through a register-access TDR, tag flipped per access."""
+    path = f"{tdr['instance']}.{tdr['tdr_instance']}"
+    prefix = name.lower()
+    issue = [
+        f"  iRead {path}.accepted_tag",
+        "  iApply",
+        f"  set tag [iGetReadData {path}.accepted_tag -bin]",
+        f"  iWrite {path}.word $word",
+    ]
+    flip = [
+        f"  iWrite {path}.tag [expr {{[string index $tag end] == \"1\" ? 0 : 1}}]",
+        "  iApply",
+        f"  iRunLoop {tdr['settle']} -tck",
+    ]
+    lines = [
+        f"# Write a register of {name} through its TDR. The first scan reads the tag of",
+        "# the last accepted access, the second issues the write with the tag flipped.",
+        f"iProc {prefix}_write {{word data}} {{",
+    ]
+    lines += issue + [f"  iWrite {path}.wdata $data", f"  iWrite {path}.access write"] + flip
+    lines += [
+        "}",
+        "",
+        f"# Read a register of {name} through its TDR. The data come back in the capture",
+        "# of the third scan, which shifts the accepted tag back and so issues nothing.",
+        f"iProc {prefix}_read {{word expected}} {{",
+    ]
+    lines += issue + [f"  iWrite {path}.wdata 0", f"  iWrite {path}.access read"] + flip
+    lines += [
+        f"  iRead {path}.rdata $expected",
+        f"  iRead {path}.done 0b1",
+        f"  iRead {path}.refused 0b0",
+        "  iApply",
+        "}",
+        "",
+    ]
+    return lines
 
 
 def icl_port_refs(k, names):
@@ -398,6 +726,9 @@ def main():
     net = derive(NETWORK)
     root = Path(args.root)
     opcode = read_opcode(root)
+    for name in net["internal_names"]:
+        check_format(name, REGISTER_ACCESS[name])
+        check_rtl_format(root, name, REGISTER_ACCESS[name])
     targets = {
         root / "rtl" / "sc_ijtag_pkg.sv": emit_sv(net),
         root / "dv" / "model" / "sc_ijtag_net.h": emit_c(net),
@@ -405,7 +736,8 @@ def main():
         root / "icl" / "sc_ijtag.pdl": emit_pdl(net),
     }
     status = write_or_check(targets, args.check)
-    print(f"{len(net['names'])} SIBs, {net['port_count']} external ports, IJTAG opcode {opcode}")
+    print(f"{len(net['names'])} SIBs, {net['port_count']} external ports, "
+          f"{len(net['internal_names'])} internal segments, IJTAG opcode {opcode}")
     return status
 
 
