@@ -183,6 +183,13 @@ module sc_top
   logic ijtag_parity_error;
   logic ijtag_parity_error_core;
 
+  // Internal segment of the memory BIST, its TDR not yet connected
+  logic [IJTAG_INT_COUNT-1:0] unused_ijtag_int_sel;
+  logic [IJTAG_INT_COUNT-1:0] unused_ijtag_int_si;
+  logic [IJTAG_INT_COUNT-1:0] ijtag_int_so;
+
+  assign ijtag_int_so = '0;
+
   sc_ijtag u_ijtag (
       .i_tck         (i_tck),
       .i_trst_n      (i_trst_n),
@@ -196,6 +203,9 @@ module sc_top
       .o_port_sel    (o_ijtag_sel),
       .o_port_si     (o_ijtag_si),
       .i_port_so     (i_ijtag_so),
+      .o_int_sel     (unused_ijtag_int_sel),
+      .o_int_si      (unused_ijtag_int_si),
+      .i_int_so      (ijtag_int_so),
       .o_parity_error(ijtag_parity_error)
   );
 
@@ -467,12 +477,19 @@ module sc_top
   logic         capture_take;
   logic         capture_done;
   logic         cut_gate_en;
+  logic         unused_mbist_grant;
+  logic         unused_mbist_held;
+  logic         unused_mbist_refused;
 
   sc_occ u_occ (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
       .i_ate_req       (ate_req),
       .i_lbist_req     (lbist_path_req),
+      .i_mbist_req     (1'b0),
+      .o_mbist_grant   (unused_mbist_grant),
+      .o_mbist_held    (unused_mbist_held),
+      .o_mbist_refused (unused_mbist_refused),
       .o_owner         (owner),
       .o_holder        (holder),
       .o_path_ready    (path_ready),
@@ -797,6 +814,7 @@ module sc_top
       .i_quiesce_req    (o_quiesce_req),
       .i_cut_rst_n      (o_cut_rst_n),
       .i_lbist          (lbist_path),
+      .i_mbist          (holder == OWNER_MBIST),
       .i_double_pulse   (capture_cfg.double_pulse),
       .i_lbist_chain_len(lbist_chain_len),
       .o_error          (capture_error)
