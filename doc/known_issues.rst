@@ -27,10 +27,9 @@ These parts of the memory BIST are missing:
   ``sc_mbist``) and its parity errors in ``sc_fdm``, with reachable values
   from the SymbiYosys flow;
 - the register header entries, the top-level tests of the memory BIST through
-  ``sc_top``, the detection target per algorithm and fault class on the RTL,
-  the fault-injection campaign in the memory BIST control flops, a mutant
-  draw over the memory BIST files, and the memory BIST in ``make synth`` and
-  ``make pnr`` (``make mbist-syn`` synthesizes ``sc_mbist`` alone).
+  ``sc_top``, the fault-injection campaign in the memory BIST control flops,
+  and the memory BIST in ``make synth`` and ``make pnr`` (``make mbist-syn``
+  synthesizes ``sc_mbist`` alone).
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -90,7 +89,11 @@ Failing tests and missed targets
        coverage, and ``make coverage`` as a whole took 2,356 s. The ten rows
        of the third mutant draw also build ``sc_top`` each, 8,961 s of row
        runs for all 63 rows. A network testbench that builds only the TAP,
-       the network and the fault detection unit would shorten both.
+       the network and the fault detection unit would shorten both. The 12
+       rows of the memory BIST draw came later and add about 1,400 s of row
+       runs (``make -j2 mutants`` with their ids), the longest two 419 s and
+       413 s on ``unit-mbist_bira``; a ``.ci/run`` with them has not been
+       measured.
 
 Limits and weaknesses
 ---------------------
@@ -210,8 +213,9 @@ Limits and weaknesses
        repairable fails at the abort.
    * - Retention faults and March SS
      - March SS has no pause, so it detects none of the data retention faults
-       of the model (0 of 24 in ``make model-mbist``). Only the checkerboard
-       algorithm with its retention pause detects them.
+       of the model (0 of 24 in ``make model-mbist``, 0 of 12 on the RTL in
+       ``make mbist-detection``). Only the checkerboard algorithm with its
+       retention pause detects them (12 of 12 in ``make mbist-detection``).
    * - First fail of a repaired memory
      - The first-fail record is cleared at the start of the verify run, so
        after a repaired run it shows the verify run's first fail, and the
