@@ -15,8 +15,9 @@ package sc_apb_pkg;
   localparam int unsigned APB_PAGE_WIDTH = APB_ADDR_WIDTH - APB_PAGE_LSB;
 
   // Register pages
-  localparam int unsigned APB_PAGES = 1;
+  localparam int unsigned APB_PAGES = 2;
   localparam int unsigned APB_PAGE_LBIST = 0;
+  localparam int unsigned APB_PAGE_MBIST = 1;
 
   localparam int unsigned APB_WORDS = 2 ** APB_WORD_WIDTH;
 

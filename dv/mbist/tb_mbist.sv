@@ -131,7 +131,8 @@ module tb_mbist;
   fdm_mbist_t                        fdm_state;
   logic                              tdr_so;
 
-  // The block sits on page 0 of the testbench's APB front end
+  // The block sits on page 0 of the testbench's APB front end, and the other
+  // pages answer nothing
   sc_apb_fe u_apb (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -150,6 +151,10 @@ module tb_mbist;
       .o_page_req   (page_req),
       .i_page_rsp   (page_rsp)
   );
+
+  for (genvar p = 1; p < APB_PAGES; p++) begin : g_empty_page
+    assign page_rsp[p] = '0;
+  end
 
   sc_mbist u_dut (
       .i_clk         (clk),

@@ -133,6 +133,13 @@ module tb_lbist_regs;
       .i_page_rsp   (page_rsp)
   );
 
+  // The other pages answer nothing
+  for (genvar p = 0; p < sc_apb_pkg::APB_PAGES; p++) begin : g_empty_page
+    if (p != sc_apb_pkg::APB_PAGE_LBIST) begin : g_empty
+      assign page_rsp[p] = '0;
+    end
+  end
+
   sc_lbist_regs u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),

@@ -95,8 +95,8 @@ module tb_mbist_regs;
   logic           [MB_PARITY_BITS-1:0] parity_error;
   mb_regs_fdm_t                        fdm_state;
 
-  // The page sits behind the APB front end. The front end has one page in
-  // this release, so the testbench puts the register file on page 0.
+  // The page sits behind the APB front end. The testbench puts the register
+  // file on page 0, and the other pages answer nothing.
   logic           [     APB_PAGES-1:0] page_valid;
   logic                                page_enable;
   apb_req_t                            page_req;
@@ -120,6 +120,10 @@ module tb_mbist_regs;
       .o_page_req   (page_req),
       .i_page_rsp   (page_rsp)
   );
+
+  for (genvar p = 1; p < APB_PAGES; p++) begin : g_empty_page
+    assign page_rsp[p] = '0;
+  end
 
   sc_mbist_regs u_dut (
       .i_clk                (clk),
