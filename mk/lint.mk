@@ -54,7 +54,7 @@ lint-slang-syn:
 	$(PYTHON) scripts/slang_lint.py --label slang-syn --waivers $(SLANG_WAIVERS) \
 		--waivers $(SLANG_SYN_WAIVERS) $(LINT_DIR)/slang_syn.json
 
-# Memory BIST units, each its own top until they join sc_top
+# Memory BIST units, each also on its own top, as the collar sits outside sc_top
 MBIST_F := rtl/mbist.f
 MBIST_LINT_DEPS := rtl/sc_pkg.sv rtl/sc_apb_pkg.sv rtl/sc_sync.sv rtl/sc_sync_rst.sv rtl/sc_xside.sv \
 	rtl/sc_xhs.sv rtl/sc_crc16.sv

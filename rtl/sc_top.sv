@@ -5,6 +5,9 @@ module sc_top
   import sc_lbist_pkg::*;
   import sc_fdm_pkg::*;
   import sc_ijtag_pkg::*;
+  import sc_mbist_pkg::*;
+  import sc_mbist_regs_pkg::MB_PARITY_BITS;
+  import sc_mbist_ctl_pkg::fdm_mbist_t;
 #(
     parameter logic [31:0] IDCODE_VALUE = IDCODE_DEFAULT,
     parameter len_t CHAIN_LENGTHS[NUM_CHAINS] = '{default: len_t'(MAX_CHAIN_LEN)}
@@ -53,6 +56,18 @@ module sc_top
     input  logic i_wake_req,
     input  logic i_lbist_start,
 
+    // Memory BIST
+    input  logic                      i_por_n,
+    input  logic                      i_mbist_start,
+    output mem_req_t                  o_mem_test_req,
+    output logic       [NUM_MEMS-1:0] o_mem_test_select,
+    input  mem_data_t  [NUM_MEMS-1:0] i_mem_test_rdata,
+    output repair_t    [NUM_MEMS-1:0] o_mem_repair,
+    output logic                      o_fuse_req,
+    output fuse_addr_t                o_fuse_addr,
+    input  logic                      i_fuse_valid,
+    input  fuse_word_t                i_fuse_rdata,
+
     // APB4 completer
     input  logic        i_psel,
     input  logic        i_penable,
@@ -85,6 +100,21 @@ module sc_top
       .i_rst_n(i_rst_n),
       .i_d    (1'b1),
       .o_q    (rst_n)
+  );
+
+  // Power-on reset synchronizer of the repair words, built like the core one
+  logic por_n;
+
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(1'b1)
+  ) u_por_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_por_n),
+      .i_d    (1'b1),
+      .o_q    (por_n)
   );
 
   // Reset indications across the domains
@@ -428,6 +458,7 @@ module sc_top
   logic                                  lbist_misr_clear_signature;
   logic                                  lbist_checkpoint_en;
   logic                                  lbist_fail;
+  logic                                  lbist_irq;
 
   // Ring generator and phase shifter
   logic                                  ring_clear;
@@ -467,6 +498,10 @@ module sc_top
   logic         capture_take;
   logic         capture_done;
   logic         cut_gate_en;
+  logic         mbist_path_req;
+  logic         mbist_grant;
+  logic         mbist_held;
+  logic         mbist_refused;
 
   sc_occ u_occ (
       .i_clk           (i_clk),
@@ -497,6 +532,14 @@ module sc_top
       .o_check_error   (occ_timer_error),
       .o_gate_en       (cut_gate_en)
   );
+
+  // Hold the memory BIST request off until the clock controller takes it
+  logic unused_mbist_path_req;
+
+  assign mbist_grant           = 1'b0;
+  assign mbist_held            = 1'b0;
+  assign mbist_refused         = 1'b0;
+  assign unused_mbist_path_req = mbist_path_req;
 
   // Receiver and hybrid controller
   logic                    lpct_shift_pulse;
@@ -638,8 +681,15 @@ module sc_top
   assign mask_value = lbist_path ? lbist_mask_value : lpct_mask_value;
   assign misr_clear_signature = lbist_path ? lbist_misr_clear_signature : lpct_misr_clear_signature;
 
-  // Drive the chains only for the owner, so they are zero without one
-  assign o_chain_si = (owner == OWNER_LBIST) ? lbist_chain_si : lpct_chain_si;
+  // Drive the chains only for LBIST or the tester. The memory BIST holds the
+  // path with the CUT clocked functionally, so its chain inputs stay zero.
+  always_comb begin
+    unique case (owner)
+      OWNER_LBIST: o_chain_si = lbist_chain_si;
+      OWNER_ATE:   o_chain_si = lpct_chain_si;
+      default:     o_chain_si = '0;
+    endcase
+  end
 
   // Unload path: capture and mask, compactor, MISR
   logic                   xm_valid;
@@ -751,7 +801,7 @@ module sc_top
       .i_wake_req            (i_wake_req),
       .i_quiesce_ack         (i_quiesce_ack),
       .i_alarm               (alarm),
-      .o_irq                 (o_irq),
+      .o_irq                 (lbist_irq),
       .o_fail                (lbist_fail),
       .o_lbist_req           (lbist_path_req),
       .o_capture_cfg         (lbist_capture_cfg),
@@ -788,6 +838,100 @@ module sc_top
       .o_fdm_state           (lbist_fdm_state)
   );
 
+  // Memory BIST: its test request leaves and its read data enter through
+  // one flop stage each, which COLLAR_LATENCY and READ_LATENCY count
+  logic                          mbist_irq;
+  logic                          mbist_fault;
+  logic       [MB_PARITY_BITS:0] mbist_parity_error;
+  fdm_mbist_t                    mbist_fdm_state;
+  logic                          mbist_tdr_select;
+  logic                          mbist_tdr_si;
+  logic                          mbist_tdr_so;
+  mem_req_t                      mbist_test_req;
+  logic       [    NUM_MEMS-1:0] mbist_test_select;
+  mem_data_t  [    NUM_MEMS-1:0] mem_test_rdata_r;
+  repair_t                       mbist_repair       [NUM_MEMS];
+  mem_req_t                      mem_test_req_r;
+  logic       [    NUM_MEMS-1:0] mem_test_select_r;
+
+  sc_mbist u_mbist (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_por_n       (por_n),
+      .i_req_valid   (apb_page_valid[sc_apb_pkg::APB_PAGE_MBIST]),
+      .i_req_enable  (apb_page_enable),
+      .i_req         (apb_page_req),
+      .o_rsp         (apb_page_rsp[sc_apb_pkg::APB_PAGE_MBIST]),
+      .i_tck         (i_tck),
+      .i_tap_reset   (tap_reset),
+      .i_tdr_select  (mbist_tdr_select),
+      .i_tdr_capture (o_ijtag_capture),
+      .i_tdr_shift   (o_ijtag_shift),
+      .i_tdr_update  (o_ijtag_update),
+      .i_tdr_si      (mbist_tdr_si),
+      .o_tdr_so      (mbist_tdr_so),
+      .i_mbist_start (i_mbist_start),
+      .i_wake_req    (i_wake_req),
+      .i_quiesce_ack (i_quiesce_ack),
+      .i_alarm       (alarm),
+      .o_occ_req     (mbist_path_req),
+      .i_occ_grant   (mbist_grant),
+      .i_occ_held    (mbist_held),
+      .i_occ_refused (mbist_refused),
+      .o_test_req    (mbist_test_req),
+      .o_test_select (mbist_test_select),
+      .i_test_rdata  (mem_test_rdata_r),
+      .o_repair      (mbist_repair),
+      .o_fuse_req    (o_fuse_req),
+      .o_fuse_addr   (o_fuse_addr),
+      .i_fuse_valid  (i_fuse_valid),
+      .i_fuse_rdata  (i_fuse_rdata),
+      .o_irq         (mbist_irq),
+      .o_fault       (mbist_fault),
+      .o_parity_error(mbist_parity_error),
+      .o_fdm_state   (mbist_fdm_state)
+  );
+
+  // Register the collar ports. Address, write data and read data take no
+  // reset: the first two load the sequencer's reset value during the reset,
+  // and read data are compared only after a read.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      mem_test_req_r.enable <= 1'b0;
+      mem_test_req_r.write  <= 1'b0;
+      mem_test_select_r     <= '0;
+    end else begin
+      mem_test_req_r.enable <= mbist_test_req.enable;
+      mem_test_req_r.write  <= mbist_test_req.write;
+      mem_test_select_r     <= mbist_test_select;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mem_test_req_r.addr  <= mbist_test_req.addr;
+    mem_test_req_r.wdata <= mbist_test_req.wdata;
+    mem_test_rdata_r     <= i_mem_test_rdata;
+  end
+
+  assign o_mem_test_req    = mem_test_req_r;
+  assign o_mem_test_select = mem_test_select_r;
+
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_repair
+    assign o_mem_repair[m] = mbist_repair[m];
+  end
+
+  // Keep the register-access TDR off the network until SIB_MBIST exists
+  logic unused_mbist_tdr_so;
+
+  assign mbist_tdr_select    = 1'b0;
+  assign mbist_tdr_si        = 1'b0;
+  assign unused_mbist_tdr_so = mbist_tdr_so;
+
+  // Fault detection inputs of the memory BIST, not yet checked by sc_fdm
+  logic unused_mbist_fdm;
+
+  assign unused_mbist_fdm = ^{mbist_parity_error, mbist_fdm_state};
+
   // Count the CUT pulses of each capture window
   sc_fdm_capture u_fdm_capture (
       .i_clk            (i_clk),
@@ -820,8 +964,10 @@ module sc_top
       .o_alarm             (alarm)
   );
 
-  // Fault line: the alarm, or a failed session of the last run
-  assign o_fault = alarm | lbist_fail;
+  // Fault line: the alarm, a failed LBIST session of the last run, or a
+  // memory BIST fault. Either manager raises the interrupt.
+  assign o_fault = alarm | lbist_fail | mbist_fault;
+  assign o_irq   = lbist_irq | mbist_irq;
 
 `ifndef SYNTHESIS
   // Check the quiesce handshake at the CUT
@@ -844,10 +990,30 @@ module sc_top
   assert property (@(posedge i_clk) disable iff (!rst_n) alarm |-> o_fault)
   else $error("fault detection alarm without the fault line");
 
-  // Check the chain inputs in functional mode
+  // Check the chain inputs in functional mode and under the memory BIST
   a_chain_si_unowned :
-  assert property (@(posedge i_clk) disable iff (!rst_n) owner == OWNER_NONE |-> o_chain_si == '0)
-  else $error("o_chain_si not zero while no owner holds the scan path");
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      owner != OWNER_LBIST && owner != OWNER_ATE |-> o_chain_si == '0)
+  else $error("o_chain_si not zero while neither LBIST nor the tester owns the scan path");
+
+  // Check the memory BIST's hold of the path. The collar select leaves
+  // through a flop, so the hold and the acknowledge are those of the cycle
+  // before.
+  a_test_select_held :
+  assert property (@(posedge i_clk) disable iff (!rst_n) |o_mem_test_select |-> $past(
+      mbist_held & mbist_grant & i_quiesce_ack
+  ))
+  else $error("collar test select without the memory BIST holding the path with the acknowledge");
+
+  a_no_scan_en_mbist :
+  assert property (@(posedge i_clk) disable iff (!rst_n) mbist_held |-> !o_scan_en)
+  else $error("o_scan_en high while the memory BIST holds the scan path");
+
+  a_test_request_selected :
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_mem_test_req.enable |-> $onehot(
+      o_mem_test_select
+  ))
+  else $error("collar test request without exactly one test select");
 
   // Check that no TAP nibble crosses while either side is in reset
   a_no_read_in_reset :

@@ -1,6 +1,12 @@
 rtl/sc_pkg.sv
 rtl/sc_lbist_pkg.sv
 rtl/sc_apb_pkg.sv
+rtl/sc_mbist_pkg.sv
+rtl/sc_mbist_bira_pkg.sv
+rtl/sc_mbist_fuse_pkg.sv
+rtl/sc_mbist_seq_pkg.sv
+rtl/sc_mbist_regs_pkg.sv
+rtl/sc_mbist_ctl_pkg.sv
 rtl/sc_fdm_pkg.sv
 rtl/sc_fdm_table_pkg.sv
 rtl/sc_tables_pkg.sv
@@ -41,4 +47,14 @@ rtl/sc_lpct.sv
 rtl/sc_fdm_part.sv
 rtl/sc_fdm_capture.sv
 rtl/sc_fdm.sv
+rtl/sc_mbist_seq.sv
+rtl/sc_mbist_fuse.sv
+rtl/sc_mbist_regs.sv
+rtl/sc_mbist_tdr.sv
+rtl/sc_mbist_cmp.sv
+rtl/sc_mbist_bira_sub.sv
+rtl/sc_mbist_bira.sv
+rtl/sc_mbist_ctl.sv
+rtl/sc_mbist_core.sv
+rtl/sc_mbist.sv
 rtl/sc_top.sv

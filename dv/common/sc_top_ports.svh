@@ -1,7 +1,8 @@
 // Port connections of sc_top
 
-// Include inside the port list of an sc_top instance, after its own i_clk
-// connection. Every other port goes to its pin in the interface instance tb_if.
+// Include inside the port list of an sc_top instance, after its own i_clk and
+// memory BIST connections. Every other port goes to its pin in the interface
+// instance tb_if.
 
       .i_rst_n      (tb_if.rst_n),
       .i_tck        (tb_if.tck),

@@ -120,10 +120,50 @@ module tb_gls #(
 
   sc_top_if tb_if (.clk(clk));
 
+  // Memory BIST ports: no collars and no fuse box. Icarus Verilog does not
+  // read sc_mbist_pkg, so the widths are written out and checked below.
+  localparam int MEM_REQ_BITS = 78;
+  localparam int NUM_MEMS = 4;
+  localparam int MEM_DATA_BITS = 64;
+  localparam int REPAIR_BITS = 34;
+  localparam int FUSE_ADDR_BITS = 4;
+  localparam int FUSE_WORD_BITS = 16;
+
+  logic [          MEM_REQ_BITS-1:0] unused_mem_test_req;
+  logic [              NUM_MEMS-1:0] unused_mem_test_select;
+  logic [NUM_MEMS * REPAIR_BITS-1:0] unused_mem_repair;
+  logic                              unused_fuse_req;
+  logic [        FUSE_ADDR_BITS-1:0] unused_fuse_addr;
+
   sc_top u_dut (
-      .i_clk(clk),
+      .i_clk            (clk),
+      .i_por_n          (tb_if.rst_n),
+      .i_mbist_start    (1'b0),
+      .o_mem_test_req   (unused_mem_test_req),
+      .o_mem_test_select(unused_mem_test_select),
+      .i_mem_test_rdata ({(NUM_MEMS * MEM_DATA_BITS) {1'b0}}),
+      .o_mem_repair     (unused_mem_repair),
+      .o_fuse_req       (unused_fuse_req),
+      .o_fuse_addr      (unused_fuse_addr),
+      .i_fuse_valid     (1'b0),
+      .i_fuse_rdata     ({FUSE_WORD_BITS{1'b0}}),
       `include "sc_top_ports.svh"
   );
+
+  // Check the written-out widths against the netlist's ports
+  function automatic void check_port_width(input string port, input int width, input int expected);
+    if (width != expected)
+      $fatal(1, "netlist port %s has %0d bits, the testbench expects %0d", port, width, expected);
+  endfunction
+
+  initial begin
+    check_port_width("o_mem_test_req", $bits(u_dut.o_mem_test_req), MEM_REQ_BITS);
+    check_port_width("o_mem_test_select", $bits(u_dut.o_mem_test_select), NUM_MEMS);
+    check_port_width("i_mem_test_rdata", $bits(u_dut.i_mem_test_rdata), NUM_MEMS * MEM_DATA_BITS);
+    check_port_width("o_mem_repair", $bits(u_dut.o_mem_repair), NUM_MEMS * REPAIR_BITS);
+    check_port_width("o_fuse_addr", $bits(u_dut.o_fuse_addr), FUSE_ADDR_BITS);
+    check_port_width("i_fuse_rdata", $bits(u_dut.i_fuse_rdata), FUSE_WORD_BITS);
+  end
 
   // No boundary-scan register and no instruments
   assign tb_if.bsr_tdo = 1'b0;

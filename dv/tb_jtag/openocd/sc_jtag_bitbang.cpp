@@ -22,6 +22,8 @@ namespace {
 constexpr int CLOCK_HALVES_PER_WRITE = 5;
 constexpr int RESET_CYCLES = 16;
 constexpr int CHAIN_WORDS = 128 / 32;
+// Test read data of the four memories, 64 bits each
+constexpr int MEM_RDATA_WORDS = 4 * 64 / 32;
 constexpr int ACCEPT_TIMEOUT_MS = 30000;
 constexpr int IDLE_TIMEOUT_MS = 30000;
 constexpr unsigned WATCHDOG_SECONDS = 120;
@@ -83,6 +85,12 @@ class Harness {
     top_->i_pstrb = 0;
     top_->i_pprot = 0;
     for (int word = 0; word < CHAIN_WORDS; word++) top_->i_chain_so[word] = 0;
+    // Memory BIST idle: no collars and no fuse box
+    top_->i_por_n = 0;
+    top_->i_mbist_start = 0;
+    for (int word = 0; word < MEM_RDATA_WORDS; word++) top_->i_mem_test_rdata[word] = 0;
+    top_->i_fuse_valid = 0;
+    top_->i_fuse_rdata = 0;
     for (int port = 0; port < INSTRUMENT_COUNT; port++) instruments_[port].length = INSTRUMENT_LENGTHS[port];
     top_->i_ijtag_so = 0;
     top_->eval();
@@ -94,6 +102,7 @@ class Harness {
   void power_up() {
     for (int i = 0; i < 2 * RESET_CYCLES; i++) half_clock();
     top_->i_rst_n = 1;
+    top_->i_por_n = 1;
     top_->i_trst_n = 1;
     for (int i = 0; i < 4 * RESET_CYCLES; i++) half_clock();
   }
@@ -147,6 +156,7 @@ class Harness {
   void set_resets(bool trst, bool srst) {
     top_->i_trst_n = !trst;
     top_->i_rst_n = !srst;
+    top_->i_por_n = !srst;
     top_->eval();
     drive_instruments();
     for (int i = 0; i < CLOCK_HALVES_PER_WRITE; i++) half_clock();
