@@ -35,8 +35,11 @@ set_clock_transition 0.15 [all_clocks]
 # Core ports get 40 % of the period on the far side (5.0 ns), which leaves
 # 7.5 ns for the logic here. The minimum input delay is a flop clock-to-output
 # of the library, the minimum output delay assumes no hold time on the far side.
-set core_inputs [get_ports {i_chan[*] i_quiesce_ack i_wake_req i_lbist_start i_psel i_penable i_pwrite i_paddr[*] i_pwdata[*] i_pstrb[*] i_pprot[*]}]
-set core_outputs [get_ports {o_resp[*] o_quiesce_req o_pready o_prdata[*] o_pslverr o_fault o_irq}]
+# The memory BIST collars and the fuse box are core ports too: every collar
+# port has a flop on both sides, and the collars run on o_cut_clk, which
+# passes every i_clk pulse while the memory BIST holds the path.
+set core_inputs [get_ports {i_chan[*] i_quiesce_ack i_wake_req i_lbist_start i_psel i_penable i_pwrite i_paddr[*] i_pwdata[*] i_pstrb[*] i_pprot[*] i_mbist_start i_mem_test_rdata[*] i_fuse_valid i_fuse_rdata[*]}]
+set core_outputs [get_ports {o_resp[*] o_quiesce_req o_pready o_prdata[*] o_pslverr o_fault o_irq o_mem_test_req[*] o_mem_test_select[*] o_mem_repair[*] o_fuse_req o_fuse_addr[*]}]
 set_input_delay -clock core_clk -max 5.0 $core_inputs
 set_input_delay -clock core_clk -min 0.2 $core_inputs
 set_output_delay -clock core_clk -max 5.0 $core_outputs
@@ -84,11 +87,13 @@ set_output_delay -clock tck -min 0.0 $ijtag_outputs
 set_output_delay -clock tck -max 10.0 $ijtag_scan_outputs
 set_output_delay -clock tck -min 0.0 $ijtag_scan_outputs
 
-# The core reset is synchronous to i_clk and enters only the two-flop reset
-# synchronizer in sc_top, so it is timed like any core input.
-set_input_delay -clock core_clk -max 5.0 [get_ports i_rst_n]
-set_input_delay -clock core_clk -min 0.2 [get_ports i_rst_n]
+# The core and power-on resets are synchronous to i_clk and each enters only
+# its two-flop reset synchronizer in sc_top, so they are timed like any core
+# input.
+set reset_inputs [get_ports {i_rst_n i_por_n}]
+set_input_delay -clock core_clk -max 5.0 $reset_inputs
+set_input_delay -clock core_clk -min 0.2 $reset_inputs
 
 # Drive every data input from a small buffer and load every output like a few gate inputs
-set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_inputs $cut_inputs $tap_inputs $bsr_inputs $ijtag_inputs [get_ports i_rst_n]]
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_inputs $cut_inputs $tap_inputs $bsr_inputs $ijtag_inputs $reset_inputs]
 set_load 0.02 [all_outputs]
