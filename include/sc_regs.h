@@ -294,4 +294,205 @@
 #define SC_LB_ST_RELEASE              0x11u
 #define SC_LB_ST_REPORT               0x12u
 
+/* Memory BIST register file: page 1 of APB4. Word addresses for the
+   register-access TDR, byte addresses (page base included) for APB */
+#define SC_MB_PAGE                    1u
+#define SC_MB_PAGE_BASE               0x100u
+#define SC_MB_NUM_MEMS                4u
+
+#define SC_MB_CTRL                    0x00u
+#define SC_MB_STATUS                  0x01u
+#define SC_MB_IRQ                     0x02u
+#define SC_MB_CONFIG                  0x03u
+#define SC_MB_RETENTION               0x04u
+#define SC_MB_WATCHDOG                0x05u
+#define SC_MB_QUIESCE_TIMEOUT         0x06u
+#define SC_MB_USER_COUNT              0x07u
+#define SC_MB_USER_ELEMENT            0x08u
+#define SC_MB_RESULT                  0x10u
+#define SC_MB_FAIL_COUNT              0x14u
+#define SC_MB_REPAIR                  0x18u
+#define SC_MB_FIRST_FAIL              0x20u
+#define SC_MB_FIRST_FAIL_MASK_LO      0x21u
+#define SC_MB_FIRST_FAIL_MASK_HI      0x22u
+#define SC_MB_FUSE_STATUS             0x24u
+#define SC_MB_FUSE_RECORD             0x28u
+#define SC_MB_VERSION                 0x3Fu
+
+#define SC_MB_CTRL_OFFSET             0x100u
+#define SC_MB_STATUS_OFFSET           0x104u
+#define SC_MB_IRQ_OFFSET              0x108u
+#define SC_MB_CONFIG_OFFSET           0x10Cu
+#define SC_MB_RETENTION_OFFSET        0x110u
+#define SC_MB_WATCHDOG_OFFSET         0x114u
+#define SC_MB_QUIESCE_TIMEOUT_OFFSET  0x118u
+#define SC_MB_USER_COUNT_OFFSET       0x11Cu
+#define SC_MB_USER_ELEMENT_OFFSET     0x120u
+#define SC_MB_RESULT_OFFSET           0x140u
+#define SC_MB_FAIL_COUNT_OFFSET       0x150u
+#define SC_MB_REPAIR_OFFSET           0x160u
+#define SC_MB_FIRST_FAIL_OFFSET       0x180u
+#define SC_MB_FIRST_FAIL_MASK_LO_OFFSET 0x184u
+#define SC_MB_FIRST_FAIL_MASK_HI_OFFSET 0x188u
+#define SC_MB_FUSE_STATUS_OFFSET      0x190u
+#define SC_MB_FUSE_RECORD_OFFSET      0x1A0u
+#define SC_MB_VERSION_OFFSET          0x1FCu
+
+/* Per-memory and per-element words: user element e, memory m, record pair k */
+#define SC_MB_USER_ELEMENTS           8u
+#define SC_MB_FUSE_RECORD_WORDS       6u
+#define SC_MB_USER_ELEMENT_WORD(e)    (SC_MB_USER_ELEMENT + (e))
+#define SC_MB_RESULT_WORD(m)          (SC_MB_RESULT + (m))
+#define SC_MB_FAIL_COUNT_WORD(m)      (SC_MB_FAIL_COUNT + (m))
+#define SC_MB_REPAIR_LO_WORD(m)       (SC_MB_REPAIR + 2u * (m))
+#define SC_MB_REPAIR_HI_WORD(m)       (SC_MB_REPAIR + 2u * (m) + 1u)
+#define SC_MB_FUSE_RECORD_WORD(k)     (SC_MB_FUSE_RECORD + (k))
+#define SC_MB_OFFSET(w)               (SC_MB_PAGE_BASE + 4u * (w))
+
+/* Memory BIST register fields */
+#define SC_MB_CTRL_START              (1u << 0)
+#define SC_MB_CTRL_STOP               (1u << 1)
+#define SC_MB_CTRL_IRQ_EN             (1u << 2)
+#define SC_MB_CTRL_CLEAR              (1u << 3)
+
+#define SC_MB_STATUS_BUSY             (1u << 0)
+#define SC_MB_STATUS_DONE             (1u << 1)
+#define SC_MB_STATUS_FAIL             (1u << 2)
+#define SC_MB_STATUS_ABORTED          (1u << 3)
+#define SC_MB_STATUS_ALARM            (1u << 4)
+#define SC_MB_STATUS_VERIFY           (1u << 5)
+#define SC_MB_STATUS_MEM_SHIFT        6u
+#define SC_MB_STATUS_MEM_MASK         0x3u
+#define SC_MB_STATUS_FUSE_SHIFT       8u
+#define SC_MB_STATUS_FUSE_MASK        0x3u
+#define SC_MB_STATUS_REFUSED          (1u << 10)
+#define SC_MB_STATUS_PARITY           (1u << 11)
+
+#define SC_MB_IRQ_DONE                (1u << 0)
+
+#define SC_MB_CONFIG_SELECT_SHIFT     0u
+#define SC_MB_CONFIG_SELECT_MASK      0xFu
+#define SC_MB_CONFIG_ALGORITHM_SHIFT  4u
+#define SC_MB_CONFIG_ALGORITHM_MASK   0x7u
+#define SC_MB_CONFIG_BACKGROUND_SHIFT 8u
+#define SC_MB_CONFIG_BACKGROUND_MASK  0x3u
+#define SC_MB_CONFIG_ROW_FAST         (1u << 12)
+#define SC_MB_CONFIG_ADDR_DOWN        (1u << 13)
+#define SC_MB_CONFIG_REPAIR_EN        (1u << 16)
+
+#define SC_MB_RETENTION_MASK          0xFFFFFFu
+#define SC_MB_WATCHDOG_MASK           0xFFFFFFu
+#define SC_MB_QUIESCE_TIMEOUT_MASK    0xFFFFu
+#define SC_MB_USER_COUNT_MASK         0xFu
+
+/* User element: operation i in bits 2i+1:2i, write above value */
+#define SC_MB_ELEMENT_OPS             6u
+#define SC_MB_ELEMENT_OP_BITS         2u
+#define SC_MB_OP_VALUE                (1u << 0)
+#define SC_MB_OP_WRITE                (1u << 1)
+#define SC_MB_ELEMENT_COUNT_SHIFT     12u
+#define SC_MB_ELEMENT_COUNT_MASK      0x7u
+#define SC_MB_ELEMENT_RESERVED        (1u << 15)
+#define SC_MB_ELEMENT_DOWN            (1u << 16)
+#define SC_MB_ELEMENT_PAUSE           (1u << 17)
+
+#define SC_MB_RESULT_RESULT_SHIFT     0u
+#define SC_MB_RESULT_RESULT_MASK      0x7u
+#define SC_MB_RESULT_REPAIRED         (1u << 3)
+#define SC_MB_RESULT_OVERFLOW         (1u << 4)
+
+#define SC_MB_FAIL_COUNT_RUN_SHIFT    0u
+#define SC_MB_FAIL_COUNT_RUN_MASK     0xFFFFu
+#define SC_MB_FAIL_COUNT_VERIFY_SHIFT 16u
+#define SC_MB_FAIL_COUNT_VERIFY_MASK  0xFFFFu
+
+#define SC_MB_REPAIR_HI_MASK          0x3u
+#define SC_MB_REPAIR_HI_PENDING       (1u << 31)
+
+/* Repair word, 34 bits: spare row i replaces row ROW(i), spare IO j serves
+   data bit IO(j); bits 31:0 in REPAIR_LO, 33:32 in REPAIR_HI */
+#define SC_MB_REPAIR_BITS             34u
+#define SC_MB_REPAIR_ROW0_SHIFT       0u
+#define SC_MB_REPAIR_ROW1_SHIFT       9u
+#define SC_MB_REPAIR_ROW_MASK         0x1FFu
+#define SC_MB_REPAIR_ROW_VALID_SHIFT  18u
+#define SC_MB_REPAIR_ROW_VALID_MASK   0x3u
+#define SC_MB_REPAIR_IO0_SHIFT        20u
+#define SC_MB_REPAIR_IO1_SHIFT        26u
+#define SC_MB_REPAIR_IO_MASK          0x3Fu
+#define SC_MB_REPAIR_IO_VALID_SHIFT   32u
+#define SC_MB_REPAIR_IO_VALID_MASK    0x3u
+
+#define SC_MB_FIRST_VALID             (1u << 0)
+#define SC_MB_FIRST_MEM_SHIFT         1u
+#define SC_MB_FIRST_MEM_MASK          0x3u
+#define SC_MB_FIRST_ROW_SHIFT         3u
+#define SC_MB_FIRST_ROW_MASK          0x1FFu
+#define SC_MB_FIRST_COL_SHIFT         12u
+#define SC_MB_FIRST_COL_MASK          0x7u
+#define SC_MB_FIRST_ELEMENT_SHIFT     15u
+#define SC_MB_FIRST_ELEMENT_MASK      0x7u
+#define SC_MB_FIRST_OP_SHIFT          18u
+#define SC_MB_FIRST_OP_MASK           0x7u
+#define SC_MB_FIRST_VERIFY            (1u << 21)
+
+#define SC_MB_FUSE_STATUS_STATUS_SHIFT 0u
+#define SC_MB_FUSE_STATUS_STATUS_MASK 0x3u
+#define SC_MB_FUSE_STATUS_CRC         (1u << 2)
+
+#define SC_MB_FUSE_RECORD_HI_SHIFT    16u
+
+/* Memory BIST reset values */
+#define SC_MB_CONFIG_RESET_VALUE      0x0001001Fu
+#define SC_MB_RETENTION_RESET         800000u
+#define SC_MB_WATCHDOG_RESET          0xFFFFFFu
+#define SC_MB_QUIESCE_TIMEOUT_RESET   1024u
+#define SC_MB_VERSION_VALUE           0x00010000u
+
+/* Algorithms, backgrounds, per-memory results and fuse status */
+#define SC_MB_ALG_MATS_PLUS           0u
+#define SC_MB_ALG_MARCH_C             1u
+#define SC_MB_ALG_MARCH_SS            2u
+#define SC_MB_ALG_CHECKERBOARD        3u
+#define SC_MB_ALG_USER                4u
+
+#define SC_MB_BG_SOLID                0u
+#define SC_MB_BG_CHECKERBOARD         1u
+#define SC_MB_BG_ROW_STRIPE           2u
+#define SC_MB_BG_COLUMN_STRIPE        3u
+
+#define SC_MB_MEM_NOT_RUN             0u
+#define SC_MB_MEM_PASS                1u
+#define SC_MB_MEM_REPAIRED            2u
+#define SC_MB_MEM_FAIL                3u
+#define SC_MB_MEM_ABORTED             4u
+#define SC_MB_MEM_ABORTED_FAILS       5u
+
+#define SC_MB_FUSE_READING            0u
+#define SC_MB_FUSE_BLANK              1u
+#define SC_MB_FUSE_LOADED             2u
+#define SC_MB_FUSE_CRC_ERROR          3u
+
+/* Fuse record: marker in word 0, CRC-16 in the last word */
+#define SC_MB_FUSE_WORDS              11u
+#define SC_MB_FUSE_WORD_BITS          16u
+#define SC_MB_FUSE_MARKER_WORD        0u
+#define SC_MB_FUSE_CRC_WORD           10u
+#define SC_MB_FUSE_MARKER_BLANK       0x0000u
+#define SC_MB_FUSE_MARKER_PROGRAMMED  0x5A3Cu
+
+/* Memory BIST register-access TDR behind SIB_MBIST, shifted in and captured.
+   Flip the tag for every access. */
+#define SC_MB_TDR_BITS                40u
+#define SC_MB_TDR_WDATA_SHIFT         0u
+#define SC_MB_TDR_WORD_SHIFT          32u
+#define SC_MB_TDR_WORD_MASK           0x3Fu
+#define SC_MB_TDR_WRITE_BIT           38u
+#define SC_MB_TDR_TAG_BIT             39u
+#define SC_MB_TDR_RDATA_SHIFT         0u
+#define SC_MB_TDR_DONE_BIT            32u
+#define SC_MB_TDR_ERROR_BIT           33u
+#define SC_MB_TDR_READY_BIT           34u
+#define SC_MB_TDR_DROPPED_BIT         35u
+
 #endif

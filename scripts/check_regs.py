@@ -9,7 +9,8 @@ import sys
 from pathlib import Path
 
 RTL_LIST = "rtl/sc_top.f"
-PACKAGES = ("sc_pkg", "sc_lbist_pkg", "sc_apb_pkg", "sc_ijtag_pkg")
+PACKAGES = ("sc_pkg", "sc_lbist_pkg", "sc_apb_pkg", "sc_ijtag_pkg", "sc_mbist_pkg",
+            "sc_mbist_regs_pkg")
 
 # Register modules with their write data and the data they build for a read
 # or a capture. The LBIST configuration and table units only take writes, and
@@ -146,6 +147,13 @@ UNCOMPARED = {
     "SC_REGS_H": "include guard",
     "SC_LB_SESSION_WORD": "function-like macro over SC_LB_SESSION_BASE and SC_LB_SESSION_STRIDE",
     "SC_LB_SESSION_OFFSET": "function-like macro, 4 x SC_LB_SESSION_WORD",
+    "SC_MB_USER_ELEMENT_WORD": "function-like macro over SC_MB_USER_ELEMENT",
+    "SC_MB_RESULT_WORD": "function-like macro over SC_MB_RESULT",
+    "SC_MB_FAIL_COUNT_WORD": "function-like macro over SC_MB_FAIL_COUNT",
+    "SC_MB_REPAIR_LO_WORD": "function-like macro over SC_MB_REPAIR, two words per memory",
+    "SC_MB_REPAIR_HI_WORD": "function-like macro over SC_MB_REPAIR, two words per memory",
+    "SC_MB_FUSE_RECORD_WORD": "function-like macro over SC_MB_FUSE_RECORD",
+    "SC_MB_OFFSET": "function-like macro, SC_MB_PAGE_BASE + 4 x word",
 }
 
 # LBIST registers: header name, package name, name in the specification
@@ -243,6 +251,150 @@ LB_PAIRS = {
 # Codes: header prefix, package prefix, table row in the specification
 LB_CODES = [("SC_LB_RES_", "RES_", "RESULT"), ("SC_LB_CAUSE_", "CAUSE_", "CAUSE"),
             ("SC_LB_DIAG_", "DIAG_", "DIAG"), ("SC_LB_ST_", "LB_ST_", None)]
+
+# Memory BIST registers: header name, package name, name and word index in
+# the specification (a name with two words lists both)
+MB_WORDS = [
+    ("SC_MB_CTRL", "MB_CTRL", "CTRL", 0),
+    ("SC_MB_STATUS", "MB_STATUS", "STATUS", 0),
+    ("SC_MB_IRQ", "MB_IRQ", "IRQ", 0),
+    ("SC_MB_CONFIG", "MB_CONFIG", "CONFIG", 0),
+    ("SC_MB_RETENTION", "MB_RETENTION", "RETENTION", 0),
+    ("SC_MB_WATCHDOG", "MB_WATCHDOG", "WATCHDOG", 0),
+    ("SC_MB_QUIESCE_TIMEOUT", "MB_QUIESCE_TIMEOUT", "QUIESCE_TIMEOUT", 0),
+    ("SC_MB_USER_COUNT", "MB_USER_COUNT", "USER_COUNT", 0),
+    ("SC_MB_USER_ELEMENT", "MB_USER_ELEMENT", "USER_ELEMENT", 0),
+    ("SC_MB_RESULT", "MB_RESULT", "RESULT", 0),
+    ("SC_MB_FAIL_COUNT", "MB_FAIL_COUNT", "FAIL_COUNT", 0),
+    ("SC_MB_REPAIR", "MB_REPAIR", "REPAIR_LO", 0),
+    ("SC_MB_FIRST_FAIL", "MB_FIRST_FAIL", "FIRST_FAIL", 0),
+    ("SC_MB_FIRST_FAIL_MASK_LO", "MB_FIRST_FAIL_MASK_LO", "FIRST_FAIL_MASK", 0),
+    ("SC_MB_FIRST_FAIL_MASK_HI", "MB_FIRST_FAIL_MASK_HI", "FIRST_FAIL_MASK", 1),
+    ("SC_MB_FUSE_STATUS", "MB_FUSE_STATUS", "FUSE_STATUS", 0),
+    ("SC_MB_FUSE_RECORD", "MB_FUSE_RECORD", "FUSE_RECORD", 0),
+    ("SC_MB_VERSION", "MB_VERSION", "VERSION", 0),
+]
+
+# Memory BIST fields: header name (a bit, or the stem of _SHIFT and _MASK),
+# lowest bit and width in the RTL, then register and field label in the
+# specification. A source is a package constant, an integer, "bits:type" for
+# the width of a type or "field:type.member" for a packed struct member.
+MB_FIELDS = [
+    ("SC_MB_CTRL_START", "MB_CTRL_START", 1, "CTRL", "START"),
+    ("SC_MB_CTRL_STOP", "MB_CTRL_STOP", 1, "CTRL", "STOP"),
+    ("SC_MB_CTRL_IRQ_EN", "MB_CTRL_IRQ_EN", 1, "CTRL", "IRQ_EN"),
+    ("SC_MB_CTRL_CLEAR", "MB_CTRL_CLEAR", 1, "CTRL", "CLEAR"),
+    ("SC_MB_STATUS_BUSY", "MB_STATUS_BUSY", 1, "STATUS", "BUSY"),
+    ("SC_MB_STATUS_DONE", "MB_STATUS_DONE", 1, "STATUS", "DONE"),
+    ("SC_MB_STATUS_FAIL", "MB_STATUS_FAIL", 1, "STATUS", "FAIL"),
+    ("SC_MB_STATUS_ABORTED", "MB_STATUS_ABORTED", 1, "STATUS", "ABORTED"),
+    ("SC_MB_STATUS_ALARM", "MB_STATUS_ALARM", 1, "STATUS", "ALARM"),
+    ("SC_MB_STATUS_VERIFY", "MB_STATUS_VERIFY", 1, "STATUS", "VERIFY"),
+    ("SC_MB_STATUS_MEM", "MB_STATUS_MEM", "MEM_INDEX_WIDTH", "STATUS", "current memory"),
+    ("SC_MB_STATUS_FUSE", "MB_STATUS_FUSE", "bits:fuse_status_e", "STATUS", "fuse status"),
+    ("SC_MB_STATUS_REFUSED", "MB_STATUS_REFUSED", 1, "STATUS", "REFUSED"),
+    ("SC_MB_STATUS_PARITY", "MB_STATUS_PARITY", 1, "STATUS", "PARITY"),
+    ("SC_MB_IRQ_DONE", "MB_IRQ_DONE", 1, "IRQ", "DONE"),
+    ("SC_MB_CONFIG_SELECT", "MB_CONFIG_SELECT", "MB_SELECT_WIDTH", "CONFIG", "memory select"),
+    ("SC_MB_CONFIG_ALGORITHM", "MB_CONFIG_ALGORITHM", "MB_ALGORITHM_WIDTH", "CONFIG",
+     "algorithm"),
+    ("SC_MB_CONFIG_BACKGROUND", "MB_CONFIG_BACKGROUND", "MB_BACKGROUND_WIDTH", "CONFIG",
+     "background"),
+    ("SC_MB_CONFIG_ROW_FAST", "MB_CONFIG_ROW_FAST", 1, "CONFIG", "row-fast"),
+    ("SC_MB_CONFIG_ADDR_DOWN", "MB_CONFIG_ADDR_DOWN", 1, "CONFIG", "descending"),
+    ("SC_MB_CONFIG_REPAIR_EN", "MB_CONFIG_REPAIR_EN", 1, "CONFIG", "repair enable"),
+    ("SC_MB_RESULT_RESULT", "MB_RESULT_RESULT", "bits:mem_result_e", "RESULT", "result"),
+    ("SC_MB_RESULT_REPAIRED", "MB_RESULT_REPAIRED", 1, "RESULT", "new repair applied"),
+    ("SC_MB_RESULT_OVERFLOW", "MB_RESULT_OVERFLOW", 1, "RESULT",
+     "every sub-analyzer overflowed"),
+    ("SC_MB_FAIL_COUNT_RUN", 0, "FAIL_COUNT_WIDTH", "FAIL_COUNT", "failing reads of run 1"),
+    ("SC_MB_FAIL_COUNT_VERIFY", "MB_FAIL_COUNT_VERIFY", "FAIL_COUNT_WIDTH", "FAIL_COUNT",
+     "of the verify run"),
+    ("SC_MB_REPAIR_HI_PENDING", "MB_REPAIR_HI_PENDING", 1, "REPAIR_HI",
+     "a staged word is pending"),
+    ("SC_MB_FIRST_VALID", "MB_FIRST_VALID", 1, "FIRST_FAIL", "valid"),
+    ("SC_MB_FIRST_MEM", "MB_FIRST_MEM", "MEM_INDEX_WIDTH", "FIRST_FAIL", "memory"),
+    ("SC_MB_FIRST_ROW", "MB_FIRST_ROW", "ROW_WIDTH", "FIRST_FAIL", "row"),
+    ("SC_MB_FIRST_COL", "MB_FIRST_COL", "COL_WIDTH", "FIRST_FAIL", "column"),
+    ("SC_MB_FIRST_ELEMENT", "MB_FIRST_ELEMENT", "ELEMENT_INDEX_WIDTH", "FIRST_FAIL", "element"),
+    ("SC_MB_FIRST_OP", "MB_FIRST_OP", "OP_INDEX_WIDTH", "FIRST_FAIL", "operation"),
+    ("SC_MB_FIRST_VERIFY", "MB_FIRST_VERIFY", 1, "FIRST_FAIL", "in the verify run"),
+    ("SC_MB_FUSE_STATUS_STATUS", "MB_FUSE_STATUS_STATUS", "bits:fuse_status_e", "FUSE_STATUS",
+     "reading"),
+    ("SC_MB_FUSE_STATUS_CRC", "MB_FUSE_STATUS_CRC", 1, "FUSE_STATUS", "CRC error"),
+    ("SC_MB_ELEMENT_COUNT", "field:march_element_t.count", "OP_COUNT_WIDTH", "element",
+     "Number of operations"),
+    ("SC_MB_ELEMENT_RESERVED", "field:march_element_t.reserved", 1, "element", "Reserved"),
+    ("SC_MB_ELEMENT_DOWN", "field:march_element_t.down", 1, "element", "Descending"),
+    ("SC_MB_ELEMENT_PAUSE", "field:march_element_t.pause", 1, "element", "Pause"),
+    ("SC_MB_OP_VALUE", "field:march_op_t.value", 1, None, None),
+    ("SC_MB_OP_WRITE", "field:march_op_t.write", 1, None, None),
+    ("SC_MB_REPAIR_ROW0", "field:repair_t.row", None, "repair", "row[0]"),
+    ("SC_MB_REPAIR_ROW1", ("field:repair_t.row", "ROW_WIDTH"), None, "repair", "row[1]"),
+    ("SC_MB_REPAIR_ROW_VALID", "field:repair_t.row_valid", "SPARE_ROWS", "repair", "row_valid"),
+    ("SC_MB_REPAIR_IO0", "field:repair_t.io", None, "repair", "io[0]"),
+    ("SC_MB_REPAIR_IO1", ("field:repair_t.io", "IO_WIDTH"), None, "repair", "io[1]"),
+    ("SC_MB_REPAIR_IO_VALID", "field:repair_t.io_valid", "SPARE_IOS", "repair", "io_valid"),
+]
+
+# Memory BIST masks: header name, width in the RTL, register (or layout) and
+# field label in the specification. A register field starts at bit 0.
+MB_MASKS = [
+    ("SC_MB_REPAIR_ROW_MASK", "ROW_WIDTH", "repair", "row[0]"),
+    ("SC_MB_REPAIR_IO_MASK", "IO_WIDTH", "repair", "io[0]"),
+    ("SC_MB_RETENTION_MASK", "MB_RETENTION_WIDTH", "RETENTION", "pause cycles"),
+    ("SC_MB_WATCHDOG_MASK", "MB_WATCHDOG_WIDTH", "WATCHDOG", "cycles without an operation"),
+    ("SC_MB_QUIESCE_TIMEOUT_MASK", "MB_QUIESCE_WIDTH", "QUIESCE_TIMEOUT", "cycles"),
+    ("SC_MB_USER_COUNT_MASK", "ELEMENT_COUNT_WIDTH", "USER_COUNT", "elements"),
+    ("SC_MB_REPAIR_HI_MASK", "MB_REPAIR_HI_WIDTH", "REPAIR_HI", "repair word bits 33:32"),
+]
+
+# Other memory BIST constants: header name, package constant or source
+MB_PAIRS = {
+    "SC_MB_PAGE": "APB_PAGE_MBIST",
+    "SC_MB_NUM_MEMS": "NUM_MEMS",
+    "SC_MB_USER_ELEMENTS": "MAX_ELEMENTS",
+    "SC_MB_FUSE_RECORD_WORDS": "MB_FUSE_RECORD_WORDS",
+    "SC_MB_ELEMENT_OPS": "MAX_OPS",
+    "SC_MB_ELEMENT_OP_BITS": "bits:march_op_t",
+    "SC_MB_REPAIR_BITS": "REPAIR_WIDTH",
+    "SC_MB_RETENTION_RESET": "MB_RETENTION_RESET",
+    "SC_MB_WATCHDOG_RESET": "MB_WATCHDOG_RESET",
+    "SC_MB_QUIESCE_TIMEOUT_RESET": "MB_QUIESCE_RESET",
+    "SC_MB_VERSION_VALUE": "MB_VERSION_VALUE",
+    "SC_MB_FUSE_WORDS": "FUSE_WORDS",
+    "SC_MB_FUSE_WORD_BITS": "FUSE_WORD_WIDTH",
+    "SC_MB_FUSE_RECORD_HI_SHIFT": "FUSE_WORD_WIDTH",
+    "SC_MB_FUSE_MARKER_WORD": "FUSE_MARKER_WORD",
+    "SC_MB_FUSE_CRC_WORD": "FUSE_CRC_WORD",
+    "SC_MB_FUSE_MARKER_BLANK": "FUSE_MARKER_BLANK",
+    "SC_MB_FUSE_MARKER_PROGRAMMED": "FUSE_MARKER_PROGRAMMED",
+}
+
+# Register-access TDR: header name, source, column of the specification's
+# TDR table (1 shifted in, 2 captured), field label, and whether the define
+# gives the lowest bit or the right-aligned mask
+MB_TDR = [
+    ("SC_MB_TDR_WDATA_SHIFT", 0, 1, "write data", "shift"),
+    ("SC_MB_TDR_WORD_SHIFT", "MB_TDR_WORD", 1, "word address", "shift"),
+    ("SC_MB_TDR_WORD_MASK", "MB_WORD_WIDTH", 1, "word address", "mask"),
+    ("SC_MB_TDR_WRITE_BIT", "MB_TDR_WRITE", 1, "1 write", "shift"),
+    ("SC_MB_TDR_TAG_BIT", "MB_TDR_TAG", 1, "tag", "shift"),
+    ("SC_MB_TDR_RDATA_SHIFT", 0, 2, "read data of the last completed access", "shift"),
+    ("SC_MB_TDR_DONE_BIT", "MB_TDR_DONE", 2, "done", "shift"),
+    ("SC_MB_TDR_ERROR_BIT", "MB_TDR_ERROR", 2, "refused", "shift"),
+    ("SC_MB_TDR_READY_BIT", "MB_TDR_READY", 2, "core out of reset", "shift"),
+    ("SC_MB_TDR_DROPPED_BIT", "MB_TDR_DROPPED", 2, "an access was dropped", "shift"),
+]
+
+# Memory BIST codes: header prefix, package prefix
+MB_CODES = [("SC_MB_ALG_", "algorithm_e", "ALG_"), ("SC_MB_BG_", "background_e", "BG_"),
+            ("SC_MB_MEM_", "mem_result_e", "MEM_"), ("SC_MB_FUSE_", "fuse_status_e", "FUSE_")]
+
+# CONFIG fields at reset: field of mb_config_t, register position
+MB_CONFIG_LAYOUT = [("mem_select", "MB_CONFIG_SELECT"), ("algorithm", "MB_CONFIG_ALGORITHM"),
+                    ("background", "MB_CONFIG_BACKGROUND"), ("row_fast", "MB_CONFIG_ROW_FAST"),
+                    ("addr_down", "MB_CONFIG_ADDR_DOWN"), ("repair_en", "MB_CONFIG_REPAIR_EN")]
 
 INTEGER_WIDTHS = {"byte": 8, "shortint": 16, "int": 32, "integer": 32, "longint": 64}
 
@@ -751,6 +903,224 @@ def check_lbist(check, design, spec_text):
             check.fail(f"  missing {hprefix}{code} in the header")
 
 
+def resolve(design, kind):
+    """A type from the detailed AST, with references and aliases followed."""
+    while True:
+        if isinstance(kind, str):
+            address = kind.split(" ", 1)[0]
+            if not (address.isdigit() and int(address) in design.by_address):
+                return None
+            kind = design.by_address[int(address)]
+        elif kind.get("kind") == "TypeAlias":
+            kind = kind["target"]
+        else:
+            return kind
+
+
+def enum_values(design, type_name):
+    """Names and values of a package enum type."""
+    kind = resolve(design, design.types.get(type_name))
+    if kind is None or kind.get("kind") != "EnumType":
+        sys.exit(f"FAIL: enum type {type_name} not found in the AST")
+    return {member["name"]: design.value(member["value"]) for member in kind["members"]
+            if member.get("kind") == "EnumValue"}
+
+
+def mb_source(design, source):
+    """Value of a memory BIST field source, see MB_FIELDS."""
+    pkg = design.constants
+    if isinstance(source, int):
+        return source
+    if isinstance(source, tuple):
+        values = [mb_source(design, part) for part in source]
+        return None if None in values else sum(values)
+    if source.startswith("bits:"):
+        kind = design.types.get(source[5:])
+        return None if kind is None else design.width(kind)
+    if source.startswith("field:"):
+        type_name, member = source[6:].split(".")
+        kind = design.types.get(type_name)
+        if kind is None:
+            return None
+        fields = {name: low for name, low, _, _ in design.struct_fields(kind)}
+        return fields.get(member)
+    return pkg.get(source)
+
+
+def bit_range(text):
+    """(lowest bit, width) of "msb:lsb" or "bit"."""
+    bounds = [int(value) for value in text.split(":")]
+    return min(bounds), abs(bounds[0] - bounds[-1]) + 1
+
+
+def mb_spec_registers(text):
+    """Words and labelled fields of the memory BIST register table."""
+    words, fields = {}, {}
+    for row in spec_rows(spec_section(text, "Registers")):
+        if len(row) != 4:
+            continue
+        addresses = re.findall(r"0x([0-9a-fA-F]+)", row[0])
+        name = row[1]
+        if not addresses or not re.fullmatch(r"[A-Z_]+", name):
+            continue
+        if " to " in row[0] or "+" in row[0]:
+            addresses = addresses[:1]
+        words[name] = [int(value, 16) for value in addresses]
+        found = {}
+        for match in re.finditer(r"\[(\d+(?::\d+)?)\] ([^,;.\[]+)", row[3]):
+            found[match.group(2).strip()] = bit_range(match.group(1))
+        fields[name] = found
+    return words, fields
+
+
+def mb_spec_layout(text, section, column):
+    """Labelled fields of a bits table in a section: the label in the given
+    column, one range per label, split where the cell lists several."""
+    fields = {}
+    for row in spec_rows(spec_section(text, section)):
+        if len(row) <= column or not re.match(r"\d", row[0]):
+            continue
+        ranges = [part.strip() for part in row[0].split(",")]
+        labels = [part.strip().strip("`") for part in row[column].split(",")]
+        if len(labels) != len(ranges):
+            labels = [row[column]] * len(ranges)
+        for part, label in zip(ranges, labels):
+            if re.fullmatch(r"\d+(:\d+)?", part):
+                fields[label] = bit_range(part)
+    return fields
+
+
+def spec_field(fields, label):
+    """The field whose label is, or starts with, the given label."""
+    if label in fields:
+        return fields[label]
+    for name, value in fields.items():
+        if name.startswith(label + " ") or name.startswith(label + ","):
+            return value
+    return None
+
+
+def check_mbist(check, design, spec_text):
+    """Memory BIST register page and TDR against the packages and the
+    memory BIST specification."""
+    hdr = check.values
+    pkg = design.constants
+    words, fields = mb_spec_registers(spec_text)
+    fields["element"] = mb_spec_layout(spec_text, "March algorithms", 1)
+    fields["repair"] = mb_spec_layout(spec_text, "Repair word", 1)
+    word_lsb = pkg.get("APB_WORD_LSB")
+    base = None
+    if pkg.get("APB_PAGE_MBIST") is not None and pkg.get("APB_PAGE_LSB") is not None:
+        base = pkg["APB_PAGE_MBIST"] << pkg["APB_PAGE_LSB"]
+
+    print("check_regs: memory BIST page, word addresses and byte offsets")
+    check.compare("SC_MB_PAGE_BASE", hdr.get("SC_MB_PAGE_BASE"),
+                  [("APB_PAGE_MBIST << APB_PAGE_LSB", base)])
+    for hname, pname, sname, index in MB_WORDS:
+        listed = words.get(sname)
+        spec = listed[index] if listed and index < len(listed) else None
+        check.compare(hname, hdr.get(hname), [("package", pkg.get(pname))],
+                      [("specification", spec)])
+        offset = None
+        if None not in (base, word_lsb, pkg.get(pname)):
+            offset = base + (pkg[pname] << word_lsb)
+        check.compare(hname + "_OFFSET", hdr.get(hname + "_OFFSET"),
+                      [("page base + package word << APB_WORD_LSB", offset)])
+    for sname, index in (("REPAIR_HI", 0), ("RESULT", 0), ("FAIL_COUNT", 0)):
+        if sname not in words:
+            check.fail(f"  missing {sname} in the specification's register table")
+    if words.get("REPAIR_HI") and pkg.get("MB_REPAIR") is not None and \
+            words["REPAIR_HI"][0] != pkg["MB_REPAIR"] + 1:
+        check.fail(f"  differ  REPAIR_HI of memory 0 is word {words['REPAIR_HI'][0]:#x} in the "
+                   f"specification, MB_REPAIR + 1 in the package")
+
+    print("check_regs: memory BIST constants")
+    for hname, source in MB_PAIRS.items():
+        check.compare(hname, hdr.get(hname), [(str(source), mb_source(design, source))])
+    config = pkg.get("MB_CONFIG_RESET")
+    kind = design.types.get("mb_config_t")
+    value = None
+    if config is not None and kind is not None:
+        value = 0
+        layout = {name: (low, width) for name, low, width, _ in design.struct_fields(kind)}
+        for field, position in MB_CONFIG_LAYOUT:
+            if field not in layout or pkg.get(position) is None:
+                value = None
+                break
+            low, width = layout[field]
+            value |= ((config >> low) & ((1 << width) - 1)) << pkg[position]
+    check.compare("SC_MB_CONFIG_RESET_VALUE", hdr.get("SC_MB_CONFIG_RESET_VALUE"),
+                  [("MB_CONFIG_RESET placed by the MB_CONFIG_ fields", value)])
+
+    print("check_regs: memory BIST register fields")
+    for hname, low_source, width_source, register, label in MB_FIELDS:
+        low = mb_source(design, low_source)
+        width = mb_source(design, width_source) if width_source is not None else None
+        spec = None
+        if register is not None:
+            spec = spec_field(fields.get(register, {}), label)
+            if spec is None:
+                check.fail(f"  missing {register} field '{label}' in the specification")
+        if hname in hdr and hname + "_SHIFT" not in hdr:
+            if width not in (None, 1) or (spec is not None and spec[1] != 1):
+                check.fail(f"  differ  {hname} is one bit, the RTL gives width {width} and the "
+                           f"specification {spec}")
+                continue
+            check.compare(hname, check.field_value(hname, "bit"), [("RTL", low)],
+                          [("specification", spec and spec[0])] if register else [])
+            continue
+        check.compare(hname + "_SHIFT", hdr.get(hname + "_SHIFT"), [("RTL", low)],
+                      [("specification", spec and spec[0])] if register else [])
+        if width_source is None:
+            continue
+        mask = None if width is None else (1 << width) - 1
+        check.compare(hname + "_MASK", hdr.get(hname + "_MASK"), [("RTL width", mask)],
+                      [("specification", spec and (1 << spec[1]) - 1)] if register else [])
+    for hname, width_source, register, label in MB_MASKS:
+        width = mb_source(design, width_source)
+        spec = spec_field(fields.get(register, {}), label)
+        if spec is None:
+            check.fail(f"  missing {register} field '{label}' in the specification")
+        elif spec[0] != 0 and register.isupper():
+            check.fail(f"  differ  {register} field '{label}' starts at bit {spec[0]}")
+        check.compare(hname, hdr.get(hname), [(width_source, None if width is None else
+                                               (1 << width) - 1)],
+                      [("specification", spec and (1 << spec[1]) - 1)])
+
+    print("check_regs: memory BIST register-access TDR")
+    section = spec_section(spec_text, "Register-access TDR")
+    length = re.search(r"The TDR is (\d+) bits long", section)
+    check.compare("SC_MB_TDR_BITS", hdr.get("SC_MB_TDR_BITS"),
+                  [("MB_TDR_WIDTH", pkg.get("MB_TDR_WIDTH"))],
+                  [("specification", length and int(length.group(1)))])
+    columns = {1: mb_spec_layout(spec_text, "Register-access TDR", 1), 2: {}}
+    for row in spec_rows(section):
+        if len(row) != 3 or not re.match(r"\d", row[0]):
+            continue
+        if "[" in row[2]:
+            for match in re.finditer(r"\[(\d+(?::\d+)?)\] ([^,;.\[]+)", row[2]):
+                columns[2][match.group(2).strip()] = bit_range(match.group(1))
+        else:
+            columns[2][row[2]] = bit_range(row[0])
+    for hname, source, column, label, kind in MB_TDR:
+        value = mb_source(design, source)
+        spec = spec_field(columns[column], label)
+        if spec is None:
+            check.fail(f"  missing TDR field '{label}' in the specification")
+        elif kind == "mask":
+            spec = (1 << spec[1]) - 1
+            value = None if value is None else (1 << value) - 1
+        else:
+            spec = spec[0]
+        check.compare(hname, hdr.get(hname), [(str(source), value)], [("specification", spec)])
+
+    print("check_regs: memory BIST codes")
+    for hprefix, type_name, pprefix in MB_CODES:
+        for name, value in sorted(enum_values(design, type_name).items(), key=lambda x: x[1]):
+            check.compare(hprefix + name[len(pprefix):], hdr.get(hprefix + name[len(pprefix):]),
+                          [(f"{type_name} {name}", value)])
+
+
 def ijtag_ext_open_path(pkg):
     """SIB indices of the scan with SIB_EXT open and every other SIB closed,
     from the TDI end, as the package arrays give the topology."""
@@ -814,6 +1184,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--header", default="include/sc_regs.h")
     parser.add_argument("--spec", default="doc/interface.rst")
+    parser.add_argument("--mbist-spec", default="doc/mbist.rst")
     parser.add_argument("--slang", default="slang")
     args = parser.parse_args()
 
@@ -840,6 +1211,7 @@ def main():
 
     check_fields(check, design)
     check_lbist(check, design, Path(args.spec).read_text())
+    check_mbist(check, design, Path(args.mbist_spec).read_text())
     check_ijtag(check, design)
     check_coverage(check)
 
