@@ -33,6 +33,11 @@ Clocks and resets
        The Test-Logic-Reset state also counts as a TAP reset.
      - TAP controller, IR, BYPASS, IDCODE, boundary-scan control, DR shift
        registers
+   * - power-on
+     - ``i_clk``
+     - ``i_por_n``, active low, passed through its own two-flop synchronizer
+       in the top
+     - the memory BIST repair words and their parity, the fuse record load
 
 ``i_rst_n`` enters the core through a reset synchronizer that asserts the
 core reset as soon as ``i_rst_n`` falls and releases it two edges after
@@ -40,6 +45,11 @@ core reset as soon as ``i_rst_n`` falls and releases it two edges after
 which ``i_rst_n`` is sampled high as edge 0, the core logic leaves reset at
 edge 2. Every core register takes its reset value at the first edge at which
 ``i_rst_n`` is low, and keeps it through edge 1.
+
+``i_por_n`` passes a synchronizer of the same kind. It resets only the
+repair words of the memory BIST and starts the fuse record load, so a core
+reset alone never takes the repair away from a memory in use. Assert
+``i_rst_n`` with ``i_por_n`` at power-on.
 
 Scan shift runs at 40 MHz. The CUT clock ``o_cut_clk`` is ``i_clk`` passed
 through a latch-based clock gate, so every shift, launch and capture pulse is
@@ -215,6 +225,59 @@ Top-level ports
      - 1
      - ``i_clk``
      - starts the LBIST sessions
+   * - ``i_por_n``
+     - in
+     - 1
+     - ``i_clk``
+     - power-on reset, active low
+   * - ``i_mbist_start``
+     - in
+     - 1
+     - ``i_clk``
+     - a rising edge starts a memory BIST run
+   * - ``o_mem_test_req``
+     - out
+     - 78
+     - ``i_clk``
+     - test request broadcast to the four collars, registered: enable
+       (bit 77), write (bit 76), word address (bits 75:64) and write data
+       (bits 63:0)
+   * - ``o_mem_test_select``
+     - out
+     - 4
+     - ``i_clk``
+     - bit m: collar m takes its memory for test, registered
+   * - ``i_mem_test_rdata``
+     - in
+     - 4 x 64
+     - ``i_clk``
+     - test read data of collar m on bits ``64m + 63`` to ``64m``, registered
+       in the top
+   * - ``o_mem_repair``
+     - out
+     - 4 x 34
+     - ``i_clk``
+     - repair word of memory m on bits ``34m + 33`` to ``34m``
+   * - ``o_fuse_req``
+     - out
+     - 1
+     - ``i_clk``
+     - fuse box read request, held with its address until ``i_fuse_valid``
+   * - ``o_fuse_addr``
+     - out
+     - 4
+     - ``i_clk``
+     - fuse word address
+   * - ``i_fuse_valid``
+     - in
+     - 1
+     - ``i_clk``
+     - the fuse box returns the word on ``i_fuse_rdata``
+   * - ``i_fuse_rdata``
+     - in
+     - 16
+     - ``i_clk``
+     - fuse word
    * - ``i_psel`` ... ``i_pprot``
      - in
      - 1, 1, 1, 12, 32, 4, 3
@@ -232,12 +295,13 @@ Top-level ports
      - 1
      - ``i_clk``
      - fault line to the safety controller, high while the fault detection
-       alarm is set or an LBIST session has failed
+       alarm is set, an LBIST session has failed or the memory BIST reports
+       a fault
    * - ``o_irq``
      - out
      - 1
      - ``i_clk``
-     - interrupt, level
+     - interrupt, level, the OR of the LBIST and memory BIST interrupts
 
 ``sc_top`` has two parameters: ``IDCODE_VALUE`` (32 bits, default
 ``32'h1a5c_c54b``, bit 0 must be 1) and ``CHAIN_LENGTHS``, an array of 128
@@ -246,7 +310,9 @@ chain).
 
 The APB4 completer is described in its own section. ``i_lbist_start``,
 ``i_wake_req``, ``o_fault`` and ``o_irq`` belong to the LBIST manager,
-described in its own section.
+described in its own section. The memory BIST ports are described in
+section "Memory BIST" below and in the memory BIST chapter, which also
+gives the collar that you place at each memory.
 
 TAP controller
 --------------
@@ -714,7 +780,8 @@ Scan-path ownership
 -------------------
 
 The scan path (chains, ring, mask, compactor, MISR and clock controller) has
-one owner at a time: none (functional mode), the tester or the LBIST manager.
+one owner at a time: none (functional mode), the tester, the LBIST manager or
+the memory BIST.
 Setting CTRL.ATE_EN asks for the path. When the path has no owner, the core
 raises ``o_quiesce_req`` and waits for ``i_quiesce_ack`` without a time limit.
 With the acknowledge, it stops the CUT clock, raises ``o_scan_en``, waits
@@ -737,10 +804,24 @@ section), with the CUT clock running from the second edge of the reset and
 ``o_scan_en`` low, so a core reset in mid-test never releases the CUT with
 scan data in its flops.
 
-A refused ownership request stays refused until it is withdrawn. When both
-owners ask in the same cycle, the tester wins. A new request does not wait for
-``i_quiesce_ack`` to fall after the previous release, so an acknowledge that is
-tied high cannot deadlock the handshake.
+A refused ownership request stays refused until it is withdrawn. When
+several owners ask in the same cycle, the tester wins, then the memory BIST,
+then the LBIST manager, so at key-on the memory BIST runs first. A new request
+does not wait for ``i_quiesce_ack`` to fall after the previous release, so an
+acknowledge that is tied high cannot deadlock the handshake.
+
+The memory BIST takes the path through the same quiesce handshake, because
+the memories are clocked from ``o_cut_clk`` and need the clock at full rate
+with the functional side quiet. While it holds the path, ``o_cut_clk``
+passes every ``i_clk`` pulse, ``o_scan_en`` stays low, ``o_chain_si`` is 0
+and no shift or capture pulse is made. A collar test select
+(``o_mem_test_select``) is high only in the cycle after one in which the
+memory BIST held the path with ``i_quiesce_ack`` high. Its release needs no
+CUT reset, since scan enable never rose, and ends with ``o_quiesce_req``
+falling. A request of the tester or of the LBIST manager while the memory
+BIST holds the path is refused and flagged as above, and a memory BIST run
+that asks while either of them holds the path is refused (section "Memory
+BIST").
 
 Channels
 --------
@@ -1302,7 +1383,10 @@ controls and the write data of the setup phase, as APB4 requires.
      - Register file
    * - 0
      - LBIST register file (section "Register file")
-   * - 1 to 15
+   * - 1
+     - memory BIST register file (byte addresses ``12'h100`` to
+       ``12'h1ff``, section "Memory BIST")
+   * - 2 to 15
      - none
 
 A read returns the value that the register holds in the first cycle of the
@@ -1818,6 +1902,50 @@ descriptors and table tag return to their reset values, and the CUT returns to
 functional mode through the CUT reset of the ownership section. A TAP reset
 in a run has no effect on the run. It drops a TAP access in flight, as for
 CONFIG.
+
+Memory BIST
+-----------
+
+The memory BIST tests, analyzes and repairs the four SRAMs of the radar back
+end. Its units, registers, TDR, run and results are described in the memory
+BIST chapter. This section gives what the top adds: the collar and fuse
+ports, the register page, the ownership of the scan path and the fault line.
+
+The memories sit outside the block, each behind a collar
+(``sc_mbist_collar``) that you place at the memory and clock from
+``o_cut_clk``, as the memory is. The collar ports of the top are registered
+in the top. A test request that the sequencer issues in cycle ``k`` is on
+``o_mem_test_req`` and ``o_mem_test_select`` in cycle ``k + 1``, and the read
+data that the collar returns on ``i_mem_test_rdata`` in cycle ``k + 4`` reach
+the comparator in cycle ``k + 5`` (``READ_LATENCY`` in ``sc_mbist_pkg``). The
+select and the enable and write bits of the request are reset by the core
+reset. The address, the write data and the read data registers have no
+reset. ``o_mem_repair`` carries the repair words as the memory BIST holds
+them. They change only after a power-on reset, at the fuse record load, and
+while the memory BIST holds the path.
+
+The fuse port is synchronous to ``i_clk``. After the power-on reset the
+memory BIST raises ``o_fuse_req`` with ``o_fuse_addr`` and holds both until
+the box raises ``i_fuse_valid`` for one cycle with the word on
+``i_fuse_rdata``. It then moves to the next address or ends the read. The
+box may take any number of cycles per word. A run waits for the end of the
+fuse read, so a box that never answers keeps every run waiting until the
+quiesce timeout.
+
+A run starts with CTRL.START or a rising edge of ``i_mbist_start``. It takes
+the scan path as a third owner (section "Scan-path ownership") and shares
+``o_quiesce_req``, ``i_quiesce_ack`` and ``i_wake_req`` with the other
+owners. A wake request and the fault detection alarm abort it.
+
+The register file is page 1 of the APB4 completer, so APB4 reaches word
+``a`` at byte address ``12'h100 + 4a``. Every transfer to the page takes no
+wait state. The register-access TDR reaches the same words through the
+instrument network.
+
+``o_fault`` is also high while a memory reports FAIL or ABORTED WITH FAILS
+and after a CRC error of the fuse record, and ``o_irq`` is also high while
+the memory BIST's IRQ.DONE and CTRL.IRQ_EN are set. include/sc_regs.h gives
+the words, fields and codes of the page and of the TDR.
 
 Fault detection
 ---------------
