@@ -423,6 +423,7 @@ module sc_top
   // Scan path of each owner, joined below by the holder of the path
   owner_e                                holder;
   logic                                  lbist_path;
+  logic                                  mbist_path;
   logic                                  lpct_ring_clear;
   logic                                  lpct_ring_step;
   nibble_t                               lpct_ring_inject;
@@ -508,6 +509,10 @@ module sc_top
       .i_rst_n         (rst_n),
       .i_ate_req       (ate_req),
       .i_lbist_req     (lbist_path_req),
+      .i_mbist_req     (mbist_path_req),
+      .o_mbist_grant   (mbist_grant),
+      .o_mbist_held    (mbist_held),
+      .o_mbist_refused (mbist_refused),
       .o_owner         (owner),
       .o_holder        (holder),
       .o_path_ready    (path_ready),
@@ -532,14 +537,6 @@ module sc_top
       .o_check_error   (occ_timer_error),
       .o_gate_en       (cut_gate_en)
   );
-
-  // Hold the memory BIST request off until the clock controller takes it
-  logic unused_mbist_path_req;
-
-  assign mbist_grant           = 1'b0;
-  assign mbist_held            = 1'b0;
-  assign mbist_refused         = 1'b0;
-  assign unused_mbist_path_req = mbist_path_req;
 
   // Receiver and hybrid controller
   logic                    lpct_shift_pulse;
@@ -662,9 +659,11 @@ module sc_top
       .o_fdm_state            (lpct_fdm_state)
   );
 
-  // Join the two owners' controls by the holder. The holder is set from the
-  // request to the end of the release, so a pair in progress keeps its source.
+  // Join the scan controls of LBIST and the tester by the holder. The holder
+  // is set from the request to the end of the release, so a pair in progress
+  // keeps its source. The memory BIST drives none of them.
   assign lbist_path = (holder == OWNER_LBIST);
+  assign mbist_path = (holder == OWNER_MBIST);
   assign ring_clear = ~lbist_path & lpct_ring_clear;
   assign ring_seed_load = lbist_path & lbist_seed_load;
   assign ring_step = lbist_path ? lbist_ring_step : lpct_ring_step;
@@ -941,6 +940,7 @@ module sc_top
       .i_quiesce_req    (o_quiesce_req),
       .i_cut_rst_n      (o_cut_rst_n),
       .i_lbist          (lbist_path),
+      .i_mbist          (mbist_path),
       .i_double_pulse   (capture_cfg.double_pulse),
       .i_lbist_chain_len(lbist_chain_len),
       .o_error          (capture_error)
