@@ -213,12 +213,10 @@ module sc_top
   logic ijtag_parity_error;
   logic ijtag_parity_error_core;
 
-  // Internal segment of the memory BIST, its TDR not yet connected
-  logic [IJTAG_INT_COUNT-1:0] unused_ijtag_int_sel;
-  logic [IJTAG_INT_COUNT-1:0] unused_ijtag_int_si;
+  // Internal segments, the register-access TDRs of the block
+  logic [IJTAG_INT_COUNT-1:0] ijtag_int_sel;
+  logic [IJTAG_INT_COUNT-1:0] ijtag_int_si;
   logic [IJTAG_INT_COUNT-1:0] ijtag_int_so;
-
-  assign ijtag_int_so = '0;
 
   sc_ijtag u_ijtag (
       .i_tck         (i_tck),
@@ -233,8 +231,8 @@ module sc_top
       .o_port_sel    (o_ijtag_sel),
       .o_port_si     (o_ijtag_si),
       .i_port_so     (i_ijtag_so),
-      .o_int_sel     (unused_ijtag_int_sel),
-      .o_int_si      (unused_ijtag_int_si),
+      .o_int_sel     (ijtag_int_sel),
+      .o_int_si      (ijtag_int_si),
       .i_int_so      (ijtag_int_so),
       .o_parity_error(ijtag_parity_error)
   );
@@ -853,9 +851,6 @@ module sc_top
   logic                          mbist_fault;
   logic       [MB_PARITY_BITS:0] mbist_parity_error;
   fdm_mbist_t                    mbist_fdm_state;
-  logic                          mbist_tdr_select;
-  logic                          mbist_tdr_si;
-  logic                          mbist_tdr_so;
   mem_req_t                      mbist_test_req;
   logic       [    NUM_MEMS-1:0] mbist_test_select;
   mem_data_t  [    NUM_MEMS-1:0] mem_test_rdata_r;
@@ -873,12 +868,12 @@ module sc_top
       .o_rsp         (apb_page_rsp[sc_apb_pkg::APB_PAGE_MBIST]),
       .i_tck         (i_tck),
       .i_tap_reset   (tap_reset),
-      .i_tdr_select  (mbist_tdr_select),
+      .i_tdr_select  (ijtag_int_sel[IJTAG_INT_MBIST]),
       .i_tdr_capture (o_ijtag_capture),
       .i_tdr_shift   (o_ijtag_shift),
       .i_tdr_update  (o_ijtag_update),
-      .i_tdr_si      (mbist_tdr_si),
-      .o_tdr_so      (mbist_tdr_so),
+      .i_tdr_si      (ijtag_int_si[IJTAG_INT_MBIST]),
+      .o_tdr_so      (ijtag_int_so[IJTAG_INT_MBIST]),
       .i_mbist_start (i_mbist_start),
       .i_wake_req    (i_wake_req),
       .i_quiesce_ack (i_quiesce_ack),
@@ -928,13 +923,6 @@ module sc_top
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_repair
     assign o_mem_repair[m] = mbist_repair[m];
   end
-
-  // Keep the register-access TDR off the network until SIB_MBIST exists
-  logic unused_mbist_tdr_so;
-
-  assign mbist_tdr_select    = 1'b0;
-  assign mbist_tdr_si        = 1'b0;
-  assign unused_mbist_tdr_so = mbist_tdr_so;
 
   // Fault detection inputs of the memory BIST, not yet checked by sc_fdm
   logic unused_mbist_fdm;
