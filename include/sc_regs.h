@@ -24,7 +24,7 @@
 
 /* Instrument network behind IJTAG: SIB indices, the bit of each SIB in
    u_ijtag.update_r and u_ijtag.shift_r */
-#define SC_IJTAG_SIB_COUNT    9u
+#define SC_IJTAG_SIB_COUNT    10u
 #define SC_IJTAG_PORT_COUNT   8u
 #define SC_IJTAG_SIB_EXT      0u
 #define SC_IJTAG_SIB_INST0    1u
@@ -35,24 +35,38 @@
 #define SC_IJTAG_SIB_INST5    6u
 #define SC_IJTAG_SIB_INST6    7u
 #define SC_IJTAG_SIB_INST7    8u
+#define SC_IJTAG_SIB_MBIST    9u
 
-/* Instrument network scan lengths: after a TAP reset, and with SIB_EXT open
-   and every instrument SIB closed. An open SIB_INSTk adds the length of
-   instrument k. */
-#define SC_IJTAG_RESET_BITS     1u
-#define SC_IJTAG_EXT_OPEN_BITS  9u
+/* Internal segments: the memory BIST register-access TDR behind SIB_MBIST,
+   its length and the bit of its tag */
+#define SC_IJTAG_INT_COUNT        1u
+#define SC_IJTAG_INT_MBIST        0u
+#define SC_IJTAG_MBIST_TDR_BITS   40u
+#define SC_IJTAG_MBIST_TAG_BIT    39u
 
-/* Bit of each SIB in the scan with SIB_EXT open and every instrument SIB
-   closed, bit 0 nearest TDO and shifted first */
-#define SC_IJTAG_POS_SIB_EXT    0u
-#define SC_IJTAG_POS_SIB_INST0  8u
-#define SC_IJTAG_POS_SIB_INST1  7u
-#define SC_IJTAG_POS_SIB_INST2  6u
-#define SC_IJTAG_POS_SIB_INST3  5u
-#define SC_IJTAG_POS_SIB_INST4  4u
-#define SC_IJTAG_POS_SIB_INST5  3u
-#define SC_IJTAG_POS_SIB_INST6  2u
-#define SC_IJTAG_POS_SIB_INST7  1u
+/* Instrument network scan lengths: after a TAP reset, with SIB_EXT open and
+   every other SIB closed, and with SIB_MBIST open and every other SIB
+   closed. An open SIB_INSTk adds the length of instrument k. */
+#define SC_IJTAG_RESET_BITS       2u
+#define SC_IJTAG_EXT_OPEN_BITS    10u
+#define SC_IJTAG_MBIST_OPEN_BITS  42u
+
+/* Bit of each SIB in the scan with SIB_EXT open and every other SIB closed,
+   bit 0 nearest TDO and shifted first */
+#define SC_IJTAG_POS_SIB_EXT    1u
+#define SC_IJTAG_POS_SIB_INST0  9u
+#define SC_IJTAG_POS_SIB_INST1  8u
+#define SC_IJTAG_POS_SIB_INST2  7u
+#define SC_IJTAG_POS_SIB_INST3  6u
+#define SC_IJTAG_POS_SIB_INST4  5u
+#define SC_IJTAG_POS_SIB_INST5  4u
+#define SC_IJTAG_POS_SIB_INST6  3u
+#define SC_IJTAG_POS_SIB_INST7  2u
+#define SC_IJTAG_POS_SIB_MBIST  0u
+
+/* Bit 0 of the memory BIST TDR in the scan with SIB_MBIST open and every
+   other SIB closed */
+#define SC_IJTAG_POS_MBIST_TDR  1u
 
 /* CONFIG and LBIST access register, shifted in */
 #define SC_ACC_WDATA_SHIFT    0u

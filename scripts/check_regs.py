@@ -520,7 +520,7 @@ class Design:
     def value(text):
         try:
             if text.startswith("'{"):
-                return tuple(int(item, 0) for item in text[2:-1].split(","))
+                return tuple(sv_number(item) for item in text[2:-1].split(","))
             return sv_number(text)
         except ValueError:
             return None
@@ -1121,20 +1121,37 @@ def check_mbist(check, design, spec_text):
                           [(f"{type_name} {name}", value)])
 
 
-def ijtag_ext_open_path(pkg):
-    """SIB indices of the scan with SIB_EXT open and every other SIB closed,
-    from the TDI end, as the package arrays give the topology."""
-    parent, count = pkg.get("IJTAG_PARENT"), pkg.get("IJTAG_SIB_COUNT")
-    opened = pkg.get("SIB_EXT")
-    if parent is None or count is None or opened is None or len(parent) != count:
+def ijtag_scan(pkg, opened):
+    """Cells of the scan with the given SIB open and every other SIB closed,
+    from the TDI end, as the package arrays give the topology: a SIB index,
+    or (internal segment, bit) for a bit of an internal TDR."""
+    parent, previous = pkg.get("IJTAG_PARENT"), pkg.get("IJTAG_PREV")
+    internal, lengths = pkg.get("IJTAG_INT"), pkg.get("IJTAG_INT_LENGTH")
+    count = pkg.get("IJTAG_SIB_COUNT")
+    if None in (parent, previous, internal, lengths, count, opened) or \
+            not len(parent) == len(previous) == len(internal) == count:
         return None
-    path = []
-    for sib in range(count):
-        if parent[sib] == -1:
-            path += [child for child in range(count) if parent[child] == opened] \
-                if sib == opened else []
-            path.append(sib)
-    return path
+
+    def segment(host):
+        cells = []
+        sib = next((s for s in range(count) if parent[s] == host and previous[s] == -1), None)
+        while sib is not None:
+            if sib == opened and internal[sib] >= 0:
+                cells += [(internal[sib], bit) for bit in reversed(range(lengths[internal[sib]]))]
+            elif sib == opened or (opened >= 0 and parent[opened] == sib):
+                cells += segment(sib)
+            cells.append(sib)
+            sib = next((s for s in range(count) if parent[s] == host and previous[s] == sib), None)
+        return cells
+
+    return segment(-1)
+
+
+def position(path, cell):
+    """Bit of a cell in a scan, bit 0 nearest TDO."""
+    if path is None or cell not in path:
+        return None
+    return len(path) - 1 - path.index(cell)
 
 
 def check_ijtag(check, design):
@@ -1142,10 +1159,12 @@ def check_ijtag(check, design):
     hdr = check.values
     pkg = design.constants
     count = pkg.get("IJTAG_SIB_COUNT")
-    parent = pkg.get("IJTAG_PARENT")
     names = sorted((value, name) for name, value in pkg.items()
                    if name.startswith("SIB_") and isinstance(value, int))
-    path = ijtag_ext_open_path(pkg)
+    ext_path = ijtag_scan(pkg, pkg.get("SIB_EXT"))
+    mbist_path = ijtag_scan(pkg, pkg.get("SIB_MBIST"))
+    reset_path = ijtag_scan(pkg, -1)
+    source = "from IJTAG_PARENT, IJTAG_PREV and IJTAG_INT"
 
     print("check_regs: instrument network")
     if count is None or len(names) != count:
@@ -1153,16 +1172,30 @@ def check_ijtag(check, design):
     for index, name in names:
         check.compare(f"SC_IJTAG_{name}", hdr.get(f"SC_IJTAG_{name}"),
                       [(f"sc_ijtag_pkg.{name}", index)])
-        position = None
-        if path is not None and index in path:
-            position = len(path) - 1 - path.index(index)
         check.compare(f"SC_IJTAG_POS_{name}", hdr.get(f"SC_IJTAG_POS_{name}"),
-                      [("scan with SIB_EXT open, from IJTAG_PARENT", position)])
-    top_count = None if parent is None else sum(1 for value in parent if value == -1)
+                      [(f"scan with SIB_EXT open, {source}", position(ext_path, index))])
     check.compare("SC_IJTAG_RESET_BITS", hdr.get("SC_IJTAG_RESET_BITS"),
-                  [("top-level SIBs of IJTAG_PARENT", top_count)])
+                  [(f"scan after a TAP reset, {source}", reset_path and len(reset_path))])
     check.compare("SC_IJTAG_EXT_OPEN_BITS", hdr.get("SC_IJTAG_EXT_OPEN_BITS"),
-                  [("scan with SIB_EXT open, from IJTAG_PARENT", path and len(path))])
+                  [(f"scan with SIB_EXT open, {source}", ext_path and len(ext_path))])
+
+    print("check_regs: memory BIST TDR on the instrument network")
+    internal = pkg.get("IJTAG_INT_MBIST")
+    lengths, tags = pkg.get("IJTAG_INT_LENGTH"), pkg.get("IJTAG_INT_TAG")
+    check.compare("SC_IJTAG_INT_COUNT", hdr.get("SC_IJTAG_INT_COUNT"),
+                  [("IJTAG_INT_COUNT", pkg.get("IJTAG_INT_COUNT"))])
+    check.compare("SC_IJTAG_INT_MBIST", hdr.get("SC_IJTAG_INT_MBIST"),
+                  [("IJTAG_INT_MBIST", internal)])
+    length = lengths[internal] if lengths is not None and internal is not None else None
+    tag = tags[internal] if tags is not None and internal is not None else None
+    check.compare("SC_IJTAG_MBIST_TDR_BITS", hdr.get("SC_IJTAG_MBIST_TDR_BITS"),
+                  [("IJTAG_INT_LENGTH", length), ("MB_TDR_WIDTH", pkg.get("MB_TDR_WIDTH"))])
+    check.compare("SC_IJTAG_MBIST_TAG_BIT", hdr.get("SC_IJTAG_MBIST_TAG_BIT"),
+                  [("IJTAG_INT_TAG", tag), ("MB_TDR_TAG", pkg.get("MB_TDR_TAG"))])
+    check.compare("SC_IJTAG_MBIST_OPEN_BITS", hdr.get("SC_IJTAG_MBIST_OPEN_BITS"),
+                  [(f"scan with SIB_MBIST open, {source}", mbist_path and len(mbist_path))])
+    check.compare("SC_IJTAG_POS_MBIST_TDR", hdr.get("SC_IJTAG_POS_MBIST_TDR"),
+                  [(f"scan with SIB_MBIST open, {source}", position(mbist_path, (internal, 0)))])
 
 
 def check_coverage(check):
