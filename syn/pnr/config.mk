@@ -38,9 +38,13 @@ export TNS_END_PERCENT = 100
 # Floorplan with the macro at the bottom edge, pins facing the core. One
 # empty site on each side of every cell leaves room for the Metal2 pin
 # access: without it the detailed router starts from about 45,000 Metal2
-# shorts and spacing violations at 59% utilization.
-export DIE_AREA = 0 0 1500 1500
-export CORE_AREA = 20 20 1480 1480
+# shorts and spacing violations at 59% utilization. The die is sized so that
+# the cells take about 46% of the core, as in the release 1.0 layout: the
+# standard-cell area of make synth with the memory BIST (1,298,254 um2) is
+# scaled by 1.34, the ratio of that layout's standard-cell area to the make
+# synth figure before the memory BIST, and the RAM macro is added.
+export DIE_AREA = 0 0 2030 2030
+export CORE_AREA = 20 20 2010 2010
 export PLACE_DENSITY = 0.60
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
