@@ -694,10 +694,6 @@ cycles in Run-Test/Idle after the Update-DR of an access before that capture
 (``IJTAG_INT_SETTLE``). ``make unit-ijtag`` checks that every access of its
 run completes within them, with TCK at 20 MHz and the core clock at 80 MHz.
 
-``sc_top`` does not yet connect ``sc_mbist``. Until it does, the internal
-scan input of ``SIB_MBIST`` is tied to 0, so ``SIB_MBIST`` opens as any SIB
-but hosts no cell, and the next scan shifts 0 into its cell and closes it.
-
 Reset and parity
 ~~~~~~~~~~~~~~~~
 

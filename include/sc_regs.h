@@ -38,11 +38,13 @@
 #define SC_IJTAG_SIB_MBIST    9u
 
 /* Internal segments: the memory BIST register-access TDR behind SIB_MBIST,
-   its length and the bit of its tag */
+   its length, the bit of its tag, and the TCK cycles in Run-Test/Idle to
+   allow after the Update-DR of an access before its capture */
 #define SC_IJTAG_INT_COUNT        1u
 #define SC_IJTAG_INT_MBIST        0u
 #define SC_IJTAG_MBIST_TDR_BITS   40u
 #define SC_IJTAG_MBIST_TAG_BIT    39u
+#define SC_IJTAG_MBIST_SETTLE_TCK 16u
 
 /* Instrument network scan lengths: after a TAP reset, with SIB_EXT open and
    every other SIB closed, and with SIB_MBIST open and every other SIB

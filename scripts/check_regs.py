@@ -1192,6 +1192,10 @@ def check_ijtag(check, design):
                   [("IJTAG_INT_LENGTH", length), ("MB_TDR_WIDTH", pkg.get("MB_TDR_WIDTH"))])
     check.compare("SC_IJTAG_MBIST_TAG_BIT", hdr.get("SC_IJTAG_MBIST_TAG_BIT"),
                   [("IJTAG_INT_TAG", tag), ("MB_TDR_TAG", pkg.get("MB_TDR_TAG"))])
+    settle = pkg.get("IJTAG_INT_SETTLE")
+    check.compare("SC_IJTAG_MBIST_SETTLE_TCK", hdr.get("SC_IJTAG_MBIST_SETTLE_TCK"),
+                  [("IJTAG_INT_SETTLE", settle[internal] if settle and internal is not None
+                    else None)])
     check.compare("SC_IJTAG_MBIST_OPEN_BITS", hdr.get("SC_IJTAG_MBIST_OPEN_BITS"),
                   [(f"scan with SIB_MBIST open, {source}", mbist_path and len(mbist_path))])
     check.compare("SC_IJTAG_POS_MBIST_TDR", hdr.get("SC_IJTAG_POS_MBIST_TDR"),
