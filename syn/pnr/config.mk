@@ -40,7 +40,7 @@ export TNS_END_PERCENT = 100
 # access: without it the detailed router starts from about 45,000 Metal2
 # shorts and spacing violations at 59% utilization. The die is sized so that
 # the cells take about 46% of the core, as in the release 1.0 layout: the
-# standard-cell area of make synth with the memory BIST (1,298,254 um2) is
+# standard-cell area of make synth with the memory BIST (1,295,729 um2) is
 # scaled by 1.34, the ratio of that layout's standard-cell area to the make
 # synth figure before the memory BIST, and the RAM macro is added.
 export DIE_AREA = 0 0 2030 2030
