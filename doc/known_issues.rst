@@ -9,28 +9,21 @@ Features not built
 ------------------
 
 Every unit of the requirements is built, and so is the IEEE 1687 instrument
-network, the first of the later hardware features. The units of the memory
-BIST with repair are built and verified in their own testbenches and in a
-subsystem testbench, but ``sc_mbist`` is not yet connected to ``sc_top``.
-These parts of the memory BIST are missing:
+network, the first of the later hardware features. The memory BIST with
+repair is built and connected in ``sc_top``: its ports and their flops, the
+power-on reset, the register page 1, the TDR behind SIB_MBIST, the third
+owner of the scan path, the fault line and the interrupt. These parts of the
+memory BIST are missing:
 
-- the connection of ``sc_mbist`` to the clock controller in ``sc_top``,
-  which ties ``i_mbist_req`` low until then (``sc_occ`` takes the memory
-  BIST as a third owner of the scan path and refuses LBIST and the tester
-  while it holds the path);
-- SIB_MBIST in the network table, which needs a third kind of hosted segment
-  (see below), with the ICL of the TDR and PDL procedures that flip its tag;
-- the ports of ``sc_top`` (test request bus, test selects, read data, repair
-  words, fuse port, ``i_por_n``, ``i_mbist_start``), their output and input
-  flops and SDC entries, and the register page 1 of the APB4 completer;
 - the partitions of the memory BIST control flops (``o_fdm_state`` of
   ``sc_mbist``) and its parity errors in ``sc_fdm``, with reachable values
-  from the SymbiYosys flow;
-- the register header entries, the top-level tests of the memory BIST through
-  ``sc_top``, the detection target per algorithm and fault class on the RTL,
-  the fault-injection campaign in the memory BIST control flops, a mutant
-  draw over the memory BIST files, and the memory BIST in ``make synth`` and
-  ``make pnr`` (``make mbist-syn`` synthesizes ``sc_mbist`` alone).
+  from the SymbiYosys flow. ``sc_top`` leaves both outputs of ``sc_mbist``
+  unread until ``sc_fdm`` takes them;
+- the top-level tests of the memory BIST through ``sc_top`` (the top-level
+  testbenches tie its inputs idle), the detection target per algorithm and
+  fault class on the RTL, the fault-injection campaign in the memory BIST
+  control flops, a mutant draw over the memory BIST files, and ``make pnr``
+  with the memory BIST.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -71,14 +64,31 @@ Failing tests and missed targets
        capacitance and 441 maximum fanout violations in its final report.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
+   * - ``make jtag-ijtag_walk``
+     - The walk compares TDO in every cycle with the TAP model, whose internal
+       segment stays unattached (a scan input tied to 0). ``sc_top`` now
+       hosts the register-access TDR of ``sc_mbist`` behind SIB_MBIST, so a
+       walk that opens SIB_MBIST reads the TDR's capture (the core-ready bit
+       at least) where the model expects 0, and 489 pin mismatches are seen.
+       The model's register file is a plain memory that answers at once, so
+       attaching it alone would not match ``sc_mbist_regs`` either. The walk
+       needs the TDR cells as don't-care bits in the model, or a model of the
+       memory BIST register file and its access latency.
+   * - ``make lbist-regs_pslverr``
+     - The test expects every byte address with ``i_paddr[11:8]`` from 1 to
+       15 to be refused. Page 1 is now the memory BIST register file, so the
+       read of ``12'h13c`` (its user element 7) is answered. The APB4 model of
+       the top-level testbench (``dv/tb/sc_tb_lbist_regs_pkg.sv``) refuses
+       page 1 as well, so ``make top-short-random_mix`` fails with any seed
+       whose random draw hits an aligned page-1 address (seed 1 does not).
    * - ``make fdm-table-hash``
      - The table of reachable values in ``rtl/sc_fdm_table_pkg.sv`` was made
        from the clock controller before it took the memory BIST as an owner,
        so the hash check fails until ``make fdm-table`` is run again. The
        values of the memory BIST states (the wait for the acknowledge, the
-       hold and the release) are missing from the OCC_OWNER partition, and
-       the fault detection would set the alarm in the first cycle of a
-       memory BIST request once ``sc_mbist`` is connected.
+       hold and the release) are missing from the OCC_OWNER partition, so
+       the fault detection sets the alarm in the first cycle of a memory BIST
+       request through ``sc_top``, and the alarm aborts the run.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The ``.ci/run`` of this version passed in 54 min
