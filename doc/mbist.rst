@@ -39,10 +39,10 @@ domain. Their types and tables are in ``sc_mbist_pkg``.
    * - ``sc_mbist_core``, ``sc_mbist``
      - The units above wired together, with one analyzer per memory
 
-``sc_mbist`` is not yet part of ``sc_top``. The clock controller does not yet
-know the memory BIST as a third owner of the scan path, SIB_MBIST is not yet
-a row of the network table, and the top-level ports are not yet added (see
-*Known issues*). Until then the units are checked by their own testbenches and
+``sc_mbist`` sits in ``sc_top``, which registers its collar ports and
+connects it to the clock controller, the instrument network, the APB4
+completer (page 1) and the fault line (*Interface specification*, section
+"Memory BIST"). The units are checked by their own testbenches and
 ``sc_mbist`` by a subsystem testbench with four collars, four model memories
 and a stub of the clock controller.
 
