@@ -1003,6 +1003,10 @@ module sc_top
   ))
   else $error("collar test select without the memory BIST holding the path with the acknowledge");
 
+  a_grant_after_ack :
+  assert property (@(posedge i_clk) disable iff (!rst_n) mbist_grant |-> $past(i_quiesce_ack))
+  else $error("memory BIST grant without the acknowledge at the edge before");
+
   a_no_scan_en_mbist :
   assert property (@(posedge i_clk) disable iff (!rst_n) mbist_held |-> !o_scan_en)
   else $error("o_scan_en high while the memory BIST holds the scan path");
