@@ -62,23 +62,6 @@ Failing tests and missed targets
        capacitance and 441 maximum fanout violations in its final report.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
-   * - ``make jtag-ijtag_walk``
-     - The walk compares TDO in every cycle with the TAP model, whose internal
-       segment stays unattached (a scan input tied to 0). ``sc_top`` now
-       hosts the register-access TDR of ``sc_mbist`` behind SIB_MBIST, so a
-       walk that opens SIB_MBIST reads the TDR's capture (the core-ready bit
-       at least) where the model expects 0, and 489 pin mismatches are seen.
-       The model's register file is a plain memory that answers at once, so
-       attaching it alone would not match ``sc_mbist_regs`` either. The walk
-       needs the TDR cells as don't-care bits in the model, or a model of the
-       memory BIST register file and its access latency.
-   * - ``make lbist-regs_pslverr``
-     - The test expects every byte address with ``i_paddr[11:8]`` from 1 to
-       15 to be refused. Page 1 is now the memory BIST register file, so the
-       read of ``12'h13c`` (its user element 7) is answered. The APB4 model of
-       the top-level testbench (``dv/tb/sc_tb_lbist_regs_pkg.sv``) refuses
-       page 1 as well, so ``make top-short-random_mix`` fails with any seed
-       whose random draw hits an aligned page-1 address (seed 1 does not).
    * - ``make fdm-table-hash``
      - The table of reachable values in ``rtl/sc_fdm_table_pkg.sv`` was made
        from the clock controller before it took the memory BIST as an owner,

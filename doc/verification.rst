@@ -465,7 +465,11 @@ report them with the number of checks at the end and then fail.
    * - ``jtag-ijtag_walk``
      - 16,000 cycles of random TMS and TDI with IJTAG as the main
        instruction, so SIBs open and close at random, every pin checked
-       against the model and the instruments compared at the end
+       against the model and the instruments compared at the end. The
+       testbench detaches the memory BIST TDR for this test by a force on its
+       select and scan output, because random scans through it would issue
+       random register accesses that the model does not predict; SIB_MBIST
+       still opens and closes at random with a segment that reads 0
    * - ``jtag-openocd``
      - OpenOCD scans BYPASS, IDCODE, VERSION through CONFIG and STATUS, then
        opens SIB_EXT and SIB_INST6, writes the 33-bit instrument and reads it
@@ -2175,8 +2179,7 @@ slang frontend, maps for area with FSM recoding off, drops the mapper's
 buffers before placement and times the slow (1.08 V, 125 C) and fast
 (1.32 V, -40 C for the standard cells, -55 C for the RAM macro) corners with
 a hold margin of 0.2 ns. The RAM macro ``RM_IHPSG13_1P_256x64_c2_bm_bist``
-sits at the bottom of a 1,500 um square die, mirrored so that its pins face
-the core, and Metal5 stripes join its VDD!, VDDARRAY! and VSS! pins on Metal4
+sits at the bottom of the die, mirrored so that its pins face the core, and Metal5 stripes join its VDD!, VDDARRAY! and VSS! pins on Metal4
 to the TopMetal1 grid. Placement keeps one empty site on each side of every
 cell, which leaves room for the Metal2 pin access. Without it, at 59%
 utilization on a 1,320 um die, the detailed router started from about 45,000
@@ -2212,8 +2215,11 @@ loads. The library's limits are used as they are.
 Runs of the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Four layout runs were made on this version, none of them to the end, so the
-routed figures below are still those of release 1.0.
+The die is 2,030 um square since the memory BIST joined ``sc_top``, sized
+for the core utilization of the release 1.0 layout (46%) from the area of
+``make synth``. No layout run with the memory BIST was made. Four layout runs
+were made on the version before it, all on a 1,500 um die and none of them to
+the end, so the routed figures below are still those of release 1.0.
 
 .. list-table::
    :header-rows: 1

@@ -150,7 +150,11 @@ package sc_tb_tests_pkg;
 
         // Pick mostly mapped words, some anywhere in the 64 words, some at random
         case (draw % 8)
-          0, 1: addr = 12'(draw >> 8);
+          // Page 1 is the memory BIST register file, which has its own tests
+          0, 1: begin
+            addr = 12'(draw >> 8);
+            if (addr[11:8] == 4'h1) addr[11:8] = 4'h2;
+          end
           7: addr = {4'h0, 6'((draw >> 8) % 64), 2'b00};
           default: addr = {4'h0, 6'((draw >> 8) % (WORD_LAST + 1)), 2'b00};
         endcase

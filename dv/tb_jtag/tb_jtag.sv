@@ -107,6 +107,20 @@ module tb_jtag;
     end
   end
 
+  // Detach the memory BIST TDR while a test asks for it. Its segment then
+  // reads 0 and issues no register access, as the network model's detached
+  // segment does; the TDR has its own tests behind SIB_MBIST.
+  initial begin
+    forever begin
+      wait (tb_if.detach_mbist_tdr);
+      force dut.u_mbist.i_tdr_select = 1'b0;
+      force dut.ijtag_int_so = '0;
+      wait (!tb_if.detach_mbist_tdr);
+      release dut.u_mbist.i_tdr_select;
+      release dut.ijtag_int_so;
+    end
+  end
+
   tb_jtag_func func (
       .i_clk          (tb_if.clk),
       .i_enable       (tb_if.ack_enable),

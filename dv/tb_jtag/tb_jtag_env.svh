@@ -1215,6 +1215,7 @@ class tb_jtag_env;
     bit tdo;
     status_t status;
     bfm.count_mismatches = 1'b1;
+    vif.detach_mbist_tdr = 1'b1;
     captures = 0;
     longest = 0;
     code = IR_IJTAG;
@@ -1274,6 +1275,7 @@ class tb_jtag_env;
     read_status(status);
     ijtag_check(vif.fault === 1'b0 && !status.alarm, $sformatf(
                 "o_fault %b, STATUS alarm %b at the end", vif.fault, status.alarm));
+    vif.detach_mbist_tdr = 1'b0;
     $display("ijtag_walk: %0d checks, %0d failed, %0d pin mismatches with the model", ijtag_checks,
              ijtag_failures, bfm.mismatch_count);
     if (ijtag_failures > 0 || bfm.mismatch_count > 0)

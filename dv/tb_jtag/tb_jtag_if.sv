@@ -16,6 +16,7 @@ interface tb_jtag_if #(
   // SIB update cells, and a request to flip one of them
   logic [sc_ijtag_pkg::IJTAG_SIB_COUNT-1:0] sib_update;
   int flip_sib = -1;
+  bit detach_mbist_tdr = 1'b0;
   bit flip_done;
   bit alarm_expected;
   bit clk_run;

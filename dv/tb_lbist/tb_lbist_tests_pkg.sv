@@ -3088,7 +3088,8 @@ package tb_lbist_tests_pkg;
                            32'h1234_5678, 4'hf);
         apb_expect_refused("unaligned", 1'b0, 12'(session_word(0, LB_SEED_LO) * 4 + low), '0, 4'h0);
       end
-      for (int high = 1; high < 16; high++) begin
+      // Page 1 is the memory BIST register file, which has its own tests
+      for (int high = 2; high < 16; high++) begin
         apb_expect_refused("high address bits", 1'b1, 12'(high << 8) | 12'(session_word(
                            0, LB_SEED_LO) * 4), 32'h8765_4321, 4'hf);
         apb_expect_refused("high address bits", 1'b0, 12'(high << 8) | 12'(LB_VERSION * 4), '0,

@@ -15,10 +15,12 @@ re-runs a failing session against a checkpoint table to find the first
 failing window. A fault detection unit checks the subsystem's own control
 flops against their reachable values and raises the fault line.
 An IEEE 1687 network of segment-insertion bits behind a private TAP
-instruction reaches eight external instruments. The memory BIST units (March
-sequencer, compare, redundancy analysis, fuse record, register file, TDR and
-run control) are built and verified in their own testbenches, and are not yet
-connected to `sc_top`.
+instruction reaches eight external instruments and the register-access TDR
+of the memory BIST. The memory BIST with repair tests four external SRAMs
+through collars, analyzes their fails for two spare rows and two spare IOs,
+repairs them in the field and builds the fuse record; it holds the scan path
+as a third owner of the clock controller and is reached over APB4 page 1 and
+the network. Its top-level tests are listed in the known issues.
 
 ```
  TCK TMS TDI TRST                     i_chan[3:0]              o_quiesce_req / i_quiesce_ack
@@ -59,7 +61,7 @@ connected to `sc_top`.
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
 | APB4 completer front end that registers the request and page decode in the setup phase, in front of the LBIST register page | built |
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
-| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | units built and verified in unit and subsystem testbenches; not yet connected to `sc_top`, the clock controller and the network (known issues) |
+| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR and clock controller ownership; top-level tests, layout and parts of its fault detection listed in the known issues |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
 | Fault detection over 21 partitions of 184 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
@@ -195,10 +197,10 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Single faults of the memory model in the 256 x 64 memory (11 classes, 12 faults each) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue), the checkerboard 12 of 12 retention faults | `make mbist-detection` |
 | `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 58,412 cells (2,863 flops), 662,198 um2, worst setup slack +0.215 ns | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement | 80 MHz (12.5 ns) | worst setup slack +2.52 ns (LBIST session register to `o_prdata`); hold -0.50 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.53 ns (instruction register to `o_ijtag_sel`), hold +0.27 ns | `make synth` |
-| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +6.14 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro |  | 39,639 (6,512), 761,343 um2 | `make synth` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +1.293 ns (LBIST session register to `o_prdata[6]`); hold -0.49 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.281 ns | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.799 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 95,933 (9,579), 1,388,909 um2 (39,639 cells, 6,512 flops, 761,343 um2 without the memory BIST) | `make synth` |
 | Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group (1.0); the layout of the current RTL did not finish (known issue) | `make pnr` |
 | Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.419 ns, CUT clock +5.026 ns, TCK +3.496 ns, crossings +9.371 ns, reset recovery +6.650 ns; TNS 0 in every group (1.0) | `make pnr` |
 | Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 (1.0) | `make pnr` |
