@@ -95,6 +95,14 @@ Limits and weaknesses
 
    * - Item
      - Detail
+   * - Memory BIST TDR and a reset by TMS
+     - Five TMS high from Shift-DR pass Update-DR on the way to
+       Test-Logic-Reset, as IEEE 1149.1 has it. If SIB_MBIST is open, the
+       partly shifted word is then taken by the register-access TDR, and it
+       becomes a register access whenever its tag cell holds the other tag.
+       ``make unit-ijtag`` shows such an access once. Only TRST abandons a
+       scan without an update. A length or check field in the TDR word would
+       close this.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a
