@@ -1,11 +1,15 @@
 # Top-level testbench: two builds of sc_top, short unequal chains (L = 32) and
 # long chains (L = 1,200), each running several tests selected with +test=.
-# A test passes when the simulation exits 0 and prints "TEST PASSED".
+# A test passes when the simulation exits 0 and prints "TEST PASSED". The
+# memory BIST tests run in the short build, with memories and the fuse box on
+# the memory BIST ports.
 
 TOP_DIR := $(BUILD)/top
 TOP_TB_F := dv/tb/files.f
 TOP_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
-	dv/model/sc_compress.c dv/model/sc_rate_check.c
+	dv/model/sc_compress.c dv/model/sc_rate_check.c dv/model/sc_lbist_model.c \
+	dv/model/sc_mbist_model.c dv/model/sc_mbist_mem.c dv/model/sc_mbist_bira.c \
+	dv/model/sc_ijtag_model.c dv/model/sc_ijtag_retarget.c dv/model/sc_tap_model.c
 TOP_TB_SRC := $(shell cat $(TOP_TB_F)) $(TOP_TB_F) $(TB_TOP_HEADERS)
 # Bind modules added to every build of sc_top, empty except in coverage builds
 TOP_BINDS ?=
@@ -19,12 +23,22 @@ TOP_SHORT_TESTS := config_access linear_chan linear_tap mask_modes compare_pass 
 	diag_mode cw_crc_missing cw_ring_run_end cw_ring_cross resume_trst overflow_in_control
 TOP_LONG_TESTS := linear_chan linear_tap period encoded cw_chains
 
+# Memory BIST through sc_top, in the short build. They stay out of make test
+# and make top until the fault detection table holds the memory BIST states
+# of the clock controller (Known issues); make top-mbist runs them.
+TOP_MBIST_TESTS := mbist_pass mbist_repair mbist_unrepairable mbist_keyon mbist_lbist_refused \
+	mbist_refused mbist_core_reset mbist_staged mbist_abort_overflow mbist_abort_fails \
+	mbist_fuse_row mbist_fuse_status mbist_ijtag
+TOP_MBIST_TARGETS := $(addprefix top-short-,$(TOP_MBIST_TESTS))
+
 TOP_TARGETS := $(addprefix top-short-,$(TOP_SHORT_TESTS)) $(addprefix top-long-,$(TOP_LONG_TESTS))
 TEST_TARGETS += $(TOP_TARGETS)
 
-.PHONY: top $(TOP_TARGETS)
+.PHONY: top top-mbist $(TOP_TARGETS) $(TOP_MBIST_TARGETS)
 
 top: $(TOP_TARGETS)
+
+top-mbist: $(TOP_MBIST_TARGETS)
 
 # Build one variant: $(1) name, $(2) LONG_CHAINS value
 define TOP_BUILD
@@ -48,5 +62,5 @@ top-$(1)-$(2): $(TOP_DIR)/$(1)/sim
 	@grep -q "TEST PASSED" $(TOP_DIR)/$(1)/$(2).log || { echo "top $(1) $(2) did not report TEST PASSED"; exit 1; }
 endef
 
-$(foreach t,$(TOP_SHORT_TESTS),$(eval $(call TOP_RUN,short,$(t))))
+$(foreach t,$(TOP_SHORT_TESTS) $(TOP_MBIST_TESTS),$(eval $(call TOP_RUN,short,$(t))))
 $(foreach t,$(TOP_LONG_TESTS),$(eval $(call TOP_RUN,long,$(t))))

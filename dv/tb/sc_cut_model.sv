@@ -6,12 +6,14 @@ module sc_cut_model
     input  logic                  i_clk,
     input  logic                  i_cut_clk,
     input  logic                  i_scan_en,
+    input  logic                  i_cut_rst_n,
     input  logic [NUM_CHAINS-1:0] i_chain_si,
     output logic [NUM_CHAINS-1:0] o_chain_so,
     input  logic                  i_quiesce_req
 );
 
   logic   scan_en_half;
+  logic   cut_rst_n_half;
   slice_t chain_si_half;
   bit     test_mode;
   bit     in_capture;
@@ -30,15 +32,17 @@ module sc_cut_model
 
   // Sample the scan inputs in the low phase, before the next CUT edge
   always @(negedge i_clk) begin
-    scan_en_half  <= i_scan_en;
-    chain_si_half <= i_chain_si;
+    scan_en_half   <= i_scan_en;
+    cut_rst_n_half <= i_cut_rst_n;
+    chain_si_half  <= i_chain_si;
   end
 
   // Act on a CUT pulse a few ns after the edge, then drive the new scan-out
   always @(posedge i_clk) begin
     cycle++;
     #3ns;
-    if (!i_quiesce_req) begin
+    // A reset pulse, as after an LBIST run, ends test mode without a capture
+    if (!i_quiesce_req || (i_cut_clk && !cut_rst_n_half)) begin
       test_mode  = 1'b0;
       in_capture = 1'b0;
     end else if (i_cut_clk && sc_tb_pkg::cut != null) begin

@@ -48,6 +48,12 @@ module sc_func_model (
     end
   end
 
+  // Drive the wake request and the LBIST start pin for the test
+  always @(posedge i_clk) begin
+    o_wake_req    <= #1ns sc_tb_pkg::wake_request;
+    o_lbist_start <= #1ns sc_tb_pkg::lbist_start_pin;
+  end
+
   // Check the fault line and the interrupt against the expectations
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,7 +70,8 @@ module sc_func_model (
       irq_expected   = expect_irq;
       if (settle_cycles > 0) begin
         settle_cycles--;
-      end else if (check_lines && (i_fault !== fault_expected || i_irq !== irq_expected)) begin
+      end else if (check_lines && sc_tb_pkg::func_check_lines &&
+                   (i_fault !== fault_expected || i_irq !== irq_expected)) begin
         $fatal(1, "func: o_fault %b o_irq %b, expected %b %b", i_fault, i_irq, fault_expected,
                irq_expected);
       end

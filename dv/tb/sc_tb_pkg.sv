@@ -326,4 +326,10 @@ package sc_tb_pkg;
   // The CUT model reports every checked load whose pattern index is a multiple of this
   int unsigned load_report_interval = 1;
 
+  // Functional-side inputs driven by a test, and whether the functional-side
+  // model checks o_fault and o_irq itself
+  bit wake_request = 1'b0;
+  bit lbist_start_pin = 1'b0;
+  bit func_check_lines = 1'b1;
+
 endpackage

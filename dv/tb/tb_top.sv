@@ -8,6 +8,7 @@ module tb_top
   import sc_tb_tests_pkg::*;
   import sc_tb_rx_tests_pkg::*;
   import sc_tb_cw_tests_pkg::*;
+  import sc_tb_mbist_tests_pkg::*;
 #(
     parameter bit LONG_CHAINS = 1'b0
 );
@@ -41,27 +42,23 @@ module tb_top
 
   sc_top_if tb_if (.clk(clk));
 
-  // Memory BIST ports: no collars and no fuse box
-  sc_mbist_pkg::mem_req_t                                unused_mem_test_req;
-  logic                     [sc_mbist_pkg::NUM_MEMS-1:0] unused_mem_test_select;
-  sc_mbist_pkg::repair_t    [sc_mbist_pkg::NUM_MEMS-1:0] unused_mem_repair;
-  logic                                                  unused_fuse_req;
-  sc_mbist_pkg::fuse_addr_t                              unused_fuse_addr;
+  // Memory BIST pins, with the collars, memories and fuse box on them
+  sc_tb_mem_if mem_if ();
 
   sc_top #(
       .CHAIN_LENGTHS(CHAIN_LENGTHS)
   ) u_dut (
       .i_clk            (clk),
-      .i_por_n          (tb_if.rst_n),
-      .i_mbist_start    (1'b0),
-      .o_mem_test_req   (unused_mem_test_req),
-      .o_mem_test_select(unused_mem_test_select),
-      .i_mem_test_rdata ('0),
-      .o_mem_repair     (unused_mem_repair),
-      .o_fuse_req       (unused_fuse_req),
-      .o_fuse_addr      (unused_fuse_addr),
-      .i_fuse_valid     (1'b0),
-      .i_fuse_rdata     ('0),
+      .i_por_n          (mem_if.por_n),
+      .i_mbist_start    (mem_if.mbist_start),
+      .o_mem_test_req   (mem_if.mem_test_req),
+      .o_mem_test_select(mem_if.mem_test_select),
+      .i_mem_test_rdata (mem_if.mem_test_rdata),
+      .o_mem_repair     (mem_if.mem_repair),
+      .o_fuse_req       (mem_if.fuse_req),
+      .o_fuse_addr      (mem_if.fuse_addr),
+      .i_fuse_valid     (mem_if.fuse_valid),
+      .i_fuse_rdata     (mem_if.fuse_rdata),
       `include "sc_top_ports.svh"
   );
 
@@ -80,6 +77,7 @@ module tb_top
       .i_clk        (clk),
       .i_cut_clk    (tb_if.cut_clk),
       .i_scan_en    (tb_if.scan_en),
+      .i_cut_rst_n  (tb_if.cut_rst_n),
       .i_chain_si   (tb_if.chain_si),
       .o_chain_so   (tb_if.chain_so),
       .i_quiesce_req(tb_if.quiesce_req)
@@ -98,6 +96,26 @@ module tb_top
 
   sc_tb_stall u_stall (.i_clk(clk));
 
+  sc_tb_mem_side u_mem_side (
+      .i_clk            (clk),
+      .i_cut_clk        (tb_if.cut_clk),
+      .i_rst_n          (tb_if.rst_n),
+      .i_por_n          (mem_if.por_n),
+      .i_mem_test_req   (mem_if.mem_test_req),
+      .i_mem_test_select(mem_if.mem_test_select),
+      .o_mem_test_rdata (mem_if.mem_test_rdata),
+      .i_mem_repair     (mem_if.mem_repair),
+      .i_fuse_req       (mem_if.fuse_req),
+      .i_fuse_addr      (mem_if.fuse_addr),
+      .o_fuse_valid     (mem_if.fuse_valid),
+      .o_fuse_rdata     (mem_if.fuse_rdata),
+      .i_scan_en        (tb_if.scan_en),
+      .i_chain_si       (tb_if.chain_si),
+      .i_quiesce_req    (tb_if.quiesce_req),
+      .i_quiesce_ack    (tb_if.quiesce_ack),
+      .i_fault          (tb_if.fault)
+  );
+
   sc_tb_checks u_checks (
       .i_clk        (clk),
       .i_rst_n      (tb_if.rst_n),
@@ -111,7 +129,7 @@ module tb_top
 
   // Build the testbench objects and run the selected test
   initial begin
-    cw_test test;
+    mbist_test test;
     tap_bfm tap;
     string name;
     int lengths[NUM_CHAINS];
@@ -123,7 +141,7 @@ module tb_top
     chan = new();
     stall = new();
     tap = new(tb_if, TCK_HALF);
-    test = new(tb_if, tap, LONG_CHAINS, lengths);
+    test = new(tb_if, mem_if, tap, LONG_CHAINS, lengths);
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no test selected, give +test=<name>");
     test.run(name);
     $display(
