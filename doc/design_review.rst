@@ -316,7 +316,11 @@ work, and its findings are LW-1 to LW-5.
        ``make unit-fdm_capture`` (clock controller and capture pulse check);
        ``make mbist-refused``, ``make mbist-ack_lost``,
        ``make mbist-wake_quiesce`` (memory BIST against a clock controller
-       stub); no top-level test yet
+       stub); ``make top-short-mbist_lbist_refused``,
+       ``make top-short-mbist_refused``, ``make top-short-mbist_keyon`` (at
+       the pins of ``sc_top``, with scan enable and the chain inputs checked
+       quiet in every top-level memory BIST test; failing at present,
+       *Known issues*)
    * - LW-2
      - An alarm is cleared by ``i_rst_n`` while the back end runs. The repair
        words reset to no repair, both defective rows are in use until the
@@ -328,7 +332,8 @@ work, and its findings are LW-1 to LW-5.
        them and their parity check. Register writes to repair words are
        staged and applied at the start of the next run.
      - ``make mbist-core_reset``, ``make mbist-staged_write``,
-       ``make unit-mbist_fuse``
+       ``make unit-mbist_fuse``, ``make top-short-mbist_core_reset``,
+       ``make top-short-mbist_staged`` (failing at present, *Known issues*)
    * - LW-3
      - Three stuck IOs overflow every sub-analyzer early in run 1. A wake
        request then aborts the run, the memory reports ABORTED, the fault line
@@ -338,7 +343,10 @@ work, and its findings are LW-1 to LW-5.
        and an abort never changes it. An abort after fails that no verified
        repair covers reports ABORTED WITH FAILS. Both drive the fault line.
      - ``make mbist-wake_overflow``, ``make mbist-wake_fails``,
-       ``make mbist-wake_verify``, ``make mbist-overflow_fail``
+       ``make mbist-wake_verify``, ``make mbist-overflow_fail``,
+       ``make top-short-mbist_abort_overflow``,
+       ``make top-short-mbist_abort_fails`` (failing at present, *Known
+       issues*)
    * - LW-4
      - A retargeter shifts the last value back into the register-access TDR
        when it passes through or closes SIB_MBIST. The Update-DR re-sends an
@@ -348,7 +356,9 @@ work, and its findings are LW-1 to LW-5.
        the last accepted access. SIB_MBIST itself, the ICL of the TDR and the
        PDL that flips the tag are not built yet (*Known issues*).
      - ``make unit-mbist_tdr`` (scans with the same tag issue nothing, a
-       flipped tag issues exactly one access)
+       flipped tag issues exactly one access); ``make top-short-mbist_ijtag``
+       (scans through the open TDR and the closing scan after a staged write
+       issue nothing; failing at present, *Known issues*)
    * - LW-5
      - The fuse maps spare row 0 over row 37. A field fail read at row 37
        lies in the spare row, but the analysis treats it as covered,
@@ -360,4 +370,6 @@ work, and its findings are LW-1 to LW-5.
        fail maps include maps that start from a fuse repair and maps with
        faulty spares.
      - ``make mbist-lw5_fuse_row``, ``make mbist-faulty_spare``,
-       ``make unit-mbist_bira``, ``make model-mbist``
+       ``make unit-mbist_bira``, ``make model-mbist``,
+       ``make top-short-mbist_fuse_row`` (failing at present, *Known
+       issues*), ``make top-short-mbist_fuse_status``

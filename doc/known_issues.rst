@@ -19,9 +19,8 @@ memory BIST are missing:
   ``sc_mbist``) and its parity errors in ``sc_fdm``, with reachable values
   from the SymbiYosys flow. ``sc_top`` leaves both outputs of ``sc_mbist``
   unread until ``sc_fdm`` takes them;
-- the top-level tests of the memory BIST through ``sc_top`` (the top-level
-  testbenches tie its inputs idle), the fault-injection campaign in the
-  memory BIST control flops, and ``make pnr`` with the memory BIST.
+- the fault-injection campaign in the memory BIST control flops, and
+  ``make pnr`` with the memory BIST.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -79,6 +78,29 @@ Failing tests and missed targets
        the top-level testbench (``dv/tb/sc_tb_lbist_regs_pkg.sv``) refuses
        page 1 as well, so ``make top-short-random_mix`` fails with any seed
        whose random draw hits an aligned page-1 address (seed 1 does not).
+   * - ``make top-mbist``
+     - Eleven of the 13 memory BIST tests through ``sc_top`` fail, because
+       the fault detection sets the alarm in the first cycle of every memory
+       BIST request (``make fdm-table-hash`` below). The alarm aborts the run,
+       and the test stops when ``o_fault`` rises two cycles after
+       ``o_quiesce_req``. ``top-short-mbist_refused`` and
+       ``top-short-mbist_fuse_status``, in which the memory BIST never holds
+       the path, pass with ``SEED=2``. In a copy of the testbench that holds
+       the alarm net of ``sc_top`` low by a force, all 13 passed with seeds
+       2, 4, 8 and 9. The tests stay out of ``make test`` and ``make top``
+       until the table holds the memory BIST states.
+   * - ``make top`` and ``make top-mbist`` with the default seed
+     - With the memory side on the memory BIST ports, both builds of the
+       top-level testbench stop at the first clock edge with seed 1: the
+       assertion ``a_parity_written`` of ``sc_mbist_fuse`` fails at
+       6,250 ps, although ``i_por_n`` and ``i_rst_n`` are low from time 0.
+       The assertions of ``sc_mbist_fuse`` act on the random initial state
+       at the first edge, before the power-on reset holds the unit, so the
+       outcome depends on the draw of ``+verilator+rand+reset+2``. With the
+       memory BIST ports tied idle the testbench fails the same way with
+       seeds 3 and 6 (``a_request_state``), and seed 5 gives
+       ``a_no_repair_unloaded`` with the memory side. With ``SEED=2`` all 47
+       tests of ``make top`` pass with the memory side.
    * - ``make fdm-table-hash``
      - The table of reachable values in ``rtl/sc_fdm_table_pkg.sv`` was made
        from the clock controller before it took the memory BIST as an owner,

@@ -253,9 +253,11 @@ The testbench in dv/tb drives ``sc_top`` in two builds. The short build has
 unequal chains of 20 to 32 cells with L = 32, and the long build has chains of
 1,150 to 1,200 cells with L = 1,200. The testbench contains a TAP
 bus-functional model, a channel driver, a CUT model with X cells and defects,
-a functional-side model, an APB4 requester and the invariant monitors. Each
-test is a make target ``top-short-<name>`` or ``top-long-<name>``, and ``make
-top`` runs them all.
+a functional-side model, an APB4 requester, the invariant monitors, and the
+memories, collars and fuse box on the memory BIST ports. Each test is a make
+target ``top-short-<name>`` or ``top-long-<name>``, and ``make top`` runs them
+all. The memory BIST tests are listed in section `Memory BIST through
+sc_top`_.
 
 .. list-table::
    :header-rows: 1
@@ -925,6 +927,141 @@ with bitwuzla, unbounded, at 4 rows of 4-bit words) shows an invariant of the
 six sub-analyzers, and ``formal-sc_mbist_bira-decision`` shows that with it
 they decide repairability exactly like an exhaustive search under the same
 rules; ``formal-sva-mbist_bira`` runs the same properties in simulation.
+
+Memory BIST through sc_top
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench also tests the memory BIST at the pins of ``sc_top``,
+in its short build. dv/tb/sc_tb_mem_side.sv places an ``sc_mbist_collar`` at
+each of the four model memories of dv/mbist/tb_mbist_mem.sv and clocks both
+from ``o_cut_clk``, as the memories are clocked on the chip, with the
+collars' functional ports idle. The collar inputs and the read data cross
+through copies taken in the low phase of ``i_clk``, which gives the timing
+of a balanced clock tree without a race between ``i_clk`` and the gated
+clock. A fuse box model answers the word-serial read port three cycles after
+each request, from a record that the test sets: blank, built by the model
+from four repair words, or damaged. The test drives ``i_por_n`` and
+``i_mbist_start``, and the functional-side model drives ``i_wake_req`` and
+``i_lbist_start`` for it.
+
+Expected values come from the memory BIST model over DPI. A test injects
+each fault into the memory behind the collar and into a reference memory of
+the model, and the model runs the March algorithm, the redundancy analysis,
+the soft repair and the verify run as the memory BIST chapter describes. The
+test compares every RESULT, both fail counts, the first-fail record, the
+repair words at ``o_mem_repair`` and in REPAIR, STATUS.FAIL and ``o_fault``
+with it. Every operation at ``o_mem_test_req`` and ``o_mem_test_select`` is
+compared with the model's operation stream (memory, address, read or write,
+write data within the memory width), and at the end of a complete run the
+number of operations of each memory must equal the stream's. The LBIST
+sessions of these tests take EXPECT from the LBIST session model, and the
+CUT model compares every load with the model's load bits. The run through
+SIB_MBIST executes a PDL case of dv/tests/cases retargeted by the network
+model, which steps its TAP model on the TAP pins, and compares every scanned
+bit that the retargeter cares about.
+
+``make top-mbist`` runs the 13 tests below. They are not part of ``make
+test`` and ``make top`` while most of them fail (*Known issues*).
+
+The memory side checks the rules below in every test of the build. The
+fault detection alarm check of dv/common is bound into ``sc_top`` as in the
+other tests, and at the end of each memory BIST test STATUS.ALARM and
+STATUS.PARITY of the memory BIST and the alarm bit of the TAP STATUS
+register must be clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - scan path
+     - ``o_scan_en`` low and ``o_chain_si`` zero while a test select or a
+       test request is high, and while the test expects the memory BIST to
+       hold the path
+   * - test select
+     - high only in the cycle after one with ``o_quiesce_req`` and
+       ``i_quiesce_ack`` high, and a test request goes to exactly one selected
+       memory
+   * - fault line
+     - ``o_fault`` low unless the test expects a fault
+   * - fuse port
+     - request and address held until the box answers, address inside the
+       record
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What it checks
+   * - ``top-short-mbist_pass``
+     - a run from the APB4 page (``12'h100``) over the four fault-free
+       memories: every memory PASS, March C- at ten operations per word
+       (104,960 operations), no fault and no alarm
+   * - ``top-short-mbist_repair``
+     - stuck IO, stuck cells, a stuck row and a transition fault in memories
+       2 and 3: both REPAIRED with the model's repair words, a clean verify
+       run, and the record for the tester equal to the model's record of the
+       new repair words
+   * - ``top-short-mbist_unrepairable``
+     - three stuck IOs in memory 3 and a repairable cell in memory 2: memory
+       3 FAIL with every sub-analyzer overflowed, memory 2 FAIL because no
+       repair word changes beside an unrepairable memory, the fault line and
+       the interrupt
+   * - ``top-short-mbist_keyon``
+     - key-on: both resets, a programmed fuse record loaded onto
+       ``o_mem_repair``, a run from ``i_mbist_start`` with the reset
+       configuration over four memories with faults (every memory REPAIRED,
+       one of them on top of its fuse repair), no second run while the pin
+       stays high, then an LBIST session from ``i_lbist_start`` that passes
+       with the model's signature
+   * - ``top-short-mbist_lbist_refused``
+     - while the memory BIST runs: LBIST from CTRL.START and from
+       ``i_lbist_start`` ends ABORTED with cause REFUSED and loads nothing,
+       the tester's ATE_EN request is refused (STATUS refused set, path not
+       owned), and the memory BIST run goes on to PASS with every operation
+       of the model's stream
+   * - ``top-short-mbist_refused``
+     - while an LBIST session runs: a memory BIST run from CTRL.START and from
+       ``i_mbist_start`` is refused (STATUS.REFUSED, every result NOT RUN, no
+       operation, no fault), CTRL.CLEAR clears the flag, and the LBIST
+       session passes with the model's signature
+   * - ``top-short-mbist_core_reset``
+     - a soft repair of memory 3, then ``i_rst_n`` alone: ``o_mem_repair``
+       unchanged in every cycle, REPAIR unchanged, STATUS.PARITY clear, and
+       the next run PASS with the kept repair. Then ``i_por_n`` with a
+       programmed record loads the record's words, and a run passes with them
+   * - ``top-short-mbist_staged``
+     - a repair word staged while idle takes effect at the start of the next
+       run, one staged during a run only at the start of the run after it,
+       and that run passes memory 2 because the staged word covers its fault
+   * - ``top-short-mbist_abort_overflow``
+     - three stuck IOs overflow every sub-analyzer of memory 2: FAIL is
+       latched while the run is busy, a wake request then aborts the run,
+       memory 2 stays FAIL, memory 3 is ABORTED and untested, and the fault
+       line is high
+   * - ``top-short-mbist_abort_fails``
+     - a wake request after the first fail of run 1, and one in the verify
+       run: ABORTED WITH FAILS both times, the fault line high, no repair
+       word from the aborted run 1 and the soft repair kept after the aborted
+       verify run
+   * - ``top-short-mbist_fuse_row``
+     - the fuse record maps spare row 0 over row 37 of memory 3, and a cell
+       of spare row 0 fails in the field: REPAIRED with a spare IO as the
+       model decides, a clean verify run, and the record for the tester equal
+       to the model's before and after
+   * - ``top-short-mbist_fuse_status``
+     - a blank box (no repair, no error, no fault), a record with a flipped
+       data bit and one with a corrupt marker (CRC error in FUSE_STATUS and
+       STATUS, no repair, fault line), then a programmed record (its words
+       loaded, fault line low)
+   * - ``top-short-mbist_ijtag``
+     - dv/tests/cases/top_mbist_run.pdl through the network: CONFIG written
+       and read back and START written through the TDR behind SIB_MBIST, a
+       run that repairs memory 3, then a repair word staged through the TDR
+       and applied by a run from the APB4 page. The scans that then pass
+       through the open TDR and the one that closes SIB_MBIST shift the
+       staged write back with its tag and must issue nothing: no run, no
+       staged word, no repair word change
 
 Code coverage
 -------------
