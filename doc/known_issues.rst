@@ -61,23 +61,6 @@ Failing tests and missed targets
        capacitance and 441 maximum fanout violations in its final report.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
-   * - ``make jtag-ijtag_walk``
-     - The walk compares TDO in every cycle with the TAP model, whose internal
-       segment stays unattached (a scan input tied to 0). ``sc_top`` now
-       hosts the register-access TDR of ``sc_mbist`` behind SIB_MBIST, so a
-       walk that opens SIB_MBIST reads the TDR's capture (the core-ready bit
-       at least) where the model expects 0, and 489 pin mismatches are seen.
-       The model's register file is a plain memory that answers at once, so
-       attaching it alone would not match ``sc_mbist_regs`` either. The walk
-       needs the TDR cells as don't-care bits in the model, or a model of the
-       memory BIST register file and its access latency.
-   * - ``make lbist-regs_pslverr``
-     - The test expects every byte address with ``i_paddr[11:8]`` from 1 to
-       15 to be refused. Page 1 is now the memory BIST register file, so the
-       read of ``12'h13c`` (its user element 7) is answered. The APB4 model of
-       the top-level testbench (``dv/tb/sc_tb_lbist_regs_pkg.sv``) refuses
-       page 1 as well, so ``make top-short-random_mix`` fails with any seed
-       whose random draw hits an aligned page-1 address (seed 1 does not).
    * - ``make top-mbist``
      - Eleven of the 13 memory BIST tests through ``sc_top`` fail, because
        the fault detection sets the alarm in the first cycle of every memory
@@ -134,6 +117,14 @@ Limits and weaknesses
 
    * - Item
      - Detail
+   * - Memory BIST TDR and a reset by TMS
+     - Five TMS high from Shift-DR pass Update-DR on the way to
+       Test-Logic-Reset, as IEEE 1149.1 has it. If SIB_MBIST is open, the
+       partly shifted word is then taken by the register-access TDR, and it
+       becomes a register access whenever its tag cell holds the other tag.
+       ``make unit-ijtag`` shows such an access once. Only TRST abandons a
+       scan without an update. A length or check field in the TDR word would
+       close this.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a
