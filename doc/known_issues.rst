@@ -19,9 +19,8 @@ memory BIST are missing:
   ``sc_mbist``) and its parity errors in ``sc_fdm``, with reachable values
   from the SymbiYosys flow. ``sc_top`` leaves both outputs of ``sc_mbist``
   unread until ``sc_fdm`` takes them;
-- the top-level tests of the memory BIST through ``sc_top`` (the top-level
-  testbenches tie its inputs idle), the fault-injection campaign in the
-  memory BIST control flops, and ``make pnr`` with the memory BIST.
+- the fault-injection campaign in the memory BIST control flops, and
+  ``make pnr`` with the memory BIST.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -62,23 +61,29 @@ Failing tests and missed targets
        capacitance and 441 maximum fanout violations in its final report.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
-   * - ``make jtag-ijtag_walk``
-     - The walk compares TDO in every cycle with the TAP model, whose internal
-       segment stays unattached (a scan input tied to 0). ``sc_top`` now
-       hosts the register-access TDR of ``sc_mbist`` behind SIB_MBIST, so a
-       walk that opens SIB_MBIST reads the TDR's capture (the core-ready bit
-       at least) where the model expects 0, and 489 pin mismatches are seen.
-       The model's register file is a plain memory that answers at once, so
-       attaching it alone would not match ``sc_mbist_regs`` either. The walk
-       needs the TDR cells as don't-care bits in the model, or a model of the
-       memory BIST register file and its access latency.
-   * - ``make lbist-regs_pslverr``
-     - The test expects every byte address with ``i_paddr[11:8]`` from 1 to
-       15 to be refused. Page 1 is now the memory BIST register file, so the
-       read of ``12'h13c`` (its user element 7) is answered. The APB4 model of
-       the top-level testbench (``dv/tb/sc_tb_lbist_regs_pkg.sv``) refuses
-       page 1 as well, so ``make top-short-random_mix`` fails with any seed
-       whose random draw hits an aligned page-1 address (seed 1 does not).
+   * - ``make top-mbist``
+     - Eleven of the 13 memory BIST tests through ``sc_top`` fail, because
+       the fault detection sets the alarm in the first cycle of every memory
+       BIST request (``make fdm-table-hash`` below). The alarm aborts the run,
+       and the test stops when ``o_fault`` rises two cycles after
+       ``o_quiesce_req``. ``top-short-mbist_refused`` and
+       ``top-short-mbist_fuse_status``, in which the memory BIST never holds
+       the path, pass with ``SEED=2``. In a copy of the testbench that holds
+       the alarm net of ``sc_top`` low by a force, all 13 passed with seeds
+       2, 4, 8 and 9. The tests stay out of ``make test`` and ``make top``
+       until the table holds the memory BIST states.
+   * - ``make top`` and ``make top-mbist`` with the default seed
+     - With the memory side on the memory BIST ports, both builds of the
+       top-level testbench stop at the first clock edge with seed 1: the
+       assertion ``a_parity_written`` of ``sc_mbist_fuse`` fails at
+       6,250 ps, although ``i_por_n`` and ``i_rst_n`` are low from time 0.
+       The assertions of ``sc_mbist_fuse`` act on the random initial state
+       at the first edge, before the power-on reset holds the unit, so the
+       outcome depends on the draw of ``+verilator+rand+reset+2``. With the
+       memory BIST ports tied idle the testbench fails the same way with
+       seeds 3 and 6 (``a_request_state``), and seed 5 gives
+       ``a_no_repair_unloaded`` with the memory side. With ``SEED=2`` all 47
+       tests of ``make top`` pass with the memory side.
    * - ``make fdm-table-hash``
      - The table of reachable values in ``rtl/sc_fdm_table_pkg.sv`` was made
        from the clock controller before it took the memory BIST as an owner,
@@ -112,6 +117,14 @@ Limits and weaknesses
 
    * - Item
      - Detail
+   * - Memory BIST TDR and a reset by TMS
+     - Five TMS high from Shift-DR pass Update-DR on the way to
+       Test-Logic-Reset, as IEEE 1149.1 has it. If SIB_MBIST is open, the
+       partly shifted word is then taken by the register-access TDR, and it
+       becomes a register access whenever its tag cell holds the other tag.
+       ``make unit-ijtag`` shows such an access once. Only TRST abandons a
+       scan without an update. A length or check field in the TDR word would
+       close this.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a
