@@ -309,45 +309,34 @@ module sc_mbist_fuse
       };
 
 `ifndef SYNTHESIS
-  // Check from the first power-on reset on. Before its first edge the unit
-  // holds the simulator's random initial state, which no reset has cleared.
-  logic por_seen;
-
-  initial por_seen = 1'b0;
-
-  always @(posedge i_clk) begin
-    if (!i_por_n) por_seen <= 1'b1;
-  end
-
   a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
+  assert property (@(posedge i_clk) disable iff (!i_por_n)
       o_fuse_req && !i_fuse_valid |=> o_fuse_req && $stable(
       o_fuse_addr
   ))
   else $error("fuse request dropped or moved before its valid");
 
   a_request_state :
-  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
+  assert property (@(posedge i_clk) disable iff (!i_por_n)
       request_r == (fetch_state_r == FETCH_WORD))
   else $error("fuse request out of step with the read sequence");
 
   a_repair_changes :
-  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
+  assert property (@(posedge i_clk) disable iff (!i_por_n)
       repair_nxt != repair_r |-> load || i_hold_path)
   else $error("repair word changed outside the load and without the path held");
 
   a_load_once :
-  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
-      load |-> status_r == FUSE_READING)
+  assert property (@(posedge i_clk) disable iff (!i_por_n) load |-> status_r == FUSE_READING)
   else $error("fuse load after the read ended");
 
   a_no_repair_unloaded :
-  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
+  assert property (@(posedge i_clk) disable iff (!i_por_n)
       status_r == FUSE_READING |-> repair_r == '0)
   else $error("repair word set while the fuse record is read");
 
   a_parity_written :
-  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen) |$past(
+  assert property (@(posedge i_clk) disable iff (!i_por_n) |$past(
       repair_write
   ) |-> (parity_mismatch & $past(
       repair_write
@@ -355,12 +344,11 @@ module sc_mbist_fuse
   else $error("parity bit written out of step with its repair word");
 
   a_parity_flagged :
-  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
-      |parity_mismatch |=> o_parity_error)
+  assert property (@(posedge i_clk) disable iff (!i_por_n) |parity_mismatch |=> o_parity_error)
   else $error("repair parity mismatch not flagged");
 
   a_parity_error_cause :
-  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen) o_parity_error |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_por_n) o_parity_error |-> $past(
       |parity_mismatch
   ))
   else $error("parity error without a mismatch");
