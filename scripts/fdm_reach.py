@@ -31,7 +31,19 @@ UNIT_FILES = {
     "sc_cwdec": ["sc_cwdec_dict.sv", "sc_cwdec.sv"],
     "sc_lbist_seq": ["sc_lbist_seq_abort.sv", "sc_lbist_seq_load.sv", "sc_lbist_seq.sv"],
     "sc_lbist_regs": ["sc_apb_pkg.sv", "sc_lbist_table.sv", "sc_lbist_config.sv", "sc_lbist_regs.sv"],
+    "sc_mbist_ctl": ["sc_mbist_pkg.sv", "sc_mbist_bira_pkg.sv", "sc_mbist_fuse_pkg.sv",
+                     "sc_mbist_seq_pkg.sv", "sc_mbist_regs_pkg.sv", "sc_mbist_ctl_pkg.sv",
+                     "sc_mbist_ctl.sv"],
+    "sc_mbist_seq": ["sc_mbist_pkg.sv", "sc_mbist_seq_pkg.sv", "sc_mbist_seq.sv"],
+    "sc_mbist_bira": ["sc_mbist_pkg.sv", "sc_mbist_bira_pkg.sv", "sc_mbist_bira_sub.sv",
+                      "sc_mbist_bira.sv"],
+    "sc_mbist_fuse": ["sc_mbist_pkg.sv", "sc_mbist_fuse_pkg.sv", "sc_crc16.sv", "sc_mbist_fuse.sv"],
+    "sc_mbist_regs": ["sc_apb_pkg.sv", "sc_mbist_pkg.sv", "sc_mbist_regs_pkg.sv", "sc_mbist_regs.sv"],
 }
+
+# Reset inputs, asserted in the first cycle and then rarely. The memory BIST
+# repair words and the fuse read sequence are reset by the power-on reset only.
+RESET_PORTS = ("i_rst_n", "i_por_n")
 
 # The clock gate is a latch on the clock; the partitions never read its output
 CLKGATE_STUB = """module sc_clkgate (
@@ -56,7 +68,8 @@ PDR_TIMEOUT = 900
 class Partition:
     name: str
     unit: str
-    member: str
+    # Field of o_fdm_state, or a tuple of fields concatenated most significant first
+    member: object
     width: int
     flops: str
     values: set = field(default_factory=set)
@@ -118,7 +131,48 @@ PARTITIONS = [
               "result_r[3].result[3:0] result_r[2].result[3:0]"),
     Partition("LB_RESULT_LO", "sc_lbist_regs", ".results_lo", 8,
               "result_r[1].result[3:0] result_r[0].result[3:0]"),
+    Partition("MB_CTL_RUN", "sc_mbist_ctl", ".run", 15,
+              "state_r[3:0] request_r busy_r aborting_r alarm_abort_r drain_r verify_r start_pulse_r "
+              "soft_written_r done_r refused_r started_r"),
+] + [
+    Partition(f"MB_CTL_MEM{m}", "sc_mbist_ctl",
+              (f".mem.selected[{m}]", f".mem.tested[{m}]", f".mem.failed[{m}]",
+               f".mem.verify_select[{m}]", f".result.result[{m}]", f".result.overflow[{m}]"), 8,
+              f"selected_r[{m}] tested_r[{m}] failed_r[{m}] verify_select_r[{m}] result_r[{m}][2:0] "
+              f"overflow_r[{m}]")
+    for m in range(4)
+] + [
+    Partition("MB_SEQ_RUN", "sc_mbist_seq", (".run.state", ".run.mem", ".run.remaining"), 9,
+              "state_r[2:0] mem_r[1:0] remaining_r[3:0]"),
+    Partition("MB_SEQ_STEP", "sc_mbist_seq",
+              (".step.element", ".step.op", ".step.req_enable", ".step.req_write",
+               ".step.expect_valid", ".step.mem_start"), 10,
+              "element_r[2:0] op_r[2:0] req_r.enable req_r.write expect_valid_r mem_start_r"),
+    Partition("MB_SEQ_SELECT", "sc_mbist_seq", (".run.select", ".run.busy", ".run.done"), 6,
+              "select_r[3:0] busy_r done_r"),
+    Partition("MB_BIRA_ROWS", "sc_mbist_bira", (".initial_row_valid", ".sub[0]"), 7,
+              "initial_r.row_valid[1:0], then overflow_r io_new_r[1:0] row_new_r[1:0] of "
+              "sub-analyzer 0, which takes the rows first"),
+    Partition("MB_BIRA_IOS", "sc_mbist_bira", (".initial_io_valid", ".sub[5]"), 7,
+              "initial_r.io_valid[1:0], then overflow_r io_new_r[1:0] row_new_r[1:0] of "
+              "sub-analyzer 5, which takes the IOs first"),
+    Partition("MB_BIRA_SUB43", "sc_mbist_bira", (".sub[4]", ".sub[3]"), 10,
+              "overflow_r io_new_r[1:0] row_new_r[1:0] of sub-analyzers 4 and 3"),
+    Partition("MB_BIRA_SUB21", "sc_mbist_bira", (".sub[2]", ".sub[1]"), 10,
+              "overflow_r io_new_r[1:0] row_new_r[1:0] of sub-analyzers 2 and 1"),
+    Partition("MB_FUSE_READ", "sc_mbist_fuse", ".read", 14,
+              "fetch_state_r[1:0] request_r addr_r[3:0] word_valid_r word_addr_r[3:0] status_r[1:0]"),
+    Partition("MB_REGS", "sc_mbist_regs", "", 9,
+              "start_r stop_r clear_r stage_write_r done_r irq_done_r irq_r tdr_pending_r "
+              "tdr_rsp_valid_r"),
 ]
+
+
+def value_expr(part, state):
+    """Partition value taken from the unit's o_fdm_state signal."""
+    members = part.member if isinstance(part.member, tuple) else (part.member,)
+    terms = [f"{state}{member}" for member in members]
+    return terms[0] if len(terms) == 1 else "{" + ", ".join(terms) + "}"
 
 
 def log(message):
@@ -199,7 +253,7 @@ def unpacked_count(type_name):
 def cast(type_name, signal):
     """Cast target for a random value: the named type, or the width of a plain vector."""
     base, _ = split_type(type_name)
-    if base.startswith("logic"):
+    if base.startswith("logic") or "[" in base:
         return f"$bits({signal})"
     return base
 
@@ -226,13 +280,15 @@ def write_sim_harness(work, ports_by_unit):
         lines.append("")
     for part in PARTITIONS:
         lines.append(f"  bit seen_{part.name.lower()}[logic [{part.width - 1}:0]];")
-    lines += ["", "  // Draw a value under a bias mode: uniform, sparse, dense or held",
+    lines += ["", "  // Draw a value under a bias mode: uniform, sparse, dense, held, slow or very sparse",
               "  function automatic logic [1023:0] draw(int unsigned mode, int unsigned width);",
               "    logic [1023:0] value = '0;",
               "    for (int w = 0; w < (width + 31) / 32; w++) begin",
               "      logic [31:0] word;",
               "      if (mode == 3) word = $urandom & $urandom & $urandom & $urandom;",
               "      else if (mode == 4) word = $urandom | $urandom | $urandom | $urandom;",
+              "      else if (mode == 7) word = $urandom & $urandom & $urandom & $urandom &",
+              "                                 $urandom & $urandom & $urandom & $urandom;",
               "      else word = $urandom;",
               "      value[32*w+:32] = word;",
               "    end",
@@ -243,20 +299,21 @@ def write_sim_harness(work, ports_by_unit):
               "  always @(negedge clk) begin",
               "    if (episode > 0 || cycle > 0) begin"]
     for part in PARTITIONS:
-        lines.append(f"      seen_{part.name.lower()}[{part.unit}_o_fdm_state{part.member}] = 1'b1;")
+        lines.append(f"      seen_{part.name.lower()}[{value_expr(part, f'{part.unit}_o_fdm_state')}] = 1'b1;")
     lines += ["    end", "    if (cycle == 0) begin"]
     for unit, ports in ports_by_unit.items():
-        lines.append(f"      foreach ({unit}_mode[p]) {unit}_mode[p] = $urandom_range(0, 5);")
+        lines.append(f"      foreach ({unit}_mode[p]) {unit}_mode[p] = $urandom_range(0, 7);")
     lines += ["    end"]
     for unit, ports in ports_by_unit.items():
         for index, (name, direction, type_name) in enumerate(ports):
             if direction != "In" or name == "i_clk":
                 continue
             signal = f"{unit}_{name}"
-            if name == "i_rst_n":
+            if name in RESET_PORTS:
                 lines.append(f"    {signal} = !(cycle < 2 || $urandom_range(0, 4095) == 0);")
                 continue
-            lines.append(f"    if ({unit}_mode[{index}] != 5 || cycle == 0) begin")
+            lines.append(f"    if (cycle == 0 || ({unit}_mode[{index}] != 5 && "
+                         f"({unit}_mode[{index}] != 6 || $urandom_range(0, 255) == 0))) begin")
             if unpacked_count(type_name):
                 element = f"{signal}[k]"
                 lines.append(f"      foreach ({signal}[k]) begin")
@@ -336,8 +393,8 @@ def write_proof(work, part, ports):
               f"  {part.unit} u_dut ("]
     connections = []
     for name, direction, type_name in ports:
-        if name == "i_rst_n":
-            connections.append("      .i_rst_n(i_rst_n && !init_r)")
+        if name in RESET_PORTS:
+            connections.append(f"      .{name}({name} && !init_r)")
         elif name == "o_fdm_state":
             connections.append("      .o_fdm_state(state)")
         elif direction == "In":
@@ -345,7 +402,7 @@ def write_proof(work, part, ports):
         else:
             connections.append(f"      .{name}()")
     lines.append(",\n".join(connections))
-    lines += ["  );", "", f"  assign value = state{part.member};"]
+    lines += ["  );", "", f"  assign value = {value_expr(part, 'state')};"]
     terms = " ||\n      ".join(f"value == {width}'h{v:x}" for v in sorted(part.values))
     lines += [f"  assign legal = {terms};", ""]
     # One assertion per group of values with the same high bits, so that one
@@ -476,7 +533,7 @@ def render_table(hash_names, digest):
         lines.append(f"  localparam int unsigned PART_{part.name} = {index};")
     for part in PARTITIONS:
         values = sorted(part.values)
-        lines += ["", f"  // {part.unit} o_fdm_state{part.member}, most significant first:"]
+        lines += ["", f"  // {part.unit} {value_expr(part, 'o_fdm_state')}, most significant first:"]
         lines += [f"  // {row}" for row in textwrap.wrap(part.flops, 90)]
         lines += [f"  localparam int unsigned {part.name}_WIDTH = {part.width};",
                   f"  localparam int unsigned {part.name}_COUNT = {len(values)};",
