@@ -9,28 +9,19 @@ Features not built
 ------------------
 
 Every unit of the requirements is built, and so is the IEEE 1687 instrument
-network, the first of the later hardware features. The units of the memory
-BIST with repair are built and verified in their own testbenches and in a
-subsystem testbench, but ``sc_mbist`` is not yet connected to ``sc_top``.
-These parts of the memory BIST are missing:
+network, the first of the later hardware features. The memory BIST with
+repair is built and connected in ``sc_top``: its ports and their flops, the
+power-on reset, the register page 1, the TDR behind SIB_MBIST, the third
+owner of the scan path, the fault line and the interrupt. These parts of the
+memory BIST are missing:
 
-- the connection of ``sc_mbist`` to the clock controller in ``sc_top``,
-  which ties ``i_mbist_req`` low until then (``sc_occ`` takes the memory
-  BIST as a third owner of the scan path and refuses LBIST and the tester
-  while it holds the path);
-- SIB_MBIST in the network table, which needs a third kind of hosted segment
-  (see below), with the ICL of the TDR and PDL procedures that flip its tag;
-- the ports of ``sc_top`` (test request bus, test selects, read data, repair
-  words, fuse port, ``i_por_n``, ``i_mbist_start``), their output and input
-  flops and SDC entries, and the register page 1 of the APB4 completer;
 - the partitions of the memory BIST control flops (``o_fdm_state`` of
   ``sc_mbist``) and its parity errors in ``sc_fdm``, with reachable values
-  from the SymbiYosys flow;
-- the register header entries, the top-level tests of the memory BIST through
-  ``sc_top``, the detection target per algorithm and fault class on the RTL,
-  the fault-injection campaign in the memory BIST control flops, a mutant
-  draw over the memory BIST files, and the memory BIST in ``make synth`` and
-  ``make pnr`` (``make mbist-syn`` synthesizes ``sc_mbist`` alone).
+  from the SymbiYosys flow. ``sc_top`` leaves both outputs of ``sc_mbist``
+  unread until ``sc_fdm`` takes them;
+- the top-level tests of the memory BIST through ``sc_top`` (the top-level
+  testbenches tie its inputs idle), the fault-injection campaign in the
+  memory BIST control flops, and ``make pnr`` with the memory BIST.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -76,9 +67,9 @@ Failing tests and missed targets
        from the clock controller before it took the memory BIST as an owner,
        so the hash check fails until ``make fdm-table`` is run again. The
        values of the memory BIST states (the wait for the acknowledge, the
-       hold and the release) are missing from the OCC_OWNER partition, and
-       the fault detection would set the alarm in the first cycle of a
-       memory BIST request once ``sc_mbist`` is connected.
+       hold and the release) are missing from the OCC_OWNER partition, so
+       the fault detection sets the alarm in the first cycle of a memory BIST
+       request through ``sc_top``, and the alarm aborts the run.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The ``.ci/run`` of this version passed in 54 min
@@ -90,7 +81,11 @@ Failing tests and missed targets
        coverage, and ``make coverage`` as a whole took 2,356 s. The ten rows
        of the third mutant draw also build ``sc_top`` each, 8,961 s of row
        runs for all 63 rows. A network testbench that builds only the TAP,
-       the network and the fault detection unit would shorten both.
+       the network and the fault detection unit would shorten both. The 12
+       rows of the memory BIST draw came later and add about 1,400 s of row
+       runs (``make -j2 mutants`` with their ids), the longest two 419 s and
+       413 s on ``unit-mbist_bira``; a ``.ci/run`` with them has not been
+       measured.
 
 Limits and weaknesses
 ---------------------
@@ -210,8 +205,9 @@ Limits and weaknesses
        repairable fails at the abort.
    * - Retention faults and March SS
      - March SS has no pause, so it detects none of the data retention faults
-       of the model (0 of 24 in ``make model-mbist``). Only the checkerboard
-       algorithm with its retention pause detects them.
+       of the model (0 of 24 in ``make model-mbist``, 0 of 12 on the RTL in
+       ``make mbist-detection``). Only the checkerboard algorithm with its
+       retention pause detects them (12 of 12 in ``make mbist-detection``).
    * - First fail of a repaired memory
      - The first-fail record is cleared at the start of the verify run, so
        after a repaired run it shows the verify run's first fail, and the

@@ -39,10 +39,10 @@ domain. Their types and tables are in ``sc_mbist_pkg``.
    * - ``sc_mbist_core``, ``sc_mbist``
      - The units above wired together, with one analyzer per memory
 
-``sc_mbist`` is not yet part of ``sc_top``. The clock controller does not yet
-know the memory BIST as a third owner of the scan path, SIB_MBIST is not yet
-a row of the network table, and the top-level ports are not yet added (see
-*Known issues*). Until then the units are checked by their own testbenches and
+``sc_mbist`` sits in ``sc_top``, which registers its collar ports and
+connects it to the clock controller, the instrument network, the APB4
+completer (page 1) and the fault line (*Interface specification*, section
+"Memory BIST"). The units are checked by their own testbenches and
 ``sc_mbist`` by a subsystem testbench with four collars, four model memories
 and a stub of the clock controller.
 
@@ -177,6 +177,16 @@ The user algorithm uses the same element encoding in an 18-bit word.
      - Descending address order
    * - 17
      - Pause before the element
+
+The algorithms differ in the fault classes of the memory model that they
+detect. Over 12 single faults of each class in the 256 x 64 memory (``make
+mbist-detection``), March SS detects every fault of the ten static classes
+and March C- every fault but the deceptive read destructive ones, while none
+of the three marches detects a retention fault. Only the checkerboard with its
+pause detects those (12 of 12), so a run that must find retention faults
+selects it. The RTL detects exactly the faults that the model's own run of
+each algorithm detects, in all 528 runs. The counts per class are given in
+*Verification*, section "Detection".
 
 Address order and data
 ----------------------

@@ -465,7 +465,11 @@ report them with the number of checks at the end and then fail.
    * - ``jtag-ijtag_walk``
      - 16,000 cycles of random TMS and TDI with IJTAG as the main
        instruction, so SIBs open and close at random, every pin checked
-       against the model and the instruments compared at the end
+       against the model and the instruments compared at the end. The
+       testbench detaches the memory BIST TDR for this test by a force on its
+       select and scan output, because random scans through it would issue
+       random register accesses that the model does not predict; SIB_MBIST
+       still opens and closes at random with a segment that reads 0
    * - ``jtag-openocd``
      - OpenOCD scans BYPASS, IDCODE, VERSION through CONFIG and STATUS, then
        opens SIB_EXT and SIB_INST6, writes the 33-bit instrument and reads it
@@ -801,15 +805,124 @@ code in the testbench written from the register map and the TDR format.
    * - ``mbist-<test>``
      - ``sc_mbist``, four collars, four model memories with faults and spares
        (dv/mbist/tb_mbist_mem.sv), the fuse box and a stub of the clock
-       controller; 23 tests from a fault-free run to repairs, overflows,
+       controller; 24 tests from a fault-free run to repairs, overflows,
        faulty spares, fuse records, wake requests, timeouts, refusals, the
-       alarm and 46 random fail maps, each compared with the model's fail
-       words, counts, repair words and results
+       alarm, 46 random fail maps and the detection of single faults, each
+       compared with the model's fail words, counts, repair words and results
 
 The subsystem testbench is built once (``make mbist-build``) and run once per
 test with ``+test=<name>``. ``make mbist`` runs all of them. The fault-free
 run of March C- over the four memories issues 104,960 operations, ten per
 word, without a gap, as the model's stream does.
+
+Detection
+~~~~~~~~~
+
+``make mbist-detection`` measures the detection target of the architecture on
+the RTL. It injects one fault at a time into the 256 x 64 memory (memory 3)
+and runs every built-in algorithm on it with repair disabled, so only run 1
+takes place. The faults are drawn from a fixed seed (``5eed0de7``, or
+``+seed=<n>``): 12 per class of the model, 132 in all, at random cells, with
+random values and, for coupling faults, a random physical neighbour as the
+aggressor. A repair word is staged before the first run (spare row 0 for row
+37, spare IO 0 for bit 21), and 2 faults of each class sit in a spare in use,
+where the run reaches them through the repair: one in spare row 0 and one in
+spare IO 0, or both in spare row 0 for the address faults, which name whole
+words. Cells that the repair hides are never chosen. The background cycles
+through all four and the address order through column-fast, row-fast and
+descending with the fault, and the memory starts each run from the same random
+contents as its reference.
+
+Each run is compared with the model's run of the same algorithm on a
+reference memory that holds the same fault: detected or not, the fail count of
+run 1, every fail word into the analyzer, the first-fail record with its mask,
+the memory's result and the fault line. Any difference fails the test and is
+printed as a case with the fault, the algorithm, the expected and the seen
+value, and a run that does not end within the run limit stops the test. The
+test also requires March SS to detect every fault but the retention
+faults, and the checkerboard to detect every retention fault, and no other
+algorithm to detect one.
+
+The retention pause is 6,000 cycles and the retention faults hold for 5,900
+cycles. The checkerboard reads a cell 6,256 cycles after its write, while no
+other algorithm leaves a cell unwritten for longer than the 5,632 cycles of a
+whole March SS run on this memory. The hold so lies 268 cycles above the one
+gap and 356 cycles below the other, far more than the few cycles by which the
+RTL reaches a pause later than the model, so that difference cannot change a
+result.
+
+All 528 runs agree with the model, with identical fail words, in 3,057,528
+cycles (33 s of simulation). The detected faults, RTL and model alike, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - MATS+
+     - March C-
+     - March SS
+     - Checkerboard
+   * - stuck-at
+     - 12/12
+     - 12/12
+     - 12/12
+     - 12/12
+   * - transition
+     - 8/12
+     - 12/12
+     - 12/12
+     - 8/12
+   * - address, no access
+     - 12/12
+     - 12/12
+     - 12/12
+     - 12/12
+   * - address, alias
+     - 12/12
+     - 12/12
+     - 12/12
+     - 8/12
+   * - address, multiple access
+     - 12/12
+     - 12/12
+     - 12/12
+     - 7/12
+   * - inversion coupling
+     - 10/12
+     - 12/12
+     - 12/12
+     - 3/12
+   * - idempotent coupling
+     - 7/12
+     - 12/12
+     - 12/12
+     - 3/12
+   * - state coupling
+     - 9/12
+     - 12/12
+     - 12/12
+     - 10/12
+   * - read destructive
+     - 12/12
+     - 12/12
+     - 12/12
+     - 12/12
+   * - deceptive read destructive
+     - 0/12
+     - 0/12
+     - 12/12
+     - 0/12
+   * - retention
+     - 0/12
+     - 0/12
+     - 0/12
+     - 12/12
+
+March SS detects every fault of the ten static classes and misses only the
+retention class, because it has no pause (listed in *Known issues*). The test
+uses one geometry. The operation stream of the other three memories, with
+every background and order, is checked request by request in
+``unit-mbist_seq``.
 
 The analyzers are also proved: ``formal-sc_mbist_bira-invariant`` (k-induction
 with bitwuzla, unbounded, at 4 rows of 4-bit words) shows an invariant of the
@@ -1358,9 +1471,9 @@ kill means a failing mutant. It then copies rtl/ to
 ``<build>/mutants/rows/<id>``, applies the row to that copy and runs the
 catching test there with the copy's own build folder. Rows therefore share no
 build with each other or with the plain tests. A catching test that is a
-group of tests (``mutants-top-short``, ``mutants-lbist``) builds its testbench
-once per row, takes job slots from the calling make and stops at its first
-failing test. The row writes its result to ``<build>/mutants/results/<id>.tsv``
+group of tests (``mutants-top-short``, ``mutants-lbist``, ``mutants-mbist``)
+builds its testbench once per row, takes job slots from the calling make and
+stops at its first failing test. The row writes its result to ``<build>/mutants/results/<id>.tsv``
 and the output of its test to ``<build>/mutants/logs/<id>.log``.
 
 ``make mutants`` depends on every row and on the eqy proofs of the waived
@@ -1372,11 +1485,12 @@ run to the rows it names and to their eqy proofs, for example ``make mutants
 MUTANT_IDS="M12 M41"``.
 
 Rows compile the testbench C++ without optimization, which shortens the
-build. The rows of the tests in MUTANT_OPTIMIZED_TESTS (``unit-lbist_seq``)
-keep the optimized build, because their simulation takes longer than the
-build and a row that hangs runs to the testbench watchdog of 2,000,000
-cycles. The eqy proofs and the rows of the slowest catching tests
-(``unit-lbist_seq``, ``mutants-lbist``, ``mutants-top-short``) are started
+build. The rows of the tests in MUTANT_OPTIMIZED_TESTS (``unit-lbist_seq``,
+``unit-mbist_bira``) keep the optimized build, because their simulation takes
+longer than the build, and a row of ``unit-lbist_seq`` that hangs runs to the
+testbench watchdog of 2,000,000 cycles. The eqy proofs and the rows of the
+slowest catching tests (``unit-lbist_seq``, ``unit-mbist_bira``,
+``mutants-lbist``, ``mutants-top-short``, ``mutants-mbist``) are started
 first, so that they do not form the tail of the run.
 
 ``make -j4 mutants`` from an empty build folder passed in 27 min 50 s on the
@@ -1407,7 +1521,7 @@ same 55 rows ran one at a time and took 49 minutes.
      - 19
      - 16 s to 37 s
 
-The lines were drawn with ``shuf`` in three draws, each from a seed file of
+The lines were drawn with ``shuf`` in four draws, each from a seed file of
 SHA-256 digests, and half of the rows of the first two draws are control
 logic. The first draw (M01 to M33) covers the units that existed before the
 LBIST manager. The second draw (M34 to M57, ``make mutants-draw-second``) covers
@@ -1432,6 +1546,18 @@ testbench drives ``sc_tap`` and the network through the TAP pins and compares
 every SIB cell, instrument register and network pin with a reference of the
 network that it keeps itself.
 
+The fourth draw (M69 to M80, ``make mutants-draw-mbist``) covers the memory
+BIST units of rtl/mbist.f without their packages. Those are 3,939 lines, so
+one row per 330 lines gives 12 rows, at least one for every unit that has a
+line an operator applies to (``sc_mbist`` has none), and half of them are
+control logic. Because the units are not yet part of ``sc_top``, a drawn line
+must build with ``sc_mbist`` as the top. Rows of a unit with its own
+testbench run against it, rows of ``sc_mbist_bira_sub`` against
+``unit-mbist_bira``, and rows of ``sc_mbist_ctl`` and ``sc_mbist_core``
+against every memory BIST subsystem test (``make mutants-mbist``), the
+detection test included. Drawing again from the seed file on the RTL of the
+draw gives the same 12 rows.
+
 .. list-table::
    :header-rows: 1
 
@@ -1453,6 +1579,11 @@ network that it keeps itself.
    * - third, M58 to M68
      - 10
      - 10
+     - none
+     - none
+   * - fourth, M69 to M80
+     - 12
+     - 12
      - none
      - none
 
@@ -1504,6 +1635,77 @@ M63) and the check of the network pins in Update-IR (M65, M67). The others
 stop first at a concurrent assertion of the design: ``a_parity_holds`` of
 sc_ijtag (M64, M66, M68), ``a_hold_off_path`` of sc_ijtag_sib (M61) and
 ``a_ijtag_only_with_instruction`` of sc_tap (M62).
+
+The rows of the fourth draw ran under ``make -j2 mutants MUTANT_IDS="M69 M70
+M71 M72 M73 M74 M75 M76 M77 M78 M79 M80"`` from an empty mutant folder, on
+the shared machine at a load average of 10 to 18. All twelve were killed, in
+26 min 25 s with the plain catching tests and their builds, 1,436 s of row
+runs. Every kill is a failing check of a testbench or the cycle limit of one,
+and M69 also trips the assertion ``a_fail_mask`` of ``sc_mbist_cmp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Catching test
+     - First failing check
+     - Run time
+   * - M69
+     - ``unit-mbist_cmp``
+     - a fail word with bits above the width of a narrow memory
+     - 47 s
+   * - M70
+     - ``unit-mbist_tdr``
+     - an access dropped with nothing in flight
+     - 42 s
+   * - M71
+     - ``mutants-mbist``
+     - ``mbist-fault_free``: every memory ABORTED instead of PASS
+     - 93 s
+   * - M72
+     - ``mutants-mbist``
+     - ``mbist-fault_free``: the watchdog aborts before the first operation
+     - 95 s
+   * - M73
+     - ``unit-mbist_regs``
+     - a valid CONFIG write refused
+     - 45 s
+   * - M74
+     - ``unit-mbist_regs``
+     - a parity error of RETENTION after reset
+     - 44 s
+   * - M75
+     - ``unit-mbist_seq``
+     - the first request of the descending element of MATS+ differs from the
+       model's
+     - 39 s
+   * - M76
+     - ``unit-mbist_bira``
+     - no new spare flagged in the hand cases
+     - 419 s
+   * - M77
+     - ``unit-mbist_bira``
+     - sub-analyzers overflow at a fail of a fuse-repaired row
+     - 413 s
+   * - M78
+     - ``unit-mbist_collar``
+     - test read data where no test read took place
+     - 18 s
+   * - M79
+     - ``unit-mbist_fuse``
+     - no result of a blank fuse box within 2,000 cycles
+     - 43 s
+   * - M80
+     - ``mutants-mbist``
+     - ``mbist-fault_free``: an operation without a test select
+     - 85 s
+
+The times of M76 and M77 are from a second run with ``unit-mbist_bira`` in
+MUTANT_OPTIMIZED_TESTS (436 s and 449 s without optimization). Their kills
+come from the hand cases in the first seconds, but the testbench reports its
+errors only after all 40,000 random fail maps. In a full ``make -j8 mutants``
+the twelve rows add about 1,400 s of row runs to the job slots, and the plain
+catching tests are shared with ``make test``.
 
 M60 has left the table because its line is gone. It changed the start value
 of a constant function of sc_ijtag that searched the topology table for the
@@ -1977,8 +2179,7 @@ slang frontend, maps for area with FSM recoding off, drops the mapper's
 buffers before placement and times the slow (1.08 V, 125 C) and fast
 (1.32 V, -40 C for the standard cells, -55 C for the RAM macro) corners with
 a hold margin of 0.2 ns. The RAM macro ``RM_IHPSG13_1P_256x64_c2_bm_bist``
-sits at the bottom of a 1,500 um square die, mirrored so that its pins face
-the core, and Metal5 stripes join its VDD!, VDDARRAY! and VSS! pins on Metal4
+sits at the bottom of the die, mirrored so that its pins face the core, and Metal5 stripes join its VDD!, VDDARRAY! and VSS! pins on Metal4
 to the TopMetal1 grid. Placement keeps one empty site on each side of every
 cell, which leaves room for the Metal2 pin access. Without it, at 59%
 utilization on a 1,320 um die, the detailed router started from about 45,000
@@ -2014,8 +2215,11 @@ loads. The library's limits are used as they are.
 Runs of the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Four layout runs were made on this version, none of them to the end, so the
-routed figures below are still those of release 1.0.
+The die is 2,030 um square since the memory BIST joined ``sc_top``, sized
+for the core utilization of the release 1.0 layout (46%) from the area of
+``make synth``. No layout run with the memory BIST was made. Four layout runs
+were made on the version before it, all on a 1,500 um die and none of them to
+the end, so the routed figures below are still those of release 1.0.
 
 .. list-table::
    :header-rows: 1
