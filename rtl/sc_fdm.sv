@@ -5,6 +5,20 @@ module sc_fdm
   import sc_lbist_pkg::LB_PARITY_BITS;
   import sc_fdm_pkg::*;
   import sc_fdm_table_pkg::*;
+  import sc_mbist_pkg::NUM_MEMS;
+  import sc_mbist_pkg::MEM_INDEX_WIDTH;
+  import sc_mbist_pkg::ELEMENT_INDEX_WIDTH;
+  import sc_mbist_pkg::OP_INDEX_WIDTH;
+  import sc_mbist_pkg::SPARE_IOS;
+  import sc_mbist_pkg::SPARE_ROWS;
+  import sc_mbist_pkg::mem_result_e;
+  import sc_mbist_seq_pkg::seq_state_e;
+  import sc_mbist_bira_pkg::bira_sub_state_t;
+  import sc_mbist_fuse_pkg::fdm_fuse_read_t;
+  import sc_mbist_regs_pkg::MB_PARITY_BITS;
+  import sc_mbist_regs_pkg::mb_regs_fdm_t;
+  import sc_mbist_ctl_pkg::fdm_mbist_ctl_run_t;
+  import sc_mbist_ctl_pkg::fdm_mbist_t;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,12 +28,14 @@ module sc_fdm
     input fdm_occ_t   i_occ_state,
     input fdm_cwdec_t i_cwdec_state,
     input fdm_lbist_t i_lbist_state,
+    input fdm_mbist_t i_mbist_state,
 
     // Parity checks
     input logic [               5:0] i_cfg_parity_error,
     input logic [  DICT_ENTRIES-1:0] i_dict_parity_error,
     input logic                      i_mask_parity_error,
     input logic [LB_PARITY_BITS-1:0] i_lbist_parity_error,
+    input logic [  MB_PARITY_BITS:0] i_mbist_parity_error,
 
     // Capture pulse count check, already registered
     input logic i_capture_error,
@@ -33,10 +49,34 @@ module sc_fdm
     output logic o_alarm
 );
 
-  logic [NUM_PARTITIONS-1:0] legal;
-  logic [NUM_PARTITIONS-1:0] illegal_r;
-  logic                      parity_error_r;
-  logic                      alarm_r;
+  // Memory BIST partitions made of fields of several flop groups
+  localparam int unsigned MB_RESULT_BITS = $bits(mem_result_e);
+  localparam int unsigned MB_CTL_MEM_BITS = 4 + MB_RESULT_BITS + 1;
+  localparam int unsigned MB_SEQ_STATE_BITS = $bits(seq_state_e);
+  localparam int unsigned MB_SEQ_RUN_BITS = MB_SEQ_STATE_BITS + MEM_INDEX_WIDTH + NUM_MEMS;
+  localparam int unsigned MB_SEQ_STEP_BITS = ELEMENT_INDEX_WIDTH + OP_INDEX_WIDTH + 4;
+  localparam int unsigned MB_SEQ_SELECT_BITS = NUM_MEMS + 2;
+  localparam int unsigned MB_SUB_BITS = $bits(bira_sub_state_t);
+  localparam int unsigned MB_BIRA_ROWS_BITS = SPARE_ROWS + MB_SUB_BITS;
+  localparam int unsigned MB_BIRA_IOS_BITS = SPARE_IOS + MB_SUB_BITS;
+  localparam int unsigned MB_BIRA_PAIR_BITS = 2 * MB_SUB_BITS;
+  localparam int unsigned MB_BIRA_PARTS = 4;
+
+  logic [    NUM_PARTITIONS-1:0]                        legal;
+  logic [    NUM_PARTITIONS-1:0]                        illegal_r;
+  logic                                                 parity_error_r;
+  logic                                                 alarm_r;
+
+  logic [          NUM_MEMS-1:0][  MB_CTL_MEM_BITS-1:0] mb_ctl_mem;
+  logic [   MB_SEQ_RUN_BITS-1:0]                        mb_seq_run;
+  logic [  MB_SEQ_STEP_BITS-1:0]                        mb_seq_step;
+  logic [MB_SEQ_SELECT_BITS-1:0]                        mb_seq_select;
+  logic [          NUM_MEMS-1:0][MB_BIRA_ROWS_BITS-1:0] mb_bira_rows;
+  logic [          NUM_MEMS-1:0][ MB_BIRA_IOS_BITS-1:0] mb_bira_ios;
+  logic [          NUM_MEMS-1:0][MB_BIRA_PAIR_BITS-1:0] mb_bira_sub43;
+  logic [          NUM_MEMS-1:0][MB_BIRA_PAIR_BITS-1:0] mb_bira_sub21;
+  logic [     MB_BIRA_PARTS-1:0][         NUM_MEMS-1:0] mb_bira_legal;
+  logic                                                 unused_mbist;
 
   // Check every partition against its reachable values
   sc_fdm_part #(
@@ -228,6 +268,199 @@ module sc_fdm
       .o_legal(legal[PART_LB_RESULT_LO])
   );
 
+  // Check the memory BIST run control
+  sc_fdm_part #(
+      .WIDTH(MB_CTL_RUN_WIDTH),
+      .COUNT(MB_CTL_RUN_COUNT),
+      .LEGAL(MB_CTL_RUN_LEGAL)
+  ) u_mb_ctl_run (
+      .i_value(i_mbist_state.core.ctl.run),
+      .o_legal(legal[PART_MB_CTL_RUN])
+  );
+
+  // Gather the run flags and the result of each memory
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mb_ctl_mem
+    assign mb_ctl_mem[m] = {
+      i_mbist_state.core.ctl.mem.selected[m],
+      i_mbist_state.core.ctl.mem.tested[m],
+      i_mbist_state.core.ctl.mem.failed[m],
+      i_mbist_state.core.ctl.mem.verify_select[m],
+      i_mbist_state.core.ctl.result.result[m],
+      i_mbist_state.core.ctl.result.overflow[m]
+    };
+  end
+
+  sc_fdm_part #(
+      .WIDTH(MB_CTL_MEM0_WIDTH),
+      .COUNT(MB_CTL_MEM0_COUNT),
+      .LEGAL(MB_CTL_MEM0_LEGAL)
+  ) u_mb_ctl_mem0 (
+      .i_value(mb_ctl_mem[0]),
+      .o_legal(legal[PART_MB_CTL_MEM0])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(MB_CTL_MEM1_WIDTH),
+      .COUNT(MB_CTL_MEM1_COUNT),
+      .LEGAL(MB_CTL_MEM1_LEGAL)
+  ) u_mb_ctl_mem1 (
+      .i_value(mb_ctl_mem[1]),
+      .o_legal(legal[PART_MB_CTL_MEM1])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(MB_CTL_MEM2_WIDTH),
+      .COUNT(MB_CTL_MEM2_COUNT),
+      .LEGAL(MB_CTL_MEM2_LEGAL)
+  ) u_mb_ctl_mem2 (
+      .i_value(mb_ctl_mem[2]),
+      .o_legal(legal[PART_MB_CTL_MEM2])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(MB_CTL_MEM3_WIDTH),
+      .COUNT(MB_CTL_MEM3_COUNT),
+      .LEGAL(MB_CTL_MEM3_LEGAL)
+  ) u_mb_ctl_mem3 (
+      .i_value(mb_ctl_mem[3]),
+      .o_legal(legal[PART_MB_CTL_MEM3])
+  );
+
+  // Check the March sequencer. The flags that mark the first operation and
+  // the end of a memory are left out, because with any other flop their
+  // lists need a sweep through a whole memory.
+  assign mb_seq_run = {
+    i_mbist_state.core.seq.run.state,
+    i_mbist_state.core.seq.run.mem,
+    i_mbist_state.core.seq.run.remaining
+  };
+  assign mb_seq_step = {
+    i_mbist_state.core.seq.step.element,
+    i_mbist_state.core.seq.step.op,
+    i_mbist_state.core.seq.step.req_enable,
+    i_mbist_state.core.seq.step.req_write,
+    i_mbist_state.core.seq.step.expect_valid,
+    i_mbist_state.core.seq.step.mem_start
+  };
+  assign mb_seq_select = {
+    i_mbist_state.core.seq.run.select,
+    i_mbist_state.core.seq.run.busy,
+    i_mbist_state.core.seq.run.done
+  };
+
+  sc_fdm_part #(
+      .WIDTH(MB_SEQ_RUN_WIDTH),
+      .COUNT(MB_SEQ_RUN_COUNT),
+      .LEGAL(MB_SEQ_RUN_LEGAL)
+  ) u_mb_seq_run (
+      .i_value(mb_seq_run),
+      .o_legal(legal[PART_MB_SEQ_RUN])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(MB_SEQ_STEP_WIDTH),
+      .COUNT(MB_SEQ_STEP_COUNT),
+      .LEGAL(MB_SEQ_STEP_LEGAL)
+  ) u_mb_seq_step (
+      .i_value(mb_seq_step),
+      .o_legal(legal[PART_MB_SEQ_STEP])
+  );
+
+  sc_fdm_part #(
+      .WIDTH(MB_SEQ_SELECT_WIDTH),
+      .COUNT(MB_SEQ_SELECT_COUNT),
+      .LEGAL(MB_SEQ_SELECT_LEGAL)
+  ) u_mb_seq_select (
+      .i_value(mb_seq_select),
+      .o_legal(legal[PART_MB_SEQ_SELECT])
+  );
+
+  // Check every analyzer against the lists of one analyzer, which has no
+  // parameter and so reaches the same values in every memory
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mb_bira
+    assign mb_bira_rows[m] = {
+      i_mbist_state.core.bira[m].initial_row_valid, i_mbist_state.core.bira[m].sub[0]
+    };
+    assign mb_bira_ios[m] = {
+      i_mbist_state.core.bira[m].initial_io_valid, i_mbist_state.core.bira[m].sub[5]
+    };
+    assign mb_bira_sub43[m] = {
+      i_mbist_state.core.bira[m].sub[4], i_mbist_state.core.bira[m].sub[3]
+    };
+    assign mb_bira_sub21[m] = {
+      i_mbist_state.core.bira[m].sub[2], i_mbist_state.core.bira[m].sub[1]
+    };
+
+    sc_fdm_part #(
+        .WIDTH(MB_BIRA_ROWS_WIDTH),
+        .COUNT(MB_BIRA_ROWS_COUNT),
+        .LEGAL(MB_BIRA_ROWS_LEGAL)
+    ) u_mb_bira_rows (
+        .i_value(mb_bira_rows[m]),
+        .o_legal(mb_bira_legal[0][m])
+    );
+
+    sc_fdm_part #(
+        .WIDTH(MB_BIRA_IOS_WIDTH),
+        .COUNT(MB_BIRA_IOS_COUNT),
+        .LEGAL(MB_BIRA_IOS_LEGAL)
+    ) u_mb_bira_ios (
+        .i_value(mb_bira_ios[m]),
+        .o_legal(mb_bira_legal[1][m])
+    );
+
+    sc_fdm_part #(
+        .WIDTH(MB_BIRA_SUB43_WIDTH),
+        .COUNT(MB_BIRA_SUB43_COUNT),
+        .LEGAL(MB_BIRA_SUB43_LEGAL)
+    ) u_mb_bira_sub43 (
+        .i_value(mb_bira_sub43[m]),
+        .o_legal(mb_bira_legal[2][m])
+    );
+
+    sc_fdm_part #(
+        .WIDTH(MB_BIRA_SUB21_WIDTH),
+        .COUNT(MB_BIRA_SUB21_COUNT),
+        .LEGAL(MB_BIRA_SUB21_LEGAL)
+    ) u_mb_bira_sub21 (
+        .i_value(mb_bira_sub21[m]),
+        .o_legal(mb_bira_legal[3][m])
+    );
+  end
+
+  assign legal[PART_MB_BIRA_ROWS]  = &mb_bira_legal[0];
+  assign legal[PART_MB_BIRA_IOS]   = &mb_bira_legal[1];
+  assign legal[PART_MB_BIRA_SUB43] = &mb_bira_legal[2];
+  assign legal[PART_MB_BIRA_SUB21] = &mb_bira_legal[3];
+
+  // Check the fuse read sequence, which only the power-on reset resets
+  sc_fdm_part #(
+      .WIDTH(MB_FUSE_READ_WIDTH),
+      .COUNT(MB_FUSE_READ_COUNT),
+      .LEGAL(MB_FUSE_READ_LEGAL)
+  ) u_mb_fuse_read (
+      .i_value(i_mbist_state.core.fuse.read),
+      .o_legal(legal[PART_MB_FUSE_READ])
+  );
+
+  // Memory BIST flops in no partition
+  assign unused_mbist = ^{
+    i_mbist_state.core.fuse.hold,
+    i_mbist_state.core.seq.run.mem_first,
+    i_mbist_state.core.seq.step.mem_end,
+    i_mbist_state.core.seq.step.last
+  };
+
+  // Check the memory BIST register file
+  sc_fdm_part #(
+      .WIDTH(MB_REGS_WIDTH),
+      .COUNT(MB_REGS_COUNT),
+      .LEGAL(MB_REGS_LEGAL)
+  ) u_mb_regs (
+      .i_value(i_mbist_state.regs),
+      .o_legal(legal[PART_MB_REGS])
+  );
+
   // Register the check results, then latch the alarm until the core reset.
   // The capture check has its own register, so it goes to the alarm directly.
   always_ff @(posedge i_clk) begin
@@ -238,7 +471,7 @@ module sc_fdm
     end else begin
       illegal_r <= ~legal;
       parity_error_r <= (|i_cfg_parity_error) | (|i_dict_parity_error) | i_mask_parity_error |
-          (|i_lbist_parity_error) | i_timer_error | i_ijtag_parity_error;
+          (|i_lbist_parity_error) | i_timer_error | i_ijtag_parity_error | (|i_mbist_parity_error);
       alarm_r <= alarm_r | (|illegal_r) | parity_error_r | i_capture_error;
     end
   end
@@ -267,7 +500,21 @@ module sc_fdm
       $bits(fdm_lb_tap_t),
       $bits(fdm_lb_prefetch_t),
       $bits(fdm_lb_results_t),
-      $bits(fdm_lb_results_t)
+      $bits(fdm_lb_results_t),
+      $bits(fdm_mbist_ctl_run_t),
+      MB_CTL_MEM_BITS,
+      MB_CTL_MEM_BITS,
+      MB_CTL_MEM_BITS,
+      MB_CTL_MEM_BITS,
+      MB_SEQ_RUN_BITS,
+      MB_SEQ_STEP_BITS,
+      MB_SEQ_SELECT_BITS,
+      MB_BIRA_ROWS_BITS,
+      MB_BIRA_IOS_BITS,
+      MB_BIRA_PAIR_BITS,
+      MB_BIRA_PAIR_BITS,
+      $bits(fdm_fuse_read_t),
+      $bits(mb_regs_fdm_t)
   };
   localparam int unsigned TABLE_WIDTHS[NUM_PARTITIONS] = '{
       RX_FRAME_WIDTH,
@@ -290,7 +537,21 @@ module sc_fdm
       LB_TAP_WIDTH,
       LB_PREFETCH_WIDTH,
       LB_RESULT_HI_WIDTH,
-      LB_RESULT_LO_WIDTH
+      LB_RESULT_LO_WIDTH,
+      MB_CTL_RUN_WIDTH,
+      MB_CTL_MEM0_WIDTH,
+      MB_CTL_MEM1_WIDTH,
+      MB_CTL_MEM2_WIDTH,
+      MB_CTL_MEM3_WIDTH,
+      MB_SEQ_RUN_WIDTH,
+      MB_SEQ_STEP_WIDTH,
+      MB_SEQ_SELECT_WIDTH,
+      MB_BIRA_ROWS_WIDTH,
+      MB_BIRA_IOS_WIDTH,
+      MB_BIRA_SUB43_WIDTH,
+      MB_BIRA_SUB21_WIDTH,
+      MB_FUSE_READ_WIDTH,
+      MB_REGS_WIDTH
   };
 
   for (genvar part = 0; part < NUM_PARTITIONS; part++) begin : g_width

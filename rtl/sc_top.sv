@@ -924,11 +924,6 @@ module sc_top
     assign o_mem_repair[m] = mbist_repair[m];
   end
 
-  // Fault detection inputs of the memory BIST, not yet checked by sc_fdm
-  logic unused_mbist_fdm;
-
-  assign unused_mbist_fdm = ^{mbist_parity_error, mbist_fdm_state};
-
   // Count the CUT pulses of each capture window
   sc_fdm_capture u_fdm_capture (
       .i_clk            (i_clk),
@@ -952,10 +947,12 @@ module sc_top
       .i_occ_state         (occ_fdm_state),
       .i_cwdec_state       (cw_fdm_state),
       .i_lbist_state       (lbist_fdm_state),
+      .i_mbist_state       (mbist_fdm_state),
       .i_cfg_parity_error  (cfg_parity_error),
       .i_dict_parity_error (cw_dict_parity_error),
       .i_mask_parity_error (mask_parity_error),
       .i_lbist_parity_error(lbist_parity_error),
+      .i_mbist_parity_error(mbist_parity_error),
       .i_capture_error     (capture_error),
       .i_timer_error       (occ_timer_error),
       .i_ijtag_parity_error(ijtag_parity_error_core),
