@@ -6,6 +6,9 @@ module tb_fdm;
   import sc_lbist_pkg::LB_PARITY_BITS;
   import sc_fdm_pkg::*;
   import sc_fdm_table_pkg::*;
+  import sc_mbist_pkg::NUM_MEMS;
+  import sc_mbist_regs_pkg::MB_PARITY_BITS;
+  import sc_mbist_ctl_pkg::*;
 
   localparam int unsigned ALARM_LATENCY = 2;
   localparam int unsigned CAPTURE_ALARM_LATENCY = 1;
@@ -15,7 +18,13 @@ module tb_fdm;
   localparam int unsigned LBIST_PARITY_FIRST = 6 + DICT_ENTRIES + 1;
   localparam int unsigned TIMER_INPUT = LBIST_PARITY_FIRST + LB_PARITY_BITS;
   localparam int unsigned IJTAG_INPUT = TIMER_INPUT + 1;
-  localparam int unsigned PARITY_INPUTS = IJTAG_INPUT + 1;
+  localparam int unsigned MBIST_PARITY_FIRST = IJTAG_INPUT + 1;
+  localparam int unsigned PARITY_INPUTS = MBIST_PARITY_FIRST + MB_PARITY_BITS + 1;
+
+  // One check per table partition, and one more per further memory for each
+  // analyzer partition, whose table serves every memory
+  localparam int unsigned BIRA_PARTS = 4;
+  localparam int unsigned NUM_CHECKS = NUM_PARTITIONS + BIRA_PARTS * (NUM_MEMS - 1);
 
   logic                             clk = 1'b0;
   logic                             rst_n;
@@ -23,6 +32,8 @@ module tb_fdm;
   fdm_occ_t                         occ_state;
   fdm_cwdec_t                       cwdec_state;
   fdm_lbist_t                       lbist_state;
+  fdm_mbist_t                       mbist_state;
+  logic        [  MB_PARITY_BITS:0] mbist_parity_error;
   logic        [LB_PARITY_BITS-1:0] lbist_parity_error;
   logic        [               5:0] cfg_parity_error;
   logic        [  DICT_ENTRIES-1:0] dict_parity_error;
@@ -41,10 +52,12 @@ module tb_fdm;
       .i_occ_state         (occ_state),
       .i_cwdec_state       (cwdec_state),
       .i_lbist_state       (lbist_state),
+      .i_mbist_state       (mbist_state),
       .i_cfg_parity_error  (cfg_parity_error),
       .i_dict_parity_error (dict_parity_error),
       .i_mask_parity_error (mask_parity_error),
       .i_lbist_parity_error(lbist_parity_error),
+      .i_mbist_parity_error(mbist_parity_error),
       .i_capture_error     (capture_error),
       .i_timer_error       (timer_error),
       .i_ijtag_parity_error(ijtag_parity_error),
@@ -84,6 +97,20 @@ module tb_fdm;
       PART_LB_PREFETCH: return LB_PREFETCH_WIDTH;
       PART_LB_RESULT_HI: return LB_RESULT_HI_WIDTH;
       PART_LB_RESULT_LO: return LB_RESULT_LO_WIDTH;
+      PART_MB_CTL_RUN: return MB_CTL_RUN_WIDTH;
+      PART_MB_CTL_MEM0: return MB_CTL_MEM0_WIDTH;
+      PART_MB_CTL_MEM1: return MB_CTL_MEM1_WIDTH;
+      PART_MB_CTL_MEM2: return MB_CTL_MEM2_WIDTH;
+      PART_MB_CTL_MEM3: return MB_CTL_MEM3_WIDTH;
+      PART_MB_SEQ_RUN: return MB_SEQ_RUN_WIDTH;
+      PART_MB_SEQ_STEP: return MB_SEQ_STEP_WIDTH;
+      PART_MB_SEQ_SELECT: return MB_SEQ_SELECT_WIDTH;
+      PART_MB_BIRA_ROWS: return MB_BIRA_ROWS_WIDTH;
+      PART_MB_BIRA_IOS: return MB_BIRA_IOS_WIDTH;
+      PART_MB_BIRA_SUB43: return MB_BIRA_SUB43_WIDTH;
+      PART_MB_BIRA_SUB21: return MB_BIRA_SUB21_WIDTH;
+      PART_MB_FUSE_READ: return MB_FUSE_READ_WIDTH;
+      PART_MB_REGS: return MB_REGS_WIDTH;
       default: return CWDEC_WIDTH;
     endcase
   endfunction
@@ -110,6 +137,20 @@ module tb_fdm;
       PART_LB_PREFETCH: return LB_PREFETCH_COUNT;
       PART_LB_RESULT_HI: return LB_RESULT_HI_COUNT;
       PART_LB_RESULT_LO: return LB_RESULT_LO_COUNT;
+      PART_MB_CTL_RUN: return MB_CTL_RUN_COUNT;
+      PART_MB_CTL_MEM0: return MB_CTL_MEM0_COUNT;
+      PART_MB_CTL_MEM1: return MB_CTL_MEM1_COUNT;
+      PART_MB_CTL_MEM2: return MB_CTL_MEM2_COUNT;
+      PART_MB_CTL_MEM3: return MB_CTL_MEM3_COUNT;
+      PART_MB_SEQ_RUN: return MB_SEQ_RUN_COUNT;
+      PART_MB_SEQ_STEP: return MB_SEQ_STEP_COUNT;
+      PART_MB_SEQ_SELECT: return MB_SEQ_SELECT_COUNT;
+      PART_MB_BIRA_ROWS: return MB_BIRA_ROWS_COUNT;
+      PART_MB_BIRA_IOS: return MB_BIRA_IOS_COUNT;
+      PART_MB_BIRA_SUB43: return MB_BIRA_SUB43_COUNT;
+      PART_MB_BIRA_SUB21: return MB_BIRA_SUB21_COUNT;
+      PART_MB_FUSE_READ: return MB_FUSE_READ_COUNT;
+      PART_MB_REGS: return MB_REGS_COUNT;
       default: return CWDEC_COUNT;
     endcase
   endfunction
@@ -136,6 +177,20 @@ module tb_fdm;
       PART_LB_PREFETCH: return 16'(LB_PREFETCH_LEGAL[index]);
       PART_LB_RESULT_HI: return 16'(LB_RESULT_HI_LEGAL[index]);
       PART_LB_RESULT_LO: return 16'(LB_RESULT_LO_LEGAL[index]);
+      PART_MB_CTL_RUN: return 16'(MB_CTL_RUN_LEGAL[index]);
+      PART_MB_CTL_MEM0: return 16'(MB_CTL_MEM0_LEGAL[index]);
+      PART_MB_CTL_MEM1: return 16'(MB_CTL_MEM1_LEGAL[index]);
+      PART_MB_CTL_MEM2: return 16'(MB_CTL_MEM2_LEGAL[index]);
+      PART_MB_CTL_MEM3: return 16'(MB_CTL_MEM3_LEGAL[index]);
+      PART_MB_SEQ_RUN: return 16'(MB_SEQ_RUN_LEGAL[index]);
+      PART_MB_SEQ_STEP: return 16'(MB_SEQ_STEP_LEGAL[index]);
+      PART_MB_SEQ_SELECT: return 16'(MB_SEQ_SELECT_LEGAL[index]);
+      PART_MB_BIRA_ROWS: return 16'(MB_BIRA_ROWS_LEGAL[index]);
+      PART_MB_BIRA_IOS: return 16'(MB_BIRA_IOS_LEGAL[index]);
+      PART_MB_BIRA_SUB43: return 16'(MB_BIRA_SUB43_LEGAL[index]);
+      PART_MB_BIRA_SUB21: return 16'(MB_BIRA_SUB21_LEGAL[index]);
+      PART_MB_FUSE_READ: return 16'(MB_FUSE_READ_LEGAL[index]);
+      PART_MB_REGS: return 16'(MB_REGS_LEGAL[index]);
       default: return 16'(CWDEC_LEGAL[index]);
     endcase
   endfunction
@@ -164,7 +219,62 @@ module tb_fdm;
     return 1'b1;
   endfunction
 
-  task automatic set_part(int unsigned part, logic [15:0] value);
+  // Memory BIST fields of a partition value, in the order of the generator's partition list
+  task automatic set_mbist(int unsigned part, int unsigned mem, logic [15:0] value);
+    unique case (part)
+      PART_MB_CTL_RUN:
+      mbist_state.core.ctl.run = fdm_mbist_ctl_run_t'(value[MB_CTL_RUN_WIDTH-1:0]);
+      PART_MB_CTL_MEM0, PART_MB_CTL_MEM1, PART_MB_CTL_MEM2, PART_MB_CTL_MEM3: begin
+        mem = part - PART_MB_CTL_MEM0;
+        mbist_state.core.ctl.mem.selected[mem] = value[7];
+        mbist_state.core.ctl.mem.tested[mem] = value[6];
+        mbist_state.core.ctl.mem.failed[mem] = value[5];
+        mbist_state.core.ctl.mem.verify_select[mem] = value[4];
+        mbist_state.core.ctl.result.result[mem] = sc_mbist_pkg::mem_result_e'(value[3:1]);
+        mbist_state.core.ctl.result.overflow[mem] = value[0];
+      end
+      PART_MB_SEQ_RUN: begin
+        {mbist_state.core.seq.run.state, mbist_state.core.seq.run.mem,
+         mbist_state.core.seq.run.remaining} = value[MB_SEQ_RUN_WIDTH-1:0];
+      end
+      PART_MB_SEQ_STEP: begin
+        {mbist_state.core.seq.step.element, mbist_state.core.seq.step.op,
+         mbist_state.core.seq.step.req_enable, mbist_state.core.seq.step.req_write,
+         mbist_state.core.seq.step.expect_valid, mbist_state.core.seq.step.mem_start} =
+            value[MB_SEQ_STEP_WIDTH-1:0];
+      end
+      PART_MB_SEQ_SELECT: begin
+        {mbist_state.core.seq.run.select, mbist_state.core.seq.run.busy,
+         mbist_state.core.seq.run.done} = value[MB_SEQ_SELECT_WIDTH-1:0];
+      end
+      PART_MB_BIRA_ROWS: begin
+        {mbist_state.core.bira[mem].initial_row_valid, mbist_state.core.bira[mem].sub[0]} =
+            value[MB_BIRA_ROWS_WIDTH-1:0];
+      end
+      PART_MB_BIRA_IOS: begin
+        {mbist_state.core.bira[mem].initial_io_valid, mbist_state.core.bira[mem].sub[5]} =
+            value[MB_BIRA_IOS_WIDTH-1:0];
+      end
+      PART_MB_BIRA_SUB43: begin
+        {mbist_state.core.bira[mem].sub[4], mbist_state.core.bira[mem].sub[3]} =
+            value[MB_BIRA_SUB43_WIDTH-1:0];
+      end
+      PART_MB_BIRA_SUB21: begin
+        {mbist_state.core.bira[mem].sub[2], mbist_state.core.bira[mem].sub[1]} =
+            value[MB_BIRA_SUB21_WIDTH-1:0];
+      end
+      PART_MB_FUSE_READ:
+      mbist_state.core.fuse.read =
+          sc_mbist_fuse_pkg::fdm_fuse_read_t'(value[MB_FUSE_READ_WIDTH-1:0]);
+      default: mbist_state.regs = sc_mbist_regs_pkg::mb_regs_fdm_t'(value[MB_REGS_WIDTH-1:0]);
+    endcase
+  endtask
+
+  task automatic set_part(int unsigned part, logic [15:0] value, int unsigned mem = 0);
+    if (part >= PART_MB_CTL_RUN) begin
+      set_mbist(part, mem, value);
+      return;
+    end
     unique case (part)
       PART_RX_FRAME: lpct_state.rx.frame = fdm_rx_frame_t'(value[RX_FRAME_WIDTH-1:0]);
       PART_RX_DECODE: lpct_state.rx.decode = fdm_rx_decode_t'(value[RX_DECODE_WIDTH-1:0]);
@@ -193,8 +303,29 @@ module tb_fdm;
     endcase
   endtask
 
+  // Map a check to its table partition and memory
+  function automatic int unsigned check_part(int unsigned check);
+    if (check < NUM_PARTITIONS) return check;
+    return PART_MB_BIRA_ROWS + (check - NUM_PARTITIONS) % BIRA_PARTS;
+  endfunction
+
+  function automatic int unsigned check_mem(int unsigned check);
+    if (check < NUM_PARTITIONS) return 0;
+    return 1 + (check - NUM_PARTITIONS) / BIRA_PARTS;
+  endfunction
+
+  task automatic set_check(int unsigned check, logic [15:0] value);
+    set_part(check_part(check), value, check_mem(check));
+  endtask
+
+  function automatic logic [15:0] random_check_legal(int unsigned check);
+    return random_legal(check_part(check));
+  endfunction
+
   task automatic all_legal();
-    for (int unsigned part = 0; part < NUM_PARTITIONS; part++) set_part(part, random_legal(part));
+    for (int unsigned check = 0; check < NUM_CHECKS; check++) begin
+      set_check(check, random_check_legal(check));
+    end
     cfg_parity_error   = '0;
     dict_parity_error  = '0;
     mask_parity_error  = 1'b0;
@@ -202,6 +333,7 @@ module tb_fdm;
     capture_error      = 1'b0;
     timer_error        = 1'b0;
     ijtag_parity_error = 1'b0;
+    mbist_parity_error = '0;
   endtask
 
   task automatic set_parity(int unsigned input_index, logic value);
@@ -212,6 +344,8 @@ module tb_fdm;
       lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
     else if (input_index == TIMER_INPUT) timer_error = value;
     else if (input_index == IJTAG_INPUT) ijtag_parity_error = value;
+    else if (input_index < PARITY_INPUTS)
+      mbist_parity_error[input_index-MBIST_PARITY_FIRST] = value;
     else capture_error = value;
   endtask
 
@@ -236,9 +370,9 @@ module tb_fdm;
   endtask
 
   // Apply one fault for one cycle, check the latency, the latch and the release by reset
-  task automatic check_fault(string name, int unsigned part, logic [15:0] value, int parity,
+  task automatic check_fault(string name, int unsigned check, logic [15:0] value, int parity,
                              int unsigned latency = ALARM_LATENCY);
-    if (parity < 0) set_part(part, value);
+    if (parity < 0) set_check(check, value);
     else set_parity(parity, 1'b1);
     cycle();
     all_legal();
@@ -249,8 +383,8 @@ module tb_fdm;
     end
     if (alarm !== 1'b1) fail($sformatf("%s: no alarm %0d edges later", name, latency));
     for (int unsigned hold = 0; hold < HOLD_CYCLES; hold++) begin
-      for (int unsigned other = 0; other < NUM_PARTITIONS; other++) begin
-        set_part(other, random_legal(other));
+      for (int unsigned other = 0; other < NUM_CHECKS; other++) begin
+        set_check(other, random_check_legal(other));
       end
       cycle();
       if (alarm !== 1'b1) fail($sformatf("%s: alarm released without reset", name));
@@ -274,8 +408,8 @@ module tb_fdm;
     // Walk through legal values only
     $display("legal walk of %0d cycles", WALK_CYCLES);
     for (int unsigned step = 0; step < WALK_CYCLES; step++) begin
-      for (int unsigned part = 0; part < NUM_PARTITIONS; part++) begin
-        if (next_random() % 4 == 0) set_part(part, random_legal(part));
+      for (int unsigned check = 0; check < NUM_CHECKS; check++) begin
+        if (next_random() % 4 == 0) set_check(check, random_check_legal(check));
       end
       cycle();
       if (alarm !== 1'b0) fail($sformatf("alarm on legal values, step %0d", step));
@@ -283,9 +417,9 @@ module tb_fdm;
 
     // Every table entry is accepted
     $display("every listed value");
-    for (int unsigned part = 0; part < NUM_PARTITIONS; part++) begin
-      for (int unsigned index = 0; index < part_count(part); index++) begin
-        set_part(part, part_legal(part, index));
+    for (int unsigned check = 0; check < NUM_CHECKS; check++) begin
+      for (int unsigned index = 0; index < part_count(check_part(check)); index++) begin
+        set_check(check, part_legal(check_part(check), index));
         cycle();
       end
       all_legal();
@@ -293,15 +427,18 @@ module tb_fdm;
     repeat (3) cycle();
     if (alarm !== 1'b0) fail("alarm on a listed value");
 
-    // One unlisted value in each partition
-    for (int unsigned part = 0; part < NUM_PARTITIONS; part++) begin
+    // Three unlisted values in each partition, and in each memory's copy of the analyzer ones
+    checked = 0;
+    for (int unsigned check = 0; check < NUM_CHECKS; check++) begin
       for (int trial = 0; trial < 3; trial++) begin
-        if (!random_illegal(part, bad)) begin
-          fail($sformatf("partition %0d has no unlisted value", part));
+        if (!random_illegal(check_part(check), bad)) begin
+          fail($sformatf("partition %0d has no unlisted value", check_part(check)));
           break;
         end
-        $display("partition %0d: unlisted value %0h", part, bad);
-        check_fault($sformatf("partition %0d value %0h", part, bad), part, bad, -1);
+        $display("partition %0d, memory %0d: unlisted value %0h", check_part(check),
+                 check_mem(check), bad);
+        check_fault($sformatf("partition %0d memory %0d value %0h", check_part(check),
+                              check_mem(check), bad), check, bad, -1);
         checked++;
       end
     end
@@ -332,7 +469,7 @@ module tb_fdm;
     if (alarm !== 1'b1) fail("no alarm two edges after the reset");
     reset();
 
-    if (errors == 0 && checked == 3 * NUM_PARTITIONS) $display("TEST PASSED");
+    if (errors == 0 && checked == 3 * NUM_CHECKS) $display("TEST PASSED");
     else $fatal(1, "%0d errors, %0d unlisted values checked", errors, checked);
     $finish;
   end
