@@ -319,8 +319,7 @@ work, and its findings are LW-1 to LW-5.
        stub); ``make top-short-mbist_lbist_refused``,
        ``make top-short-mbist_refused``, ``make top-short-mbist_keyon`` (at
        the pins of ``sc_top``, with scan enable and the chain inputs checked
-       quiet in every top-level memory BIST test; failing at present,
-       *Known issues*)
+       quiet in every top-level memory BIST test)
    * - LW-2
      - An alarm is cleared by ``i_rst_n`` while the back end runs. The repair
        words reset to no repair, both defective rows are in use until the
@@ -333,7 +332,7 @@ work, and its findings are LW-1 to LW-5.
        staged and applied at the start of the next run.
      - ``make mbist-core_reset``, ``make mbist-staged_write``,
        ``make unit-mbist_fuse``, ``make top-short-mbist_core_reset``,
-       ``make top-short-mbist_staged`` (failing at present, *Known issues*)
+       ``make top-short-mbist_staged``
    * - LW-3
      - Three stuck IOs overflow every sub-analyzer early in run 1. A wake
        request then aborts the run, the memory reports ABORTED, the fault line
@@ -345,20 +344,20 @@ work, and its findings are LW-1 to LW-5.
      - ``make mbist-wake_overflow``, ``make mbist-wake_fails``,
        ``make mbist-wake_verify``, ``make mbist-overflow_fail``,
        ``make top-short-mbist_abort_overflow``,
-       ``make top-short-mbist_abort_fails`` (failing at present, *Known
-       issues*)
+       ``make top-short-mbist_abort_fails``
    * - LW-4
      - A retargeter shifts the last value back into the register-access TDR
        when it passes through or closes SIB_MBIST. The Update-DR re-sends an
        old REPAIR write over a verified soft repair, or an old START.
      - high
      - The TDR issues an access only when its tag bit differs from the tag of
-       the last accepted access. SIB_MBIST itself, the ICL of the TDR and the
-       PDL that flips the tag are not built yet (*Known issues*).
+       the last accepted access. SIB_MBIST hosts the TDR, the ICL describes
+       the tag and the PDL procedures flip it for each access.
      - ``make unit-mbist_tdr`` (scans with the same tag issue nothing, a
-       flipped tag issues exactly one access); ``make top-short-mbist_ijtag``
-       (scans through the open TDR and the closing scan after a staged write
-       issue nothing; failing at present, *Known issues*)
+       flipped tag issues exactly one access); ``make unit-ijtag``
+       (pass-through scans and closing SIB_MBIST with the TDR on the path);
+       ``make top-short-mbist_ijtag`` (scans through the open TDR and the
+       closing scan after a staged write issue nothing)
    * - LW-5
      - The fuse maps spare row 0 over row 37. A field fail read at row 37
        lies in the spare row, but the analysis treats it as covered,
@@ -371,5 +370,4 @@ work, and its findings are LW-1 to LW-5.
        faulty spares.
      - ``make mbist-lw5_fuse_row``, ``make mbist-faulty_spare``,
        ``make unit-mbist_bira``, ``make model-mbist``,
-       ``make top-short-mbist_fuse_row`` (failing at present, *Known
-       issues*), ``make top-short-mbist_fuse_status``
+       ``make top-short-mbist_fuse_row``, ``make top-short-mbist_fuse_status``

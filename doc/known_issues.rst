@@ -12,13 +12,11 @@ Every unit of the requirements is built, and so is the IEEE 1687 instrument
 network, the first of the later hardware features. The memory BIST with
 repair is built and connected in ``sc_top``: its ports and their flops, the
 power-on reset, the register page 1, the TDR behind SIB_MBIST, the third
-owner of the scan path, the fault line and the interrupt. These parts of the
+owner of the scan path, the fault line and the interrupt, and its control
+flops are in the partitions of the fault detection with parity over the
+repair words, the user algorithm and the configuration. These parts of the
 memory BIST are missing:
 
-- the partitions of the memory BIST control flops (``o_fdm_state`` of
-  ``sc_mbist``) and its parity errors in ``sc_fdm``, with reachable values
-  from the SymbiYosys flow. ``sc_top`` leaves both outputs of ``sc_mbist``
-  unread until ``sc_fdm`` takes them;
 - the fault-injection campaign in the memory BIST control flops, and
   ``make pnr`` with the memory BIST.
 
@@ -61,37 +59,6 @@ Failing tests and missed targets
        capacitance and 441 maximum fanout violations in its final report.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
-   * - ``make top-mbist``
-     - Eleven of the 13 memory BIST tests through ``sc_top`` fail, because
-       the fault detection sets the alarm in the first cycle of every memory
-       BIST request (``make fdm-table-hash`` below). The alarm aborts the run,
-       and the test stops when ``o_fault`` rises two cycles after
-       ``o_quiesce_req``. ``top-short-mbist_refused`` and
-       ``top-short-mbist_fuse_status``, in which the memory BIST never holds
-       the path, pass with ``SEED=2``. In a copy of the testbench that holds
-       the alarm net of ``sc_top`` low by a force, all 13 passed with seeds
-       2, 4, 8 and 9. The tests stay out of ``make test`` and ``make top``
-       until the table holds the memory BIST states.
-   * - ``make top`` and ``make top-mbist`` with the default seed
-     - With the memory side on the memory BIST ports, both builds of the
-       top-level testbench stop at the first clock edge with seed 1: the
-       assertion ``a_parity_written`` of ``sc_mbist_fuse`` fails at
-       6,250 ps, although ``i_por_n`` and ``i_rst_n`` are low from time 0.
-       The assertions of ``sc_mbist_fuse`` act on the random initial state
-       at the first edge, before the power-on reset holds the unit, so the
-       outcome depends on the draw of ``+verilator+rand+reset+2``. With the
-       memory BIST ports tied idle the testbench fails the same way with
-       seeds 3 and 6 (``a_request_state``), and seed 5 gives
-       ``a_no_repair_unloaded`` with the memory side. With ``SEED=2`` all 47
-       tests of ``make top`` pass with the memory side.
-   * - ``make fdm-table-hash``
-     - The table of reachable values in ``rtl/sc_fdm_table_pkg.sv`` was made
-       from the clock controller before it took the memory BIST as an owner,
-       so the hash check fails until ``make fdm-table`` is run again. The
-       values of the memory BIST states (the wait for the acknowledge, the
-       hold and the release) are missing from the OCC_OWNER partition, so
-       the fault detection sets the alarm in the first cycle of a memory BIST
-       request through ``sc_top``, and the alarm aborts the run.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The ``.ci/run`` of this version passed in 54 min
@@ -125,6 +92,17 @@ Limits and weaknesses
        ``make unit-ijtag`` shows such an access once. Only TRST abandons a
        scan without an update. A length or check field in the TDR word would
        close this.
+   * - Assertions of the fuse loader before the first clock edge
+     - The assertions of ``sc_mbist_fuse`` are disabled by the power-on reset
+       as ``sc_top`` synchronizes it. That synchronizer takes the reset only
+       at the first clock edge, so at that edge the assertions judge the
+       simulator's random initial state and fail with some seeds
+       (``a_parity_written``, ``a_request_state``, ``a_no_repair_unloaded``).
+       The top-level testbench holds every assertion off for its first three
+       clock edges. A guard in the unit that enables its assertions only
+       after the first power-on reset has been seen would serve every
+       testbench; it changes a file that the reachable-value table hashes,
+       so it waits for the next rebuild of that table.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a
@@ -218,13 +196,6 @@ Limits and weaknesses
        about 22 on eight cores), where the clock controller's ownership proof
        took 1,202 s. Each proof is now allowed 3,600 s. A machine loaded more
        than that can still time it out, which fails ``make formal``.
-   * - Internal register-access TDRs in the instrument network
-     - The topology table has two kinds of hosted segment, a chain of SIBs
-       and an external instrument port. A SIB that hosts a TDR inside the
-       block, as SIB_MBIST hosts ``sc_mbist_tdr``, needs a third segment kind
-       in scripts/gen_ijtag.py, its ICL and model output, and one more branch
-       in the hosted-segment multiplexer of ``sc_ijtag``. Until then such a
-       SIB is more than a table row.
    * - Memory BIST result after an overflow and a wake request
      - The run control latches FAIL as soon as every sub-analyzer of a memory
        has overflowed, and an abort never changes a FAIL, as the

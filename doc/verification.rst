@@ -964,8 +964,8 @@ SIB_MBIST executes a PDL case of dv/tests/cases retargeted by the network
 model, which steps its TAP model on the TAP pins, and compares every scanned
 bit that the retargeter cares about.
 
-``make top-mbist`` runs the 13 tests below. They are not part of ``make
-test`` and ``make top`` while most of them fail (*Known issues*).
+``make top-mbist`` runs the 13 tests below, which are also part of ``make
+top`` and ``make test``.
 
 The memory side checks the rules below in every test of the build. The
 fault detection alarm check of dv/common is bound into ``sc_top`` as in the

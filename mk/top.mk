@@ -23,18 +23,17 @@ TOP_SHORT_TESTS := config_access linear_chan linear_tap mask_modes compare_pass 
 	diag_mode cw_crc_missing cw_ring_run_end cw_ring_cross resume_trst overflow_in_control
 TOP_LONG_TESTS := linear_chan linear_tap period encoded cw_chains
 
-# Memory BIST through sc_top, in the short build. They stay out of make test
-# and make top until the fault detection table holds the memory BIST states
-# of the clock controller (Known issues); make top-mbist runs them.
+# Memory BIST through sc_top, in the short build
 TOP_MBIST_TESTS := mbist_pass mbist_repair mbist_unrepairable mbist_keyon mbist_lbist_refused \
 	mbist_refused mbist_core_reset mbist_staged mbist_abort_overflow mbist_abort_fails \
 	mbist_fuse_row mbist_fuse_status mbist_ijtag
 TOP_MBIST_TARGETS := $(addprefix top-short-,$(TOP_MBIST_TESTS))
 
-TOP_TARGETS := $(addprefix top-short-,$(TOP_SHORT_TESTS)) $(addprefix top-long-,$(TOP_LONG_TESTS))
+TOP_TARGETS := $(addprefix top-short-,$(TOP_SHORT_TESTS)) $(addprefix top-long-,$(TOP_LONG_TESTS)) \
+	$(TOP_MBIST_TARGETS)
 TEST_TARGETS += $(TOP_TARGETS)
 
-.PHONY: top top-mbist $(TOP_TARGETS) $(TOP_MBIST_TARGETS)
+.PHONY: top top-mbist $(TOP_TARGETS)
 
 top: $(TOP_TARGETS)
 

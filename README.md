@@ -153,7 +153,7 @@ make -j8 formal mutants coverage test lint elab
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
 | `make mbist` | the memory BIST subsystem tests, one build, a list of the failures at the end |
-| `make top-mbist` | the memory BIST tests through `sc_top` in the short build of the top-level testbench, with collars, model memories and a fuse box on its ports; outside `make test` until they pass (known issues) |
+| `make top-mbist` | the memory BIST tests through `sc_top` in the short build of the top-level testbench, with collars, model memories and a fuse box on its ports, also part of `make top` and `make test` |
 | `make mbist-syn` | Yosys synthesis of `sc_mbist` alone for IHP SG13G2 and OpenSTA timing at the slow corner against syn/sc_mbist.sdc |
 | `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME and an LBIST session, against the reference model |
 | `make gls` | the same tests on the synthesized netlist of `make pnr`, and on its routed netlist if the route has written it (`GLS_PNR_RESULTS` names another layout run) |
