@@ -40,16 +40,18 @@ Failing tests and missed targets
        the worst hold slack at the macro inputs is +0.04 ns at the fast
        corner.
    * - ``make pnr`` on the current version
-     - None of the four layout runs of this version finished (section
-       "Layout" of *Verification*), so the routed timing, DRC and electrical
-       rule figures of the README are those of release 1.0, and the network,
-       the APB4 completer, the split LBIST units and the bound on the
-       sequencer's wait in NEXT have no routed figures. The best figure
-       after global routing is that of run 2, a worst setup slack of -0.02 ns
-       (``o_prdata``) with no slew, capacitance or fanout violation. Run 4
-       had no electrical rule violation after global routing, but a setup
-       slack of -0.45 ns (TNS -4.17 ns) and a hold slack of -0.08 ns at the
-       chain outputs ``o_chain_si``. The clock tree balances the latency of
+     - No layout run was made with the memory BIST in ``sc_top``, whose
+       configuration now has a 2,030 um die. None of the five layout runs of
+       the version before it finished (section "Layout" of *Verification*),
+       so the routed timing, DRC and electrical rule figures of the README
+       are those of release 1.0, and the network, the APB4 completer, the
+       split LBIST units and the bound on the sequencer's wait in NEXT have
+       no routed figures. The best figure after global routing is that of
+       run 2, a worst setup slack of -0.02 ns (``o_prdata``) with no slew,
+       capacitance or fanout violation. Run 4 and its repeat, run 5, had no
+       electrical rule violation after global routing, but a setup slack of
+       -0.45 ns (TNS -4.17 ns) and a hold slack of -0.08 ns at the chain
+       outputs ``o_chain_si``. The clock tree balances the latency of
        ``o_cut_clk`` at the port, about 19 delay buffers on the CUT clock
        path, and the hold repair then buffers the chain outputs against
        their minimum output delay of 0.0 ns until their setup fails. Giving

@@ -2354,7 +2354,7 @@ Runs of the current version
 
 The die is 2,030 um square since the memory BIST joined ``sc_top``, sized
 for the core utilization of the release 1.0 layout (46%) from the area of
-``make synth``. No layout run with the memory BIST was made. Four layout runs
+``make synth``. No layout run with the memory BIST was made. Five layout runs
 were made on the version before it, all on a 1,500 um die and none of them to
 the end, so the routed figures below are still those of release 1.0.
 
@@ -2403,6 +2403,14 @@ the end, so the routed figures below are still those of release 1.0.
      - -0.03 ns after clock tree synthesis (``o_prdata[4]``); after global
        routing -0.45 ns, TNS -4.17 ns, at the chain outputs (``o_chain_si``),
        and a hold slack of -0.08 ns at the fast corner (``o_chain_si[118]``)
+   * - 5
+     - run 4 again, on the same RTL with documentation changes only (commit
+       83cf722)
+     - stopped in the detailed route at about 20,600 violations, 3 h 22 min
+       after its start, to free the machine for the test command
+     - 0 after clock tree synthesis and after global routing
+     - the same as run 4: -0.03 ns after clock tree synthesis, -0.45 ns
+       (TNS -4.17 ns) after global routing
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
