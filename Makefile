@@ -43,6 +43,7 @@ include mk/lbist.mk
 include mk/mbist_sys.mk
 include mk/formal.mk
 include mk/campaign.mk
+include mk/campaign_mbist.mk
 include mk/gls.mk
 # Last, because its catching targets name the tests of the others
 include mk/mutants.mk
