@@ -2115,6 +2115,235 @@ pulse check and the count of the second CUT reset timer, datapath registers,
 the checkpoint table and the other flops outside the partitions are not
 flipped, and each flip is a single inversion, never a stuck flop.
 
+Memory BIST fault-injection campaign
+------------------------------------
+
+This campaign measures what a single-event upset in a control flop of the
+memory BIST does to a run. The target of the architecture is that at most 1%
+of the flips that change the outcome end in a reported PASS or REPAIRED. The
+testbench is in dv/campaign_mbist and is built once
+(``make fault-campaign-mbist-build``).
+
+Every flip is one run of ``sc_top`` from its pins. The memory side of the back
+end sits in the testbench: four ``sc_mbist_collar`` instances clocked from
+``o_cut_clk``, the memories of the memory BIST model behind them
+(dv/mbist/tb_mbist_mem.sv), and a fuse box that answers each word 1 to 8 cycles after the request. A run is a
+power-on reset on ``i_por_n`` and ``i_rst_n``, the configuration written
+through APB4 while the fuse record loads, a start by CTRL.START or by
+``i_mbist_start``, the flip, polling of STATUS until BUSY falls, and a readout
+of the four RESULT, FAIL_COUNT and REPAIR word pairs, STATUS, ``o_mem_repair``,
+``o_fault`` and ``o_irq``. The functional side acknowledges the quiesce request
+after 2 to 12 cycles. The fault detection check of dv/common is bound into
+``sc_top``, and the RTL assertions are on except from the flip to the next
+reset.
+
+Configurations
+~~~~~~~~~~~~~~
+
+Ten consecutive flips share one configuration, drawn from the seed name and
+the configuration index. Memory 3 (256 x 64), the smallest, is selected in
+every configuration. With memory 3 alone the algorithm is MATS+, March C-,
+March SS, checkerboard or a user algorithm, and one configuration in six adds
+memory 2 (2,048 x 24) under MATS+. A user algorithm has 3 to 5 elements: a
+write, an element that reads and writes the inverse, and elements that start
+with a read and carry random reads and writes. Background, row-fast and
+descending order are random, RETENTION is 8 to 40 cycles, WATCHDOG 16 to 64
+and QUIESCE_TIMEOUT 400. Half of the configurations load a programmed fuse
+record, which gives each memory with probability one half a repair word of a
+spare row, a spare IO or both, and one in three stages such a word through
+the REPAIR registers before the start.
+
+Even configurations have fault-free memories, so every selected memory
+reports PASS. Odd configurations have one to three stuck-at or transition
+defects in the selected memories (a cell, a row or an IO, spare rows
+included), drawn until the model predicts REPAIRED for at least one memory
+and PASS for the others. A golden run takes 1,088 to 23,127 cycles from the
+start to ``o_irq``.
+
+Each configuration first runs without a flip. The model predicts the golden
+run from its own March run, analyzers and verify decision: the RESULT words,
+the run 1 and verify fail counts, the repair words in the registers and at
+``o_mem_repair``, STATUS apart from its current-memory field, ``o_fault``,
+``o_irq`` and the number of test operations at the collars. No collar select
+may rise without the quiesce acknowledge. Any difference stops the campaign,
+so every golden outcome is checked against the model.
+
+Flips
+~~~~~
+
+A flip chooses a register with equal weight among the 127 targets below, then
+one of its bits, then a cycle from the start to the rise of ``o_irq`` in the
+golden run. The six sub-analyzers of a memory form one target per register,
+and the bit picks the sub-analyzer. At the falling edge of that cycle the
+testbench writes the register with that bit inverted, reads it back and stops
+if it does not hold the inverted value. Before the first configuration, a
+flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
+``o_fault``, and a flipped run state must set the alarm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Check in the design
+   * - run control
+     - every flop of ``sc_mbist_ctl``, the fail count of run 1 per memory
+       included (26 registers)
+     - partitions MB_CTL_RUN and MB_CTL_MEM0 to MB_CTL_MEM3, except the
+       counters, the fault line flop and the start pin's last value
+   * - March sequencer
+     - every flop of ``sc_mbist_seq``, the request split into enable, write,
+       address and write data (33 registers)
+     - partitions MB_SEQ_RUN, MB_SEQ_STEP and MB_SEQ_SELECT for the state,
+       memory, indices and flags; none for the element words, address
+       counters, request address and data or the expected-read record
+   * - analyzers
+     - ``initial_r`` and the five registers of the sub-analyzers of each of
+       the four analyzers (24 registers)
+     - partitions MB_BIRA_ROWS, MB_BIRA_IOS, MB_BIRA_SUB43 and MB_BIRA_SUB21
+       for the valid bits and flags; none for the row and IO numbers
+   * - fuse loader
+     - read sequence, record word, CRC, record data and record CRC, staged
+       flags, parity bits and parity error (13 registers)
+     - partition MB_FUSE_READ for the read sequence; none for the others
+   * - repair words
+     - the four repair words in use, the four staged words, the four low
+       halves of the REPAIR registers and the word on its way to staging
+       (13 registers)
+     - parity for the words in use and the low halves
+   * - register file
+     - the control flags, TDR flags and stage memory, and the
+       parity-protected CTRL, CONFIG, RETENTION, WATCHDOG,
+       QUIESCE_TIMEOUT, USER_COUNT and user elements with their parity bits
+       (18 registers)
+     - partition MB_REGS for the flags, parity for the stored registers
+
+The comparator, the TDR, the clock controller's memory BIST flops and the
+collar flops of ``sc_top`` are not flipped.
+
+Outcomes
+~~~~~~~~
+
+The outcome of a run is what it reports: the four RESULT words (result,
+repaired and overflow flags), the repair words at ``o_mem_repair`` and in the
+REPAIR registers with their pending flags, ``o_fault`` and STATUS.ALARM. A
+flip changes the outcome when any of these differs from the golden run or the
+run never ends. Fail counts, the other STATUS fields, ``o_irq`` and the number
+of operations are recorded as well, but they do not count as the outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rule
+   * - no effect
+     - the outcome equals the golden run
+   * - alarm
+     - the outcome changed and STATUS.ALARM is set
+   * - FAIL or ABORTED
+     - the outcome changed, no alarm, and a memory reads FAIL, ABORTED or
+       ABORTED WITH FAILS or ``o_fault`` is high
+   * - miss
+     - the outcome changed, none of the above, and every selected memory
+       reads PASS or REPAIRED
+   * - no verdict
+     - the outcome changed and the run ended with none of the above
+   * - never ended
+     - STATUS.BUSY is still set twice the golden run length plus two runs of
+       all four memories with their pauses and watchdog periods after the
+       start
+
+The figure is the number of misses divided by the number of flips that change
+the outcome. The results page sorts the misses by kind: a memory with defects
+that reads PASS, a repair word or result of a memory outside the run, a tested
+memory that passed its verify run with another repair word, and a staged word
+left pending.
+
+Running the campaign
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make fault-campaign-mbist-sample``
+     - 60 flips on the seed ``mbist-flips-sample``, part of ``make test``. It
+       fails when a golden run differs from the model, a flip does not hold,
+       the simulation stops early or times out, or a flip makes a memory with
+       defects read PASS. It lists the other misses. It takes about
+       25 seconds after the build.
+   * - ``make fault-campaign-mbist``
+     - 2,000 flips on the seed ``mbist-flips``, outside CI, in
+       ``CAMPAIGN_MBIST_JOBS`` processes (2 by default). It writes the page
+       *Memory BIST fault-injection campaign results*
+       (dv/campaign_mbist/results.rst), prints the wall time and fails when
+       the figure is above 1%.
+   * - ``make fault-campaign-mbist-replay CAMPAIGN_MBIST_FLIP=<flip>``
+     - one flip of the full campaign with its configuration and golden run,
+       both printed
+
+Results
+~~~~~~~
+
+``make fault-campaign-mbist`` measured 75 misses in 1,112 outcome-changing
+flips of 2,000, which is 6.74% against the target of at most 1%, so the target
+is missed (see *Known issues*). The alarm decided 898 of the 1,032 detections.
+Counted over the 214 outcome-changing flips that did not set the alarm, the 75
+misses are 35%. Five runs ended without a verdict, each after a flip of
+``selected_r`` that dropped a memory from the run, and every run ended. No
+flip raised a collar select without the quiesce acknowledge. The run took
+642 seconds of wall time with two processes after the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Golden
+     - Flips
+     - Outcome changed
+     - Misses
+   * - PASS
+     - 1,000
+     - 564
+     - 24
+   * - REPAIRED
+     - 1,000
+     - 548
+     - 51
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind of miss
+     - Flips
+     - Registers
+   * - a staged repair word left pending, which the next run applies to its
+       memory whether that memory is tested or not
+     - 42
+     - ``u_regs.stage_write_r`` (22), ``u_core.u_fuse.staged_valid_r`` (20)
+   * - the repair word of a memory outside the run rewritten by the soft
+       repair from its analyzer
+     - 10
+     - ``initial_r`` of the analyzers of memories 0, 1 and 2
+   * - a spurious fail or a skipped operation in run 1, after which the
+       analyzer spends a spare on good cells or a range of rows goes
+       untested, and the verify run passes with another repair word
+     - 21
+     - ``req_r.wdata`` (9), ``op_r`` (4), ``select_r`` (2), ``col_r`` (2),
+       ``row_last_r`` (1) and ``req_r.addr`` (1) of the sequencer,
+       ``initial_r`` of the analyzer of memory 3 (2)
+   * - a repaired memory that reads PASS with its new repair word applied
+     - 2
+     - ``u_core.u_ctl.verify_select_r`` in the verify run
+
+Of these registers, ``stage_write_r``, ``op_r``, ``select_r``,
+``verify_select_r`` and the valid bits of ``initial_r`` are in fault detection
+partitions, but each flip gave a value that its partition lists as reachable.
+``staged_valid_r``, the row and IO numbers of ``initial_r`` and the
+sequencer's write data, address, column counter and last row have no check.
+The results page lists every miss with its cycle and the memories it
+changed.
+
 Gate-level simulation
 ---------------------
 

@@ -131,7 +131,7 @@ are listed below.
 - doc/mbist.rst: the memory BIST units, repair word, March encoding, redundancy analysis, fuse record, run, registers and TDR
 - doc/mbist_model.rst: the memory BIST reference model and its fault classes
 - doc/coverage.rst: the LBIST circuit under test, its scan stitching and the kyupy coverage flow
-- dv/coverage/results.rst and dv/campaign/results.rst: generated results of the coverage flow and the fault-injection campaign
+- dv/coverage/results.rst, dv/campaign/results.rst and dv/campaign_mbist/results.rst: generated results of the coverage flow and of the fault-injection campaigns of LBIST and of the memory BIST
 - include/sc_regs.h: register map for tester and host software
 
 ## Running
@@ -164,6 +164,7 @@ make -j8 formal mutants coverage test lint elab
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
 | `make lbist-coverage` | kyupy stuck-at fault simulation of the range-FFT butterfly and decimation filter under 16,384 LBIST loads, writing dv/coverage/results.rst |
 | `make fault-campaign` | 10,000 single flips in the control flops during LBIST sessions, writing dv/campaign/results.rst |
+| `make fault-campaign-mbist` | 2,000 single flips in the memory BIST control flops during memory BIST runs through `sc_top`, writing dv/campaign_mbist/results.rst |
 | `make lbist-signature` | the expected MISR signature of an LBIST session on that circuit (`LBIST_SEED`, `LBIST_PATTERNS`, `LBIST_GROUP_MASK`) |
 
 Verilator 5.052, slang, Yosys 0.69 with SymbiYosys and eqy, OpenSTA, Icarus
@@ -188,6 +189,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) |  | 4.66 and 1.36 | `make compress-sample` |
 | LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in *LBIST stuck-at coverage results*) (1.0) | `make lbist-coverage` |
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 2 of 5,969 (0.03%), none on a defective CUT, listed in *Fault-injection campaign results*, and every run ended | `make fault-campaign` |
+| Single flips in the memory BIST control flops during runs that changed the outcome and ended in a reported PASS or REPAIRED (2,000 flips, seed `mbist-flips`) | at most 1% | 75 of 1,112 (6.74%), missed (known issue), listed in *Memory BIST fault-injection campaign results*, and every run ended | `make fault-campaign-mbist` |
 | Line and branch coverage of rtl/sc_top.f over the unit, top-level, TAP-level and LBIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines (2,629 of 2,668), 98.2% branches (1,097 of 1,117), 13 of 13 cover points; the network and the APB4 completer 100% of both | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source and instrument network (abc pdr, unbounded) and their SVA in simulation | all pass | 16 of 16 proofs, 6 of 6 cover tasks, 6 of 6 SVA testbenches | `make formal` |
 | Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 73 of 75 killed (the 12 rows of the memory BIST draw, M69 to M80, all killed in their own run with `MUTANT_IDS`), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
