@@ -2084,27 +2084,36 @@ the words, fields and codes of the page and of the TDR.
 Fault detection
 ---------------
 
-The fault detection unit watches the control flops of the core: the state
-machines, the control bits of the counters, and the mode, ownership and
-handshake flags. These flops are grouped into partitions of at most 16 flops.
-Every partition is clocked by ``i_clk`` and reset by the core reset. In every
-cycle the value of each partition is compared with the list of values that
-its unit can reach. The lists form the constant table package
-``sc_fdm_table_pkg``. The unit also watches the parity of the configuration
-registers, of the 12 dictionary entries, of the mask register and of the 33
-parity-protected registers of the LBIST register file (CTRL, TIMING,
-QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the seven stored words of each
-session descriptor), and the parity of the SIB update cells of the instrument
-network. It also counts the CUT clock pulses of every capture window, as the
-section "Capture pulse check" describes.
+The fault detection unit watches the control flops of the core, those of the
+memory BIST included: the state machines, the control bits of the counters,
+and the mode, ownership and handshake flags. These flops are grouped into
+partitions of at most 16 flops. Every partition is clocked by ``i_clk`` and
+lies in one reset domain. MB_FUSE_READ, the fuse read sequence of the memory
+BIST, is reset by the power-on reset ``i_por_n`` alone, and every other
+partition by the core reset. In every cycle the value of each partition is
+compared with the list of values that its unit can reach. The lists form the
+constant table package ``sc_fdm_table_pkg``. The unit also watches the parity
+of the configuration registers, of the 12 dictionary entries, of the mask
+register and of the 33 parity-protected registers of the LBIST register file
+(CTRL, TIMING, QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the seven stored words
+of each session descriptor), and the parity of the SIB update cells of the
+instrument network. Of the memory BIST it watches the 19 bits of
+``o_parity_error`` of ``sc_mbist``: one for each stored register of its
+register file (IRQ_EN of CTRL, CONFIG, RETENTION, WATCHDOG, QUIESCE_TIMEOUT,
+USER_COUNT, the eight USER_ELEMENT words and the four held REPAIR_LO halves)
+and, in the top bit, one for the repair words of the four memories. It also
+counts the CUT clock pulses of every capture window, as the section "Capture
+pulse check" describes.
 
 An unlisted value, a parity error or a wrong capture pulse count sets the
 alarm. The alarm is set at the second rising edge of ``i_clk`` after the edge
 that loads the unlisted value or the corrupted register, and at the third edge
-for a dictionary entry, whose parity check has a register of its own. Once
-set, the alarm holds until
-the core reset. CTRL.CLEAR and a TAP reset do not clear it. While the alarm is
-set:
+for a dictionary entry or a repair word, whose parity checks have a register
+of their own. Once set, the alarm holds until the core reset. CTRL.CLEAR and a
+TAP reset do not clear it. A repair word and its parity bit keep their values
+through a core reset, so a repair word that disagrees with its parity bit sets
+the alarm again at the second edge after the core reset ends, and does so
+after every core reset until the power-on reset. While the alarm is set:
 
 - ``o_fault`` is high;
 - STATUS bit 9 (alarm) and bit 3 (fail) are set, so a STATUS read never
@@ -2112,7 +2121,10 @@ set:
 - ``o_resp[1]`` is high while CTRL.DIAG_EN is clear;
 - every LBIST RESULT reads FAIL with cause ALARM, LBIST STATUS.FAIL and
   STATUS.ALARM are set, and a run in progress is aborted as the section
-  "Aborts" gives.
+  "Aborts" gives;
+- the memory BIST STATUS.ALARM is set, and a memory BIST run in progress is
+  aborted and reports no PASS or REPAIRED (*Memory BIST units*, section
+  "Run").
 
 The alarm does not stop the tester's stream, the scan path while the tester
 holds it, or the MISR. The first failing index and the mismatch count keep
@@ -2174,12 +2186,12 @@ Partitions
      - ``sc_occ``
      - ``state_r`` (4), ``phase_r`` (2), ``holder_r`` (2), ``owner_r`` (2), ``quiesce_req_r``, ``scan_en_r``, ``path_ready_r``, ``release_r``, ``cut_rst_n_r``
      - 15
-     - 49
+     - 61
    * - OCC_PULSE
      - ``sc_occ``
      - ``gate_en_r``, ``shift_pulse_r``, ``capture_pulse_r``, ``second_pulse_r``, ``decided_r``, ``take_r``, ``capture_done_r``, ``refused_r``, ``ate_blocked_r``, ``lbist_blocked_r``
      - 10
-     - 87
+     - 100
    * - CWDEC
      - ``sc_cwdec``
      - ``active_r``, ``state_r``, ``last_seen_r``, ``seg_valid_r``, ``ctl_valid_r``, ``ctl_op_r`` (4), ``done_r``, ``error_r``, ``seg_last_r``, ``crc_wait_r``, ``crc_early_r``
@@ -2236,24 +2248,114 @@ Partitions
      - ``result_r[1].result`` (4), ``result_r[0].result`` (4)
      - 8
      - 25
+   * - MB_CTL_RUN
+     - ``sc_mbist_ctl``
+     - ``state_r`` (4), ``request_r``, ``busy_r``, ``aborting_r``, ``alarm_abort_r``, ``drain_r``, ``verify_r``, ``start_pulse_r``, ``soft_written_r``, ``done_r``, ``refused_r``, ``started_r``
+     - 15
+     - 46
+   * - MB_CTL_MEM0
+     - ``sc_mbist_ctl``
+     - ``selected_r[0]``, ``tested_r[0]``, ``failed_r[0]``, ``verify_select_r[0]``, ``result_r[0]`` (3), ``overflow_r[0]``
+     - 8
+     - 30
+   * - MB_CTL_MEM1
+     - ``sc_mbist_ctl``
+     - ``selected_r[1]``, ``tested_r[1]``, ``failed_r[1]``, ``verify_select_r[1]``, ``result_r[1]`` (3), ``overflow_r[1]``
+     - 8
+     - 30
+   * - MB_CTL_MEM2
+     - ``sc_mbist_ctl``
+     - ``selected_r[2]``, ``tested_r[2]``, ``failed_r[2]``, ``verify_select_r[2]``, ``result_r[2]`` (3), ``overflow_r[2]``
+     - 8
+     - 30
+   * - MB_CTL_MEM3
+     - ``sc_mbist_ctl``
+     - ``selected_r[3]``, ``tested_r[3]``, ``failed_r[3]``, ``verify_select_r[3]``, ``result_r[3]`` (3), ``overflow_r[3]``
+     - 8
+     - 30
+   * - MB_SEQ_RUN
+     - ``sc_mbist_seq``
+     - ``state_r`` (3), ``mem_r`` (2), ``remaining_r`` (4)
+     - 9
+     - 45
+   * - MB_SEQ_STEP
+     - ``sc_mbist_seq``
+     - ``element_r`` (3), ``op_r`` (3), ``req_r.enable``, ``req_r.write``, ``expect_valid_r``, ``mem_start_r``
+     - 10
+     - 176
+   * - MB_SEQ_SELECT
+     - ``sc_mbist_seq``
+     - ``select_r`` (4), ``busy_r``, ``done_r``
+     - 6
+     - 7
+   * - MB_BIRA_ROWS
+     - ``sc_mbist_bira``, each memory
+     - ``initial_r.row_valid`` (2), then of sub-analyzer 0 ``overflow_r``, ``io_new_r`` (2), ``row_new_r`` (2)
+     - 7
+     - 38
+   * - MB_BIRA_IOS
+     - ``sc_mbist_bira``, each memory
+     - ``initial_r.io_valid`` (2), then the same of sub-analyzer 5
+     - 7
+     - 40
+   * - MB_BIRA_SUB43
+     - ``sc_mbist_bira``, each memory
+     - the same of sub-analyzer 4, then of sub-analyzer 3
+     - 10
+     - 155
+   * - MB_BIRA_SUB21
+     - ``sc_mbist_bira``, each memory
+     - the same of sub-analyzers 2 and 1
+     - 10
+     - 155
+   * - MB_FUSE_READ
+     - ``sc_mbist_fuse``
+     - ``fetch_state_r`` (2), ``request_r``, ``addr_r`` (4), ``word_valid_r``, ``word_addr_r`` (4), ``status_r`` (2)
+     - 14
+     - 28
+   * - MB_REGS
+     - ``sc_mbist_regs``
+     - ``start_r``, ``stop_r``, ``clear_r``, ``stage_write_r``, ``done_r``, ``irq_done_r``, ``irq_r``, ``tdr_pending_r``, ``tdr_rsp_valid_r``
+     - 9
+     - 150
 
 The flops are listed from the most significant bit of the partition value,
-which is the order of the fields of the partition types in ``sc_fdm_pkg``,
-with multi-bit registers in their own bit order. Each unit shows its
-partitions on an output port ``o_fdm_state``. The 21 partitions hold 184
-flops. A RESULT partition holds the codes of two sessions, the higher session
-first. The register file stores a report whose RESULT code is not one of the
-five codes as FAIL, so the stored codes keep their distance whatever the
-sequencer sends. Flops that carry no invariant are left out: the sticky status
-flags of the register bank, because every combination of them is reachable,
-the edge detector of ``i_lbist_start``, and the flops of the capture pulse
-check, whose flip can raise the alarm or change the verdict of one capture
-window.
+which is the order of the fields of the partition types in ``sc_fdm_pkg`` and
+the memory BIST packages, with multi-bit registers in their own bit order.
+Each unit shows its partitions on an output port ``o_fdm_state``, and
+``sc_mbist`` gathers those of its units into its own. A memory BIST partition
+may take its fields from several groups of that port, and its flops are listed
+in the order of the partition value. Each MB_CTL_MEM partition holds the run
+flags and the result of one memory. The four analyzer partitions are checked
+in each of the four analyzers against the same lists, because
+``sc_mbist_bira`` has no parameter and reaches the same values in every
+memory. The 34 partitions thus make 46 checks, which hold 415 flops. A RESULT
+partition holds the codes of two sessions, the higher session first. The
+register file stores a report whose RESULT code is not one of the five codes
+as FAIL, so the stored codes keep their distance whatever the sequencer sends.
+Flops that carry no invariant are left out: the sticky status flags of the
+register bank, because every combination of them is reachable, the edge
+detector of ``i_lbist_start``, and the flops of the capture pulse check, whose
+flip can raise the alarm or change the verdict of one capture window.
 
 ``chain_last_r`` and ``chain_response_r`` of the LBIST sequencer sit with the
 capture request flags in LB_CAPTURE, whose proof takes seconds. Grouped with
 ``chain_valid_r`` or with the load flags of LB_LOAD, they left values that pdr
 did not decide within the flow's limit.
+
+The memory BIST partitions are grouped the same way. Among themselves and with
+any other flop of the sequencer, the first-operation flag ``mem_first_r``, the
+end flag ``mem_end_r`` and the last flag ``last_r`` take some of their values
+only after the sequencer has swept a whole memory of 2,048 or 4,096 words,
+which pdr does not reach within the flow's limit, so these three flags are in
+no partition. For the same reason the select flops sit with ``busy_r`` and
+``done_r`` rather than with the memory index. Sub-analyzers 4 to 1 are checked
+in pairs. Sub-analyzer 0, which uses the spare rows first, is checked with the
+valid bits of the initial spare rows, and sub-analyzer 5, which uses the spare
+IOs first, with those of the initial spare IOs, because a sub-analyzer alone
+reaches all 32 values of its flops. pdr did not decide a group of three
+sub-analyzers, or of the four valid bits with two sub-analyzers, within the
+limit.
 
 Datapath registers are not part of any partition: the ring, slices, CRC
 registers, MISR, compactor, shift and field data, FIFO contents and pointers,
@@ -2261,6 +2363,9 @@ the values of the wide counters (among them the pattern, slice, window,
 watchdog, drain wait and quiesce counts of the LBIST sequencer), and the
 CAUSE, DIAG and WINDOW fields of a stored LBIST result. Configuration and
 descriptor fields are covered by their parity bits.
+
+The memory BIST flops that are in no partition are listed with their reasons
+in *Known issues*, section "Limits and weaknesses".
 
 Reachable values
 ~~~~~~~~~~~~~~~~
@@ -2278,16 +2383,20 @@ detection (``sc_lbist_seq_abort``) and its load side (``sc_lbist_seq_load``).
 Both export their flops to the sequencer, which places them in its five
 partitions, so the lists do not depend on where a flop sits.
 
-``scripts/fdm_reach.py`` builds the lists. A random simulation of the ten
+``scripts/fdm_reach.py`` builds the lists. A random simulation of the fifteen
 units in Verilator proposes candidate values. For each partition, SymbiYosys
 with ``abc pdr`` then proves that the partition never leaves the candidate
-set, starting from the core reset with the inputs free. A counterexample
-adds the values along its trace and the proof is repeated until it holds.
-Every listed value was seen in the simulation or in a counterexample trace,
-so it is reachable, and the final proof shows that no other value is. A
-proof that fails to converge, times out or returns an undecided result fails
-the flow. The flow takes about ten minutes with two jobs (``make
-fdm-table``), most of it on the CWDEC partition.
+set, starting from reset with the inputs free. The core reset, and in
+``sc_mbist_fuse`` the power-on reset, are asserted in the first cycle and are
+free inputs after it, so a reset of either domain alone at any time is
+covered. A counterexample adds the values along its trace and the proof is
+repeated until it holds. Every listed value was seen in the simulation or in a
+counterexample trace, so it is reachable, and the final proof shows that no
+other value is. A proof round that runs past 900 s times out. A proof that
+fails to converge within 40 rounds, times out or returns an undecided result
+fails the flow. The flow took 1,569 s with two jobs (``make fdm-table``), most
+of it on the CWDEC partition and the two sub-analyzer pairs MB_BIRA_SUB43 and
+MB_BIRA_SUB21.
 
 ``make fdm-table`` regenerates ``rtl/sc_fdm_table_pkg.sv``, which records the
 SHA-256 of the RTL files it was made from. ``make fdm-table-check`` reruns the

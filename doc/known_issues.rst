@@ -15,10 +15,6 @@ power-on reset, the register page 1, the TDR behind SIB_MBIST, the third
 owner of the scan path, the fault line and the interrupt. These parts of the
 memory BIST are missing:
 
-- the partitions of the memory BIST control flops (``o_fdm_state`` of
-  ``sc_mbist``) and its parity errors in ``sc_fdm``, with reachable values
-  from the SymbiYosys flow. ``sc_top`` leaves both outputs of ``sc_mbist``
-  unread until ``sc_fdm`` takes them;
 - the top-level tests of the memory BIST through ``sc_top`` (the top-level
   testbenches tie its inputs idle), the fault-injection campaign in the
   memory BIST control flops, and ``make pnr`` with the memory BIST.
@@ -117,6 +113,50 @@ Limits and weaknesses
        the fault-injection campaign flips all of them and the ``strobe``
        field, but not the write data. Nine of its 259 flips of these flops
        changed the outcome, each by corrupting one STATUS poll.
+
+       Of the memory BIST, these flops are in no partition:
+
+       - ``mem_first_r``, ``mem_end_r`` and ``last_r`` of the sequencer.
+         Among themselves and with any other flop of the sequencer, some of
+         their values are reached only after a sweep through a whole memory
+         of 2,048 or 4,096 words (the end of a memory that is not the last
+         one), which pdr does not reach within the flow's limit. A flip of ``mem_end_r`` in a run can mark a memory as
+         tested before its last operation, so an abort after it reports PASS
+         for a memory that was not tested to the end.
+       - ``has_next_r``, ``down_r``, the current and next element
+         (``elem_r``, ``next_elem_r``, ``next_element_r``), the address
+         counters and the pause count of the sequencer. They are copies of
+         the configuration or count addresses, every value is reachable with
+         the algorithm as a free input, and the parity of USER_ELEMENT ends at
+         the register file. A flip changes the operations or the addresses of
+         the element in progress, and the memory is tested with another
+         sequence than the one configured.
+       - ``fault_r`` and the edge detector of ``i_mbist_start`` in the run
+         control, and the valid bits of the compare pipeline and
+         ``first_valid_r`` of the comparator, whose inputs reach every
+         combination. The quiesce, watchdog and fail counts, the fail words
+         and the first-fail record are data.
+       - The row and IO numbers of the initial repair and of each
+         sub-analyzer, which are data.
+       - ``staged_valid_r`` and the staged repair words of the fuse unit, and
+         ``stage_mem_r`` and ``stage_repair_r`` of the register file. Every
+         combination of the flags is reachable, and the staged words carry no
+         parity, so a flip of a staged word before the next run is applied
+         as the repair and its parity is taken from the flipped value. The
+         REPAIR_LO half held in the register file does carry parity.
+       - ``parity_r`` and ``parity_error_r`` of the repair words in the fuse
+         unit, because the repair word parity check covers them. A flip of a
+         parity bit is a mismatch, and the error flag drives the alarm. They
+         are reset by the power-on reset only, so they could not share a
+         partition with the staged flags, which the core reset also resets.
+       - The fuse read word, CRC and record flops, which the CRC check
+         covers, the TDR flops in the TCK domain, which is not the clock of
+         the fault detection unit, like the TAP's own flops, and the collars,
+         which sit at the memories outside ``sc_top``.
+       - ``mbist_blocked_r`` of the clock controller, the refused flag of the
+         memory BIST, which ``o_fdm_state`` of ``sc_occ`` does not show yet.
+         It belongs with ``ate_blocked_r`` and ``lbist_blocked_r`` in
+         OCC_PULSE.
    * - Refused memory BIST request
      - The flop that keeps a refused memory BIST request refused
        (``mbist_blocked_r`` in ``sc_occ``) is in no partition, because the

@@ -1435,7 +1435,10 @@ files it was made from.
    * - ``unit-fdm``, ``jtag-fdm_*``
      - every partition with a value outside its table, every parity input,
        the capture check input, alarm latency, latching and release by reset
-       only, at unit level and through the pins
+       only, at unit level and through the pins. The memory BIST partitions,
+       each memory's copy of the analyzer partitions and the 19 memory BIST
+       parity inputs are checked at unit level only, with three unlisted
+       values per check and every listed value
    * - ``unit-fdm_capture``
      - the capture pulse check against the rules of the interface
        specification for every pulse count, holder, pulse setting, way of

@@ -39,8 +39,8 @@ the network. Its top-level tests are listed in the known issues.
  o_tdo ◄┴─── STATUS ◄──── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off) ◄──────┘
                                         └──► o_resp[1:0] (diagnostic mode)
 
- sc_fdm: 21 control-flop partitions, parity of sc_lpct, sc_cwdec, sc_xmask, sc_lbist and the SIB update cells, sc_occ reset timers,
-         capture pulse count ──► o_fault, STATUS, RESULT
+ sc_fdm: 34 control-flop partitions in 46 checks, parity of sc_lpct, sc_cwdec, sc_xmask, sc_lbist, sc_mbist, the repair words
+         and the SIB update cells, sc_occ reset timers, capture pulse count ──► o_fault, STATUS, RESULT
 ```
 
 ## Features
@@ -61,9 +61,9 @@ the network. Its top-level tests are listed in the known issues.
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
 | APB4 completer front end that registers the request and page decode in the setup phase, in front of the LBIST register page | built |
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
-| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR and clock controller ownership; top-level tests, layout and parts of its fault detection listed in the known issues |
+| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection; top-level tests and layout listed in the known issues |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
-| Fault detection over 21 partitions of 184 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
+| Fault detection over 34 partitions (46 checks) of 415 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers and of the repair words, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
 ## Contents
 
