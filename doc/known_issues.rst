@@ -12,12 +12,13 @@ Every unit of the requirements is built, and so is the IEEE 1687 instrument
 network, the first of the later hardware features. The memory BIST with
 repair is built and connected in ``sc_top``: its ports and their flops, the
 power-on reset, the register page 1, the TDR behind SIB_MBIST, the third
-owner of the scan path, the fault line and the interrupt. These parts of the
+owner of the scan path, the fault line and the interrupt, and its control
+flops are in the partitions of the fault detection with parity over the
+repair words, the user algorithm and the configuration. These parts of the
 memory BIST are missing:
 
-- the top-level tests of the memory BIST through ``sc_top`` (the top-level
-  testbenches tie its inputs idle), the fault-injection campaign in the
-  memory BIST control flops, and ``make pnr`` with the memory BIST.
+- the fault-injection campaign in the memory BIST control flops, and
+  ``make pnr`` with the memory BIST.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -39,16 +40,18 @@ Failing tests and missed targets
        the worst hold slack at the macro inputs is +0.04 ns at the fast
        corner.
    * - ``make pnr`` on the current version
-     - None of the four layout runs of this version finished (section
-       "Layout" of *Verification*), so the routed timing, DRC and electrical
-       rule figures of the README are those of release 1.0, and the network,
-       the APB4 completer, the split LBIST units and the bound on the
-       sequencer's wait in NEXT have no routed figures. The best figure
-       after global routing is that of run 2, a worst setup slack of -0.02 ns
-       (``o_prdata``) with no slew, capacitance or fanout violation. Run 4
-       had no electrical rule violation after global routing, but a setup
-       slack of -0.45 ns (TNS -4.17 ns) and a hold slack of -0.08 ns at the
-       chain outputs ``o_chain_si``. The clock tree balances the latency of
+     - No layout run was made with the memory BIST in ``sc_top``, whose
+       configuration now has a 2,030 um die. None of the five layout runs of
+       the version before it finished (section "Layout" of *Verification*),
+       so the routed timing, DRC and electrical rule figures of the README
+       are those of release 1.0, and the network, the APB4 completer, the
+       split LBIST units and the bound on the sequencer's wait in NEXT have
+       no routed figures. The best figure after global routing is that of
+       run 2, a worst setup slack of -0.02 ns (``o_prdata``) with no slew,
+       capacitance or fanout violation. Run 4 and its repeat, run 5, had no
+       electrical rule violation after global routing, but a setup slack of
+       -0.45 ns (TNS -4.17 ns) and a hold slack of -0.08 ns at the chain
+       outputs ``o_chain_si``. The clock tree balances the latency of
        ``o_cut_clk`` at the port, about 19 delay buffers on the CUT clock
        path, and the hold repair then buffers the chain outputs against
        their minimum output delay of 0.0 ns until their setup fails. Giving
@@ -58,14 +61,6 @@ Failing tests and missed targets
        capacitance and 441 maximum fanout violations in its final report.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
-   * - ``make fdm-table-hash``
-     - The table of reachable values in ``rtl/sc_fdm_table_pkg.sv`` was made
-       from the clock controller before it took the memory BIST as an owner,
-       so the hash check fails until ``make fdm-table`` is run again. The
-       values of the memory BIST states (the wait for the acknowledge, the
-       hold and the release) are missing from the OCC_OWNER partition, so
-       the fault detection sets the alarm in the first cycle of a memory BIST
-       request through ``sc_top``, and the alarm aborts the run.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The ``.ci/run`` of this version passed in 54 min
@@ -91,6 +86,25 @@ Limits and weaknesses
 
    * - Item
      - Detail
+   * - Memory BIST TDR and a reset by TMS
+     - Five TMS high from Shift-DR pass Update-DR on the way to
+       Test-Logic-Reset, as IEEE 1149.1 has it. If SIB_MBIST is open, the
+       partly shifted word is then taken by the register-access TDR, and it
+       becomes a register access whenever its tag cell holds the other tag.
+       ``make unit-ijtag`` shows such an access once. Only TRST abandons a
+       scan without an update. A length or check field in the TDR word would
+       close this.
+   * - Assertions of the fuse loader before the first clock edge
+     - The assertions of ``sc_mbist_fuse`` are disabled by the power-on reset
+       as ``sc_top`` synchronizes it. That synchronizer takes the reset only
+       at the first clock edge, so at that edge the assertions judge the
+       simulator's random initial state and fail with some seeds
+       (``a_parity_written``, ``a_request_state``, ``a_no_repair_unloaded``).
+       The top-level testbench holds every assertion off for its first three
+       clock edges. A guard in the unit that enables its assertions only
+       after the first power-on reset has been seen would serve every
+       testbench; it changes a file that the reachable-value table hashes,
+       so it waits for the next rebuild of that table.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a
@@ -228,13 +242,6 @@ Limits and weaknesses
        about 22 on eight cores), where the clock controller's ownership proof
        took 1,202 s. Each proof is now allowed 3,600 s. A machine loaded more
        than that can still time it out, which fails ``make formal``.
-   * - Internal register-access TDRs in the instrument network
-     - The topology table has two kinds of hosted segment, a chain of SIBs
-       and an external instrument port. A SIB that hosts a TDR inside the
-       block, as SIB_MBIST hosts ``sc_mbist_tdr``, needs a third segment kind
-       in scripts/gen_ijtag.py, its ICL and model output, and one more branch
-       in the hosted-segment multiplexer of ``sc_ijtag``. Until then such a
-       SIB is more than a table row.
    * - Memory BIST result after an overflow and a wake request
      - The run control latches FAIL as soon as every sub-analyzer of a memory
        has overflowed, and an abort never changes a FAIL, as the
