@@ -20,7 +20,7 @@ of the memory BIST. The memory BIST with repair tests four external SRAMs
 through collars, analyzes their fails for two spare rows and two spare IOs,
 repairs them in the field and builds the fuse record; it holds the scan path
 as a third owner of the clock controller and is reached over APB4 page 1 and
-the network. Its top-level tests are listed in the known issues.
+the network.
 
 ```
  TCK TMS TDI TRST                     i_chan[3:0]              o_quiesce_req / i_quiesce_ack
@@ -61,7 +61,7 @@ the network. Its top-level tests are listed in the known issues.
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
 | APB4 completer front end that registers the request and page decode in the setup phase, in front of the LBIST register page | built |
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
-| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection; top-level tests and layout listed in the known issues |
+| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout and fault-injection campaign are listed in the known issues |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
 | Fault detection over 34 partitions (46 checks) of 415 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers and of the repair words, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
