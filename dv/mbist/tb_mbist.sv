@@ -132,7 +132,7 @@ module tb_mbist;
   logic                              tdr_so;
 
   // The block sits on page 0 of the testbench's APB front end, and the other
-  // pages answer nothing
+  // pages refuse every transfer
   sc_apb_fe u_apb (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -153,7 +153,7 @@ module tb_mbist;
   );
 
   for (genvar p = 1; p < APB_PAGES; p++) begin : g_empty_page
-    assign page_rsp[p] = '0;
+    assign page_rsp[p] = '{wait_state: 1'b0, error: page_valid[p], rdata: '0};
   end
 
   sc_mbist u_dut (

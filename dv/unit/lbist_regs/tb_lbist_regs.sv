@@ -133,10 +133,10 @@ module tb_lbist_regs;
       .i_page_rsp   (page_rsp)
   );
 
-  // The other pages answer nothing
+  // The other pages refuse every transfer, as an address without a page does
   for (genvar p = 0; p < sc_apb_pkg::APB_PAGES; p++) begin : g_empty_page
     if (p != sc_apb_pkg::APB_PAGE_LBIST) begin : g_empty
-      assign page_rsp[p] = '0;
+      assign page_rsp[p] = '{wait_state: 1'b0, error: page_valid[p], rdata: '0};
     end
   end
 

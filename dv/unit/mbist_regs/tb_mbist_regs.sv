@@ -96,7 +96,7 @@ module tb_mbist_regs;
   mb_regs_fdm_t                        fdm_state;
 
   // The page sits behind the APB front end. The testbench puts the register
-  // file on page 0, and the other pages answer nothing.
+  // file on page 0, and the other pages refuse every transfer.
   logic           [     APB_PAGES-1:0] page_valid;
   logic                                page_enable;
   apb_req_t                            page_req;
@@ -122,7 +122,7 @@ module tb_mbist_regs;
   );
 
   for (genvar p = 1; p < APB_PAGES; p++) begin : g_empty_page
-    assign page_rsp[p] = '0;
+    assign page_rsp[p] = '{wait_state: 1'b0, error: page_valid[p], rdata: '0};
   end
 
   sc_mbist_regs u_dut (
