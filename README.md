@@ -20,7 +20,7 @@ of the memory BIST. The memory BIST with repair tests four external SRAMs
 through collars, analyzes their fails for two spare rows and two spare IOs,
 repairs them in the field and builds the fuse record; it holds the scan path
 as a third owner of the clock controller and is reached over APB4 page 1 and
-the network. Its top-level tests are listed in the known issues.
+the network.
 
 ```
  TCK TMS TDI TRST                     i_chan[3:0]              o_quiesce_req / i_quiesce_ack
@@ -39,8 +39,8 @@ the network. Its top-level tests are listed in the known issues.
  o_tdo ◄┴─── STATUS ◄──── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off) ◄──────┘
                                         └──► o_resp[1:0] (diagnostic mode)
 
- sc_fdm: 21 control-flop partitions, parity of sc_lpct, sc_cwdec, sc_xmask, sc_lbist and the SIB update cells, sc_occ reset timers,
-         capture pulse count ──► o_fault, STATUS, RESULT
+ sc_fdm: 34 control-flop partitions in 46 checks, parity of sc_lpct, sc_cwdec, sc_xmask, sc_lbist, sc_mbist, the repair words
+         and the SIB update cells, sc_occ reset timers, capture pulse count ──► o_fault, STATUS, RESULT
 ```
 
 ## Features
@@ -61,9 +61,9 @@ the network. Its top-level tests are listed in the known issues.
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
 | APB4 completer front end that registers the request and page decode in the setup phase, in front of the LBIST register page | built |
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
-| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR and clock controller ownership; top-level tests, layout and parts of its fault detection listed in the known issues |
+| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout and fault-injection campaign are listed in the known issues |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
-| Fault detection over 21 partitions of 184 control flops, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask and LBIST registers, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
+| Fault detection over 34 partitions (46 checks) of 415 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers and of the repair words, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
 ## Contents
 
@@ -193,7 +193,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Line and branch coverage of rtl/sc_top.f over the unit, top-level, TAP-level and LBIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines (2,629 of 2,668), 98.2% branches (1,097 of 1,117), 13 of 13 cover points; the network and the APB4 completer 100% of both | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source and instrument network (abc pdr, unbounded) and their SVA in simulation | all pass | 16 of 16 proofs, 6 of 6 cover tasks, 6 of 6 SVA testbenches | `make formal` |
 | Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 73 of 75 killed (the 12 rows of the memory BIST draw, M69 to M80, all killed in their own run with `MUTANT_IDS`), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
-| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | every value set unchanged, only the RTL hash line rewritten (1,372 s with three jobs) | `make fdm-table` |
+| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | equal, 34 partitions; of the earlier partitions only OCC_OWNER (49 to 61 values) and OCC_PULSE (87 to 100) changed, with the memory BIST states of the clock controller (1,569 s to build and 1,393 s to check, two jobs each) | `make fdm-table`, `make fdm-table-check` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
 | Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
 | Repaired memories passing the verify run, model over the same 40,000 maps, and RTL subsystem over 46 random maps | every repaired memory passes | every repaired map passes in the model; 46 of 46 subsystem maps with results and repair words equal to the model | `make model-mbist`, `make mbist` |
