@@ -103,20 +103,15 @@ Failing tests and missed targets
        results* lists every miss with its cycle.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
-       eight-core machine. The ``.ci/run`` of this version passed in 54 min
-       19 s on a clean clone with an empty HOME, sharing the machine with a
-       layout run for its first 21 minutes (release 1.0 took 74 min 21 s).
-       The mutant rows run side by side under ``make -j``, but the longest
-       single job is the coverage run of the network testbench
-       ``unit-ijtag`` (2,234 s), which builds the whole of ``sc_top`` with
-       coverage, and ``make coverage`` as a whole took 2,356 s. The ten rows
-       of the third mutant draw also build ``sc_top`` each, 8,961 s of row
-       runs for all 63 rows. A network testbench that builds only the TAP,
-       the network and the fault detection unit would shorten both. The 12
-       rows of the memory BIST draw came later and add about 1,400 s of row
-       runs (``make -j2 mutants`` with their ids), the longest two 419 s and
-       413 s on ``unit-mbist_bira``; a ``.ci/run`` with them has not been
-       measured.
+       eight-core machine. The last complete ``.ci/run``, of the version
+       before the memory BIST joined ``sc_top``, passed in 54 min 19 s. The
+       ``.ci/run`` of this version on a clean clone stopped after 2,449 s at
+       ``make coverage``, whose waiver lines for ``sc_ijtag`` and ``sc_occ``
+       had moved; every other target it had reached passed. The waivers were
+       corrected and the coverage report was run again on the merged data of
+       that run, but the whole ``.ci/run`` was not repeated, so its run time
+       with the memory BIST is not measured. The longest single job was the
+       coverage run at 1,570 s.
 
 Limits and weaknesses
 ---------------------

@@ -190,7 +190,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in *LBIST stuck-at coverage results*) (1.0) | `make lbist-coverage` |
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 2 of 5,969 (0.03%), none on a defective CUT, listed in *Fault-injection campaign results*, and every run ended | `make fault-campaign` |
 | Single flips in the memory BIST control flops during runs that changed the outcome and ended in a reported PASS or REPAIRED (2,000 flips, seed `mbist-flips`) | at most 1% | 75 of 1,112 (6.74%), missed (known issue), listed in *Memory BIST fault-injection campaign results*, and every run ended | `make fault-campaign-mbist` |
-| Line and branch coverage of rtl/sc_top.f over the unit, top-level, TAP-level and LBIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.5% lines (2,629 of 2,668), 98.2% branches (1,097 of 1,117), 13 of 13 cover points; the network and the APB4 completer 100% of both | `make coverage` |
+| Line and branch coverage of rtl/sc_top.f and rtl/mbist.f over the unit, top-level, TAP-level, LBIST and memory BIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.9% lines (3,825 of 3,869), 98.4% branches (1,458 of 1,482), every cover point hit | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source and instrument network (abc pdr, unbounded) and their SVA in simulation | all pass | 16 of 16 proofs, 6 of 6 cover tasks, 6 of 6 SVA testbenches | `make formal` |
 | Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 73 of 75 killed (the 12 rows of the memory BIST draw, M69 to M80, all killed in their own run with `MUTANT_IDS`), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
 | Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | equal, 34 partitions; of the earlier partitions only OCC_OWNER (49 to 61 values) and OCC_PULSE (87 to 100) changed, with the memory BIST states of the clock controller (1,569 s to build and 1,393 s to check, two jobs each) | `make fdm-table`, `make fdm-table-check` |
