@@ -431,7 +431,6 @@ module sc_top
   // Scan path of each owner, joined below by the holder of the path
   owner_e                                holder;
   logic                                  lbist_path;
-  logic                                  mbist_path;
   logic                                  lpct_ring_clear;
   logic                                  lpct_ring_step;
   nibble_t                               lpct_ring_inject;
@@ -671,7 +670,6 @@ module sc_top
   // is set from the request to the end of the release, so a pair in progress
   // keeps its source. The memory BIST drives none of them.
   assign lbist_path = (holder == OWNER_LBIST);
-  assign mbist_path = (holder == OWNER_MBIST);
   assign ring_clear = ~lbist_path & lpct_ring_clear;
   assign ring_seed_load = lbist_path & lbist_seed_load;
   assign ring_step = lbist_path ? lbist_ring_step : lpct_ring_step;
@@ -933,7 +931,7 @@ module sc_top
       .i_quiesce_req    (o_quiesce_req),
       .i_cut_rst_n      (o_cut_rst_n),
       .i_lbist          (lbist_path),
-      .i_mbist          (mbist_path),
+      .i_mbist          (mbist_held),
       .i_double_pulse   (capture_cfg.double_pulse),
       .i_lbist_chain_len(lbist_chain_len),
       .o_error          (capture_error)
