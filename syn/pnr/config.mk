@@ -63,8 +63,17 @@ export SLEW_MARGIN = 20
 # limit of 8. The TCK sinks fill a small region, where the H-tree places no
 # buffer at its upper branching points and its root drove 16 buffers, so
 # branching points 10 um or more apart get a buffer of their own.
+#
+# The clock tree inserts no delay buffers for latency balancing
+# (-delay_buffer_derate 0). The gated CUT clock has one sink in the block, the
+# port o_cut_clk, and the balancing put about 19 delay buffers in front of it
+# to match the latency of the core flops. The hold repair then buffered the
+# chain outputs against that late CUT clock until their setup failed. The CUT
+# clock port is balanced against the CUT's own clock tree where the block is
+# placed, so the block keeps its CUT clock latency short.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -sink_clustering_size 6 \
-	-distance_between_buffers 100 -branching_point_buffers_distance 10
+	-distance_between_buffers 100 -branching_point_buffers_distance 10 \
+	-delay_buffer_derate 0
 
 # Timing repair after global routing keeps the buffers that repair placed,
 # because removing one merges its loads into the driver's net and left nets
