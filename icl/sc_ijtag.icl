@@ -399,7 +399,10 @@ Module sc_top {
 // access, which the access logic behind i_result stands for. Update-DR issues
 // an access only when tag differs from the tag of the last accepted access, so
 // a retargeter flips tag for each access and shifts accepted_tag back in every
-// other scan, which then repeats nothing.
+// other scan, which then repeats nothing. A word with a new tag must also come
+// after at least 48 shifts since Capture-DR and carry in check the CRC of
+// tdr[39:0] that the CRC attributes give, else it is rejected and sets
+// rejected for the next capture.
 Module sc_mbist_tdr {
   ScanInPort i_si;
   ScanOutPort o_so { Source tdr[0]; }
@@ -419,12 +422,12 @@ Module sc_mbist_tdr {
     Port i_tap_reset;
     Port i_tck;
   }
-  DataInPort i_result[39:0];
+  DataInPort i_result[47:0];
 
-  ScanRegister tdr[39:0] {
+  ScanRegister tdr[47:0] {
     ScanInSource i_si;
-    CaptureSource i_result[39:0];
-    ResetValue 40'h0;
+    CaptureSource i_result[47:0];
+    ResetValue 48'h0;
   }
 
   // Shifted in
@@ -436,6 +439,12 @@ Module sc_mbist_tdr {
   Alias tag = tdr[39] {
     Attribute FLIP_PER_ACCESS = 1;
   }
+  Alias check[7:0] = tdr[47:40] {
+    Attribute CRC_OVER = "tdr[39:0]";
+    Attribute CRC_POLYNOMIAL = 8'h2f;
+    Attribute CRC_INIT = 8'hff;
+    Attribute CRC_XOROUT = 8'hff;
+  }
 
   // Captured
   Alias rdata[31:0] = tdr[31:0];
@@ -443,6 +452,7 @@ Module sc_mbist_tdr {
   Alias refused = tdr[33];
   Alias ready = tdr[34];
   Alias dropped = tdr[35];
+  Alias rejected = tdr[36];
   Alias accepted_tag = tdr[39];
 
   Enum access {

@@ -3,6 +3,7 @@ rtl/sc_mbist_bira_pkg.sv
 rtl/sc_mbist_fuse_pkg.sv
 rtl/sc_mbist_seq_pkg.sv
 rtl/sc_mbist_regs_pkg.sv
+rtl/sc_mbist_tdr_pkg.sv
 rtl/sc_mbist_ctl_pkg.sv
 rtl/sc_mbist_collar.sv
 rtl/sc_mbist_seq.sv

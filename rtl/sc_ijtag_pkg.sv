@@ -41,7 +41,7 @@ package sc_ijtag_pkg;
 
   // Register-access TDR of each internal segment: length, tag bit, and the
   // TCK cycles an access needs before its result is captured
-  localparam int unsigned IJTAG_INT_LENGTH[IJTAG_INT_COUNT] = '{40};
+  localparam int unsigned IJTAG_INT_LENGTH[IJTAG_INT_COUNT] = '{48};
   localparam int unsigned IJTAG_INT_TAG[IJTAG_INT_COUNT] = '{39};
   localparam int unsigned IJTAG_INT_SETTLE[IJTAG_INT_COUNT] = '{16};
 

@@ -1,7 +1,12 @@
 // Memory BIST register-access TDR
 
 module sc_mbist_tdr
-  import sc_mbist_regs_pkg::*;
+  import sc_mbist_regs_pkg::mb_access_req_t;
+  import sc_mbist_regs_pkg::mb_access_rsp_t;
+  import sc_mbist_regs_pkg::mb_data_t;
+  import sc_mbist_regs_pkg::MB_DATA_WIDTH;
+  import sc_mbist_regs_pkg::MB_WORD_WIDTH;
+  import sc_mbist_tdr_pkg::*;
 (
     // Instrument port of the network, TCK domain
     input  logic i_tck,
@@ -31,7 +36,24 @@ module sc_mbist_tdr
   localparam logic [READY_COUNT_WIDTH-1:0] READY_LAST = READY_COUNT_WIDTH'(READY_DELAY);
   localparam int unsigned SYNC_STAGES = 3;
 
-  typedef logic [MB_TDR_WIDTH-1:0] tdr_t;
+  // Shifts since Capture-DR, saturating at one full word
+  localparam int unsigned SHIFT_COUNT_WIDTH = $clog2(TDR_WIDTH + 1);
+  localparam logic [SHIFT_COUNT_WIDTH-1:0] SHIFT_FULL = SHIFT_COUNT_WIDTH'(TDR_WIDTH);
+  localparam tdr_check_t CHECK_POLY = TDR_CHECK_WIDTH'(TDR_CHECK_POLY);
+  localparam tdr_check_t CHECK_INIT = TDR_CHECK_WIDTH'(TDR_CHECK_INIT);
+  localparam tdr_check_t CHECK_XOROUT = TDR_CHECK_WIDTH'(TDR_CHECK_XOROUT);
+
+  // CRC of the payload, most significant bit first
+  function automatic tdr_check_t payload_check(tdr_payload_t payload);
+    tdr_check_t remainder;
+    logic       feedback;
+    remainder = CHECK_INIT;
+    for (int b = TDR_CHECK - 1; b >= 0; b--) begin
+      feedback  = remainder[TDR_CHECK_WIDTH-1] ^ payload[b];
+      remainder = {remainder[TDR_CHECK_WIDTH-2:0], 1'b0} ^ (feedback ? CHECK_POLY : '0);
+    end
+    return remainder ^ CHECK_XOROUT;
+  endfunction
 
   // Reset indications across the domains
   logic                                   tap_reset_n;
@@ -39,8 +61,10 @@ module sc_mbist_tdr
   logic                                   tap_reset_core;
 
   // Scan and access state
-  tdr_t                                   shift_r;
-  tdr_t                                   shift_nxt;
+  tdr_word_t                              shift_r;
+  tdr_word_t                              shift_nxt;
+  logic           [SHIFT_COUNT_WIDTH-1:0] shift_count_r;
+  logic           [SHIFT_COUNT_WIDTH-1:0] shift_count_nxt;
   logic                                   tag_r;
   logic                                   tag_nxt;
   logic                                   awaiting_r;
@@ -51,16 +75,21 @@ module sc_mbist_tdr
   logic                                   error_nxt;
   logic                                   dropped_r;
   logic                                   dropped_nxt;
+  logic                                   rejected_r;
+  logic                                   rejected_nxt;
   mb_data_t                               rdata_r;
   mb_data_t                               rdata_nxt;
   logic           [READY_COUNT_WIDTH-1:0] ready_count_r;
   logic           [READY_COUNT_WIDTH-1:0] ready_count_nxt;
   logic                                   core_ready;
-  tdr_t                                   captured;
+  tdr_word_t                              captured;
   logic                                   capture;
   logic                                   shift;
   logic                                   update;
+  logic                                   new_tag;
+  logic                                   word_valid;
   logic                                   access_wanted;
+  logic                                   access_reject;
   logic                                   access_issue;
   logic                                   access_drop;
   logic                                   rsp_take;
@@ -117,34 +146,49 @@ module sc_mbist_tdr
   always_comb begin
     captured                    = '0;
     captured[MB_DATA_WIDTH-1:0] = rdata_r;
-    captured[MB_TDR_DONE]       = done_r;
-    captured[MB_TDR_ERROR]      = error_r;
-    captured[MB_TDR_READY]      = core_ready;
-    captured[MB_TDR_DROPPED]    = dropped_r;
-    captured[MB_TDR_TAG]        = tag_r;
+    captured[TDR_DONE]          = done_r;
+    captured[TDR_REFUSED]       = error_r;
+    captured[TDR_READY]         = core_ready;
+    captured[TDR_DROPPED]       = dropped_r;
+    captured[TDR_REJECTED]      = rejected_r;
+    captured[TDR_TAG]           = tag_r;
   end
 
   always_comb begin
-    shift_nxt = shift_r;
+    shift_nxt       = shift_r;
+    shift_count_nxt = shift_count_r;
     if (capture) begin
-      shift_nxt = captured;
+      shift_nxt       = captured;
+      shift_count_nxt = '0;
     end else if (shift) begin
-      shift_nxt = {i_si, shift_r[MB_TDR_WIDTH-1:1]};
+      shift_nxt = {i_si, shift_r[TDR_WIDTH-1:1]};
+      if (shift_count_r != SHIFT_FULL) begin
+        shift_count_nxt = shift_count_r + 1'b1;
+      end
     end
   end
 
   assign o_so = shift_r[0];
 
   // Issue an access at Update-DR only for a new tag, so that a scan that
-  // shifts the last value back in repeats nothing
-  assign access_wanted = update && (shift_r[MB_TDR_TAG] != tag_r);
+  // shifts the last value back in repeats nothing. A word with a new tag also
+  // needs a full word of shifts since Capture-DR and a matching check field.
+  // Otherwise it is rejected, because five TMS high from Shift-DR pass
+  // Update-DR with a partly shifted word on the way to Test-Logic-Reset.
+  assign new_tag = shift_r[TDR_TAG] != tag_r;
+  assign word_valid = (shift_count_r == SHIFT_FULL) &&
+      (shift_r[TDR_CHECK+:TDR_CHECK_WIDTH] == payload_check(
+      shift_r[TDR_CHECK-1:0]
+  ));
+  assign access_wanted = update && new_tag && word_valid;
+  assign access_reject = update && new_tag && !word_valid;
   assign access_issue = access_wanted && !awaiting_r && core_ready && req_ready;
   assign access_drop = access_wanted && !access_issue;
   assign rsp_take = tck_rsp_valid && awaiting_r;
 
   assign tck_req = '{
-          write: shift_r[MB_TDR_WRITE],
-          word: shift_r[MB_TDR_WORD+:MB_WORD_WIDTH],
+          write: shift_r[TDR_WRITE],
+          word: shift_r[TDR_WORD+:MB_WORD_WIDTH],
           wdata: shift_r[MB_DATA_WIDTH-1:0]
       };
 
@@ -155,9 +199,10 @@ module sc_mbist_tdr
     done_nxt     = done_r;
     error_nxt    = error_r;
     dropped_nxt  = dropped_r;
+    rejected_nxt = rejected_r;
     rdata_nxt    = rdata_r;
     if (access_issue) begin
-      tag_nxt      = shift_r[MB_TDR_TAG];
+      tag_nxt      = shift_r[TDR_TAG];
       awaiting_nxt = 1'b1;
       done_nxt     = 1'b0;
     end
@@ -172,6 +217,11 @@ module sc_mbist_tdr
     end else if (capture) begin
       dropped_nxt = 1'b0;
     end
+    if (access_reject) begin
+      rejected_nxt = 1'b1;
+    end else if (capture) begin
+      rejected_nxt = 1'b0;
+    end
 
     // A core reset loses the access in flight, so stop waiting for it
     if (core_reset_tck) begin
@@ -182,20 +232,24 @@ module sc_mbist_tdr
   always_ff @(posedge i_tck) begin
     if (i_tap_reset) begin
       shift_r       <= '0;
+      shift_count_r <= '0;
       tag_r         <= 1'b0;
       awaiting_r    <= 1'b0;
       done_r        <= 1'b0;
       error_r       <= 1'b0;
       dropped_r     <= 1'b0;
+      rejected_r    <= 1'b0;
       rdata_r       <= '0;
       ready_count_r <= '0;
     end else begin
       shift_r       <= shift_nxt;
+      shift_count_r <= shift_count_nxt;
       tag_r         <= tag_nxt;
       awaiting_r    <= awaiting_nxt;
       done_r        <= done_nxt;
       error_r       <= error_nxt;
       dropped_r     <= dropped_nxt;
+      rejected_r    <= rejected_nxt;
       rdata_r       <= rdata_nxt;
       ready_count_r <= ready_count_nxt;
     end
@@ -247,18 +301,32 @@ module sc_mbist_tdr
   );
 
 `ifndef SYNTHESIS
-  // Check the TCK side: an access goes only with a new tag and nothing in
-  // flight, and the accepted tag moves only with it
+  // Check the TCK side: an access goes only with a new tag, a full word
+  // with its check and nothing in flight, and the accepted tag moves only with it
   a_issue_new_tag :
   assert property (@(posedge i_tck) disable iff (i_tap_reset) access_issue |-> update &&
-      !awaiting_r && shift_r[MB_TDR_TAG] != tag_r);
+      !awaiting_r && shift_r[TDR_TAG] != tag_r);
+
+  a_issue_full_word :
+  assert property (@(posedge i_tck) disable iff (i_tap_reset) access_issue |->
+      shift_count_r == SHIFT_FULL &&
+      shift_r[TDR_CHECK+:TDR_CHECK_WIDTH] == payload_check(
+      shift_r[TDR_CHECK-1:0]
+  ));
+
+  a_reject_silent :
+  assert property (@(posedge i_tck) disable iff (i_tap_reset) access_reject |-> !access_issue &&
+      !access_drop ##1 rejected_r);
+
+  a_count_bounded :
+  assert property (@(posedge i_tck) disable iff (i_tap_reset) shift_count_r <= SHIFT_FULL);
 
   a_tag_with_issue :
   assert property (@(posedge i_tck) disable iff (i_tap_reset) !access_issue |=> $stable(tag_r));
 
   a_same_tag_silent :
   assert property (@(posedge i_tck) disable iff (i_tap_reset) update &&
-      shift_r[MB_TDR_TAG] == tag_r |-> !access_issue && !access_drop);
+      shift_r[TDR_TAG] == tag_r |-> !access_issue && !access_drop && !access_reject);
 
   // The enables come one at a time
   a_one_enable :

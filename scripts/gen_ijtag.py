@@ -16,7 +16,7 @@ TDO in the same way. New rows are appended, so that the SIB indices of the
 older rows stay.
 
 The ICL takes the IJTAG opcode from rtl/sc_pkg.sv, and each register-access
-TDR is compared with the field positions of its RTL package. No ICL or PDL
+TDR is compared with the field positions of its RTL packages. No ICL or PDL
 parser is at hand, so both are checked only against a fresh generation.
 """
 
@@ -41,15 +41,17 @@ NETWORK = (
 )
 
 # Register-access TDRs on internal segments. An access goes out at Update-DR
-# only when the shifted tag differs from the tag of the last accepted access.
-# Bit 0 is the cell next to the segment's scan output; fields are (msb, lsb).
+# only when the shifted tag differs from the tag of the last accepted access,
+# the TDR has shifted at least its length since Capture-DR, and the check field
+# holds the CRC of every bit below it, most significant bit first. Bit 0 is the
+# cell next to the segment's scan output; fields are (msb, lsb).
 REGISTER_ACCESS = {
     "MBIST": {
         "module": "sc_mbist",
         "instance": "u_mbist",
         "tdr_module": "sc_mbist_tdr",
         "tdr_instance": "u_tdr",
-        "package": "sc_mbist_regs_pkg",
+        "packages": ("sc_mbist_regs_pkg", "sc_mbist_tdr_pkg"),
         "ports": {
             "si": "i_tdr_si",
             "so": "o_tdr_so",
@@ -60,17 +62,22 @@ REGISTER_ACCESS = {
             "reset": "i_tap_reset",
             "tck": "i_tck",
         },
-        "length": 40,
+        "length": 48,
         # TCK cycles in Run-Test/Idle after the Update-DR of an access before
         # its result can be captured
         "settle": 16,
-        "shifted": {"wdata": (31, 0), "word": (37, 32), "write": (38, 38), "tag": (39, 39)},
+        "shifted": {"wdata": (31, 0), "word": (37, 32), "write": (38, 38), "tag": (39, 39),
+                    "check": (47, 40)},
         "captured": {"rdata": (31, 0), "done": (32, 32), "refused": (33, 33), "ready": (34, 34),
-                     "dropped": (35, 35), "tag": (39, 39)},
-        # Names of the RTL package for the same positions
-        "rtl": {"length": "MB_TDR_WIDTH", "word": "MB_TDR_WORD", "write": "MB_TDR_WRITE",
-                "tag": "MB_TDR_TAG", "done": "MB_TDR_DONE", "refused": "MB_TDR_ERROR",
-                "ready": "MB_TDR_READY", "dropped": "MB_TDR_DROPPED",
+                     "dropped": (35, 35), "rejected": (36, 36), "tag": (39, 39)},
+        # CRC-8/AUTOSAR
+        "crc": {"poly": 0x2F, "init": 0xFF, "xorout": 0xFF},
+        # Names of the RTL packages for the same positions
+        "rtl": {"length": "TDR_WIDTH", "word": "TDR_WORD", "write": "TDR_WRITE",
+                "tag": "TDR_TAG", "check": "TDR_CHECK", "check_width": "TDR_CHECK_WIDTH",
+                "done": "TDR_DONE", "refused": "TDR_REFUSED", "ready": "TDR_READY",
+                "dropped": "TDR_DROPPED", "rejected": "TDR_REJECTED",
+                "poly": "TDR_CHECK_POLY", "init": "TDR_CHECK_INIT", "xorout": "TDR_CHECK_XOROUT",
                 "data_width": "MB_DATA_WIDTH", "word_width": "MB_WORD_WIDTH"},
     },
 }
@@ -193,13 +200,20 @@ def check_format(name, tdr):
         raise ValueError(f"{name}: the access kind must be one bit")
     if tdr["shifted"]["wdata"] != tdr["captured"]["rdata"]:
         raise ValueError(f"{name}: write and read data must share their bits")
+    check_msb, check_lsb = tdr["shifted"]["check"]
+    if check_msb != tdr["length"] - 1 or any(msb >= check_lsb for field, (msb, _)
+                                             in tdr["shifted"].items() if field != "check"):
+        raise ValueError(f"{name}: the check field must be the top of the TDR, over every other bit")
+    if tdr["crc"]["poly"] >> field_bits(tdr["shifted"]["check"]) or not tdr["crc"]["poly"] & 1:
+        raise ValueError(f"{name}: the CRC polynomial does not fit the check field")
 
 
 def read_localparams(text):
-    """Integer localparams of a package, with + and - of earlier ones."""
+    """Integer localparams of packages, with + and - of earlier ones."""
     values = {}
-    for match in re.finditer(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([\w\s+\-]+);", text):
-        expression = match.group(2)
+    for match in re.finditer(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([\w\s+\-']+);", text):
+        expression = re.sub(r"'[hH]([0-9a-fA-F_]+)", lambda m: str(int(m.group(1), 16)),
+                            match.group(2))
         for word in re.findall(r"[A-Za-z_]\w*", expression):
             if word not in values:
                 break
@@ -210,25 +224,31 @@ def read_localparams(text):
 
 
 def check_rtl_format(root, name, tdr):
-    """Compare the table's TDR with the positions its RTL package gives."""
-    path = root / "rtl" / f"{tdr['package']}.sv"
-    values = read_localparams(path.read_text())
+    """Compare the table's TDR with the positions its RTL packages give."""
+    paths = [root / "rtl" / f"{package}.sv" for package in tdr["packages"]]
+    values = read_localparams("\n".join(path.read_text() for path in paths))
     table = {
         "length": tdr["length"],
         "word": tdr["shifted"]["word"][1],
         "write": tdr["shifted"]["write"][1],
         "tag": tdr["shifted"]["tag"][1],
+        "check": tdr["shifted"]["check"][1],
+        "check_width": field_bits(tdr["shifted"]["check"]),
         "done": tdr["captured"]["done"][1],
         "refused": tdr["captured"]["refused"][1],
         "ready": tdr["captured"]["ready"][1],
         "dropped": tdr["captured"]["dropped"][1],
+        "rejected": tdr["captured"]["rejected"][1],
+        "poly": tdr["crc"]["poly"],
+        "init": tdr["crc"]["init"],
+        "xorout": tdr["crc"]["xorout"],
         "data_width": field_bits(tdr["shifted"]["wdata"]),
         "word_width": field_bits(tdr["shifted"]["word"]),
     }
     for key, rtl_name in tdr["rtl"].items():
         if values.get(rtl_name) != table[key]:
             raise ValueError(f"{name}: {key} is {table[key]} in the table, "
-                             f"{rtl_name} = {values.get(rtl_name)} in {path}")
+                             f"{rtl_name} = {values.get(rtl_name)} in the RTL packages")
 
 
 def int_list(values):
@@ -300,15 +320,18 @@ def emit_c(net):
     lines += [f"#define SC_IJTAG_INT_{name} {i}" for i, name in enumerate(net["internal_names"])]
     lines += [
         "",
-        "/* Register-access TDR: length, the low bit and width of each field, and the",
-        "   TCK cycles an access needs in Run-Test/Idle before its result is captured */",
+        "/* Register-access TDR: length, the low bit and width of each field, the",
+        "   CRC of the check field over every bit below it, and the TCK cycles an",
+        "   access needs in Run-Test/Idle before its result is captured */",
         "struct sc_ijtag_int_format {",
         "  const char *name;",
         "  int length;",
         "  int data_lsb, data_width;",
         "  int word_lsb, word_width;",
         "  int write, tag;",
-        "  int done, refused, ready, dropped;",
+        "  int check_lsb, check_width;",
+        "  unsigned check_poly, check_init, check_xorout;",
+        "  int done, refused, ready, dropped, rejected;",
         "  int settle;",
         "};",
         "",
@@ -317,10 +340,13 @@ def emit_c(net):
     for name in net["internal_names"]:
         tdr = REGISTER_ACCESS[name]
         shifted, captured = tdr["shifted"], tdr["captured"]
+        crc = tdr["crc"]
         values = [tdr["length"], shifted["wdata"][1], field_bits(shifted["wdata"]),
                   shifted["word"][1], field_bits(shifted["word"]), shifted["write"][1],
-                  shifted["tag"][1], captured["done"][1], captured["refused"][1],
-                  captured["ready"][1], captured["dropped"][1], tdr["settle"]]
+                  shifted["tag"][1], shifted["check"][1], field_bits(shifted["check"]),
+                  f"0x{crc['poly']:02x}u", f"0x{crc['init']:02x}u", f"0x{crc['xorout']:02x}u",
+                  captured["done"][1], captured["refused"][1], captured["ready"][1],
+                  captured["dropped"][1], captured["rejected"][1], tdr["settle"]]
         formats.append(f'{{"{name}", {int_list(values)}}}')
     names = ", ".join(f'"{n}"' for n in net["names"])
     lines += [
@@ -545,13 +571,17 @@ def emit_icl_tdr(name, tdr):
     port = tdr["ports"]
     length = tdr["length"]
     shifted, captured = tdr["shifted"], tdr["captured"]
-    tag = shifted["tag"][1]
+    check_msb, check_lsb = shifted["check"]
+    crc = tdr["crc"]
     lines = [
         f"// Register-access TDR of {name}. Capture-DR loads the result of the last",
         "// access, which the access logic behind i_result stands for. Update-DR issues",
-        f"// an access only when tag differs from the tag of the last accepted access, so",
+        "// an access only when tag differs from the tag of the last accepted access, so",
         "// a retargeter flips tag for each access and shifts accepted_tag back in every",
-        "// other scan, which then repeats nothing.",
+        "// other scan, which then repeats nothing. A word with a new tag must also come",
+        f"// after at least {length} shifts since Capture-DR and carry in check the CRC of",
+        f"// tdr[{check_lsb - 1}:0] that the CRC attributes give, else it is rejected and sets",
+        "// rejected for the next capture.",
         f"Module {tdr['tdr_module']} {{",
         "  ScanInPort i_si;",
         "  ScanOutPort o_so { Source tdr[0]; }",
@@ -580,6 +610,11 @@ def emit_icl_tdr(name, tdr):
             body = ["RefEnum access;"]
         if field == "tag":
             body = ["Attribute FLIP_PER_ACCESS = 1;"]
+        if field == "check":
+            body = [f'Attribute CRC_OVER = "tdr[{check_lsb - 1}:0]";',
+                    f"Attribute CRC_POLYNOMIAL = {check_msb - check_lsb + 1}'h{crc['poly']:02x};",
+                    f"Attribute CRC_INIT = {check_msb - check_lsb + 1}'h{crc['init']:02x};",
+                    f"Attribute CRC_XOROUT = {check_msb - check_lsb + 1}'h{crc['xorout']:02x};"]
         head = f"Alias {field}{icl_width(high, low)} = tdr{icl_bits(high, low)}"
         if body:
             icl_block(lines, head, body)
@@ -665,6 +700,31 @@ def emit_pdl(net):
     return "\n".join(lines)
 
 
+def emit_pdl_check(name, tdr):
+    """Tcl procedure for the check field of a register-access TDR."""
+    shifted = tdr["shifted"]
+    crc = tdr["crc"]
+    check_msb, check_lsb = shifted["check"]
+    width = check_msb - check_lsb + 1
+    mask = (1 << width) - 1
+    return [
+        f"# Check field of the {name} TDR: CRC over tdr[{check_lsb - 1}:0], bit {check_lsb - 1} first",
+        f"proc {name.lower()}_check {{tag access word data}} {{",
+        "  set payload [expr {" + " | ".join(
+            f"(${value} << {shifted[field][1]})" if shifted[field][1] else f"${value}"
+            for value, field in (("tag", "tag"), ("access", "write"), ("word", "word"),
+                                 ("data", "wdata"))) + "}]",
+        f"  set crc 0x{crc['init']:02x}",
+        f"  for {{set bit {check_lsb - 1}}} {{$bit >= 0}} {{incr bit -1}} {{",
+        f"    set feedback [expr {{(($crc >> {width - 1}) ^ ($payload >> $bit)) & 1}}]",
+        f"    set crc [expr {{(($crc << 1) & 0x{mask:02x}) ^ ($feedback ? 0x{crc['poly']:02x} : 0)}}]",
+        "  }",
+        f"  return [format 0x%02x [expr {{$crc ^ 0x{crc['xorout']:02x}}}]]",
+        "}",
+        "",
+    ]
+
+
 def emit_pdl_access(name, tdr):
     """Register write and read through a register-access TDR, tag flipped per access."""
     path = f"{tdr['instance']}.{tdr['tdr_instance']}"
@@ -673,19 +733,26 @@ def emit_pdl_access(name, tdr):
         f"  iRead {path}.accepted_tag",
         "  iApply",
         f"  set tag [iGetReadData {path}.accepted_tag -bin]",
+        "  set next [expr {[string index $tag end] == \"1\" ? 0 : 1}]",
         f"  iWrite {path}.word $word",
     ]
-    flip = [
-        f"  iWrite {path}.tag [expr {{[string index $tag end] == \"1\" ? 0 : 1}}]",
-        "  iApply",
-        f"  iRunLoop {tdr['settle']} -tck",
-    ]
-    lines = [
+
+    def flip(access, data):
+        return [
+            f"  iWrite {path}.tag $next",
+            f"  iWrite {path}.check [{prefix}_check $next {access} $word {data}]",
+            "  iApply",
+            f"  iRunLoop {tdr['settle']} -tck",
+        ]
+
+    lines = emit_pdl_check(name, tdr)
+    lines += [
         f"# Write a register of {name} through its TDR. The first scan reads the tag of",
         "# the last accepted access, the second issues the write with the tag flipped.",
         f"iProc {prefix}_write {{word data}} {{",
     ]
-    lines += issue + [f"  iWrite {path}.wdata $data", f"  iWrite {path}.access write"] + flip
+    lines += issue + [f"  iWrite {path}.wdata $data", f"  iWrite {path}.access write"]
+    lines += flip(1, "$data")
     lines += [
         "}",
         "",
@@ -693,11 +760,12 @@ def emit_pdl_access(name, tdr):
         "# of the third scan, which shifts the accepted tag back and so issues nothing.",
         f"iProc {prefix}_read {{word expected}} {{",
     ]
-    lines += issue + [f"  iWrite {path}.wdata 0", f"  iWrite {path}.access read"] + flip
+    lines += issue + [f"  iWrite {path}.wdata 0", f"  iWrite {path}.access read"] + flip(0, 0)
     lines += [
         f"  iRead {path}.rdata $expected",
         f"  iRead {path}.done 0b1",
         f"  iRead {path}.refused 0b0",
+        f"  iRead {path}.rejected 0b0",
         "  iApply",
         "}",
         "",

@@ -133,14 +133,38 @@ static uint64_t field_mask(int width) { return width >= 64 ? ~0ull : (1ull << wi
 
 uint64_t sc_ijtag_int_mask(int segment) { return field_mask(sc_ijtag_int_tdr[segment].length); }
 
-/* Word to shift into a register-access TDR for one access */
+/* CRC of the count low bits of value, shifted in from the most significant one */
+unsigned sc_ijtag_int_crc(int segment, uint64_t value, int count) {
+  const struct sc_ijtag_int_format *tdr = &sc_ijtag_int_tdr[segment];
+  unsigned top = 1u << (tdr->check_width - 1);
+  unsigned mask = (unsigned)field_mask(tdr->check_width);
+  unsigned crc = tdr->check_init;
+  for (int bit = count - 1; bit >= 0; bit--) {
+    int feedback = ((crc & top) != 0) ^ (int)((value >> bit) & 1u);
+    crc = ((crc << 1) & mask) ^ (feedback ? tdr->check_poly : 0u);
+  }
+  return (crc ^ tdr->check_xorout) & mask;
+}
+
+unsigned sc_ijtag_int_check(int segment, uint64_t word) {
+  const struct sc_ijtag_int_format *tdr = &sc_ijtag_int_tdr[segment];
+  return sc_ijtag_int_crc(segment, word & field_mask(tdr->check_lsb), tdr->check_lsb);
+}
+
+uint64_t sc_ijtag_int_seal(int segment, uint64_t word) {
+  const struct sc_ijtag_int_format *tdr = &sc_ijtag_int_tdr[segment];
+  uint64_t field = field_mask(tdr->check_width) << tdr->check_lsb;
+  return (word & ~field) | ((uint64_t)sc_ijtag_int_check(segment, word) << tdr->check_lsb);
+}
+
+/* Word to shift into a register-access TDR for one access, with its check field */
 uint64_t sc_ijtag_int_word(int segment, int tag, int write, int word, uint32_t data) {
   const struct sc_ijtag_int_format *tdr = &sc_ijtag_int_tdr[segment];
   uint64_t value = ((uint64_t)data & field_mask(tdr->data_width)) << tdr->data_lsb;
   value |= ((uint64_t)word & field_mask(tdr->word_width)) << tdr->word_lsb;
   value |= (uint64_t)(write != 0) << tdr->write;
   value |= (uint64_t)(tag != 0) << tdr->tag;
-  return value;
+  return sc_ijtag_int_seal(segment, value);
 }
 
 /* Capture: data of the last completed access, its flags and the accepted tag */
@@ -151,11 +175,13 @@ uint64_t sc_ijtag_int_capture_value(const struct sc_ijtag_net *net, int segment)
   value |= (uint64_t)(state->done != 0) << tdr->done;
   value |= (uint64_t)(state->refused != 0) << tdr->refused;
   value |= 1ull << tdr->ready;
+  value |= (uint64_t)(state->rejected != 0) << tdr->rejected;
   value |= (uint64_t)(state->tag != 0) << tdr->tag;
   return value;
 }
 
-/* Update-DR: an access goes out only with a tag other than the accepted one */
+/* Update-DR: an access goes out only with a tag other than the accepted one,
+   and only from a full word of shifts with a matching check field */
 static void int_update(struct sc_ijtag_net *net, int segment) {
   const struct sc_ijtag_int_format *tdr = &sc_ijtag_int_tdr[segment];
   struct sc_ijtag_int_state *state = &net->internal[segment];
@@ -164,8 +190,14 @@ static void int_update(struct sc_ijtag_net *net, int segment) {
   int write = (int)((value >> tdr->write) & 1u);
   int word = (int)((value >> tdr->word_lsb) & field_mask(tdr->word_width));
   uint32_t data = (uint32_t)((value >> tdr->data_lsb) & field_mask(tdr->data_width));
+  unsigned check = (unsigned)((value >> tdr->check_lsb) & field_mask(tdr->check_width));
   state->last = value;
   if (tag == state->tag) {
+    return;
+  }
+  if (state->shifts < tdr->length || check != sc_ijtag_int_check(segment, value)) {
+    state->rejected = 1;
+    state->rejections++;
     return;
   }
   state->tag = tag;
@@ -192,6 +224,7 @@ void sc_ijtag_net_reset(struct sc_ijtag_net *net) {
   memset(net, 0, sizeof(*net));
   for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
     net->internal[segment].accesses = kept[segment].accesses;
+    net->internal[segment].rejections = kept[segment].rejections;
     memcpy(net->internal[segment].regs, kept[segment].regs, sizeof(kept[segment].regs));
   }
 }
@@ -258,6 +291,8 @@ void sc_ijtag_net_capture(struct sc_ijtag_net *net) {
   for (int segment = 0; segment < SC_IJTAG_INT_COUNT; segment++) {
     if (int_present(&old, segment)) {
       net->internal[segment].shift = sc_ijtag_int_capture_value(&old, segment);
+      net->internal[segment].shifts = 0;
+      net->internal[segment].rejected = 0;
     }
   }
 }
@@ -285,6 +320,9 @@ void sc_ijtag_net_shift(struct sc_ijtag_net *net, int tdi) {
       uint64_t in = (uint64_t)scan_input(&old, int_host(segment), tdi);
       int length = sc_ijtag_int_tdr[segment].length;
       net->internal[segment].shift = (old.internal[segment].shift >> 1) | (in << (length - 1));
+      if (old.internal[segment].shifts < length) {
+        net->internal[segment].shifts = old.internal[segment].shifts + 1;
+      }
     }
   }
 }
@@ -371,7 +409,8 @@ int sc_ijtag_net_equal(const struct sc_ijtag_net *a, const struct sc_ijtag_net *
     const struct sc_ijtag_int_state *x = &a->internal[segment];
     const struct sc_ijtag_int_state *y = &b->internal[segment];
     if (x->last != y->last || x->tag != y->tag || x->done != y->done || x->refused != y->refused ||
-        x->rdata != y->rdata || x->accesses != y->accesses ||
+        x->rejected != y->rejected || x->rdata != y->rdata || x->accesses != y->accesses ||
+        x->rejections != y->rejections ||
         memcmp(x->regs, y->regs, sizeof(x->regs)) != 0) {
       return 0;
     }

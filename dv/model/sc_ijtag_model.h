@@ -33,12 +33,15 @@ struct sc_ijtag_instrument {
    reset, so ready is always 1 and no access is dropped. */
 struct sc_ijtag_int_state {
   uint64_t shift;
-  uint64_t last;     /* word of the last Update-DR, which a retargeter shifts back */
-  int tag;           /* tag of the last accepted access */
+  uint64_t last;       /* word of the last Update-DR, which a retargeter shifts back */
+  int shifts;          /* shifts since Capture-DR, up to the length */
+  int tag;             /* tag of the last accepted access */
   int done;
   int refused;
+  int rejected;        /* a word with a new tag was rejected since the last capture */
   uint32_t rdata;
-  unsigned accesses; /* accepted accesses, kept over a TAP reset */
+  unsigned accesses;   /* accepted accesses, kept over a TAP reset */
+  unsigned rejections; /* rejected words, kept over a TAP reset */
   uint32_t regs[SC_IJTAG_INT_WORDS];
 };
 
@@ -78,6 +81,12 @@ void sc_ijtag_model_refuse_from(int segment, int word);
 uint64_t sc_ijtag_int_mask(int segment);
 uint64_t sc_ijtag_int_capture_value(const struct sc_ijtag_net *net, int segment);
 uint64_t sc_ijtag_int_word(int segment, int tag, int write, int word, uint32_t data);
+
+/* Check field: the CRC of the format over the count low bits of value, most
+   significant first, and a word with its check field set from its payload */
+unsigned sc_ijtag_int_crc(int segment, uint64_t value, int count);
+unsigned sc_ijtag_int_check(int segment, uint64_t word);
+uint64_t sc_ijtag_int_seal(int segment, uint64_t word);
 
 /* Cycle-level network, called with IJTAG the current instruction. A TAP reset
    keeps the register files; power-on clears them too. */

@@ -9,15 +9,18 @@
 
 #define SC_IJTAG_INT_MBIST 0
 
-/* Register-access TDR: length, the low bit and width of each field, and the
-   TCK cycles an access needs in Run-Test/Idle before its result is captured */
+/* Register-access TDR: length, the low bit and width of each field, the
+   CRC of the check field over every bit below it, and the TCK cycles an
+   access needs in Run-Test/Idle before its result is captured */
 struct sc_ijtag_int_format {
   const char *name;
   int length;
   int data_lsb, data_width;
   int word_lsb, word_width;
   int write, tag;
-  int done, refused, ready, dropped;
+  int check_lsb, check_width;
+  unsigned check_poly, check_init, check_xorout;
+  int done, refused, ready, dropped, rejected;
   int settle;
 };
 
@@ -28,6 +31,6 @@ static const int sc_ijtag_last_child[SC_IJTAG_SIB_COUNT] = {8, -1, -1, -1, -1, -
 static const int sc_ijtag_port[SC_IJTAG_SIB_COUNT] = {-1, 0, 1, 2, 3, 4, 5, 6, 7, -1};
 static const int sc_ijtag_int[SC_IJTAG_SIB_COUNT] = {-1, -1, -1, -1, -1, -1, -1, -1, -1, 0};
 static const int sc_ijtag_depth[SC_IJTAG_SIB_COUNT] = {0, 1, 1, 1, 1, 1, 1, 1, 1, 0};
-static const struct sc_ijtag_int_format sc_ijtag_int_tdr[SC_IJTAG_INT_COUNT] = {{"MBIST", 40, 0, 32, 32, 6, 38, 39, 32, 33, 34, 35, 16}};
+static const struct sc_ijtag_int_format sc_ijtag_int_tdr[SC_IJTAG_INT_COUNT] = {{"MBIST", 48, 0, 32, 32, 6, 38, 39, 40, 8, 0x2fu, 0xffu, 0xffu, 32, 33, 34, 35, 36, 16}};
 
 #endif

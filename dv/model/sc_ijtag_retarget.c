@@ -387,7 +387,7 @@ static const char *target_name(const struct target *target) {
 }
 
 /* Word a register-access TDR holds after a scan: the last word with the
-   accepted tag, or the next access with the tag flipped */
+   accepted tag and its check field, or the next access with the tag flipped */
 static uint64_t internal_content(int segment, int carry) {
   const struct sc_ijtag_int_state *state = &rt.shadow.internal[segment];
   int tag_bit = sc_ijtag_int_tdr[segment].tag;
@@ -396,7 +396,8 @@ static uint64_t internal_content(int segment, int carry) {
     return sc_ijtag_int_word(segment, !state->tag, access->write, access->target.word,
                              (uint32_t)access->write_value);
   }
-  return (state->last & ~(1ull << tag_bit)) | ((uint64_t)state->tag << tag_bit);
+  return sc_ijtag_int_seal(segment,
+                           (state->last & ~(1ull << tag_bit)) | ((uint64_t)state->tag << tag_bit));
 }
 
 /* Plan one DR scan of an iApply group. The first scan with every target on
@@ -542,9 +543,11 @@ static int plan_scan(const struct command *apply, int first, int carry, int capt
   if (op->kind == SC_IJTAG_OP_DR) {
     sc_ijtag_net_update(&rt.shadow);
   } else {
-    /* Five TMS high leave Shift-DR with TDI low and pass Update-DR, which a
-       register-access TDR takes as an access when its tag cell has flipped.
-       Either reset then leaves every SIB closed and every TDR at reset. */
+    /* Five TMS high leave Shift-DR with TDI low and pass Update-DR. A
+       register-access TDR whose tag cell has flipped takes that word as an
+       access only after a full word of shifts and with a matching check
+       field, and otherwise rejects it. Either reset then leaves every SIB
+       closed and every TDR at reset. */
     if (op->kind == SC_IJTAG_OP_DR_TMS_RESET) {
       sc_ijtag_net_shift(&rt.shadow, 0);
       sc_ijtag_net_update(&rt.shadow);

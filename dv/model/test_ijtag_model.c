@@ -116,14 +116,37 @@ static void test_network(void) {
 }
 
 /* Scan of the path with SIB_MBIST open and SIB_EXT closed: SIB_MBIST's cell
-   next to TDO, the 40-bit TDR from bit 0, SIB_EXT next to TDI */
+   next to TDO, the 48-bit TDR from bit 0, SIB_EXT next to TDI */
 static uint64_t mbist_scan(struct sc_ijtag_net *net, int keep_open, uint64_t word) {
   uint64_t tdo;
-  CHECK_EQ(path_length(net), 42);
-  net_scan(net, 42, (uint64_t)(keep_open != 0) | (word << 1), &tdo);
+  CHECK_EQ(path_length(net), 50);
+  net_scan(net, 50, (uint64_t)(keep_open != 0) | (word << 1), &tdo);
   CHECK_EQ(tdo & 1u, 1);
-  CHECK_EQ(tdo >> 41, 0);
+  CHECK_EQ(tdo >> 49, 0);
   return (tdo >> 1) & sc_ijtag_int_mask(SC_IJTAG_INT_MBIST);
+}
+
+/* CRC-8/AUTOSAR check values of its specification, and the check field of
+   the TDR worked out apart from the model */
+static void test_check_field(void) {
+  const int mbist = SC_IJTAG_INT_MBIST;
+  printf("network: check field of the register-access TDR\n");
+  CHECK_EQ(sc_ijtag_int_tdr[mbist].check_lsb, 40);
+  CHECK_EQ(sc_ijtag_int_tdr[mbist].check_width, 8);
+  CHECK_EQ(sc_ijtag_int_crc(mbist, 0x00000000u, 32), 0x12);
+  CHECK_EQ(sc_ijtag_int_crc(mbist, 0xf20183u, 24), 0xc2);
+  CHECK_EQ(sc_ijtag_int_crc(mbist, 0x0faa0055u, 32), 0xc6);
+  CHECK_EQ(sc_ijtag_int_crc(mbist, 0x00ff5511u, 32), 0x77);
+  CHECK_EQ(sc_ijtag_int_crc(mbist, 0x926b55u, 24), 0x33);
+  CHECK_EQ(sc_ijtag_int_crc(mbist, 0xffffffffu, 32), 0x6c);
+  CHECK_EQ(sc_ijtag_int_check(mbist, 0xc512345678ull), 0xc4);
+  CHECK_EQ(sc_ijtag_int_check(mbist, 0x3f00000000ull), 0xc0);
+  CHECK_EQ(sc_ijtag_int_check(mbist, 0x80ffffffffull), 0x19);
+  CHECK_EQ(sc_ijtag_int_check(mbist, 0x5c0154012cull), 0x7d);
+
+  /* An all-zero or all-one word never carries a matching check field */
+  CHECK(sc_ijtag_int_check(mbist, 0) != 0, "all-zero word passes its check");
+  CHECK(sc_ijtag_int_check(mbist, 0xffffffffffull) != 0xff, "all-one word passes its check");
 }
 
 /* Register-access TDR behind SIB_MBIST, worked out from the TDR format */
@@ -133,6 +156,7 @@ static void test_internal(void) {
   const uint64_t done = 1ull << 32;
   const uint64_t refused = 1ull << 33;
   const uint64_t tag = 1ull << 39;
+  const uint64_t rejected = 1ull << 36;
   struct sc_ijtag_net net;
   struct sc_ijtag_int_state *tdr = &net.internal[mbist];
   struct sc_ijtag_cell cells[SC_IJTAG_PATH_MAX];
@@ -142,26 +166,27 @@ static void test_internal(void) {
 
   /* The table gives the TDR format */
   CHECK_EQ(SC_IJTAG_INT_COUNT, 1);
-  CHECK_EQ(sc_ijtag_int_tdr[mbist].length, 40);
+  CHECK_EQ(sc_ijtag_int_tdr[mbist].length, 48);
   CHECK_EQ(sc_ijtag_int_tdr[mbist].tag, 39);
   CHECK_EQ(sc_ijtag_int_tdr[mbist].write, 38);
   CHECK_EQ(sc_ijtag_int_tdr[mbist].word_lsb, 32);
-  CHECK_EQ(sc_ijtag_int_word(mbist, 1, 1, 0x05, 0x12345678u), tag | (1ull << 38) | (5ull << 32) |
-                                                                  0x12345678u);
+  CHECK_EQ(sc_ijtag_int_tdr[mbist].rejected, 36);
+  CHECK_EQ(sc_ijtag_int_word(mbist, 1, 1, 0x05, 0x12345678u),
+           (0xc4ull << 40) | tag | (1ull << 38) | (5ull << 32) | 0x12345678u);
 
   /* Open SIB_MBIST: the TDR comes between SIB_MBIST's cell and SIB_EXT */
   sc_ijtag_model_attach(mbist, 1);
   sc_ijtag_net_power_on(&net);
   net_scan(&net, 2, 0x1, &tdo);
   CHECK_EQ(tdo, 0);
-  CHECK_EQ(sc_ijtag_net_path(&net, cells, SC_IJTAG_PATH_MAX), 42);
+  CHECK_EQ(sc_ijtag_net_path(&net, cells, SC_IJTAG_PATH_MAX), 50);
   CHECK_EQ(cells[0].sib, 9);
-  for (int bit = 0; bit < 40; bit++) {
+  for (int bit = 0; bit < 48; bit++) {
     CHECK_EQ(cells[1 + bit].segment, mbist);
     CHECK_EQ(cells[1 + bit].bit, bit);
     CHECK_EQ(cells[1 + bit].port, -1);
   }
-  CHECK_EQ(cells[41].sib, 0);
+  CHECK_EQ(cells[49].sib, 0);
 
   /* A write with tag 1 is accepted; the capture before it shows the reset state */
   captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 1, 0x05, 0x12345678u));
@@ -233,6 +258,38 @@ static void test_internal(void) {
   CHECK_EQ(tdr->accesses, 6);
   captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 0, 0x06, 0));
   CHECK_EQ(captured, tag | ready | done | 0x0000abcdu);
+
+  /* A word with a new tag and a corrupted check field is rejected and flagged
+     in the next capture only */
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 0, 1, 0x06, 0x1u) ^ (1ull << 45));
+  CHECK_EQ(tdr->accesses, 6);
+  CHECK_EQ(tdr->rejections, 1);
+  CHECK_EQ(tdr->tag, 1);
+  CHECK_EQ(tdr->regs[6], 0x0000abcdu);
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 0, 0x06, 0));
+  CHECK_EQ(captured, rejected | tag | ready | done | 0x0000abcdu);
+  captured = mbist_scan(&net, 1, sc_ijtag_int_word(mbist, 1, 0, 0x06, 0));
+  CHECK_EQ(captured, tag | ready | done | 0x0000abcdu);
+  CHECK_EQ(tdr->rejections, 1);
+
+  /* Every scan short of a full word, with ones shifted in, issues nothing. The
+     ones reach the tag cell from 10 shifts on (SIB_EXT's cell comes first), so
+     38 of the 48 counts are rejected and the rest repeat the accepted tag 0. */
+  for (int count = 0; count < 48; count++) {
+    unsigned before;
+    sc_ijtag_net_power_on(&net);
+    net_scan(&net, 2, 0x1, &tdo);
+    sc_ijtag_net_capture(&net);
+    for (int i = 0; i < count; i++) {
+      sc_ijtag_net_shift(&net, 1);
+    }
+    before = tdr->rejections;
+    sc_ijtag_net_update(&net);
+    CHECK_EQ(tdr->accesses, 0);
+    CHECK_EQ(tdr->tag, 0);
+    CHECK_EQ(tdr->rejections - before, count >= 10 ? 1u : 0u);
+    CHECK_EQ(tdr->rejected, count >= 10);
+  }
 
   /* Unattached, the segment is a scan input tied to 0 and SIB_MBIST closes again */
   sc_ijtag_model_attach(mbist, 0);
@@ -492,6 +549,7 @@ int main(int argc, char **argv) {
   snprintf(path, sizeof(path), "%.400s/instruments.txt", dir);
   CHECK(sc_ijtag_instruments_load(path) == 0, "instrument descriptions");
   test_network();
+  test_check_field();
   test_internal();
   sc_ijtag_model_attach(SC_IJTAG_INT_MBIST, 1);
   test_refusals();

@@ -1,5 +1,6 @@
 rtl/sc_mbist_pkg.sv
 rtl/sc_mbist_regs_pkg.sv
+rtl/sc_mbist_tdr_pkg.sv
 rtl/sc_sync.sv
 rtl/sc_sync_rst.sv
 rtl/sc_xside.sv
