@@ -4,6 +4,7 @@ module tb_ijtag;
   import sc_pkg::*;
   import sc_ijtag_pkg::*;
   import sc_mbist_regs_pkg::*;
+  import sc_mbist_tdr_pkg::*;
 
   timeunit 1ns; timeprecision 1ps;
 
@@ -265,12 +266,15 @@ module tb_ijtag;
   // every scan that issues one is followed by SETTLE cycles in Run-Test/Idle.
   tdr_t ref_tdr_shift;
   tdr_t ref_tdr_last;
+  int ref_tdr_shifts;
   bit ref_tdr_tag;
   bit ref_tdr_done;
   bit ref_tdr_refused;
+  bit ref_tdr_rejected;
   mb_data_t ref_tdr_rdata;
   mb_data_t ref_regs[64];
   int unsigned ref_accesses = 0;
+  int unsigned ref_rejections = 0;
   bit ref_access_issued = 1'b0;
   int ref_since_reset = 0;
   int unsigned settle_longest = 0;
@@ -390,47 +394,77 @@ module tb_ijtag;
     else ref_shift[target.index] = value;
   endfunction
 
-  // Capture of the TDR: result of the last access and the accepted tag
+  // CRC-8/AUTOSAR of the 40 bits below the check field, bit 39 first, one
+  // byte at a time through its table
+  logic [7:0] crc_table[256];
+
+  function automatic void build_crc_table();
+    for (int value = 0; value < 256; value++) begin
+      logic [7:0] remainder = 8'(value);
+      repeat (8) remainder = remainder[7] ? {remainder[6:0], 1'b0} ^ 8'h2f : {remainder[6:0], 1'b0};
+      crc_table[value] = remainder;
+    end
+  endfunction
+
+  function automatic logic [7:0] crc_bytes(logic [63:0] value, int bytes);
+    logic [7:0] crc = 8'hff;
+    for (int b = bytes - 1; b >= 0; b--) crc = crc_table[crc^value[8*b+:8]];
+    return crc ^ 8'hff;
+  endfunction
+
+  function automatic tdr_t with_check(tdr_t word);
+    word[TDR_CHECK+:TDR_CHECK_WIDTH] = crc_bytes(64'(word[TDR_CHECK-1:0]), TDR_CHECK / 8);
+    return word;
+  endfunction
+
+  // Capture of the TDR: result of the last access, the rejected flag and the accepted tag
   function automatic tdr_t ref_tdr_captured();
     tdr_t captured = '0;
     captured[MB_DATA_WIDTH-1:0] = ref_tdr_rdata;
-    captured[MB_TDR_DONE]       = ref_tdr_done;
-    captured[MB_TDR_ERROR]      = ref_tdr_refused;
-    captured[MB_TDR_READY]      = 1'b1;
-    captured[MB_TDR_TAG]        = ref_tdr_tag;
+    captured[TDR_DONE]          = ref_tdr_done;
+    captured[TDR_REFUSED]       = ref_tdr_refused;
+    captured[TDR_READY]         = 1'b1;
+    captured[TDR_REJECTED]      = ref_tdr_rejected;
+    captured[TDR_TAG]           = ref_tdr_tag;
     return captured;
   endfunction
 
-  // Update-DR with the TDR selected: an access only for a new tag
+  // Update-DR with the TDR selected: an access only for a new tag, after a
+  // full word of shifts and with a matching check field
   function automatic void ref_tdr_update();
-    mb_word_t word = ref_tdr_shift[MB_TDR_WORD+:MB_WORD_WIDTH];
+    mb_word_t word = ref_tdr_shift[TDR_WORD+:MB_WORD_WIDTH];
     ref_tdr_last = ref_tdr_shift;
-    if (ref_tdr_shift[MB_TDR_TAG] == ref_tdr_tag) return;
-    ref_tdr_tag     = ref_tdr_shift[MB_TDR_TAG];
+    if (ref_tdr_shift[TDR_TAG] == ref_tdr_tag) return;
+    if (ref_tdr_shifts < TDR_LENGTH || with_check(ref_tdr_shift) !== ref_tdr_shift) begin
+      ref_tdr_rejected = 1'b1;
+      ref_rejections++;
+      return;
+    end
+    ref_tdr_tag     = ref_tdr_shift[TDR_TAG];
     ref_tdr_done    = 1'b1;
     ref_tdr_refused = word >= REFUSED_FROM;
     ref_tdr_rdata   = '0;
     ref_accesses++;
     ref_access_issued = 1'b1;
     if (ref_tdr_refused) return;
-    if (ref_tdr_shift[MB_TDR_WRITE]) ref_regs[word] = ref_tdr_shift[MB_DATA_WIDTH-1:0];
+    if (ref_tdr_shift[TDR_WRITE]) ref_regs[word] = ref_tdr_shift[MB_DATA_WIDTH-1:0];
     else ref_tdr_rdata = ref_regs[word];
   endfunction
 
   // Word a retargeter shifts back: the last one, with the accepted tag
   function automatic tdr_t tdr_keep();
     tdr_t word = ref_tdr_last;
-    word[MB_TDR_TAG] = ref_tdr_tag;
-    return word;
+    word[TDR_TAG] = ref_tdr_tag;
+    return with_check(word);
   endfunction
 
   function automatic tdr_t access_word(bit tag, bit write, mb_word_t word, mb_data_t data);
     tdr_t value = '0;
-    value[MB_DATA_WIDTH-1:0]          = data;
-    value[MB_TDR_WORD+:MB_WORD_WIDTH] = word;
-    value[MB_TDR_WRITE]               = write;
-    value[MB_TDR_TAG]                 = tag;
-    return value;
+    value[MB_DATA_WIDTH-1:0]       = data;
+    value[TDR_WORD+:MB_WORD_WIDTH] = word;
+    value[TDR_WRITE]               = write;
+    value[TDR_TAG]                 = tag;
+    return with_check(value);
   endfunction
 
   function automatic void ref_reset();
@@ -444,13 +478,15 @@ module tb_ijtag;
     end
 
     // The register file is on the core side and keeps its words
-    ref_tdr_shift   = '0;
-    ref_tdr_last    = '0;
-    ref_tdr_tag     = 1'b0;
-    ref_tdr_done    = 1'b0;
-    ref_tdr_refused = 1'b0;
-    ref_tdr_rdata   = '0;
-    ref_since_reset = 0;
+    ref_tdr_shift    = '0;
+    ref_tdr_last     = '0;
+    ref_tdr_shifts   = 0;
+    ref_tdr_tag      = 1'b0;
+    ref_tdr_done     = 1'b0;
+    ref_tdr_refused  = 1'b0;
+    ref_tdr_rejected = 1'b0;
+    ref_tdr_rdata    = '0;
+    ref_since_reset  = 0;
   endfunction
 
   // Step the reference at a rising TCK edge
@@ -469,7 +505,11 @@ module tb_ijtag;
         $fatal(1, "ijtag: the TDR is scanned %0d TCK cycles after a reset", ref_since_reset);
       end
       if (ref_state == TAP_CAPTURE_DR) begin
-        if (segment_selected(SIB_MBIST)) ref_tdr_shift = ref_tdr_captured();
+        if (segment_selected(SIB_MBIST)) begin
+          ref_tdr_shift    = ref_tdr_captured();
+          ref_tdr_shifts   = 0;
+          ref_tdr_rejected = 1'b0;
+        end
         for (int sib = 0; sib < SIBS; sib++) begin
           if (on_path(sib)) begin
             ref_shift[sib] = ref_update[sib];
@@ -484,6 +524,7 @@ module tb_ijtag;
         foreach (path[j]) values.push_back(cell_value(path[j]));
         set_cell(path[0], tdi_bit);
         for (int j = 1; j < path.size(); j++) set_cell(path[j], values[j-1]);
+        if (segment_selected(SIB_MBIST) && ref_tdr_shifts < TDR_LENGTH) ref_tdr_shifts++;
       end else if (ref_state == TAP_UPDATE_DR) begin
         // Decide the path from the cells before the update, then update it
         for (int sib = 0; sib < SIBS; sib++) updating[sib] = on_path(sib);
@@ -577,9 +618,11 @@ module tb_ijtag;
                instr_update[k], instr_shift[k], ref_instr_update[k], ref_instr_shift[k]);
       end
     end
-    if (u_mbist_tdr.shift_r !== ref_tdr_shift || u_mbist_tdr.tag_r !== ref_tdr_tag) begin
-      $fatal(1, "ijtag: %s: TDR %h tag %b, expected %h %b", where, u_mbist_tdr.shift_r,
-             u_mbist_tdr.tag_r, ref_tdr_shift, ref_tdr_tag);
+    if (u_mbist_tdr.shift_r !== ref_tdr_shift || u_mbist_tdr.tag_r !== ref_tdr_tag ||
+        u_mbist_tdr.rejected_r !== ref_tdr_rejected) begin
+      $fatal(1, "ijtag: %s: TDR %h tag %b rejected %b, expected %h %b %b", where,
+             u_mbist_tdr.shift_r, u_mbist_tdr.tag_r, u_mbist_tdr.rejected_r, ref_tdr_shift,
+             ref_tdr_tag, ref_tdr_rejected);
     end
     if (core_requests != ref_accesses) begin
       $fatal(1, "ijtag: %s: %0d register accesses, expected %0d", where, core_requests,
@@ -956,9 +999,9 @@ module tb_ijtag;
     tdr_scan(tdr_keep(), 1'b1, captured, where);
     if (core_requests != requests_before)
       $fatal(1, "ijtag: %s: the scan after a read repeated it", where);
-    if (captured[MB_DATA_WIDTH-1:0] !== expected || captured[MB_TDR_DONE] !== 1'b1 ||
-        captured[MB_TDR_ERROR] !== refused || captured[MB_TDR_READY] !== 1'b1 ||
-        captured[MB_TDR_DROPPED] !== 1'b0) begin
+    if (captured[MB_DATA_WIDTH-1:0] !== expected || captured[TDR_DONE] !== 1'b1 ||
+        captured[TDR_REFUSED] !== refused || captured[TDR_READY] !== 1'b1 ||
+        captured[TDR_DROPPED] !== 1'b0 || captured[TDR_REJECTED] !== 1'b0) begin
       $fatal(1, "ijtag: %s: captured %h, expected data %h refused %b", where, captured, expected,
              refused);
     end
@@ -982,11 +1025,11 @@ module tb_ijtag;
 
     // Write two registers, then read both back
     tdr_access(1'b1, 6'h05, 32'h1234_5678, captured, "write register 05");
-    if (captured !== (tdr_t'(1) << MB_TDR_READY)) begin
+    if (captured !== (tdr_t'(1) << TDR_READY)) begin
       $fatal(1, "ijtag: TDR captured %h before its first access", captured);
     end
     tdr_access(1'b1, 6'h06, 32'hcafe_f00d, captured, "write register 06");
-    if (captured[MB_TDR_DONE] !== 1'b1 || captured[MB_TDR_TAG] !== 1'b1) begin
+    if (captured[TDR_DONE] !== 1'b1 || captured[TDR_TAG] !== 1'b1) begin
       $fatal(1, "ijtag: TDR captured %h after the first write", captured);
     end
     tdr_read(6'h05, 32'h1234_5678, 1'b0, "read register 05");
@@ -1047,7 +1090,7 @@ module tb_ijtag;
     // Five TMS high pass Update-DR after one more shift with TDI low, so put
     // the chosen bit where that leaves the TDR's tag cell
     foreach (path[j]) begin
-      if (path[j].internal && path[j].position == MB_TDR_TAG) tag_position = j;
+      if (path[j].internal && path[j].position == TDR_TAG) tag_position = j;
     end
     if (!use_trst && tag_position > 0 && bits - tag_position >= 1) begin
       data_in[bits-tag_position] = tag_cell;
@@ -1065,6 +1108,7 @@ module tb_ijtag;
   task automatic check_mbist_reset();
     tdr_t captured;
     int unsigned requests_before;
+    int unsigned rejections_before;
 
     // TRST in Shift-DR: no Update-DR, so no access
     open_mbist_alone("open SIB_MBIST before TRST");
@@ -1078,26 +1122,32 @@ module tb_ijtag;
     tdr_read(6'h07, 32'h7777_0007, 1'b0, "read after TRST");
 
     // Five TMS high in Shift-DR leave the tag cell as the accepted tag
-    requests_before = core_requests;
+    requests_before   = core_requests;
+    rejections_before = ref_rejections;
     abort_scan(1'b0, 50, ref_tdr_tag);
-    if (core_requests != requests_before)
-      $fatal(1, "ijtag: TMS reset with the accepted tag issued an access");
+    if (core_requests != requests_before || ref_rejections != rejections_before)
+      $fatal(1, "ijtag: TMS reset with the accepted tag issued an access or a rejection");
     scan_ir(IR_IJTAG);
     open_mbist_alone("open SIB_MBIST after five TMS high");
     tdr_read(6'h05, 32'h1234_5678, 1'b0, "read after five TMS high");
 
-    // With the tag cell flipped, the Update-DR on the way takes the partial word as an access
-    requests_before = core_requests;
-    abort_scan(1'b0, 50, !ref_tdr_tag);
-    if (core_requests != requests_before + 1) begin
-      $fatal(1, "ijtag: TMS reset with a flipped tag cell issued %0d accesses",
-             core_requests - requests_before);
+    // With the tag cell flipped, the Update-DR on the way rejects the partial
+    // word: a full word of shifts whose check field does not match, and a
+    // scan short of a full word
+    for (int n = 0; n < 2; n++) begin
+      requests_before   = core_requests;
+      rejections_before = ref_rejections;
+      abort_scan(1'b0, (n == 0) ? 50 : 31, !ref_tdr_tag);
+      if (core_requests != requests_before || ref_rejections != rejections_before + 1) begin
+        $fatal(1, "ijtag: TMS reset with a flipped tag cell issued %0d accesses, %0d rejections",
+               core_requests - requests_before, ref_rejections - rejections_before);
+      end
+      scan_ir(IR_IJTAG);
+      open_mbist_alone("open SIB_MBIST after five TMS high");
     end
-    $display("ijtag: five TMS high from Shift-DR passed Update-DR and issued one access");
-    scan_ir(IR_IJTAG);
-    open_mbist_alone("open SIB_MBIST after the partial access");
-    tdr_access(1'b1, 6'h08, 32'h8888_0008, captured, "write after the partial access");
-    tdr_read(6'h08, 32'h8888_0008, 1'b0, "read after the partial access");
+    $display("ijtag: five TMS high from Shift-DR passed Update-DR, and the TDR rejected the word");
+    tdr_access(1'b1, 6'h08, 32'h8888_0008, captured, "write after the rejected word");
+    tdr_read(6'h08, 32'h8888_0008, 1'b0, "read after the rejected word");
     $display("ijtag: TAP resets in Shift-DR with SIB_MBIST open, then clean accesses, passed");
   endtask
 
@@ -1236,6 +1286,18 @@ module tb_ijtag;
 
   initial begin
     process::self().srandom(SEED_IJTAG);
+    build_crc_table();
+    if (crc_bytes(
+            64'h0000_0000, 4
+        ) !== 8'h12 || crc_bytes(
+            64'hf2_0183, 3
+        ) !== 8'hc2 || crc_bytes(
+            64'h0faa_0055, 4
+        ) !== 8'hc6 || crc_bytes(
+            64'h926b_55, 3
+        ) !== 8'h33) begin
+      $fatal(1, "ijtag: testbench CRC differs from the CRC-8/AUTOSAR check values");
+    end
     foreach (core_regs[word]) begin
       core_regs[word] = '0;
       ref_regs[word]  = '0;
@@ -1268,8 +1330,9 @@ module tb_ijtag;
     check_random();
     check_parity();
 
-    $display("ijtag: %0d scans, %0d register accesses, longest access %0d of %0d TCK cycles",
-             scans, core_requests, settle_longest, SETTLE);
+    $display("ijtag: %0d scans, %0d register accesses, %0d words rejected by the TDR", scans,
+             core_requests, ref_rejections);
+    $display("ijtag: longest access %0d of %0d TCK cycles", settle_longest, SETTLE);
     $display("TEST PASSED");
     $finish;
   end

@@ -1,13 +1,16 @@
 // Memory BIST register-access TDR testbench
 
 module tb_mbist_tdr;
-  import sc_mbist_regs_pkg::*;
+  import sc_mbist_regs_pkg::mb_access_req_t;
+  import sc_mbist_regs_pkg::mb_access_rsp_t;
 
   timeunit 1ns; timeprecision 1ps;
 
   localparam logic [63:0] STIMULUS_SEED = 64'h7d12_0000_5eed_4b1d;
   localparam int unsigned RANDOM_SCANS = 3000;
-  localparam int unsigned TDR_BITS = 40;
+  localparam int unsigned MISALIGNED_SCANS = 300;
+  localparam int unsigned TDR_BITS = 48;
+  localparam int unsigned PAYLOAD_BITS = 40;
 
   // Clock setups: core and TCK half periods in ns, of unrelated ratios
   localparam int unsigned SETUPS = 3;
@@ -18,6 +21,7 @@ module tb_mbist_tdr;
   localparam logic [5:0] REFUSED_FROM = 6'h30;
 
   typedef logic [TDR_BITS-1:0] scan_t;
+  typedef logic [PAYLOAD_BITS-1:0] payload_t;
   typedef logic [31:0] data_t;
 
   // Clocks, resets and DUT ports
@@ -143,12 +147,56 @@ module tb_mbist_tdr;
     end
   end
 
-  // Scan model of the network: Capture-DR, Shift-DR for 40 bits, Exit1-DR,
+  // Scan model of the network: Capture-DR, Shift-DR for 48 bits, Exit1-DR,
   // Update-DR and Run-Test/Idle, with the enables changing after the rising
   // edge of TCK
   task automatic tck_cycle();
     @(posedge tck);
     #1ns;
+  endtask
+
+  // CRC-8/AUTOSAR (polynomial 0x2F, initial value and final XOR 0xFF), one
+  // byte at a time through a table, most significant byte first
+  logic [7:0] crc_table[256];
+
+  function automatic void build_crc_table();
+    for (int value = 0; value < 256; value++) begin
+      logic [7:0] remainder;
+      remainder = 8'(value);
+      repeat (8) remainder = remainder[7] ? {remainder[6:0], 1'b0} ^ 8'h2f : {remainder[6:0], 1'b0};
+      crc_table[value] = remainder;
+    end
+  endfunction
+
+  function automatic logic [7:0] crc_bytes(logic [63:0] value, int bytes);
+    logic [7:0] crc;
+    crc = 8'hff;
+    for (int b = bytes - 1; b >= 0; b--) crc = crc_table[crc^value[8*b+:8]];
+    return crc ^ 8'hff;
+  endfunction
+
+  function automatic logic [7:0] word_check(payload_t payload);
+    return crc_bytes(64'(payload), PAYLOAD_BITS / 8);
+  endfunction
+
+  // Check values of the CRC-8/AUTOSAR specification
+  task automatic check_crc_reference();
+    build_crc_table();
+    if (crc_bytes(
+            64'h0000_0000, 4
+        ) !== 8'h12 || crc_bytes(
+            64'hf2_0183, 3
+        ) !== 8'hc2 || crc_bytes(
+            64'h0faa_0055, 4
+        ) !== 8'hc6 || crc_bytes(
+            64'h00ff_5511, 4
+        ) !== 8'h77 || crc_bytes(
+            64'h92_6b55, 3
+        ) !== 8'h33 || crc_bytes(
+            64'hffff_ffff, 4
+        ) !== 8'h6c) begin
+      fail_test("testbench CRC differs from the CRC-8/AUTOSAR check values");
+    end
   endtask
 
   realtime update_at;
@@ -157,6 +205,11 @@ module tb_mbist_tdr;
   bit      rst_at_capture;
 
   task automatic scan(scan_t in, bit selected, output scan_t out);
+    scan_bits(in, TDR_BITS, selected, out);
+  endtask
+
+  // Scan of any length from the TDI side: the first bit shifted in is in[0]
+  task automatic scan_bits(logic [127:0] in, int unsigned shifts, bit selected, output scan_t out);
     select         = selected;
     capture        = 1'b1;
     capture_at     = $realtime;
@@ -164,9 +217,10 @@ module tb_mbist_tdr;
     tck_cycle();
     capture = 1'b0;
     shift   = 1'b1;
-    for (int b = 0; b < TDR_BITS; b++) begin
+    out     = '0;
+    for (int b = 0; b < shifts; b++) begin
       si = in[b];
-      out[b] = so;
+      if (b < TDR_BITS) out[b] = so;
       tck_cycle();
     end
     shift = 1'b0;
@@ -181,8 +235,34 @@ module tb_mbist_tdr;
     select = 1'b0;
   endtask
 
+  // Five TMS high from Shift-DR after the given shifts: the edge that leaves
+  // Shift-DR is the last shift, then Exit1-DR, Update-DR, Select-DR-Scan,
+  // Select-IR-Scan and Test-Logic-Reset
+  task automatic scan_tms_reset(scan_t in, int unsigned shifts);
+    select  = 1'b1;
+    capture = 1'b1;
+    tck_cycle();
+    capture = 1'b0;
+    shift   = 1'b1;
+    for (int b = 0; b < shifts; b++) begin
+      si = in[b];
+      tck_cycle();
+    end
+    shift = 1'b0;
+    si    = 1'b0;
+    tck_cycle();
+    update = 1'b1;
+    tck_cycle();
+    update = 1'b0;
+    repeat (2) tck_cycle();
+    select = 1'b0;
+    pulse_tap_reset(1);
+  endtask
+
   function automatic scan_t access_word(bit tag, bit write, logic [5:0] word, data_t data);
-    return {tag, write, word, data};
+    payload_t payload;
+    payload = {tag, write, word, data};
+    return {word_check(payload), payload};
   endfunction
 
   // Progress counters
@@ -199,6 +279,11 @@ module tb_mbist_tdr;
   int unsigned    lost_requests = 0;
   int unsigned    dropped_either = 0;
   int unsigned    retried = 0;
+  int unsigned    rejected_partial = 0;
+  int unsigned    rejected_reset = 0;
+  int unsigned    rejected_check = 0;
+  int unsigned    rejected_misaligned = 0;
+  int unsigned    misaligned_taken = 0;
   bit             core_reset_running = 1'b0;
 
   // State of the TDR as the testbench expects it
@@ -222,7 +307,7 @@ module tb_mbist_tdr;
 
   // Look at the captured result with a scan that keeps the accepted tag
   task automatic look(output scan_t captured);
-    scan({accepted_tag, 39'h0}, 1'b1, captured);
+    scan({8'h0, accepted_tag, 39'h0}, 1'b1, captured);
     scans++;
   endtask
 
@@ -230,8 +315,8 @@ module tb_mbist_tdr;
   // allowed only while the response of the last access may still be on its
   // way: the core has not answered, or answered within the margin.
   task automatic check_capture(scan_t captured, string what);
-    if (captured[38:36] !== 3'b000)
-      fail_test($sformatf("%s: bits 38:36 %b", what, captured[38:36]));
+    if (captured[47:40] !== 8'h0 || captured[38:36] !== 3'b000)
+      fail_test($sformatf("%s: bits 47:40 %h, 38:36 %b", what, captured[47:40], captured[38:36]));
     if (captured[39] !== accepted_tag) begin
       fail_test($sformatf("%s: tag %b, expected %b", what, captured[39], accepted_tag));
     end
@@ -444,6 +529,7 @@ module tb_mbist_tdr;
       shadow[w] = '0;
     end
 
+    check_crc_reference();
     $display("tb_mbist_tdr: resets from random state");
     repeat (3) tck_cycle();
     repeat (4) @(posedge clk);
@@ -462,6 +548,7 @@ module tb_mbist_tdr;
                2 * core_half);
       wait_ready();
       directed(setup);
+      rejections(setup);
       random_scans();
     end
 
@@ -474,12 +561,19 @@ module tb_mbist_tdr;
         "tb_mbist_tdr: %0d read values checked, %0d refusals seen, %0d TAP resets, %0d core resets",
         checked_reads, refused_seen, tap_resets, core_resets);
     $display("tb_mbist_tdr: %0d requests lost to a core reset", lost_requests);
+    $display(
+        "tb_mbist_tdr: rejected %0d short scans, %0d TMS resets, %0d flipped bits, %0d misaligned",
+        rejected_partial, rejected_reset, rejected_check, rejected_misaligned);
+    $display("tb_mbist_tdr: %0d misaligned words matched their check and were taken",
+             misaligned_taken);
     if (issued != core_requests + lost_requests) begin
       fail_test("accesses issued and core requests differ");
     end
     if (issued < 3000 || repeats < 1000 || closed_scans < 300 || dropped_busy < 100 ||
         dropped_reset < 20 || checked_reads < 1000 || refused_seen < 100 || tap_resets < 30 ||
-        core_resets < 30) begin
+        core_resets < 30 || rejected_partial < 3 * (TDR_BITS - 1) ||
+        rejected_reset < 3 * (TDR_BITS - 1) || rejected_check < 3 * (TDR_BITS - 1) ||
+        rejected_misaligned < MISALIGNED_SCANS) begin
       fail_test("too few cases");
     end
     $display("TEST PASSED");
@@ -531,10 +625,10 @@ module tb_mbist_tdr;
     if (received.size() != prior) fail_test("a repeated scan reached the core");
 
     $display("tb_mbist_tdr: a flipped tag issues exactly one access");
-    scan({!accepted_tag, 1'b1, 6'h05, 32'h0000_abcd}, 1'b1, shifted);
+    scan(access_word(!accepted_tag, 1'b1, 6'h05, 32'h0000_abcd), 1'b1, shifted);
     scans++;
     issue_at = update_at;
-    scan({!accepted_tag, 1'b1, 6'h05, 32'h0000_abcd}, 1'b1, shifted);
+    scan(access_word(!accepted_tag, 1'b1, 6'h05, 32'h0000_abcd), 1'b1, shifted);
     scans++;
     if (shifted[39] === accepted_tag || shifted[35]) fail_test("flipped tag not accepted");
     accepted_tag = !accepted_tag;
@@ -608,11 +702,11 @@ module tb_mbist_tdr;
     pulse_tap_reset(3);
     wait_ready();
     look(shifted);
-    if (shifted !== 40'h04_0000_0000) begin
+    if (shifted !== scan_t'(48'h0004_0000_0000)) begin
       fail_test($sformatf("capture after the TAP reset %h", shifted));
     end
     prior = received.size();
-    scan({1'b0, 1'b1, 6'h09, 32'h9}, 1'b1, shifted);
+    scan(access_word(1'b0, 1'b1, 6'h09, 32'h9), 1'b1, shifted);
     scans++;
     repeat (50) @(posedge clk);
     if (received.size() != prior) fail_test("tag 0 issued an access after the TAP reset");
@@ -629,11 +723,170 @@ module tb_mbist_tdr;
     answer_delay = 1;
     wait_ready();
     look(result);
-    if (result !== 40'h04_0000_0000)
+    if (result !== scan_t'(48'h0004_0000_0000))
       fail_test($sformatf("late answer after a TAP reset: %h", result));
     access (1'b1, 1'b0, 6'h0a, 32'h0, 1'b0, result);
     finish(result);
     if (result[31:0] !== 32'ha) fail_test("write taken by the core lost after the TAP reset");
+  endtask
+
+  // Shifted bits that leave the TDR, after the given count of shifts from the
+  // capture, holding a word with a new tag and, from 8 shifts on, a matching
+  // check field. Only the short count can then reject it.
+  function automatic scan_t partial_input(scan_t captured, int count, output scan_t final_word);
+    scan_t       in;
+    logic  [7:0] check;
+    in = scan_t'({rand64(), rand64()});
+    for (int p = 0; p < TDR_BITS; p++) begin
+      final_word[p] = (p >= TDR_BITS - count) ? in[p-TDR_BITS+count] : captured[p+count];
+    end
+    if (39 >= TDR_BITS - count) begin
+      in[39-TDR_BITS+count] = !accepted_tag;
+      final_word[39]        = !accepted_tag;
+    end
+    check = word_check(final_word[PAYLOAD_BITS-1:0]);
+    for (int p = PAYLOAD_BITS; p < TDR_BITS; p++) begin
+      if (p >= TDR_BITS - count) begin
+        in[p-TDR_BITS+count] = check[p-PAYLOAD_BITS];
+        final_word[p]        = in[p-TDR_BITS+count];
+      end
+    end
+    return in;
+  endfunction
+
+  // Give the TDR the accepted tag 1, so that the zeros captured above it
+  // reach the tag cell as a new tag
+  task automatic accept_tag_one(int setup);
+    scan_t result;
+    if (accepted_tag) return;
+    access (1'b1, 1'b1, 6'h0b, 32'h0b0b_0000 + setup, 1'b0, result);
+    finish(result);
+  endtask
+
+  // A scan whose Update-DR must be rejected or silent: no request, the tag
+  // kept, and the rejected flag in the next capture only when the tag was new
+  task automatic expect_no_access(int prior, bit new_tag, string what);
+    scan_t result;
+    look(result);
+    repeat (20) @(posedge clk);
+    if (received.size() != prior) fail_test($sformatf("%s reached the core", what));
+    if (result[39] !== accepted_tag || result[35] || result[36] !== new_tag) begin
+      fail_test($sformatf(
+                "%s: captured %h, tag %b expected, rejected %b", what, result, accepted_tag, new_tag
+                ));
+    end
+    look(result);
+    if (result[36]) fail_test($sformatf("%s: rejected flag kept after its capture", what));
+  endtask
+
+  // Words that must never become an access: every short count of shifts,
+  // five TMS high from Shift-DR at every count, corrupted check fields, and
+  // the misaligned tail of a longer scan unless its check happens to match
+  task automatic rejections(int setup);
+    scan_t captured;
+    scan_t result;
+    scan_t in;
+    scan_t final_word;
+    scan_t word;
+    int    prior;
+    int    valid_short;
+
+    answer_delay = 1;
+    settle();
+
+    $display("tb_mbist_tdr: every count of 0 to %0d shifts, then Update-DR", TDR_BITS - 1);
+    valid_short = 0;
+    for (int count = 0; count < TDR_BITS; count++) begin
+      accept_tag_one(setup);
+      look(captured);
+      check_capture(captured, "capture before a short scan");
+      captured[36:35] = 2'b00;
+      in = partial_input(captured, count, final_word);
+      prior = received.size();
+      scan_bits(128'(in), count, 1'b1, result);
+      scans++;
+      if (u_dut.shift_r !== final_word) begin
+        fail_test($sformatf(
+                  "short scan of %0d left %h, planned %h", count, u_dut.shift_r, final_word));
+      end
+      if (final_word[39] != accepted_tag && final_word[47:40] == word_check(final_word[39:0])) begin
+        valid_short++;
+      end
+      expect_no_access(prior, final_word[39] != accepted_tag, $sformatf(
+                       "a scan of %0d shifts", count));
+      if (final_word[39] != accepted_tag) rejected_partial++;
+    end
+    if (valid_short < TDR_BITS - 8) fail_test("too few short scans with a matching check field");
+
+    $display("tb_mbist_tdr: five TMS high from Shift-DR after 0 to %0d shifts", TDR_BITS - 1);
+    for (int count = 0; count < TDR_BITS; count++) begin
+      accept_tag_one(setup);
+      look(captured);
+      check_capture(captured, "capture before a TMS reset");
+      captured[36:35] = 2'b00;
+      in = partial_input(captured, count, final_word);
+      if (final_word[39] != accepted_tag) rejected_reset++;
+      prior = received.size();
+      scan_tms_reset(in, count);
+      scans++;
+      repeat (50) @(posedge clk);
+      if (received.size() != prior) begin
+        fail_test($sformatf("five TMS high after %0d shifts reached the core", count));
+      end
+      wait_ready();
+      look(result);
+      if (result !== scan_t'(48'h0004_0000_0000)) begin
+        fail_test($sformatf("capture after five TMS high at %0d shifts: %h", count, result));
+      end
+    end
+
+    $display("tb_mbist_tdr: a single flipped bit outside the tag");
+    accept_tag_one(setup);
+    for (int flip = 0; flip < TDR_BITS; flip++) begin
+      if (flip == 39) continue;
+      word = access_word(!accepted_tag, 1'b1, 6'h0c, 32'(rand64()));
+      word[flip] = !word[flip];
+      prior = received.size();
+      scan(word, 1'b1, result);
+      scans++;
+      expect_no_access(prior, 1'b1, $sformatf("a word with bit %0d flipped", flip));
+      rejected_check++;
+    end
+
+    $display("tb_mbist_tdr: %0d longer scans that end a word misaligned", MISALIGNED_SCANS);
+    for (int n = 0; n < MISALIGNED_SCANS; n++) begin
+      logic [127:0] stream;
+      int unsigned extra;
+      extra = pick(1, 16);
+      word = access_word(!accepted_tag, chance(500), 6'(pick(0, 15)), 32'(rand64()));
+      stream = {rand64(), rand64()};
+      stream[TDR_BITS-1:0] = word;
+      final_word = stream[extra+:TDR_BITS];
+      prior = received.size();
+      scan_bits(stream, TDR_BITS + extra, 1'b1, result);
+      scans++;
+      if (final_word[39] == accepted_tag) begin
+        expect_no_access(prior, 1'b0, "a misaligned word with the accepted tag");
+      end else if (final_word[47:40] != word_check(final_word[39:0])) begin
+        expect_no_access(prior, 1'b1, "a misaligned word");
+        rejected_misaligned++;
+      end else begin
+        // The check field matches by chance, so the word is a proper access
+        misaligned_taken++;
+        accepted_tag  = final_word[39];
+        last_valid    = 1'b1;
+        last_issue_at = update_at;
+        issued++;
+        repeat (400) @(posedge clk);
+        if (received.size() != prior + 1 || received[prior].write !== final_word[38] ||
+            received[prior].word !== final_word[37:32] ||
+            received[prior].wdata !== final_word[31:0]) begin
+          fail_test("a misaligned word with a matching check did not give its one access");
+        end
+        last_answer = expected_answer(final_word[38], final_word[37:32], final_word[31:0]);
+        finish(result);
+      end
+    end
   endtask
 
   // Random scans: new and repeated tags, closed segments, slow answers and
