@@ -427,10 +427,12 @@ first fail.
 Register-access TDR
 -------------------
 
-The TDR is 40 bits long and sits behind SIB_MBIST. Update-DR issues an access
+The TDR is 48 bits long and sits behind SIB_MBIST. Update-DR issues an access
 only when the shifted tag differs from the tag of the last accepted access, so
 a scan that passes through or closes SIB_MBIST repeats nothing. Flip the tag
-for each access.
+for each access, and set the check field to the CRC-8/AUTOSAR of bits 39:0
+(polynomial 0x2F, initial value and final XOR 0xFF, not reflected), taken
+over the five bytes from bit 39 down.
 
 .. list-table::
    :header-rows: 1
@@ -444,17 +446,23 @@ for each access.
    * - 37:32
      - word address
      - [32] done, [33] refused, [34] core out of reset, [35] an access was
-       dropped since the last capture
+       dropped since the last capture, [36] a word was rejected since the
+       last capture
    * - 38
      - 1 write, 0 read
      - 0
    * - 39
      - tag
      - tag of the last accepted access
+   * - 47:40
+     - check field
+     - 0
 
-An access is dropped, and its tag not accepted, when Update-DR comes while
-the previous access is in flight or the core is in reset. A Test-Logic-Reset
-clears the TDR and sets the accepted tag to 0.
+A word with a new tag is rejected, with no access and the accepted tag kept,
+unless the TDR has shifted at least 48 times since Capture-DR and the check
+field matches. An access is dropped, and its tag not accepted, when Update-DR
+comes while the previous access is in flight or the core is in reset. A
+Test-Logic-Reset clears the TDR and sets the accepted tag to 0.
 
 Clock controller interface
 --------------------------

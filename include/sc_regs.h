@@ -42,7 +42,7 @@
    allow after the Update-DR of an access before its capture */
 #define SC_IJTAG_INT_COUNT        1u
 #define SC_IJTAG_INT_MBIST        0u
-#define SC_IJTAG_MBIST_TDR_BITS   40u
+#define SC_IJTAG_MBIST_TDR_BITS   48u
 #define SC_IJTAG_MBIST_TAG_BIT    39u
 #define SC_IJTAG_MBIST_SETTLE_TCK 16u
 
@@ -51,7 +51,7 @@
    closed. An open SIB_INSTk adds the length of instrument k. */
 #define SC_IJTAG_RESET_BITS       2u
 #define SC_IJTAG_EXT_OPEN_BITS    10u
-#define SC_IJTAG_MBIST_OPEN_BITS  42u
+#define SC_IJTAG_MBIST_OPEN_BITS  50u
 
 /* Bit of each SIB in the scan with SIB_EXT open and every other SIB closed,
    bit 0 nearest TDO and shifted first */
@@ -498,17 +498,25 @@
 #define SC_MB_FUSE_MARKER_PROGRAMMED  0x5A3Cu
 
 /* Memory BIST register-access TDR behind SIB_MBIST, shifted in and captured.
-   Flip the tag for every access. */
-#define SC_MB_TDR_BITS                40u
+   Flip the tag for every access, and set the check field to the CRC-8 of
+   bits 39:0 with this polynomial, initial value and final XOR, bit 39 first
+   (CRC-8/AUTOSAR over the five bytes from bit 39 down). */
+#define SC_MB_TDR_BITS                48u
 #define SC_MB_TDR_WDATA_SHIFT         0u
 #define SC_MB_TDR_WORD_SHIFT          32u
 #define SC_MB_TDR_WORD_MASK           0x3Fu
 #define SC_MB_TDR_WRITE_BIT           38u
 #define SC_MB_TDR_TAG_BIT             39u
+#define SC_MB_TDR_CHECK_SHIFT         40u
+#define SC_MB_TDR_CHECK_MASK          0xFFu
+#define SC_MB_TDR_CHECK_POLY          0x2Fu
+#define SC_MB_TDR_CHECK_INIT          0xFFu
+#define SC_MB_TDR_CHECK_XOROUT        0xFFu
 #define SC_MB_TDR_RDATA_SHIFT         0u
 #define SC_MB_TDR_DONE_BIT            32u
 #define SC_MB_TDR_ERROR_BIT           33u
 #define SC_MB_TDR_READY_BIT           34u
 #define SC_MB_TDR_DROPPED_BIT         35u
+#define SC_MB_TDR_REJECTED_BIT        36u
 
 #endif

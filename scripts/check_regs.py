@@ -10,7 +10,7 @@ from pathlib import Path
 
 RTL_LIST = "rtl/sc_top.f"
 PACKAGES = ("sc_pkg", "sc_lbist_pkg", "sc_apb_pkg", "sc_ijtag_pkg", "sc_mbist_pkg",
-            "sc_mbist_regs_pkg")
+            "sc_mbist_regs_pkg", "sc_mbist_tdr_pkg")
 
 # Register modules with their write data and the data they build for a read
 # or a capture. The LBIST configuration and table units only take writes, and
@@ -369,6 +369,9 @@ MB_PAIRS = {
     "SC_MB_FUSE_CRC_WORD": "FUSE_CRC_WORD",
     "SC_MB_FUSE_MARKER_BLANK": "FUSE_MARKER_BLANK",
     "SC_MB_FUSE_MARKER_PROGRAMMED": "FUSE_MARKER_PROGRAMMED",
+    "SC_MB_TDR_CHECK_POLY": "TDR_CHECK_POLY",
+    "SC_MB_TDR_CHECK_INIT": "TDR_CHECK_INIT",
+    "SC_MB_TDR_CHECK_XOROUT": "TDR_CHECK_XOROUT",
 }
 
 # Register-access TDR: header name, source, column of the specification's
@@ -376,15 +379,18 @@ MB_PAIRS = {
 # gives the lowest bit or the right-aligned mask
 MB_TDR = [
     ("SC_MB_TDR_WDATA_SHIFT", 0, 1, "write data", "shift"),
-    ("SC_MB_TDR_WORD_SHIFT", "MB_TDR_WORD", 1, "word address", "shift"),
+    ("SC_MB_TDR_WORD_SHIFT", "TDR_WORD", 1, "word address", "shift"),
     ("SC_MB_TDR_WORD_MASK", "MB_WORD_WIDTH", 1, "word address", "mask"),
-    ("SC_MB_TDR_WRITE_BIT", "MB_TDR_WRITE", 1, "1 write", "shift"),
-    ("SC_MB_TDR_TAG_BIT", "MB_TDR_TAG", 1, "tag", "shift"),
+    ("SC_MB_TDR_WRITE_BIT", "TDR_WRITE", 1, "1 write", "shift"),
+    ("SC_MB_TDR_TAG_BIT", "TDR_TAG", 1, "tag", "shift"),
+    ("SC_MB_TDR_CHECK_SHIFT", "TDR_CHECK", 1, "check field", "shift"),
+    ("SC_MB_TDR_CHECK_MASK", "TDR_CHECK_WIDTH", 1, "check field", "mask"),
     ("SC_MB_TDR_RDATA_SHIFT", 0, 2, "read data of the last completed access", "shift"),
-    ("SC_MB_TDR_DONE_BIT", "MB_TDR_DONE", 2, "done", "shift"),
-    ("SC_MB_TDR_ERROR_BIT", "MB_TDR_ERROR", 2, "refused", "shift"),
-    ("SC_MB_TDR_READY_BIT", "MB_TDR_READY", 2, "core out of reset", "shift"),
-    ("SC_MB_TDR_DROPPED_BIT", "MB_TDR_DROPPED", 2, "an access was dropped", "shift"),
+    ("SC_MB_TDR_DONE_BIT", "TDR_DONE", 2, "done", "shift"),
+    ("SC_MB_TDR_ERROR_BIT", "TDR_REFUSED", 2, "refused", "shift"),
+    ("SC_MB_TDR_READY_BIT", "TDR_READY", 2, "core out of reset", "shift"),
+    ("SC_MB_TDR_DROPPED_BIT", "TDR_DROPPED", 2, "an access was dropped", "shift"),
+    ("SC_MB_TDR_REJECTED_BIT", "TDR_REJECTED", 2, "a word was rejected", "shift"),
 ]
 
 # Memory BIST codes: header prefix, package prefix
@@ -1091,7 +1097,7 @@ def check_mbist(check, design, spec_text):
     section = spec_section(spec_text, "Register-access TDR")
     length = re.search(r"The TDR is (\d+) bits long", section)
     check.compare("SC_MB_TDR_BITS", hdr.get("SC_MB_TDR_BITS"),
-                  [("MB_TDR_WIDTH", pkg.get("MB_TDR_WIDTH"))],
+                  [("TDR_WIDTH", pkg.get("TDR_WIDTH"))],
                   [("specification", length and int(length.group(1)))])
     columns = {1: mb_spec_layout(spec_text, "Register-access TDR", 1), 2: {}}
     for row in spec_rows(section):
@@ -1189,9 +1195,9 @@ def check_ijtag(check, design):
     length = lengths[internal] if lengths is not None and internal is not None else None
     tag = tags[internal] if tags is not None and internal is not None else None
     check.compare("SC_IJTAG_MBIST_TDR_BITS", hdr.get("SC_IJTAG_MBIST_TDR_BITS"),
-                  [("IJTAG_INT_LENGTH", length), ("MB_TDR_WIDTH", pkg.get("MB_TDR_WIDTH"))])
+                  [("IJTAG_INT_LENGTH", length), ("TDR_WIDTH", pkg.get("TDR_WIDTH"))])
     check.compare("SC_IJTAG_MBIST_TAG_BIT", hdr.get("SC_IJTAG_MBIST_TAG_BIT"),
-                  [("IJTAG_INT_TAG", tag), ("MB_TDR_TAG", pkg.get("MB_TDR_TAG"))])
+                  [("IJTAG_INT_TAG", tag), ("TDR_TAG", pkg.get("TDR_TAG"))])
     settle = pkg.get("IJTAG_INT_SETTLE")
     check.compare("SC_IJTAG_MBIST_SETTLE_TCK", hdr.get("SC_IJTAG_MBIST_SETTLE_TCK"),
                   [("IJTAG_INT_SETTLE", settle[internal] if settle and internal is not None
