@@ -574,8 +574,8 @@ When ``SIB_INSTk`` is also open, the ``Lk`` bits of instrument ``k``'s TDR
 sit on the TDI side of the shift cell of ``SIB_INSTk``, and the path grows by
 ``Lk`` bits: ``SIB_INSTk`` stays at bit ``9 - k``, the TDR takes bits
 ``10 - k`` to ``9 - k + Lk`` (its TDO end at the lower bit) and the SIBs on the
-TDI side move up by ``Lk``. When ``SIB_MBIST`` is open, its 40-bit TDR takes
-bits 1 to 40 in the same way and every cell on its TDI side moves up by 40. A
+TDI side move up by ``Lk``. When ``SIB_MBIST`` is open, its 48-bit TDR takes
+bits 1 to 48 in the same way and every cell on its TDI side moves up by 48. A
 path through several open segments adds each length in the same way.
 
 SIB behavior
@@ -616,7 +616,7 @@ To reach instrument ``k`` from reset, load IJTAG, scan 2 bits with value
 ``2'b10`` to open ``SIB_EXT``, then scan 10 bits with bit 1 and bit ``9 - k``
 set. The next scan is ``10 + Lk`` bits long and shifts the instrument's TDR.
 To reach the memory BIST TDR from reset, scan 2 bits with value ``2'b01``. The
-next scan is 42 bits long, with the TDR at bits 1 to 40.
+next scan is 50 bits long, with the TDR at bits 1 to 48.
 
 Instrument ports
 ~~~~~~~~~~~~~~~~
@@ -694,6 +694,25 @@ cycles in Run-Test/Idle after the Update-DR of an access before that capture
 (``IJTAG_INT_SETTLE``). ``make unit-ijtag`` checks that every access of its
 run completes within them, with TCK at 20 MHz and the core clock at 80 MHz.
 
+A word with a new tag must also be whole. The TDR counts its shifts from
+Capture-DR and takes the word only after at least 48 of them, and only when
+bits 47:40 hold the CRC-8/AUTOSAR of bits 39:0 (polynomial 0x2F, initial
+value and final XOR 0xFF, bit 39 first), as *Memory BIST units*, section
+"Register-access TDR", gives. Any other word with a new tag is rejected: no
+access goes out, the accepted tag stays, and the rejected bit (bit 36) is set
+until the next capture shows it, as the dropped bit is. A word with the
+accepted tag is never rejected, so a scan that passes through the TDR need
+not compute the check.
+
+Both parts are needed because IEEE 1149.1 passes Update-DR on the way from
+Shift-DR to Test-Logic-Reset by TMS, and the word is then cut off at any
+length. The shift count rejects every word short of 48 shifts with
+certainty, whatever its bits. A scan of a longer path can shift 48 bits or
+more through the TDR and still stop with a misaligned word in it, and only
+the check field catches that. The CRC catches every burst of up to 8 wrong
+bits, and a random word passes it with a chance of 1 in 256. A length field
+in the word would not tell a misaligned word from a whole one.
+
 Reset and parity
 ~~~~~~~~~~~~~~~~
 
@@ -712,7 +731,7 @@ The ICL describes five modules: ``sc_ijtag_sib`` (the SIB, with a
 ``ScanRegister`` cell that captures its own update stage, reset value 0, and a
 ``ScanMux`` in front of it selected by that update stage), ``sc_ijtag`` (the
 SIBs in table order, with one host ``ScanInterface`` per instrument port and
-per internal segment), ``sc_mbist_tdr`` (the 40-bit register-access TDR),
+per internal segment), ``sc_mbist_tdr`` (the 48-bit register-access TDR),
 ``sc_mbist`` (the block that holds it, under its RTL port names) and
 ``sc_top`` (the network, the memory BIST instance ``u_mbist`` and the ports,
 and an ``AccessLink`` to the TAP for the instruction IJTAG, opcode
@@ -721,21 +740,24 @@ update stage, so the cell of ``sc_ijtag_sib`` is both S and U. Instrument
 TDRs take TCK from the chip, so the port interfaces carry no TCK.
 
 ``sc_mbist_tdr`` names its fields by aliases: ``wdata``, ``word``, ``access``
-(an enum, ``read`` or ``write``) and ``tag`` as shifted in, and ``rdata``,
-``done``, ``refused``, ``ready``, ``dropped`` and ``accepted_tag`` as
-captured. The capture source ``i_result`` stands for the access logic, which
-ICL cannot describe, and the attribute ``FLIP_PER_ACCESS`` of ``tag`` tells a
-retargeter to flip it for each access.
+(an enum, ``read`` or ``write``), ``tag`` and ``check`` as shifted in, and
+``rdata``, ``done``, ``refused``, ``ready``, ``dropped``, ``rejected`` and
+``accepted_tag`` as captured. The capture source ``i_result`` stands for the
+access logic, which ICL cannot describe. The attribute ``FLIP_PER_ACCESS`` of
+``tag`` tells a retargeter to flip it for each access, and the attributes
+``CRC_OVER``, ``CRC_POLYNOMIAL``, ``CRC_INIT`` and ``CRC_XOROUT`` of ``check``
+give the CRC that the check field must hold.
 
 The PDL procedures for ``sc_top`` (``icl/sc_ijtag.pdl``) follow the scans of
 the section "SIB behavior": ``close_all`` closes every SIB by a TAP reset,
 ``open_portk`` writes 1 into every SIB from ``SIB_EXT`` down to
 ``SIB_INSTk``, and ``close_portk`` writes 0 into ``SIB_INSTk`` alone.
 ``mbist_write word data`` reads the accepted tag in one scan and issues the
-write with the tag flipped in the next. ``mbist_read word expected`` does the
-same for a read and compares the read data, done and refused in a third scan,
-which shifts the accepted tag back and so issues nothing. Both wait the
-settle cycles in Run-Test/Idle after the access.
+write with the tag flipped in the next, with the check field from the Tcl
+procedure ``mbist_check`` of the same file. ``mbist_read word expected`` does
+the same for a read and compares the read data, done, refused and rejected
+in a third scan, which shifts the accepted tag back and so issues nothing.
+Both wait the settle cycles in Run-Test/Idle after the access.
 ``make ijtag-tables-check`` compares the ICL and the PDL with a fresh
 generation from the table, but no ICL or PDL parser or retargeter checks
 them.
@@ -768,14 +790,16 @@ Concurrent events in the network
        Test-Logic-Reset closes every SIB while ``o_ijtag_reset`` resets the
        instruments. Use TRST when the partial update must not happen.
    * - five TCK with TMS high from Shift-DR with ``SIB_MBIST`` open
-     - the memory BIST TDR takes the partial word at that Update-DR as an
-       access when its tag cell holds the other tag than the accepted one,
-       and the register access goes to the core although the TDR is reset
-       right after. Use TRST to abandon a scan through the open TDR.
+     - the memory BIST TDR rejects the partial word at that Update-DR when
+       its tag cell holds the other tag, and issues nothing with the accepted
+       tag. Only a word that has shifted 48 bits or more and happens to match
+       its check field goes out as an access, as the section "Memory BIST
+       TDR" explains, so use TRST to abandon a long scan through the open TDR.
    * - one Update-DR that closes ``SIB_MBIST``
      - the TDR is still selected at that edge and updates. With the accepted
-       tag in the tag cell nothing is issued, with the other tag one access
-       is.
+       tag in the tag cell nothing is issued, with the other tag a whole word
+       with its check field issues one access and any other word is
+       rejected.
    * - an instruction change while SIBs are open
      - every U and S is kept. From the falling edge in Update-IR that loads
        the other instruction, no SIB is on the active path, every select is
@@ -789,7 +813,9 @@ Concurrent events in the network
        ``p + n - L`` places after the first. Update-DR then loads every U on
        the path from its cell (a 1-bit scan on the 10-bit path gives
        ``SIB_MBIST`` the state of ``SIB_EXT``, ``SIB_EXT`` that of
-       ``SIB_INST7`` and ``SIB_INST0`` the bit shifted in).
+       ``SIB_INST7`` and ``SIB_INST0`` the bit shifted in). Only the memory
+       BIST TDR checks its own word, and rejects it with a new tag when it
+       has shifted fewer than 48 times or fails its check field.
 
 Configuration registers
 -----------------------

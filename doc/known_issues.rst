@@ -121,14 +121,22 @@ Limits and weaknesses
 
    * - Item
      - Detail
-   * - Memory BIST TDR and a reset by TMS
-     - Five TMS high from Shift-DR pass Update-DR on the way to
-       Test-Logic-Reset, as IEEE 1149.1 has it. If SIB_MBIST is open, the
-       partly shifted word is then taken by the register-access TDR, and it
-       becomes a register access whenever its tag cell holds the other tag.
-       ``make unit-ijtag`` shows such an access once. Only TRST abandons a
-       scan without an update. A length or check field in the TDR word would
-       close this.
+   * - Memory BIST TDR and a misaligned word
+     - The register-access TDR rejects every word with a new tag that has
+       shifted fewer than 48 times since Capture-DR, but a word of 48 shifts
+       or more is judged by its check field alone. A scan of a longer path
+       that is abandoned by five TMS high, or that is longer than the path,
+       leaves a misaligned part of the bit stream in the TDR, and when that
+       holds the other tag its check field matches by chance for 1 in 256
+       random words, which then goes out as a register access. ``make
+       unit-mbist_tdr`` runs 900 such scans and checks each against its own
+       CRC. Use TRST to abandon a long scan through the open TDR.
+   * - Old TDR positions in the register package
+     - ``sc_mbist_regs_pkg`` still holds ``MB_TDR_WIDTH = 40`` and the other
+       ``MB_TDR_`` positions of the former 40-bit TDR, which no file uses any
+       more. The TDR format is in ``sc_mbist_tdr_pkg``. Removing them changes
+       a file that the reachable-value table hashes, so it waits for the next
+       rebuild of that table.
    * - Assertions of the fuse loader before the first clock edge
      - The assertions of ``sc_mbist_fuse`` are disabled by the power-on reset
        as ``sc_top`` synchronizes it. That synchronizer takes the reset only

@@ -80,7 +80,11 @@ a re-run against a checkpoint table.
        closes a SIB before its own target is reached), then every PDL case
        of dv/tests/cases and a random stream of 400 groups executed on the
        TAP model, with every scanned bit compared and the retargeter's
-       network state checked against the TAP model's after each operation
+       network state checked against the TAP model's after each operation.
+       The memory BIST TDR's check field is compared with the check values
+       of the CRC-8/AUTOSAR specification and with words worked out apart
+       from the model, and a corrupted check field and every scan of 0 to 47
+       shifts must issue nothing
    * - ``model-mbist``
      - the memory BIST model: streams of every algorithm, order and
        background, every fault kind on hand-worked accesses, fault-free runs,
@@ -203,7 +207,10 @@ TAP-level testbench, which also builds ``sc_top``, was built with coverage in
      - a one-bit path after TRST, SIB_EXT opened, four SIBs opened at one
        Update-DR, a closed segment that keeps its SIBs and instruments,
        IDCODE and BYPASS with SIBs open and the path found as it was left,
-       five TMS high, 600 random steps (seed 1687) of scans of random length,
+       five TMS high, register accesses through SIB_MBIST with pass-through
+       and closing scans, five TMS high from Shift-DR with the other tag in
+       the TDR's tag cell after 50 and after 31 shifts, each rejected by the
+       TDR, 600 random steps (seed 1687) of scans of random length,
        pauses, SIB writes, instruction changes and resets, and a flipped SIB
        update cell and a flipped parity flop, each raising the parity error
    * - ``unit-lbist_seq``
@@ -803,7 +810,14 @@ code in the testbench written from the register map and the TDR format.
    * - ``unit-mbist_tdr``
      - scans through the TDR with three unrelated pairs of TCK and core
        clock: accesses, scans with the same tag that issue nothing, dropped
-       accesses, TAP and core resets
+       accesses, TAP and core resets. For each pair, every count of 0 to 47
+       shifts ends once in Update-DR and once in five TMS high, with a new
+       tag and, from 8 shifts on, a matching check field; every single bit
+       outside the tag is flipped in a whole word; and 300 scans 1 to 16
+       bits longer than the word leave it misaligned. None may reach the
+       core unless the testbench's own CRC-8/AUTOSAR, checked against the
+       specification's check values, finds the check field matching, and
+       each rejection must show in the next capture only
    * - ``mbist-<test>``
      - ``sc_mbist``, four collars, four model memories with faults and spares
        (dv/mbist/tb_mbist_mem.sv), the fuse box and a stub of the clock
