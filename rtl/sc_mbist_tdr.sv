@@ -87,6 +87,7 @@ module sc_mbist_tdr
   logic                                   shift;
   logic                                   update;
   logic                                   new_tag;
+  tdr_check_t                             check_expected;
   logic                                   word_valid;
   logic                                   access_wanted;
   logic                                   access_reject;
@@ -176,10 +177,9 @@ module sc_mbist_tdr
   // Otherwise it is rejected, because five TMS high from Shift-DR pass
   // Update-DR with a partly shifted word on the way to Test-Logic-Reset.
   assign new_tag = shift_r[TDR_TAG] != tag_r;
-  assign word_valid = (shift_count_r == SHIFT_FULL) &&
-      (shift_r[TDR_CHECK+:TDR_CHECK_WIDTH] == payload_check(
-      shift_r[TDR_CHECK-1:0]
-  ));
+  assign check_expected = payload_check(shift_r[TDR_CHECK-1:0]);
+  assign word_valid = shift_count_r == SHIFT_FULL &&
+      shift_r[TDR_CHECK+:TDR_CHECK_WIDTH] == check_expected;
   assign access_wanted = update && new_tag && word_valid;
   assign access_reject = update && new_tag && !word_valid;
   assign access_issue = access_wanted && !awaiting_r && core_ready && req_ready;
@@ -309,10 +309,7 @@ module sc_mbist_tdr
 
   a_issue_full_word :
   assert property (@(posedge i_tck) disable iff (i_tap_reset) access_issue |->
-      shift_count_r == SHIFT_FULL &&
-      shift_r[TDR_CHECK+:TDR_CHECK_WIDTH] == payload_check(
-      shift_r[TDR_CHECK-1:0]
-  ));
+      shift_count_r == SHIFT_FULL && shift_r[TDR_CHECK+:TDR_CHECK_WIDTH] == check_expected);
 
   a_reject_silent :
   assert property (@(posedge i_tck) disable iff (i_tap_reset) access_reject |-> !access_issue &&
