@@ -696,8 +696,7 @@ run completes within them, with TCK at 20 MHz and the core clock at 80 MHz.
 
 A word with a new tag must also be whole. The TDR counts its shifts from
 Capture-DR and takes the word only after at least 48 of them, and only when
-bits 47:40 hold the CRC-8/AUTOSAR of bits 39:0 (polynomial 0x2F, initial
-value and final XOR 0xFF, bit 39 first), as *Memory BIST units*, section
+bits 47:40 hold the CRC-8 of bits 39:0 that *Memory BIST units*, section
 "Register-access TDR", gives. Any other word with a new tag is rejected: no
 access goes out, the accepted tag stays, and the rejected bit (bit 36) is set
 until the next capture shows it, as the dropped bit is. A word with the
