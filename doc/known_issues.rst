@@ -134,9 +134,10 @@ Limits and weaknesses
    * - Old TDR positions in the register package
      - ``sc_mbist_regs_pkg`` still holds ``MB_TDR_WIDTH = 40`` and the other
        ``MB_TDR_`` positions of the former 40-bit TDR, which no file uses any
-       more. The TDR format is in ``sc_mbist_tdr_pkg``. Removing them changes
-       a file that the reachable-value table hashes, so it waits for the next
-       rebuild of that table.
+       more, and the slang waivers of ``make lint`` hold their unused-parameter
+       warnings. The TDR format is in ``sc_mbist_tdr_pkg``. Removing them, and
+       the two waivers with them, changes a file that the reachable-value
+       table hashes, so it waits for the next rebuild of that table.
    * - Assertions of the fuse loader before the first clock edge
      - The assertions of ``sc_mbist_fuse`` are disabled by the power-on reset
        as ``sc_top`` synchronizes it. That synchronizer takes the reset only
