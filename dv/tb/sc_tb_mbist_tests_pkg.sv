@@ -50,6 +50,12 @@ package sc_tb_mbist_tests_pkg;
 
   localparam string IJTAG_CASES = "dv/tests/cases";
 
+  // Request to flip one SIB update cell, which tb_top carries out by a force
+  int flip_sib_request = -1;
+  bit flip_sib_done = 1'b0;
+  bit flip_cells_restored = 1'b0;
+  bit flip_fault_injected = 1'b0;
+
   class mbist_test extends cw_test;
     localparam logic [11:0] MB_PAGE_BASE = 12'h100;
     localparam int ALL_MEMS = (1 << NUM_MEMS) - 1;
@@ -156,6 +162,15 @@ package sc_tb_mbist_tests_pkg;
         "mbist_fuse_row": test_fuse_row();
         "mbist_fuse_status": test_fuse_status();
         "mbist_ijtag": test_ijtag();
+        "mbist_faulty_spare": test_faulty_spare();
+        "mbist_wake_overflow": test_wake_overflow();
+        "mbist_quiesce_timeout": test_quiesce_timeout();
+        "mbist_start_tie": test_start_tie();
+        "mbist_user_algorithm": test_user_algorithm();
+        "mbist_all_reads_fail": test_all_reads_fail();
+        "mbist_alarm": test_alarm();
+        "mbist_rate": test_rate();
+        "mbist_ijtag_record": test_ijtag_record();
         default: begin
           super.run_more(name);
           return;
@@ -1383,6 +1398,541 @@ package sc_tb_mbist_tests_pkg;
         check(pin_repair(m) == kept[m], $sformatf("memory %0d: repair word changed", m));
       end
       check(result[2] == MEM_PASS, "memory 2 result changed by the scans");
+    endtask
+
+    // ------------------------------------------------------------------
+    // Spares, aborts, algorithms, alarm and the tester's readout
+    // ------------------------------------------------------------------
+
+    // Two cell fails of row 150 take spare row 0, whose own bit 9 is stuck,
+    // so the verify run fails
+    task test_faulty_spare();
+      reset_config();
+      mem_select = 4'b0100;
+      blank_fuse();
+      power_on();
+      inject(2, FAULT_STUCK_AT, 150, 2, 5, 0);
+      inject(2, FAULT_STUCK_AT, 150, 3, 17, 1);
+      inject(2, FAULT_STUCK_AT, sc_mbist_rows(2), -1, 9, 1);
+      model_expect(4, no_repair);
+      check(exp_result[2] == MEM_FAIL && exp_verify_count[2] != 0 && exp_new[2] != 0,
+            "model expects a soft repair whose verify run fails");
+      fault_allowed = 1'b1;
+      start_run();
+      wait_done();
+      check_run();
+      check(vif.fault === 1'b1, "o_fault low after a failing verify run");
+      check(fail, "STATUS.FAIL clear after a failing verify run");
+    endtask
+
+    // Repairable fails in memory 2, then every sub-analyzer of memory 3
+    // overflows and a wake request aborts the run
+    task test_wake_overflow();
+      reset_config();
+      mem_select = 4'b1100;
+      blank_fuse();
+      power_on();
+      inject(2, FAULT_STUCK_AT, 77, 1, 8, 1);
+      inject(3, FAULT_STUCK_AT, -1, -1, 4, 1);
+      inject(3, FAULT_STUCK_AT, -1, -1, 25, 0);
+      inject(3, FAULT_STUCK_AT, -1, -1, 50, 1);
+      model_expect(int'(mem_select), no_repair);
+      check(exp_count[2] != 0 && exp_overflow[2] == 0, "model sees repairable fails in memory 2");
+      check(exp_overflow[3] != 0, "model expects memory 3 to overflow");
+      fault_allowed = 1'b1;
+      start_run();
+      begin
+        int polls;
+        polls = 0;
+        do begin
+          read_result(3);
+          polls++;
+        end while (result[3] != MEM_FAIL && polls < POLL_LIMIT / 8);
+      end
+      read_mbist_status();
+      check(result[3] == MEM_FAIL && busy, "FAIL of memory 3 not latched while the run was busy");
+      $display("%s: FAIL latched after %0d operations of memory 3, wake request", test_name,
+               mem_ops[3]);
+      wake_request = 1'b1;
+      wait_done();
+      wake_request = 1'b0;
+      check(aborted, "STATUS.ABORTED clear");
+      check(result[3] == MEM_FAIL, $sformatf("memory 3 %0s after the abort", result[3].name()));
+      check(result[2] == MEM_ABORTED_FAILS, $sformatf(
+            "memory 2 %0s after fails and an abort", result[2].name()));
+      check(count_run[2] == exp_count[2], $sformatf(
+            "memory 2: %0d fails in run 1, model %0d", count_run[2], exp_count[2]));
+      check(mem_ops[2] == 10 * sc_mbist_words(2), "memory 2 not tested completely");
+      check(mem_ops[3] < 10 * sc_mbist_words(3), "memory 3 tested to its end after the wake");
+      for (int m = 0; m < NUM_MEMS; m++)
+        check(pin_repair(m) == 0, $sformatf("memory %0d: repair word changed by the abort", m));
+      check(vif.fault === 1'b1, "o_fault low after FAIL and ABORTED WITH FAILS");
+      check(fail, "STATUS.FAIL clear");
+    endtask
+
+    // No acknowledge: the quiesce timeout aborts the run before any operation
+    task test_quiesce_timeout();
+      int request_cycles;
+      bit counting;
+      reset_config();
+      mem_select = 4'b0110;
+      quiesce_timeout = 40;
+      blank_fuse();
+      power_on();
+      foreach (exp_result[m]) exp_result[m] = MEM_NOT_RUN;
+      exp_verify_select = 0;
+      quiesce_force_low = 1'b1;
+      request_cycles = 0;
+      counting = 1'b1;
+      fork
+        while (counting) begin
+          @(posedge vif.clk);
+          if (vif.quiesce_req === 1'b1) request_cycles++;
+        end
+      join_none
+      start_run();
+      wait_done();
+      counting = 1'b0;
+      $display("%s: o_quiesce_req high for %0d cycles, QUIESCE_TIMEOUT %0d", test_name,
+               request_cycles, quiesce_timeout);
+      check(aborted, "STATUS.ABORTED clear after the timeout");
+      check(op_count == 0, $sformatf("%0d operations without the acknowledge", op_count));
+      for (int m = 0; m < NUM_MEMS; m++)
+        check(result[m] == (mem_select[m] ? MEM_ABORTED : MEM_NOT_RUN), $sformatf(
+              "memory %0d %0s after the timeout", m, result[m].name()));
+      check(
+          request_cycles >= quiesce_timeout && request_cycles <= quiesce_timeout + 4, $sformatf(
+          "o_quiesce_req high for %0d cycles with a timeout of %0d", request_cycles, quiesce_timeout
+          ));
+      check(vif.quiesce_req === 1'b0, "o_quiesce_req still high after the timeout");
+      check(!fail && vif.fault === 1'b0, "fault reported for an abort without fails");
+      quiesce_force_low = 1'b0;
+
+      // The path is free again: the same run with the acknowledge passes
+      model_expect(int'(mem_select), no_repair);
+      start_run();
+      wait_done();
+      check_run();
+    endtask
+
+    // i_lbist_start and i_mbist_start rise in the same cycle: the memory BIST
+    // takes the path and the LBIST run is refused
+    task test_start_tie();
+      logic [31:0] ctrl;
+      reset_config();
+      mem_select = 4'b1000;
+      blank_fuse();
+      power_on();
+      inject(3, FAULT_STUCK_AT, 33, 1, 40, 1);
+      model_expect(int'(mem_select), no_repair);
+      check(exp_result[3] == MEM_REPAIRED, "model repairs memory 3");
+      lbist_program(64'h0000_0000_7e1e_5eed, 16, 1'b0);
+      configure();
+      plan_stream();
+      ctrl = '0;
+      ctrl[MB_CTRL_IRQ_EN] = 1'b1;
+      mb_write(MB_CTRL, ctrl);
+      lb_write(int'(sc_lbist_pkg::LB_CTRL), 32'h0);
+      mbist_window = 1'b1;
+
+      // The functional-side model drives i_lbist_start 1 ns after the next edge
+      @(posedge vif.clk);
+      #1ns;
+      lbist_start_pin = 1'b1;
+      @(posedge vif.clk);
+      #1ns;
+      mif.mbist_start = 1'b1;
+      #1ns;
+      check(vif.lbist_start === 1'b1 && mif.mbist_start === 1'b1,
+            "i_lbist_start and i_mbist_start not high in the same cycle");
+      $display("%s: i_lbist_start and i_mbist_start rise together", test_name);
+      wait_cycles(4);
+      lbist_start_pin = 1'b0;
+
+      lbist_finish(int'(sc_lbist_pkg::RES_ABORTED), int'(sc_lbist_pkg::CAUSE_REFUSED), 1'b0);
+      wait_done();
+      check(!refused, "memory BIST STATUS.REFUSED set, the memory BIST lost the tie");
+      check_run();
+      check(cut.expected_loads.size() == 16, "the CUT saw an LBIST load");
+
+      // Both pins low again, LBIST alone now passes
+      lbist_start(1'b1, 1'b0);
+      lbist_finish(int'(sc_lbist_pkg::RES_PASS), int'(sc_lbist_pkg::CAUSE_NONE), 1'b1);
+      check(pin_repair(3) == exp_repair[3], "repair word changed by the LBIST session");
+    endtask
+
+    // User algorithm element, in the encoding of the user algorithm registers
+    function int user_element(input bit down, input bit pause, input int count, input int ops);
+      return (int'(pause) << 17) | (int'(down) << 16) | (count << 12) | ops;
+    endfunction
+
+    // Load the user algorithm into the model and into the registers
+    task load_user(input int count, input int elements[MBIST_MAX_ELEMENTS]);
+      sc_mbist_user_set(count, elements);
+      mb_write(MB_USER_COUNT, 32'(count));
+      for (int e = 0; e < count; e++) mb_write(MB_USER_ELEMENT + mb_word_t'(e), 32'(elements[e]));
+      algorithm = ALG_USER;
+    endtask
+
+    // up(w0); up(r0, w1, r1); pause, down(r1, w0); up(r0), column stripes, row-fast
+    task test_user_algorithm();
+      int elements[MBIST_MAX_ELEMENTS];
+      longint ops;
+      reset_config();
+      mem_select = 4'b0110;
+      background = BG_COLUMN_STRIPE;
+      row_fast   = 1'b1;
+      retention  = 60;
+      blank_fuse();
+      power_on();
+      foreach (elements[e]) elements[e] = 0;
+      elements[0] = user_element(0, 0, 1, 'b10);
+      elements[1] = user_element(0, 0, 3, 'b01_11_00);
+      elements[2] = user_element(1, 1, 2, 'b10_01);
+      elements[3] = user_element(0, 0, 1, 'b00);
+      load_user(4, elements);
+      inject(1, FAULT_STUCK_AT, 410, 2, 19, 1);
+      inject(2, FAULT_TRANSITION, 45, 3, 7, 0);
+      model_expect(int'(mem_select), no_repair);
+      check(exp_result[1] == MEM_REPAIRED && exp_result[2] == MEM_REPAIRED,
+            "model repairs memories 1 and 2 under the user algorithm");
+      start_run();
+      wait_done();
+      check_run();
+      ops = 0;
+      for (int m = 0; m < NUM_MEMS; m++) ops += mem_ops[m];
+      check(ops == 2 * 7 * longint'(sc_mbist_words(1) + sc_mbist_words(2)), $sformatf(
+            "%0d operations, 7 per word in both runs expected", ops));
+    endtask
+
+    // up(w1); up(r0 x6): every read fails, with no stall and exact counts
+    task test_all_reads_fail();
+      int elements[MBIST_MAX_ELEMENTS];
+      reset_config();
+      mem_select = 4'b1010;
+      blank_fuse();
+      power_on();
+      foreach (elements[e]) elements[e] = 0;
+      elements[0] = user_element(0, 0, 1, 'b11);
+      elements[1] = user_element(0, 0, 6, 'b00_00_00_00_00_00);
+      load_user(2, elements);
+      model_expect(int'(mem_select), no_repair);
+      check(exp_count[1] == 6 * sc_mbist_words(1) && exp_count[3] == 6 * sc_mbist_words(3),
+            "model fails every read");
+      fault_allowed = 1'b1;
+      start_run();
+      wait_done();
+      check_run();
+      $display("%s: %0d operations from cycle %0d to %0d", test_name, op_count, first_op_cycle,
+               last_op_cycle);
+      check(last_op_cycle - first_op_cycle + 1 == op_count, $sformatf(
+            "%0d operations spread over %0d cycles", op_count, last_op_cycle - first_op_cycle + 1));
+    endtask
+
+    // Flip a SIB update cell during a run: its parity raises the alarm, which
+    // aborts the run with no PASS or REPAIRED
+    task test_alarm();
+      status_t status;
+      longint ops_after;
+      int cycles;
+      reset_config();
+      blank_fuse();
+      power_on();
+      inject(0, FAULT_STUCK_AT, 300, 3, 12, 0);
+      model_expect(ALL_MEMS, no_repair);
+      check(exp_result[0] == MEM_REPAIRED, "model repairs memory 0");
+      start_run();
+      cycles = 0;
+      while (mem_ops[1] < 500 && cycles < RUN_LIMIT) begin
+        @(posedge vif.clk);
+        cycles++;
+      end
+      #1ns;
+      check(mem_ops[1] >= 500, "memory 1 not reached");
+      check(vif.fault === 1'b0, "o_fault high before the flip");
+
+      $display("%s: flip the update cell of SIB 3 in memory 1's test", test_name);
+      fault_allowed = 1'b1;
+      flip_fault_injected = 1'b1;
+      flip_sib_request = 3;
+      wait (flip_sib_done);
+      tap.idle(1);
+      cycles = 0;
+      while (vif.fault !== 1'b1 && cycles < 200) begin
+        @(posedge vif.clk);
+        #1ns;
+        cycles++;
+      end
+      check(vif.fault === 1'b1, "o_fault low 200 cycles after the parity error");
+      wait_cycles(4);
+      ops_after = op_count;
+      $display("%s: o_fault after %0d cycles, %0d operations", test_name, cycles, op_count);
+
+      // Restore the cell with a TAP reset; the alarm stays latched
+      flip_sib_request = -1;
+      wait (!flip_sib_done);
+      tap.trst_pulse(4);
+      flip_cells_restored = 1'b1;
+      wait_done();
+      check(op_count == ops_after, $sformatf(
+            "%0d operations later than 4 cycles after o_fault rose", op_count - ops_after));
+      check(aborted, "STATUS.ABORTED clear after the alarm");
+      check(alarm_flag, "memory BIST STATUS.ALARM clear under the alarm");
+      check(fail, "STATUS.FAIL clear under the alarm");
+      check(result[0] == MEM_ABORTED_FAILS, $sformatf(
+            "memory 0 %0s, fails seen before the alarm", result[0].name()));
+      for (int m = 1; m < NUM_MEMS; m++)
+        check(result[m] == MEM_ABORTED, $sformatf(
+              "memory %0d %0s under the alarm", m, result[m].name()));
+      check(count_run[0] == exp_count[0], $sformatf(
+            "memory 0: %0d fails in run 1, model %0d", count_run[0], exp_count[0]));
+      for (int m = 0; m < NUM_MEMS; m++)
+        check(pin_repair(m) == 0, $sformatf("memory %0d: repair word under the alarm", m));
+      read_status(status);
+      check(status.alarm, "TAP STATUS alarm clear");
+
+      // Clear the alarm with a core reset
+      core_reset(8);
+      wait_cycles(CUT_RESET_CYCLES);
+      check(vif.fault === 1'b0, "o_fault high after the core reset");
+      flip_fault_injected = 1'b0;
+      fault_allowed = 1'b0;
+
+      // A run after the reset passes memory 1
+      mem_select = 4'b0010;
+      model_expect(2, no_repair);
+      start_run();
+      wait_done();
+      check_run();
+    endtask
+
+    // March C- and March SS over the four memories: one operation per cycle,
+    // and the latencies before the first and after the last operation
+    task test_rate();
+      algorithm_e algorithms[2] = '{ALG_MARCH_C, ALG_MARCH_SS};
+      int per_word[2] = '{10, 22};
+      longint lead[2];
+      longint tail[2];
+      reset_config();
+      blank_fuse();
+      power_on();
+      foreach (algorithms[a]) begin
+        longint cycle;
+        longint ack_cycle;
+        longint first_cycle;
+        longint last_cycle;
+        longint irq_cycle;
+        longint ops;
+        bit watching;
+        algorithm = algorithms[a];
+        model_expect(ALL_MEMS, no_repair);
+        cycle = 0;
+        ack_cycle = -1;
+        first_cycle = -1;
+        last_cycle = -1;
+        irq_cycle = -1;
+        ops = 0;
+        watching = 1'b1;
+        fork
+          while (watching) begin
+            @(posedge vif.clk);
+            #1ns;
+            cycle++;
+            if (ack_cycle < 0 && vif.quiesce_req === 1'b1 && vif.quiesce_ack === 1'b1)
+              ack_cycle = cycle;
+            if (mif.mem_test_req.enable === 1'b1) begin
+              if (first_cycle < 0) first_cycle = cycle;
+              last_cycle = cycle;
+              ops++;
+            end
+            if (irq_cycle < 0 && vif.irq === 1'b1) irq_cycle = cycle;
+          end
+        join_none
+        start_run();
+        wait_done();
+        watching = 1'b0;
+        check_run();
+        for (int m = 0; m < NUM_MEMS; m++)
+        check(mem_ops[m] == per_word[a] * sc_mbist_words(m), $sformatf(
+              "memory %0d: %0d operations, %0d per word expected", m, mem_ops[m], per_word[a]));
+        check(last_cycle - first_cycle + 1 == ops, $sformatf(
+              "%0d operations over %0d cycles", ops, last_cycle - first_cycle + 1));
+        lead[a] = first_cycle - ack_cycle;
+        tail[a] = irq_cycle - last_cycle;
+        $display(
+            "%s: %0s, %0d operations (%0d per word) in %0d cycles, first %0d cycles after the acknowledge, interrupt %0d cycles after the last",
+            test_name, algorithm.name(), ops, per_word[a], last_cycle - first_cycle + 1, lead[a],
+            tail[a]);
+      end
+      check(lead[0] == lead[1] && tail[0] == tail[1], "latency differs between the algorithms");
+    endtask
+
+    // Accepted tag of the memory BIST TDR, for the scans of the test itself
+    bit tdr_tag;
+
+    // Reset the TAP, load IJTAG and open SIB_MBIST: the TDR is then bits 1
+    // to 40 of a 42-bit scan, between SIB_MBIST (bit 0) and SIB_EXT (bit 41)
+    task tdr_open();
+      logic [IR_WIDTH-1:0] captured;
+      logic [255:0] data_in;
+      logic [255:0] data_out;
+      tap.trst_pulse(4);
+      tap.ir_scan(IR_IJTAG, captured);
+      check(captured == IR_CAPTURE, $sformatf("Capture-IR %h", captured));
+      data_in = 256'b01;
+      tap.dr_scan(2, data_in, data_out);
+      tdr_tag = 1'b0;
+    endtask
+
+    // One scan of the TDR. With issue clear the accepted tag is shifted back
+    // and the scan issues nothing. Returns the captured TDR.
+    task tdr_scan(input bit issue, input bit write, input mb_word_t word, input logic [31:0] data,
+                  output logic [39:0] captured);
+      logic [255:0] data_in;
+      logic [255:0] data_out;
+      logic [ 39:0] tdr;
+      tdr = {issue ? ~tdr_tag : tdr_tag, write, word, data};
+      data_in = '0;
+      data_in[0] = 1'b1;
+      data_in[40:1] = tdr;
+      tap.dr_scan(42, data_in, data_out);
+      captured = data_out[40:1];
+      check(data_out[0] === 1'b1 && data_out[41] === 1'b0, $sformatf(
+            "SIB_MBIST %b SIB_EXT %b captured", data_out[0], data_out[41]));
+      if (issue) tdr_tag = ~tdr_tag;
+      tap.idle(2 * sc_ijtag_pkg::IJTAG_INT_SETTLE[0]);
+    endtask
+
+    // Write one word through the TDR and check that it was taken
+    task tdr_write(input mb_word_t word, input logic [31:0] data);
+      logic [39:0] captured;
+      tdr_scan(1'b1, 1'b1, word, data, captured);
+      tdr_scan(1'b0, 1'b0, '0, '0, captured);
+      check(captured[32] && !captured[33] && captured[39] == tdr_tag, $sformatf(
+            "TDR write of word %02h: done %b refused %b tag %b",
+            word,
+            captured[32],
+            captured[33],
+            captured[39]
+            ));
+    endtask
+
+    // Read one word through the TDR
+    task tdr_read(input mb_word_t word, output logic [31:0] data);
+      logic [39:0] captured;
+      tdr_scan(1'b1, 1'b0, word, '0, captured);
+      tdr_scan(1'b0, 1'b0, '0, '0, captured);
+      check(captured[32] && !captured[33] && captured[39] == tdr_tag, $sformatf(
+            "TDR read of word %02h: done %b refused %b tag %b",
+            word,
+            captured[32],
+            captured[33],
+            captured[39]
+            ));
+      data = captured[31:0];
+    endtask
+
+    task tdr_expect(input mb_word_t word, input logic [31:0] expected, input string what);
+      logic [31:0] data;
+      tdr_read(word, data);
+      check(data == expected, $sformatf(
+            "TDR %s (word %02h) %h, model %h", what, word, data, expected));
+    endtask
+
+    // Results, fail counts, repair words and fuse record through the TDR
+    task tdr_readout();
+      int words[MBIST_FUSE_WORDS];
+      logic [31:0] value;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        value = '0;
+        value[MB_RESULT_RESULT+:3] = exp_result[m];
+        value[MB_RESULT_REPAIRED] = exp_new[m] != 0;
+        value[MB_RESULT_OVERFLOW] = exp_overflow[m] != 0 && mem_select[m];
+        tdr_expect(MB_RESULT + mb_word_t'(m), value, $sformatf("RESULT of memory %0d", m));
+        value = {16'(exp_verify_count[m]), 16'(exp_count[m])};
+        tdr_expect(MB_FAIL_COUNT + mb_word_t'(m), value, $sformatf("FAIL_COUNT of memory %0d", m));
+        tdr_expect(MB_REPAIR + mb_word_t'(2 * m), exp_repair[m][31:0], $sformatf(
+                   "REPAIR_LO of memory %0d", m));
+        tdr_expect(MB_REPAIR + mb_word_t'(2 * m + 1), 32'(exp_repair[m] >> 32), $sformatf(
+                   "REPAIR_HI of memory %0d", m));
+      end
+      sc_mbist_fuse_build(exp_repair, words);
+      for (int k = 0; k < MB_FUSE_RECORD_WORDS; k++) begin
+        value[15:0]  = 16'(words[2*k]);
+        value[31:16] = 2 * k + 1 < MBIST_FUSE_WORDS ? 16'(words[2*k+1]) : 16'h0;
+        tdr_expect(MB_FUSE_RECORD + mb_word_t'(k), value, $sformatf("FUSE_RECORD %0d", k));
+      end
+      $display("%s: results, counts, repair words and fuse record read through the TDR", test_name);
+    endtask
+
+    // A tester run through SIB_MBIST alone: configuration and start, the
+    // results, repair words and fuse record read back, then a soft repair
+    // written through the TDR and a run that applies it
+    task test_ijtag_record();
+      logic [31:0] data;
+      logic [31:0] config_word;
+      logic [39:0] captured;
+      longint staged_word;
+      longint initial_repair[NUM_MEMS];
+      reset_config();
+      mem_select = 4'b1100;
+      blank_fuse();
+      power_on();
+      inject(2, FAULT_STUCK_AT, 400, -1, -1, 1);
+      inject(3, FAULT_STUCK_AT, -1, -1, 37, 0);
+      inject(1, FAULT_STUCK_AT, 222, 5, 30, 1);
+      model_expect(int'(mem_select), no_repair);
+      check(exp_result[2] == MEM_REPAIRED && exp_result[3] == MEM_REPAIRED,
+            "model repairs memories 2 and 3");
+
+      // Open the TDR and check the scan layout on VERSION
+      tdr_open();
+      tdr_expect(MB_VERSION, MB_VERSION_VALUE, "VERSION");
+
+      // Configure and start through the TDR
+      config_word = '0;
+      config_word[MB_CONFIG_SELECT+:NUM_MEMS] = mem_select;
+      config_word[MB_CONFIG_ALGORITHM+:3] = algorithm;
+      config_word[MB_CONFIG_REPAIR_EN] = 1'b1;
+      tdr_write(MB_CONFIG, config_word);
+      tdr_expect(MB_CONFIG, config_word, "CONFIG");
+      plan_stream();
+      mbist_window = 1'b1;
+      tdr_write(MB_CTRL, (32'h1 << MB_CTRL_START) | (32'h1 << MB_CTRL_IRQ_EN));
+      $display("%s: run started through the TDR", test_name);
+      wait_done();
+      check_run();
+      tdr_readout();
+
+      // Soft repair of memory 1 written through the TDR, applied by the next run
+      staged_word = sc_mbist_repair_make(1, 222, 0, 0, 0, 0, 0, 0);
+      foreach (initial_repair[m]) initial_repair[m] = exp_repair[m];
+      initial_repair[1] = staged_word;
+      tdr_write(MB_REPAIR + 2, staged_word[31:0]);
+      tdr_write(MB_REPAIR + 3, 32'(staged_word >> 32));
+      tdr_expect(MB_REPAIR + 3, 32'h1 << MB_REPAIR_HI_PENDING, "REPAIR_HI of memory 1, pending");
+      check(pin_repair(1) == 0, "staged word applied while idle");
+      mem_select = 4'b0010;
+      model_expect(2, initial_repair);
+      check(exp_result[1] == MEM_PASS, "model passes memory 1 with the staged word");
+      config_word[MB_CONFIG_SELECT+:NUM_MEMS] = mem_select;
+      tdr_write(MB_CONFIG, config_word);
+      plan_stream();
+      mbist_window = 1'b1;
+      tdr_write(MB_CTRL, (32'h1 << MB_CTRL_START) | (32'h1 << MB_CTRL_IRQ_EN));
+      wait_done();
+      check_run();
+      tdr_readout();
+
+      // Scans that shift the accepted tag back issue nothing
+      stream_clear();
+      for (int i = 0; i < 4; i++) tdr_scan(1'b0, 1'b1, MB_CTRL, 32'h1, captured);
+      wait_cycles(100);
+      read_results();
+      check(!busy && op_count == 0, "a scan with the accepted tag started a run");
+      check(vif.irq === 1'b0, "o_irq after the scans with the accepted tag");
+      tdr_read(MB_STATUS, data);
+      check(!data[MB_STATUS_BUSY], "STATUS.BUSY through the TDR");
     endtask
 
   endclass

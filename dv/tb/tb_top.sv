@@ -136,6 +136,31 @@ module tb_top
     $asserton;
   end
 
+  // Flip one SIB update cell while a memory BIST test asks for it, to raise
+  // the parity alarm of the network. The assertions are off from the flip
+  // until a TAP reset has restored the cell, because the network's own
+  // assertions reject the flipped cell and Verilator's $assertoff acts on
+  // every assertion whatever its scope. The alarm check stays off until the
+  // test has cleared the alarm.
+  initial begin
+    logic [sc_ijtag_pkg::IJTAG_SIB_COUNT-1:0] flipped;
+    forever begin
+      wait (flip_sib_request >= 0);
+      $assertoff;
+      u_dut.u_fault_check.fault_injected = 1'b1;
+      flipped = u_dut.u_ijtag.update_r ^ (sc_ijtag_pkg::IJTAG_SIB_COUNT'(1) << flip_sib_request);
+      force u_dut.u_ijtag.update_r = flipped;
+      flip_sib_done = 1'b1;
+      wait (flip_sib_request < 0);
+      release u_dut.u_ijtag.update_r;
+      flip_sib_done = 1'b0;
+      wait (flip_cells_restored);
+      $asserton;
+      wait (!flip_fault_injected);
+      u_dut.u_fault_check.fault_injected = 1'b0;
+    end
+  end
+
   // Build the testbench objects and run the selected test
   initial begin
     mbist_test test;
