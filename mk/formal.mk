@@ -10,7 +10,8 @@ FORMAL_PROOFS := \
 	sc_occ-ownership sc_occ-pulses sc_occ-progress sc_occ-cover \
 	sc_lpct_src-nibbles sc_lpct_src-progress sc_lpct_src-cover \
 	sc_ijtag-enables sc_ijtag-hold sc_ijtag-path sc_ijtag-parity sc_ijtag-cover \
-	sc_mbist_bira-invariant sc_mbist_bira-decision sc_mbist_bira-cover
+	sc_mbist_bira-invariant sc_mbist_bira-decision sc_mbist_bira-cover \
+	sc_mbist_select-select sc_mbist_select-cover
 FORMAL_PROOF_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Testbenches that bind formal/<unit>_sva.sv with random stimulus, one per

@@ -11,3 +11,4 @@ dv/model/sc_mbist_model_pkg.sv
 dv/mbist/tb_mbist_mem.sv
 dv/mbist/tb_mbist.sv
 dv/mbist/tb_mbist_map.c
+formal/sc_mbist_select_sva.sv

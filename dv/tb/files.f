@@ -20,3 +20,4 @@ dv/mbist/tb_mbist_mem.sv
 dv/tb/sc_tb_mem_side.sv
 dv/tb/tb_top.sv
 dv/common/tb_fault_check.sv
+formal/sc_mbist_select_sva.sv
