@@ -317,9 +317,11 @@ work, and its findings are LW-1 to LW-5.
        ``make mbist-refused``, ``make mbist-ack_lost``,
        ``make mbist-wake_quiesce`` (memory BIST against a clock controller
        stub); ``make top-short-mbist_lbist_refused``,
-       ``make top-short-mbist_refused``, ``make top-short-mbist_keyon`` (at
-       the pins of ``sc_top``, with scan enable and the chain inputs checked
-       quiet in every top-level memory BIST test)
+       ``make top-short-mbist_refused``, ``make top-short-mbist_keyon``,
+       ``make top-short-mbist_start_tie``,
+       ``make top-short-mbist_quiesce_timeout`` (at the pins of ``sc_top``,
+       with scan enable and the chain inputs checked quiet in every
+       top-level memory BIST test)
    * - LW-2
      - An alarm is cleared by ``i_rst_n`` while the back end runs. The repair
        words reset to no repair, both defective rows are in use until the
@@ -344,7 +346,8 @@ work, and its findings are LW-1 to LW-5.
      - ``make mbist-wake_overflow``, ``make mbist-wake_fails``,
        ``make mbist-wake_verify``, ``make mbist-overflow_fail``,
        ``make top-short-mbist_abort_overflow``,
-       ``make top-short-mbist_abort_fails``
+       ``make top-short-mbist_abort_fails``,
+       ``make top-short-mbist_wake_overflow``
    * - LW-4
      - A retargeter shifts the last value back into the register-access TDR
        when it passes through or closes SIB_MBIST. The Update-DR re-sends an
@@ -357,7 +360,9 @@ work, and its findings are LW-1 to LW-5.
        flipped tag issues exactly one access); ``make unit-ijtag``
        (pass-through scans and closing SIB_MBIST with the TDR on the path);
        ``make top-short-mbist_ijtag`` (scans through the open TDR and the
-       closing scan after a staged write issue nothing)
+       closing scan after a staged write issue nothing),
+       ``make top-short-mbist_ijtag_record`` (scans with the accepted tag
+       after a tester run start nothing)
    * - LW-5
      - The fuse maps spare row 0 over row 37. A field fail read at row 37
        lies in the spare row, but the analysis treats it as covered,
@@ -370,4 +375,5 @@ work, and its findings are LW-1 to LW-5.
        faulty spares.
      - ``make mbist-lw5_fuse_row``, ``make mbist-faulty_spare``,
        ``make unit-mbist_bira``, ``make model-mbist``,
-       ``make top-short-mbist_fuse_row``, ``make top-short-mbist_fuse_status``
+       ``make top-short-mbist_fuse_row``, ``make top-short-mbist_fuse_status``,
+       ``make top-short-mbist_faulty_spare``

@@ -302,6 +302,51 @@ Limits and weaknesses
      - The first-fail record is cleared at the start of the verify run, so
        after a repaired run it shows the verify run's first fail, and the
        first fail of run 1 is lost. The fail counts of both runs are kept.
+   * - Verify runs of the random fail maps
+     - The repair target asks that every repaired memory of the 10,000
+       random fail maps per geometry passes the verify run. ``make
+       unit-mbist_bira`` compares the RTL's decision with the exhaustive
+       search on all 40,000 maps but runs no verify run, ``make
+       model-mbist`` runs the verify run of every map in the model only, and
+       the RTL runs run 1, the soft repair and the verify run on 46 maps
+       (``make mbist-random_maps``). The verify run over all maps is not
+       measured on the RTL.
+   * - Detection target on one geometry
+     - ``make mbist-detection`` measures the detection of single faults on
+       the 256 x 64 memory only. The other three geometries are covered by
+       the request-by-request stream check of ``make unit-mbist_seq`` and the
+       fault-free and repair tests, not by a fault-by-fault comparison.
+   * - Two start pins in one cycle
+     - The specification orders requests that reach the clock controller in
+       one cycle (tester, memory BIST, LBIST) and says that at key-on the
+       memory BIST runs first, but it gives no cycle count from
+       ``i_mbist_start`` or ``i_lbist_start`` to the clock controller.
+       ``make top-short-mbist_start_tie`` raises both pins in one cycle and
+       requires the memory BIST to win. Starts one or two cycles apart,
+       where the order may turn, are not tested.
+   * - Line checks in the memory BIST tests through ``sc_top``
+     - The functional-side model's cycle-by-cycle check of ``o_fault`` and
+       ``o_irq`` is off in the memory BIST tests, because it follows only
+       the LBIST and alarm expectations. ``o_fault`` is checked in every
+       cycle by the memory side while a test expects no fault, and otherwise
+       at the test's own reads, and ``o_irq`` only where a test waits for it
+       or reads it.
+   * - Alarm test through ``sc_top``
+     - ``make top-short-mbist_alarm`` raises the alarm by flipping a SIB
+       update cell, so the alarm comes from the network's parity and not
+       from a memory BIST partition or register parity, which the unit tests
+       and the fault-injection campaign cover. Every assertion of the
+       testbench is off for about 30 cycles from the flip until a TAP reset
+       restores the cell, because ``sc_ijtag``'s own assertions reject the
+       flipped cell and Verilator's ``$assertoff`` ignores its scope
+       argument.
+   * - Tester readout in PDL
+     - The network model answers a register-access read with the last value
+       written to that word, so a PDL ``iRead`` of RESULT, FAIL_COUNT,
+       REPAIR or FUSE_RECORD cannot carry the value that the memory BIST
+       model expects. ``make top-short-mbist_ijtag_record`` therefore reads
+       those words with the testbench's own scans in the TDR format, not
+       through the retargeter.
    * - Size of the memory BIST register file
      - ``sc_mbist_regs`` has 715 lines, of which about 600 are logic, at the
        split that the house style asks for.

@@ -945,8 +945,15 @@ of a balanced clock tree without a race between ``i_clk`` and the gated
 clock. A fuse box model answers the word-serial read port three cycles after
 each request, from a record that the test sets: blank, built by the model
 from four repair words, or damaged. The test drives ``i_por_n`` and
-``i_mbist_start``, and the functional-side model drives ``i_wake_req`` and
-``i_lbist_start`` for it.
+``i_mbist_start``, and the functional-side model drives ``i_wake_req``,
+``i_quiesce_ack`` and ``i_lbist_start`` for it. To raise the fault detection
+alarm in a run, tb_top flips one SIB update cell of the network by a force
+on request of the test, which sets the network's parity alarm. Every
+assertion is off from the flip until a TAP reset has restored the cell,
+about 30 cycles, because the network's own assertions reject the flipped
+cell and Verilator's ``$assertoff`` acts on all assertions whatever its
+scope. The alarm check of dv/common stays off until a core reset has cleared
+the alarm.
 
 Expected values come from the memory BIST model over DPI. A test injects
 each fault into the memory behind the collar and into a reference memory of
@@ -964,8 +971,9 @@ SIB_MBIST executes a PDL case of dv/tests/cases retargeted by the network
 model, which steps its TAP model on the TAP pins, and compares every scanned
 bit that the retargeter cares about.
 
-``make top-mbist`` runs the 13 tests below, which are also part of ``make
-top`` and ``make test``.
+``make top-mbist`` runs the 22 tests below, which are also part of ``make
+top`` and ``make test``. They took 43 s with ``-j2`` on a lightly loaded
+machine.
 
 The memory side checks the rules below in every test of the build. The
 fault detection alarm check of dv/common is bound into ``sc_top`` as in the
@@ -1066,6 +1074,136 @@ register must be clear.
        through the open TDR and the one that closes SIB_MBIST shift the
        staged write back with its tag and must issue nothing: no run, no
        staged word, no repair word change
+   * - ``top-short-mbist_faulty_spare``
+     - two cell fails in row 150 of memory 2 take spare row 0, whose bit 9 is
+       stuck in every word: the verify run fails, memory 2 FAIL with both
+       fail counts and the applied soft repair as the model gives them,
+       fault line high
+   * - ``top-short-mbist_wake_overflow``
+     - a repairable fail in memory 2, then three stuck IOs overflow every
+       sub-analyzer of memory 3 and a wake request aborts the run: memory 3
+       stays FAIL, memory 2 (tested completely, its count equal to the
+       model's) reports ABORTED WITH FAILS, no repair word changes, fault
+       line high
+   * - ``top-short-mbist_quiesce_timeout``
+     - ``i_quiesce_ack`` held low with QUIESCE_TIMEOUT 40: ``o_quiesce_req``
+       high for 40 to 44 cycles, no operation, the selected memories ABORTED
+       and the others NOT RUN, no fault; the same run then passes with the
+       acknowledge
+   * - ``top-short-mbist_start_tie``
+     - ``i_lbist_start`` and ``i_mbist_start`` rise in the same cycle: the
+       memory BIST takes the path as the ownership order gives (REFUSED
+       clear, memory 3 REPAIRED as the model gives), the LBIST run ends
+       ABORTED with cause REFUSED and loads nothing, and a later LBIST run
+       passes with the model's signature
+   * - ``top-short-mbist_user_algorithm``
+     - up(w0); up(r0, w1, r1); pause, down(r1, w0); up(r0) loaded over the
+       APB4 page, column stripes and row-fast, over memories 1 and 2 with a
+       stuck-at and a transition fault: both REPAIRED as the model gives,
+       every operation of both runs equal to the model's stream, 7 per word
+   * - ``top-short-mbist_all_reads_fail``
+     - up(w1); up(r0 x6) over memories 1 and 3, so every read fails: fail
+       counts of 6 per word and the first-fail record equal to the model's,
+       both memories FAIL, and the 30,464 operations in as many consecutive
+       cycles
+   * - ``top-short-mbist_alarm``
+     - a SIB update cell flipped while memory 1 is tested, after a
+       repairable fail in memory 0: ``o_fault`` rises, no operation later
+       than 4 cycles after it, STATUS.ALARM, ABORTED and FAIL set, memory 0
+       ABORTED WITH FAILS with the model's count, memories 1 to 3 ABORTED,
+       no repair word, the TAP STATUS alarm set. A TAP reset and a core
+       reset clear the alarm, and a run then passes
+   * - ``top-short-mbist_rate``
+     - March C- and March SS over the four memories: 10 and 22 operations
+       per word, every operation of a run in consecutive cycles across
+       elements and memories, the first operation at the pins 5 cycles after
+       the first cycle with ``o_quiesce_req`` and ``i_quiesce_ack`` high and
+       ``o_irq`` 10 cycles after the last operation, the same for both
+       algorithms
+   * - ``top-short-mbist_ijtag_record``
+     - a tester run through SIB_MBIST alone, with the testbench's own scans
+       in the TDR format of the memory BIST chapter: VERSION and CONFIG read
+       back, START, then every RESULT, FAIL_COUNT, REPAIR word and the six
+       FUSE_RECORD words read through the TDR against the model. A soft
+       repair for memory 1 is then written through the TDR (pending bit read
+       back), a run started through the TDR applies it and passes, and the
+       readout is repeated. Scans that shift the accepted tag back start
+       nothing
+
+Each item of the memory BIST test plan is covered at the pins of
+``sc_top`` and in the subsystem testbench by the tests below:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Through ``sc_top``
+     - Subsystem
+   * - key-on run from ``i_mbist_start`` and from APB4 with a fuse repair and
+       a new field fail (REPAIRED)
+     - ``mbist_keyon`` (pin), ``mbist_fuse_row`` (APB4)
+     - ``mbist-keyon_repair``
+   * - fault-free run (PASS)
+     - ``mbist_pass``
+     - ``mbist-fault_free``
+   * - more fails than spares: FAIL latched before the run ends, fault line
+     - ``mbist_abort_overflow``, ``mbist_unrepairable``
+     - ``mbist-overflow_fail``
+   * - field fail inside a fuse-used spare row
+     - ``mbist_fuse_row``
+     - ``mbist-lw5_fuse_row``
+   * - faulty spare row, verify run fails
+     - ``mbist_faulty_spare``
+     - ``mbist-faulty_spare``
+   * - blank fuse box (no error), corrupt record (fault line)
+     - ``mbist_fuse_status``
+     - ``mbist-fuse_blank``, ``mbist-fuse_corrupt``
+   * - wake request after an overflow in run 1 and during the verify run
+       (ABORTED WITH FAILS, fault line)
+     - ``mbist_wake_overflow``, ``mbist_abort_overflow``,
+       ``mbist_abort_fails``
+     - ``mbist-wake_overflow``, ``mbist-wake_fails``, ``mbist-wake_verify``
+   * - quiesce timeout
+     - ``mbist_quiesce_timeout``
+     - ``mbist-quiesce_timeout``
+   * - LBIST and memory BIST requested at once, and each during the other
+       (refused and flagged)
+     - ``mbist_start_tie``, ``mbist_lbist_refused``, ``mbist_refused``
+     - ``mbist-refused`` (clock controller stub)
+   * - core reset alone with repaired memories in use (repair words kept)
+     - ``mbist_core_reset``
+     - ``mbist-core_reset``
+   * - tester run through the 1687 network: record read back, soft repair
+       written, pass-through scans repeat nothing
+     - ``mbist_ijtag_record``, ``mbist_ijtag``
+     - none (``unit-mbist_tdr``, ``unit-ijtag``)
+   * - user algorithm
+     - ``mbist_user_algorithm``
+     - ``mbist-user_algorithm``
+   * - every read failing: no stall, exact counts
+     - ``mbist_all_reads_fail``
+     - ``mbist-all_reads_fail``
+   * - fault detection alarm during a run
+     - ``mbist_alarm``
+     - ``mbist-alarm`` (alarm input driven)
+
+The targets of the memory BIST are measured as follows. The detection
+target is measured by ``make mbist-detection`` on the 256 x 64 memory only.
+The BIRA's decision over 10,000 random fail maps per geometry is measured by
+``make unit-mbist_bira``; that every repaired memory of those maps passes the
+verify run is measured in the model (``make model-mbist``), while the RTL
+runs the verify run on 46 maps (``make mbist-random_maps``). One operation per
+cycle with the fixed latency is measured through ``sc_top`` by ``make
+top-short-mbist_rate`` and in the subsystem by ``make mbist-fault_free``. The
+clock controller's part of the collar select rule is proved by ``make
+formal-sc_occ-ownership`` (the grant implies the request and the
+acknowledge), and the memory BIST's part by ``make
+formal-sc_mbist_select-select`` (no test select and no test request without
+the grant and the acknowledge in the same cycle). The same property as SVA
+(formal/sc_mbist_select_sva.sv) is bound into ``sc_mbist`` in the top-level
+and subsystem testbenches, and the memory side checks the rule at the pins in
+every top-level memory BIST test. The sub-analyzers are proved
+against an exhaustive reference by ``make formal-sc_mbist_bira-decision``.
 
 Code coverage
 -------------
@@ -1243,7 +1381,8 @@ Formal
 ------
 
 ``make formal`` proves the clock-domain crossings, the clock controller, the
-stream nibble source and the instrument network with SymbiYosys at small
+stream nibble source, the instrument network, the redundancy analyzers and
+the collar select rule of the memory BIST with SymbiYosys at small
 sizes, and then runs the
 same properties as concurrent SVA in Verilator. It fails on any failed,
 undecided or timed-out proof (``FORMAL_TIMEOUT``, 3,600 s per task, because
@@ -1273,6 +1412,15 @@ interface specification defines it. It reads the cells ``u_ijtag.shift_r`` and
 The other inputs of ``sc_tap`` are free. ``formal/sc_ijtag_sva.sv`` holds the
 same properties as concurrent SVA, and ``formal/sim/tb_ijtag_sva.sv`` connects
 it to the same pair of units, since the SVA module needs both.
+
+The collar select harness, ``formal/sc_mbist_select_props.sv``, instantiates
+the whole ``sc_mbist`` with free inputs, its TAP side held in reset, and
+assumes both resets in the first step. It asserts that no test select and no
+test request leave the block in a step without ``i_occ_grant`` and
+``i_quiesce_ack``, which k-induction proves at depth 2, and its cover task
+reaches a test request to memory 3 in 8 steps. With the ownership proof of
+the clock controller, whose grant implies the request and the acknowledge,
+this gives the collar select rule of the memory BIST chapter.
 
 Clock model
 ~~~~~~~~~~~

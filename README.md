@@ -195,6 +195,8 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 73 of 75 killed (the 12 rows of the memory BIST draw, M69 to M80, all killed in their own run with `MUTANT_IDS`), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
 | Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | equal, 34 partitions; of the earlier partitions only OCC_OWNER (49 to 61 values) and OCC_PULSE (87 to 100) changed, with the memory BIST states of the clock controller (1,569 s to build and 1,393 s to check, two jobs each) | `make fdm-table`, `make fdm-table-check` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
+| Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 5 cycles after the first cycle with the quiesce request and acknowledge high, `o_irq` 10 cycles after the last operation, in both runs | `make top-short-mbist_rate` |
+| SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 24 s, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
 | Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
 | Repaired memories passing the verify run, model over the same 40,000 maps, and RTL subsystem over 46 random maps | every repaired memory passes | every repaired map passes in the model; 46 of 46 subsystem maps with results and repair words equal to the model | `make model-mbist`, `make mbist` |
 | Single faults of the memory model in the 256 x 64 memory (11 classes, 12 faults each) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue), the checkerboard 12 of 12 retention faults | `make mbist-detection` |
