@@ -528,10 +528,18 @@ module sc_mbist_regs
     end
   end
 
+  // Select the APB read data by the one-hot word. Each bit is one OR
+  // reduction, which synthesis builds as a balanced tree; an OR accumulated
+  // over the words maps to a chain as long as the word count.
+  logic [MB_DATA_WIDTH-1:0][REG_WORDS-1:0] apb_read_column;
+
   always_comb begin
-    apb_read_data = '0;
-    for (int unsigned w = 0; w < REG_WORDS; w++) begin
-      apb_read_data |= word_data[w] & {MB_DATA_WIDTH{i_req.word_select[w]}};
+    for (int unsigned b = 0; b < MB_DATA_WIDTH; b++) begin
+      apb_read_column[b] = '0;
+      for (int unsigned w = 0; w < REG_WORDS; w++) begin
+        apb_read_column[b][w] = word_data[w][b] & i_req.word_select[w];
+      end
+      apb_read_data[b] = |apb_read_column[b];
     end
   end
 
