@@ -64,6 +64,11 @@ export SLEW_MARGIN = 20
 # buffer at its upper branching points and its root drove 16 buffers, so
 # branching points 10 um or more apart get a buffer of their own.
 #
+# The tree sets no buffer distance of its own. A buffer every 100 um gave the
+# core clock 18 to 19 buffers from the port to the flops on the 2,030 um die
+# and a latency of up to 3.4 ns at the slow corner; without it the tree has 6
+# to 7 levels and at most 2.5 ns.
+#
 # The clock tree inserts no delay buffers for latency balancing
 # (-delay_buffer_derate 0). The gated CUT clock has one sink in the block, the
 # port o_cut_clk, and the balancing put about 19 delay buffers in front of it
@@ -72,8 +77,7 @@ export SLEW_MARGIN = 20
 # clock port is balanced against the CUT's own clock tree where the block is
 # placed, so the block keeps its CUT clock latency short.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -sink_clustering_size 6 \
-	-distance_between_buffers 100 -branching_point_buffers_distance 10 \
-	-delay_buffer_derate 0
+	-branching_point_buffers_distance 10 -delay_buffer_derate 0
 
 # Timing repair after global routing keeps the buffers that repair placed,
 # because removing one merges its loads into the driver's net and left nets
