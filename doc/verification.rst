@@ -1136,7 +1136,9 @@ register must be clear.
        algorithms
    * - ``top-short-mbist_ijtag_record``
      - a tester run through SIB_MBIST alone, with the testbench's own scans
-       in the TDR format of the memory BIST chapter: VERSION and CONFIG read
+       of words that the network model builds, check field included, in the
+       TDR format of the memory BIST chapter, none of them rejected: VERSION
+       and CONFIG read
        back, START, then every RESULT, FAIL_COUNT, REPAIR word and the six
        FUSE_RECORD words read through the TDR against the model. A soft
        repair for memory 1 is then written through the TDR (pending bit read
@@ -1944,6 +1946,8 @@ the shared machine at a load average of 10 to 18. All twelve were killed, in
 26 min 25 s with the plain catching tests and their builds, 1,436 s of row
 runs. Every kill is a failing check of a testbench or the cycle limit of one,
 and M69 also trips the assertion ``a_fail_mask`` of ``sc_mbist_cmp``.
+Row M70 moved to line 228 when the TDR gained its check field, and ``make
+mutant-M70`` killed it again in 41 s at the same first failing check.
 
 .. list-table::
    :header-rows: 1

@@ -27,6 +27,13 @@ package sc_tb_mbist_tests_pkg;
     input int segment,
     input int attached
   );
+  import "DPI-C" function longint unsigned sc_ijtag_int_word(
+    input int segment,
+    input int tag,
+    input int write,
+    input int word,
+    input int unsigned data
+  );
   import "DPI-C" function int sc_ijtag_rt_open(input string pdl_path);
   import "DPI-C" function int sc_ijtag_rt_next();
   import "DPI-C" function int sc_ijtag_rt_value();
@@ -1771,7 +1778,7 @@ package sc_tb_mbist_tests_pkg;
     bit tdr_tag;
 
     // Reset the TAP, load IJTAG and open SIB_MBIST: the TDR is then bits 1
-    // to 40 of a 42-bit scan, between SIB_MBIST (bit 0) and SIB_EXT (bit 41)
+    // to 48 of a 50-bit scan, between SIB_MBIST (bit 0) and SIB_EXT (bit 49)
     task tdr_open();
       logic [IR_WIDTH-1:0] captured;
       logic [255:0] data_in;
@@ -1784,28 +1791,32 @@ package sc_tb_mbist_tests_pkg;
       tdr_tag = 1'b0;
     endtask
 
-    // One scan of the TDR. With issue clear the accepted tag is shifted back
-    // and the scan issues nothing. Returns the captured TDR.
+    // One scan of the TDR, with the word and its check field from the
+    // network model. With issue clear the accepted tag is shifted back and
+    // the scan issues nothing. Returns the captured TDR.
     task tdr_scan(input bit issue, input bit write, input mb_word_t word, input logic [31:0] data,
-                  output logic [39:0] captured);
+                  output logic [47:0] captured);
       logic [255:0] data_in;
       logic [255:0] data_out;
-      logic [ 39:0] tdr;
-      tdr = {issue ? ~tdr_tag : tdr_tag, write, word, data};
+      logic [ 47:0] tdr;
+      bit           tag;
+      tag = issue ? ~tdr_tag : tdr_tag;
+      tdr = 48'(sc_ijtag_int_word(0, int'(tag), int'(write), int'(word), data));
       data_in = '0;
       data_in[0] = 1'b1;
-      data_in[40:1] = tdr;
-      tap.dr_scan(42, data_in, data_out);
-      captured = data_out[40:1];
-      check(data_out[0] === 1'b1 && data_out[41] === 1'b0, $sformatf(
-            "SIB_MBIST %b SIB_EXT %b captured", data_out[0], data_out[41]));
+      data_in[48:1] = tdr;
+      tap.dr_scan(50, data_in, data_out);
+      captured = data_out[48:1];
+      check(data_out[0] === 1'b1 && data_out[49] === 1'b0, $sformatf(
+            "SIB_MBIST %b SIB_EXT %b captured", data_out[0], data_out[49]));
+      check(captured[36] === 1'b0, "TDR rejected the word of the last scan");
       if (issue) tdr_tag = ~tdr_tag;
       tap.idle(2 * sc_ijtag_pkg::IJTAG_INT_SETTLE[0]);
     endtask
 
     // Write one word through the TDR and check that it was taken
     task tdr_write(input mb_word_t word, input logic [31:0] data);
-      logic [39:0] captured;
+      logic [47:0] captured;
       tdr_scan(1'b1, 1'b1, word, data, captured);
       tdr_scan(1'b0, 1'b0, '0, '0, captured);
       check(captured[32] && !captured[33] && captured[39] == tdr_tag, $sformatf(
@@ -1819,7 +1830,7 @@ package sc_tb_mbist_tests_pkg;
 
     // Read one word through the TDR
     task tdr_read(input mb_word_t word, output logic [31:0] data);
-      logic [39:0] captured;
+      logic [47:0] captured;
       tdr_scan(1'b1, 1'b0, word, '0, captured);
       tdr_scan(1'b0, 1'b0, '0, '0, captured);
       check(captured[32] && !captured[33] && captured[39] == tdr_tag, $sformatf(
@@ -1871,7 +1882,7 @@ package sc_tb_mbist_tests_pkg;
     task test_ijtag_record();
       logic [31:0] data;
       logic [31:0] config_word;
-      logic [39:0] captured;
+      logic [47:0] captured;
       longint staged_word;
       longint initial_repair[NUM_MEMS];
       reset_config();
