@@ -6,7 +6,8 @@ MBIST_SYS_DIR := $(BUILD)/mbist
 MBIST_SYS_TB_F := dv/mbist/files.f
 MBIST_RTL_F := rtl/mbist.f
 MBIST_SYS_SRC := $(MBIST_LINT_DEPS) $(shell cat $(MBIST_RTL_F)) rtl/sc_apb_fe.sv dv/model/sc_mbist_model_pkg.sv dv/mbist/tb_mbist_mem.sv \
-	dv/mbist/tb_mbist.sv dv/mbist/tb_mbist_map.c $(MBIST_SYS_TB_F) $(MBIST_RTL_F)
+	dv/mbist/tb_mbist_collars.sv dv/mbist/tb_mbist_fuse_box.sv dv/mbist/tb_mbist.sv dv/mbist/tb_mbist_map.c \
+	$(MBIST_SYS_TB_F) $(MBIST_RTL_F)
 MBIST_TEST_TIMEOUT ?= 600
 
 MBIST_TESTS := fault_free keyon_repair overflow_fail lw5_fuse_row faulty_spare fuse_blank \

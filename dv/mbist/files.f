@@ -9,5 +9,7 @@ rtl/sc_crc16.sv
 rtl/sc_apb_fe.sv
 dv/model/sc_mbist_model_pkg.sv
 dv/mbist/tb_mbist_mem.sv
+dv/mbist/tb_mbist_collars.sv
+dv/mbist/tb_mbist_fuse_box.sv
 dv/mbist/tb_mbist.sv
 dv/mbist/tb_mbist_map.c

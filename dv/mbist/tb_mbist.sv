@@ -115,6 +115,7 @@ module tb_mbist;
   mem_req_t                          req_q;
   logic         [      NUM_MEMS-1:0] select_q;
   mem_data_t    [      NUM_MEMS-1:0] collar_rdata;
+  repair_t      [      NUM_MEMS-1:0] repair_bus;
 
   // Fuse box
   logic                              fuse_req;
@@ -123,7 +124,6 @@ module tb_mbist;
   fuse_word_t                        fuse_rdata;
   int                                fuse_words                [FUSE_WORDS];
   int                                fuse_wait = 3;
-  int                                fuse_count;
 
   logic                              irq;
   logic                              fault;
@@ -201,64 +201,32 @@ module tb_mbist;
     test_rdata <= collar_rdata;
   end
 
-  // Collars and memories
-  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
-    logic                         mem_en;
-    logic                         mem_we;
-    logic    [MEM_ADDR_WIDTH-1:0] mem_addr;
-    logic    [MEM_DATA_WIDTH-1:0] mem_wdata;
-    logic    [MEM_DATA_WIDTH-1:0] mem_rdata;
-    repair_t                      mem_repair;
-    logic    [MEM_DATA_WIDTH-1:0] func_rdata;
-
-    sc_mbist_collar u_collar (
-        .i_clk        (clk),
-        .i_rst_n      (rst_n),
-        .i_func_en    (1'b0),
-        .i_func_we    (1'b0),
-        .i_func_addr  ('0),
-        .i_func_wdata ('0),
-        .o_func_rdata (func_rdata),
-        .i_test_select(select_q[m]),
-        .i_test_req   (req_q),
-        .o_test_rdata (collar_rdata[m]),
-        .i_repair     (repair[m]),
-        .o_mem_en     (mem_en),
-        .o_mem_we     (mem_we),
-        .o_mem_addr   (mem_addr),
-        .o_mem_wdata  (mem_wdata),
-        .i_mem_rdata  (mem_rdata),
-        .o_mem_repair (mem_repair)
-    );
-
-    tb_mbist_mem #(
-        .MEM(m)
-    ) u_mem (
-        .i_clk   (clk),
-        .i_en    (mem_en),
-        .i_we    (mem_we),
-        .i_addr  (mem_addr),
-        .i_wdata (mem_wdata),
-        .o_rdata (mem_rdata),
-        .i_repair(mem_repair)
-    );
+  // Pack the repair words for the collars
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_repair
+    assign repair_bus[m] = repair[m];
   end
 
-  // Answer fuse reads after a wait
-  always_ff @(posedge clk) begin
-    fuse_valid <= 1'b0;
-    if (!por_n) begin
-      fuse_count <= 0;
-    end else if (fuse_req && !fuse_valid) begin
-      if (fuse_count == fuse_wait) begin
-        fuse_valid <= 1'b1;
-        fuse_rdata <= fuse_word_t'(fuse_words[fuse_addr]);
-        fuse_count <= 0;
-      end else begin
-        fuse_count <= fuse_count + 1;
-      end
-    end
-  end
+  // Collars and model memories
+  tb_mbist_collars u_collars (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_test_req   (req_q),
+      .i_test_select(select_q),
+      .o_test_rdata (collar_rdata),
+      .i_repair     (repair_bus)
+  );
+
+  // Fuse box
+  tb_mbist_fuse_box u_fuse (
+      .i_clk  (clk),
+      .i_por_n(por_n),
+      .i_words(fuse_words),
+      .i_wait (fuse_wait),
+      .i_req  (fuse_req),
+      .i_addr (fuse_addr),
+      .o_valid(fuse_valid),
+      .o_rdata(fuse_rdata)
+  );
 
   // Clock controller and functional side: hold, acknowledge, grant, refuse
   always_ff @(posedge clk) begin
@@ -356,12 +324,7 @@ module tb_mbist;
   function automatic void inject(input int mem, input int kind, input int row, input int col,
                                  input int bit_index, input int value);
     int status;
-    case (mem)
-      0: status = g_mem[0].u_mem.inject(kind, row, col, bit_index, value);
-      1: status = g_mem[1].u_mem.inject(kind, row, col, bit_index, value);
-      2: status = g_mem[2].u_mem.inject(kind, row, col, bit_index, value);
-      default: status = g_mem[3].u_mem.inject(kind, row, col, bit_index, value);
-    endcase
+    status = u_collars.inject(mem, kind, row, col, bit_index, value);
     check(status >= 0, $sformatf("inject into memory %0d", mem));
     status =
         sc_mbist_mem_inject_fault(ref_handle[mem], kind, row, col, bit_index, value, 0, 0, 0, 0, 0);
@@ -1102,15 +1065,6 @@ module tb_mbist;
     reg_write(MB_REPAIR + mb_word_t'(2 * mem + 1), apb_data_t'(word >> 32));
   endtask
 
-  function automatic int rtl_handle(input int mem);
-    case (mem)
-      0: return g_mem[0].u_mem.handle;
-      1: return g_mem[1].u_mem.handle;
-      2: return g_mem[2].u_mem.handle;
-      default: return g_mem[3].u_mem.handle;
-    endcase
-  endfunction
-
   // Random fail maps of every kind, some from a fuse repair, some with faulty spares
   task automatic test_random_maps();
     longint initial_repair[NUM_MEMS];
@@ -1127,7 +1081,7 @@ module tb_mbist;
         int fuse = (k / 4) % 2;
         int faulty = (k % 3) == 2;
         initial_word = tb_mbist_map_apply(m, kind, fuse, faulty, seed + longint'(maps),
-                                          rtl_handle(m), ref_handle[m]);
+                                          u_collars.model(m), ref_handle[m]);
         check(initial_word >= 0, "fail map applied");
         for (int n = 0; n < NUM_MEMS; n++) initial_repair[n] = longint'(repair[n]);
         initial_repair[m] = initial_word;
@@ -1398,7 +1352,7 @@ module tb_mbist;
 
   // Load the same contents and the fault into the memory behind the collar and the reference
   function automatic void detect_load(input detect_fault_t f, input longint contents);
-    int handles[2] = '{rtl_handle(DETECT_MEM), ref_handle[DETECT_MEM]};
+    int handles[2] = '{u_collars.model(DETECT_MEM), ref_handle[DETECT_MEM]};
     foreach (handles[k]) begin
       sc_mbist_mem_reset(handles[k]);
       sc_mbist_mem_randomize(handles[k], contents);

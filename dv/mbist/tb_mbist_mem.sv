@@ -44,38 +44,6 @@ module tb_mbist_mem
     end
   end
 
-  // Fault injection and state for the tests
-  function automatic int inject(input int kind, input int row, input int col, input int bit_index,
-                                input int value, input int aggressor_row = 0,
-                                input int aggressor_col = 0, input int aggressor_bit = 0,
-                                input int aggressor_value = 0, input longint hold = 0);
-    return sc_mbist_mem_inject_fault(
-        handle,
-        kind,
-        row,
-        col,
-        bit_index,
-        value,
-        aggressor_row,
-        aggressor_col,
-        aggressor_bit,
-        aggressor_value,
-        hold
-    );
-  endfunction
-
-  function automatic void clear_faults();
-    sc_mbist_mem_clear_faults(handle);
-  endfunction
-
-  function automatic void fill_random(input longint seed);
-    sc_mbist_mem_randomize(handle, seed);
-  endfunction
-
-  function automatic int cell_value(input int row, input int col, input int bit_index);
-    return sc_mbist_mem_cell(handle, row, col, bit_index);
-  endfunction
-
   // Parameter checks
   if (MEM >= NUM_MEMS) begin : g_bad_mem
     $error("tb_mbist_mem: MEM out of range");

@@ -17,6 +17,8 @@ dv/tb/sc_func_model.sv
 dv/tb/sc_tb_checks.sv
 dv/tb/sc_tb_stall.sv
 dv/mbist/tb_mbist_mem.sv
+dv/mbist/tb_mbist_collars.sv
+dv/mbist/tb_mbist_fuse_box.sv
 dv/tb/sc_tb_mem_side.sv
 dv/tb/tb_top.sv
 dv/common/tb_fault_check.sv

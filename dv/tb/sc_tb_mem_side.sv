@@ -49,83 +49,47 @@ module sc_tb_mem_side
     fault_allowed_half <= sc_tb_mbist_pkg::fault_allowed;
   end
 
-  // Collars with an idle functional port, and the memory models
-  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
-    logic                         mem_en;
-    logic                         mem_we;
-    logic    [MEM_ADDR_WIDTH-1:0] mem_addr;
-    logic    [MEM_DATA_WIDTH-1:0] mem_wdata;
-    logic    [MEM_DATA_WIDTH-1:0] mem_rdata;
-    repair_t                      mem_repair;
-    logic    [MEM_DATA_WIDTH-1:0] func_rdata;
+  // Collars and memory models
+  tb_mbist_collars u_collars (
+      .i_clk        (i_cut_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_req   (req_half),
+      .i_test_select(select_half),
+      .o_test_rdata (collar_rdata),
+      .i_repair     (repair_half)
+  );
 
-    sc_mbist_collar u_collar (
-        .i_clk        (i_cut_clk),
-        .i_rst_n      (i_rst_n),
-        .i_func_en    (1'b0),
-        .i_func_we    (1'b0),
-        .i_func_addr  ('0),
-        .i_func_wdata ('0),
-        .o_func_rdata (func_rdata),
-        .i_test_select(select_half[m]),
-        .i_test_req   (req_half),
-        .o_test_rdata (collar_rdata[m]),
-        .i_repair     (repair_half[m]),
-        .o_mem_en     (mem_en),
-        .o_mem_we     (mem_we),
-        .o_mem_addr   (mem_addr),
-        .o_mem_wdata  (mem_wdata),
-        .i_mem_rdata  (mem_rdata),
-        .o_mem_repair (mem_repair)
-    );
-
-    tb_mbist_mem #(
-        .MEM(m)
-    ) u_mem (
-        .i_clk   (i_cut_clk),
-        .i_en    (mem_en),
-        .i_we    (mem_we),
-        .i_addr  (mem_addr),
-        .i_wdata (mem_wdata),
-        .o_rdata (mem_rdata),
-        .i_repair(mem_repair)
-    );
-
-    // Publish the model handle for the tests
+  // Publish the model handles for the tests. Read them from the models,
+  // because the output port holds a random value until its first update.
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_publish
     initial begin
-      wait (u_mem.handle >= 0);
-      sc_tb_mbist_pkg::mem_handle[m] = u_mem.handle;
+      wait (u_collars.g_mem[m].u_mem.handle >= 0);
+      sc_tb_mbist_pkg::mem_handle[m] = u_collars.g_mem[m].u_mem.handle;
     end
   end
 
-  // Fuse box: answer each request after the wait, one word per request. The
-  // box is quiet from power-up, before the first edge.
-  int unsigned fuse_count;
-  int unsigned por_cycles;
+  // Fuse box with the record of the tests, all ones past its end
+  tb_mbist_fuse_box #(
+      .BEYOND_RECORD('1)
+  ) u_fuse (
+      .i_clk  (i_clk),
+      .i_por_n(i_por_n),
+      .i_words(sc_tb_mbist_pkg::fuse_words),
+      .i_wait (sc_tb_mbist_pkg::fuse_wait),
+      .i_req  (i_fuse_req),
+      .i_addr (i_fuse_addr),
+      .o_valid(o_fuse_valid),
+      .o_rdata(o_fuse_rdata)
+  );
 
-  initial begin
-    o_fuse_valid = 1'b0;
-    o_fuse_rdata = '0;
-  end
-
+  // Count the words answered
   always_ff @(posedge i_clk) begin
-    o_fuse_valid <= 1'b0;
-    if (!i_por_n) begin
-      fuse_count <= 0;
-    end else if (i_fuse_req && !o_fuse_valid) begin
-      if (fuse_count >= sc_tb_mbist_pkg::fuse_wait) begin
-        o_fuse_valid <= 1'b1;
-        o_fuse_rdata <= int'(i_fuse_addr) < FUSE_WORDS ?
-            fuse_word_t'(sc_tb_mbist_pkg::fuse_words[i_fuse_addr]) : '1;
-        fuse_count <= 0;
-        sc_tb_mbist_pkg::fuse_reads++;
-      end else begin
-        fuse_count <= fuse_count + 1;
-      end
-    end
+    if (o_fuse_valid) sc_tb_mbist_pkg::fuse_reads++;
   end
 
   // Cycles since the power-on reset was released, for the checks
+  int unsigned por_cycles;
+
   always_ff @(posedge i_clk) begin
     if (!i_por_n) por_cycles <= 0;
     else if (por_cycles < 8) por_cycles <= por_cycles + 1;
