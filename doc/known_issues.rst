@@ -298,6 +298,14 @@ Limits and weaknesses
        of the model (0 of 24 in ``make model-mbist``, 0 of 12 on the RTL in
        ``make mbist-detection``). Only the checkerboard algorithm with its
        retention pause detects them (12 of 12 in ``make mbist-detection``).
+   * - Fuse box of the memory BIST testbenches
+     - An address past the 11-word record reads all ones in the top-level
+       testbench, where an assertion also stops the test, and 0 in the
+       subsystem testbench and the memory BIST campaign. There a stray read
+       past the record looks like a blank word and shows only through the
+       fuse status it causes. The top-level testbench counts the words the box
+       answers (``fuse_reads``), but no test compares that count, so the
+       number of fuse reads in a power-on is not checked.
    * - First fail of a repaired memory
      - The first-fail record is cleared at the start of the verify run, so
        after a repaired run it shows the verify run's first fail, and the

@@ -236,9 +236,8 @@ Testbench memory
 
 ``dv/mbist/tb_mbist_mem.sv`` is a synchronous single-port memory for
 testbenches whose storage, repair and faults are a memory model. You place
-one per memory behind a collar and inject faults through its functions
-(``inject``, ``clear_faults``, ``fill_random``, ``cell_value``) or through
-its ``handle`` and the DPI-C functions.
+one per memory behind a collar and reach its model through its ``handle``
+and the DPI-C functions.
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +254,46 @@ its ``handle`` and the DPI-C functions.
      - data of the last read, from the cycle after it
    * - ``i_repair``
      - repair word, applied before the access of each cycle
+
+The subsystem testbench, the top-level testbench and the memory BIST
+campaign place the same memory side. ``dv/mbist/tb_mbist_collars.sv`` puts an
+``sc_mbist_collar`` with an idle functional port in front of each of the
+four testbench memories, all on one clock, and ``dv/mbist/tb_mbist_fuse_box.sv``
+answers the fuse read port. Each testbench keeps its own timing around them.
+The subsystem testbench registers the test port as ``sc_top`` does, the
+top-level testbench passes it through copies taken in the low phase of
+``i_clk``, and the campaign connects it straight to the pins of ``sc_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tb_mbist_collars``
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - clock of the collars and memories, reset of the collars
+   * - ``i_test_req``, ``i_test_select``, ``o_test_rdata``, ``i_repair``
+     - test port as at the pins of ``sc_top``, with one select, read word and
+       repair word per memory
+   * - ``model``
+     - function that returns the model handle of a memory, -1 until the model
+       exists, read from the model itself so that it holds from time 0
+   * - ``inject``
+     - function that injects one fault without an aggressor into the model
+       of a memory, with the arguments of ``sc_mbist_mem_inject_fault``
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tb_mbist_fuse_box``
+     - Meaning
+   * - ``BEYOND_RECORD``
+     - word read at an address past the record, 0 unless set (the top-level
+       testbench reads all ones)
+   * - ``i_words``, ``i_wait``
+     - record, and the cycles the box waits before each answer
+   * - ``i_req``, ``i_addr``, ``o_valid``, ``o_rdata``
+     - read port as at the pins of ``sc_top``, with ``o_valid`` high for one
+       cycle per answer, low from power-up
 
 ``make model-mbist-mem`` checks the testbench memory. It places one per
 memory, drives the stream of every built-in algorithm through them with a

@@ -806,7 +806,7 @@ code in the testbench written from the register map and the TDR format.
        accesses, TAP and core resets
    * - ``mbist-<test>``
      - ``sc_mbist``, four collars, four model memories with faults and spares
-       (dv/mbist/tb_mbist_mem.sv), the fuse box and a stub of the clock
+       (dv/mbist/tb_mbist_collars.sv), the fuse box and a stub of the clock
        controller; 24 tests from a fault-free run to repairs, overflows,
        faulty spares, fuse records, wake requests, timeouts, refusals, the
        alarm, 46 random fail maps and the detection of single faults, each
@@ -936,15 +936,15 @@ Memory BIST through sc_top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The top-level testbench also tests the memory BIST at the pins of ``sc_top``,
-in its short build. dv/tb/sc_tb_mem_side.sv places an ``sc_mbist_collar`` at
-each of the four model memories of dv/mbist/tb_mbist_mem.sv and clocks both
-from ``o_cut_clk``, as the memories are clocked on the chip, with the
-collars' functional ports idle. The collar inputs and the read data cross
-through copies taken in the low phase of ``i_clk``, which gives the timing
-of a balanced clock tree without a race between ``i_clk`` and the gated
-clock. A fuse box model answers the word-serial read port three cycles after
-each request, from a record that the test sets: blank, built by the model
-from four repair words, or damaged. The test drives ``i_por_n`` and
+in its short build. dv/tb/sc_tb_mem_side.sv places the collars and model
+memories of dv/mbist/tb_mbist_collars.sv and clocks them from ``o_cut_clk``,
+as the memories are clocked on the chip, with the collars' functional ports
+idle. The collar inputs and the read data cross through copies taken in the
+low phase of ``i_clk``, which gives the timing of a balanced clock tree
+without a race between ``i_clk`` and the gated clock. The fuse box of
+dv/mbist/tb_mbist_fuse_box.sv answers the word-serial read port three cycles
+after each request, from a record that the test sets: blank, built by the
+model from four repair words, or damaged. The test drives ``i_por_n`` and
 ``i_mbist_start``, and the functional-side model drives ``i_wake_req`` and
 ``i_lbist_start`` for it.
 
@@ -2130,15 +2130,16 @@ testbench is in dv/campaign_mbist and is built once
 Every flip is one run of ``sc_top`` from its pins. The memory side of the back
 end sits in the testbench: four ``sc_mbist_collar`` instances clocked from
 ``o_cut_clk``, the memories of the memory BIST model behind them
-(dv/mbist/tb_mbist_mem.sv), and a fuse box that answers each word 1 to 8 cycles after the request. A run is a
-power-on reset on ``i_por_n`` and ``i_rst_n``, the configuration written
-through APB4 while the fuse record loads, a start by CTRL.START or by
-``i_mbist_start``, the flip, polling of STATUS until BUSY falls, and a readout
-of the four RESULT, FAIL_COUNT and REPAIR word pairs, STATUS, ``o_mem_repair``,
-``o_fault`` and ``o_irq``. The functional side acknowledges the quiesce request
-after 2 to 12 cycles. The fault detection check of dv/common is bound into
-``sc_top``, and the RTL assertions are on except from the flip to the next
-reset.
+(dv/mbist/tb_mbist_collars.sv), and a fuse box (dv/mbist/tb_mbist_fuse_box.sv)
+that answers each word 1 to 8 cycles after the request. A run is a power-on
+reset on ``i_por_n`` and ``i_rst_n``, the configuration written through APB4
+while the fuse record loads, a start by CTRL.START or by ``i_mbist_start``,
+the flip, polling of STATUS until BUSY falls, and a readout of the four
+RESULT, FAIL_COUNT and REPAIR word pairs, STATUS, ``o_mem_repair``,
+``o_fault`` and ``o_irq``. The functional side acknowledges the quiesce
+request after 2 to 12 cycles. The fault detection check of dv/common is bound
+into ``sc_top``, and the RTL assertions are on except from the flip to the
+next reset.
 
 Configurations
 ~~~~~~~~~~~~~~
