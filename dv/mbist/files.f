@@ -13,3 +13,4 @@ dv/mbist/tb_mbist_collars.sv
 dv/mbist/tb_mbist_fuse_box.sv
 dv/mbist/tb_mbist.sv
 dv/mbist/tb_mbist_map.c
+formal/sc_mbist_select_sva.sv
