@@ -59,8 +59,7 @@ module sc_tb_mem_side
       .i_repair     (repair_half)
   );
 
-  // Publish the model handles for the tests. Read them from the models,
-  // because the output port holds a random value until its first update.
+  // Publish the model handles for the tests once the models exist
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_publish
     initial begin
       wait (u_collars.g_mem[m].u_mem.handle >= 0);
