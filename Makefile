@@ -18,8 +18,9 @@ SIM_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial uniqu
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# Pins and port connections of sc_top that the testbenches include from dv/common
-TB_TOP_HEADERS := dv/common/sc_top_pins.svh dv/common/sc_top_ports.svh
+# Pins, port connections and the instance of sc_top without memory BIST that
+# the testbenches include from dv/common
+TB_TOP_HEADERS := dv/common/sc_top_pins.svh dv/common/sc_top_ports.svh dv/common/sc_top_lbist.svh
 
 # Each fragment appends its targets to TEST_TARGETS
 TEST_TARGETS := tables-check ijtag-tables-check regs-check
