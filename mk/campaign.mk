@@ -3,7 +3,8 @@
 
 CAMPAIGN_DIR := $(BUILD)/campaign
 CAMPAIGN_TB_F := dv/campaign/files.f
-CAMPAIGN_TB_SRC := $(shell cat $(CAMPAIGN_TB_F)) $(CAMPAIGN_TB_F) $(TB_TOP_HEADERS)
+CAMPAIGN_TB_SRC := $(shell cat $(CAMPAIGN_TB_F)) $(CAMPAIGN_TB_F) $(TB_TOP_HEADERS) \
+	dv/common/tb_flip.svh
 CAMPAIGN_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
 	dv/model/sc_compress.c dv/model/sc_rate_check.c dv/model/sc_lbist_model.c
 CAMPAIGN_SEED ?= flips

@@ -5,6 +5,7 @@ module tb_campaign
   import sc_lbist_pkg::*;
   import sc_model_pkg::*;
   import sc_lbist_model_pkg::*;
+  import tb_flip_pkg::*;
   import tb_campaign_pkg::*;
 ;
 
@@ -43,29 +44,7 @@ module tb_campaign
 
   sc_top_if tb_if (.clk(clk));
 
-  // Memory BIST ports: no collars and no fuse box
-  sc_mbist_pkg::mem_req_t                                unused_mem_test_req;
-  logic                     [sc_mbist_pkg::NUM_MEMS-1:0] unused_mem_test_select;
-  sc_mbist_pkg::repair_t    [sc_mbist_pkg::NUM_MEMS-1:0] unused_mem_repair;
-  logic                                                  unused_fuse_req;
-  sc_mbist_pkg::fuse_addr_t                              unused_fuse_addr;
-
-  sc_top #(
-      .CHAIN_LENGTHS(CHAIN_LENGTHS)
-  ) u_dut (
-      .i_clk            (clk),
-      .i_por_n          (tb_if.rst_n),
-      .i_mbist_start    (1'b0),
-      .o_mem_test_req   (unused_mem_test_req),
-      .o_mem_test_select(unused_mem_test_select),
-      .i_mem_test_rdata ('0),
-      .o_mem_repair     (unused_mem_repair),
-      .o_fuse_req       (unused_fuse_req),
-      .o_fuse_addr      (unused_fuse_addr),
-      .i_fuse_valid     (1'b0),
-      .i_fuse_rdata     ('0),
-      `include "sc_top_ports.svh"
-  );
+  `include "sc_top_lbist.svh"
 
   // No boundary-scan register, no instruments and no channel traffic
   assign tb_if.bsr_tdo = 1'b0;
@@ -100,24 +79,11 @@ module tb_campaign
   end
 
   // Functional side: acknowledge the quiesce request after a delay
-  int unsigned ack_delay;
-  int unsigned request_cycles;
-
-  initial begin
-    ack_delay         = 6;
-    request_cycles    = 0;
-    tb_if.quiesce_ack = 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (!tb_if.quiesce_req) begin
-      request_cycles = 0;
-      tb_if.quiesce_ack <= #1ns 1'b0;
-    end else begin
-      if (request_cycles >= ack_delay) tb_if.quiesce_ack <= #1ns 1'b1;
-      request_cycles++;
-    end
-  end
+  tb_quiesce_ack u_func (
+      .i_clk        (clk),
+      .i_quiesce_req(tb_if.quiesce_req),
+      .o_quiesce_ack(tb_if.quiesce_ack)
+  );
 
   // ------------------------------------------------------------------
   // APB4 requester
@@ -195,12 +161,11 @@ module tb_campaign
   // Runs
   // ------------------------------------------------------------------
 
-  string  seed_name;
-  bit     injected;
-  bit     flipped;
-  bit     wrong_waits;
-  bit     verbose;
-  longint run_start;
+  campaign_args args;
+  bit           injected;
+  bit           flipped;
+  bit           wrong_waits;
+  longint       run_start;
 
   // Core reset, out of the CUT reset, assertions back on
   task automatic core_reset();
@@ -239,7 +204,7 @@ module tb_campaign
   // The table has no reset, so fill it once to make every process see the same entries
   task automatic program_table();
     random_stream random;
-    random = new({seed_name, "/table"}, 0);
+    random = new({args.seed_name, "/table"}, 0);
     apb_write(LB_TABLE_INDEX, 32'h0);
     for (int i = 0; i < TABLE_DEPTH; i++) begin
       apb_write(LB_TABLE_DATA_LO, 32'(random.next()));
@@ -257,8 +222,8 @@ module tb_campaign
 
     // Reset, program and start
     config_run.apply();
-    cut.restart(seed_name, longint'(config_run.group));
-    ack_delay = config_run.ack_delay;
+    cut.restart(args.seed_name, longint'(config_run.group));
+    u_func.ack_delay = config_run.ack_delay;
     core_reset();
     program_run(config_run);
     trace = seen.trace;
@@ -277,9 +242,7 @@ module tb_campaign
         begin
           while (cycle < run_start + longint'(offset)) @(posedge clk);
           @(negedge clk);
-          $assertoff;
-          u_dut.u_fault_check.fault_injected = 1'b1;
-          u_flip.flip(target_index, bit_index);
+          u_flip.inject(target_index, bit_index);
           flipped  = 1'b1;
           injected = 1'b1;
         end
@@ -390,20 +353,6 @@ module tb_campaign
   // Checks of the flip itself
   // ------------------------------------------------------------------
 
-  task automatic find_target(input string name, output int index);
-    string part;
-    string target_name;
-    int width;
-    for (int i = 0; i < u_flip.count(); i++) begin
-      u_flip.target(i, 1'b0, 0, part, target_name, width);
-      if (target_name == name) begin
-        index = i;
-        return;
-      end
-    end
-    $fatal(1, "campaign: no target %s", name);
-  endtask
-
   // A flipped descriptor bit stays flipped and trips its parity, and a flipped
   // state register leaves its listed values
   task automatic check_flip_mechanism();
@@ -412,11 +361,9 @@ module tb_campaign
     int index;
 
     core_reset();
-    find_target("u_lbist.u_regs.u_config.seed_r[3]", index);
+    u_flip.find("u_lbist.u_regs.u_config.seed_r[3]", index);
     @(negedge clk);
-    $assertoff;
-    u_dut.u_fault_check.fault_injected = 1'b1;
-    u_flip.flip(index, 5);
+    u_flip.inject(index, 5);
     repeat (6) align();
     apb_read(session_word(3, LB_SEED_LO), word, error);
     if (error || word !== 32'h21)
@@ -436,11 +383,9 @@ module tb_campaign
     apb_read(LB_STATUS, word, error);
     if (word[STATUS_ALARM] || tb_if.fault !== 1'b0)
       $fatal(1, "campaign: alarm still set after the core reset (STATUS %h)", word);
-    find_target("u_lbist.u_seq.state_r", index);
+    u_flip.find("u_lbist.u_seq.state_r", index);
     @(negedge clk);
-    $assertoff;
-    u_dut.u_fault_check.fault_injected = 1'b1;
-    u_flip.flip(index, 0);
+    u_flip.inject(index, 0);
     repeat (4) align();
     apb_read(LB_STATUS, word, error);
     if (!word[STATUS_ALARM])
@@ -454,57 +399,18 @@ module tb_campaign
 
   initial begin
     int lengths[NUM_CHAINS];
-    int flips;
-    int first;
-    int per_group;
-    int replay;
-    string out_path;
     int out;
-    int count_none;
-    int count_detected;
-    int count_alarm;
-    int count_no_verdict;
-    int count_hang;
-    int count_miss;
-    int count_miss_defective;
+    outcome_tally tally;
     run_config config_run;
     observation golden;
     int golden_cycles;
-    int first_group;
-    int last_group;
     int done;
 
     // Give i_rst_n a falling edge before the first clock edge, whatever its initial value
-    tb_if.rst_n       = 1'b1;
-    tb_if.trst_n      = 1'b0;
-    tb_if.tck         = 1'b0;
-    tb_if.tms         = 1'b1;
-    tb_if.tdi         = 1'b0;
-    tb_if.psel        = 1'b0;
-    tb_if.penable     = 1'b0;
-    tb_if.pwrite      = 1'b0;
-    tb_if.paddr       = '0;
-    tb_if.pwdata      = '0;
-    tb_if.pstrb       = '0;
-    tb_if.pprot       = '0;
-    tb_if.wake_req    = 1'b0;
-    tb_if.lbist_start = 1'b0;
+    idle_pins(tb_if);
     #1ns;
-    tb_if.rst_n = 1'b0;
-    #20ns;
-    tb_if.trst_n = 1'b1;
-
-    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "flips";
-    if (!$value$plusargs("flips=%d", flips)) flips = 200;
-    if (!$value$plusargs("first=%d", first)) first = 0;
-    if (!$value$plusargs("per_group=%d", per_group)) per_group = 10;
-    if (!$value$plusargs("replay=%d", replay)) replay = -1;
-    if (!$value$plusargs("out=%s", out_path)) out_path = "campaign.tsv";
-    verbose = $test$plusargs("verbose") || replay >= 0;
-    if (replay >= 0) begin
-      first = replay;
-      flips = 1;
-    end
+    drop_resets(tb_if);
+    args = new("flips", 200);
 
     // Model and CUT with the chain lengths of the build
     sc_model_reset();
@@ -515,37 +421,23 @@ module tb_campaign
     cut   = new(lengths);
     trace = new();
 
-    $display("campaign: seed %s, flips %0d to %0d, %0d flips per configuration, %0d targets",
-             seed_name, first, first + flips - 1, per_group, u_flip.count());
+    $display("%s", args.describe(u_flip.count()));
     check_flip_mechanism();
     core_reset();
     program_table();
 
-    out = $fopen(out_path, "w");
-    if (out == 0) $fatal(1, "campaign: cannot write %s", out_path);
-    $fdisplay(out, "# seed %s per_group %0d targets %0d", seed_name, per_group, u_flip.count());
-    $fdisplay(
-        out,
-        "# flip\tgroup\tgolden\tpartition\tregister\tbit\tcycle\tcycles\toutcome\tchanges\treport");
+    out = open_results(args, u_flip.count(), '{"report"});
+    tally =
+        new('{"no_effect", "detected", "alarm", "no_verdict", "hang", "miss", "defective_miss"});
+    done = 0;
 
-    count_none           = 0;
-    count_detected       = 0;
-    count_alarm          = 0;
-    count_no_verdict     = 0;
-    count_hang           = 0;
-    count_miss           = 0;
-    count_miss_defective = 0;
-    done                 = 0;
-    first_group          = first / per_group;
-    last_group           = (first + flips - 1) / per_group;
-
-    for (int group = first_group; group <= last_group; group++) begin
+    for (int group = args.first_group(); group <= args.last_group(); group++) begin
 
       // Golden run, checked against the model
-      config_run = new(seed_name, group, lengths);
+      config_run = new(args.seed_name, group, lengths);
       golden = new();
       run(config_run, 1'b0, 0, 0, 0, GOLDEN_LIMIT, golden);
-      if (verbose) begin
+      if (args.verbose) begin
         $display("campaign: %s", config_run.describe());
         show("golden", config_run, golden);
       end
@@ -559,60 +451,39 @@ module tb_campaign
       golden_cycles = int'(irq_cycle - run_start);
 
       // Flips of this configuration
-      for (int flip = group * per_group; flip < (group + 1) * per_group; flip++) begin
-        random_stream random;
-        string part;
-        string name;
-        int width;
-        int target_index;
-        int bit_index;
-        int offset;
+      for (int flip = group * args.per_group; flip < (group + 1) * args.per_group; flip++) begin
+        flip_draw drawn;
         observation seen;
         string changed;
         string outcome;
-        if (flip < first || flip >= first + flips) continue;
+        if (!args.owns(flip)) continue;
 
-        random = new({seed_name, "/flip"}, longint'(flip));
-        target_index = random.below(u_flip.count());
-        u_flip.target(target_index, 1'b0, 0, part, name, width);
-        bit_index = random.below(width);
-        offset = random.below(golden_cycles);
+        u_flip.draw(args.seed_name, flip, golden_cycles, drawn);
         seen = new();
-        run(config_run, 1'b1, target_index, bit_index, offset,
+        run(config_run, 1'b1, drawn.index, drawn.bit_index, drawn.offset,
             2 * golden_cycles + 3 * int'(config_run.watchdog) + 2000, seen);
 
+        // Classify and record
         changed = differences(golden, seen);
-        if (seen.hang) begin
-          outcome = "hang";
-          count_hang++;
-        end else if (changed == "") begin
-          outcome = "no_effect";
-          count_none++;
-        end else if (reported_pass(config_run, seen)) begin
+        if (seen.hang) outcome = "hang";
+        else if (changed == "") outcome = "no_effect";
+        else if (reported_pass(config_run, seen)) begin
           outcome = "miss";
-          count_miss++;
-          if (config_run.golden_fails()) count_miss_defective++;
+          if (config_run.golden_fails()) tally.add("defective_miss");
         end else if (reported_fail(config_run, seen)) begin
           outcome = "detected";
-          count_detected++;
-          if (seen.alarm()) count_alarm++;
-        end else begin
-          outcome = "no_verdict";
-          count_no_verdict++;
-        end
-        $fdisplay(out, "%0d\t%0d\t%s\t%s\t%s\t%0d\t%0d\t%0d\t%s\t%s\t%s", flip, group,
-                  config_run.golden_fails() ? "FAIL" : "PASS", part, name, bit_index, offset,
-                  golden_cycles, outcome, changed == "" ? "-" : changed, report_text(config_run,
-                                                                                     seen));
-        if (verbose || outcome == "miss") begin
-          $display("campaign: flip %0d: %s bit %0d at cycle %0d of %0d: %s%s", flip, name,
-                   bit_index, offset, golden_cycles, outcome,
-                   changed == "" ? "" : {" (", changed, ")"});
-          if (verbose) show("flipped", config_run, seen);
+          if (seen.alarm()) tally.add("alarm");
+        end else outcome = "no_verdict";
+        tally.add(outcome);
+        write_result(out, drawn, group, config_run.golden_fails() ? "FAIL" : "PASS", golden_cycles,
+                     outcome, changed, '{report_text(config_run, seen)});
+        if (args.verbose || outcome == "miss") begin
+          $display("campaign: %s", drawn.describe(golden_cycles, outcome, changed));
+          if (args.verbose) show("flipped", config_run, seen);
         end
 
         // Show whether the pins return to functional mode later
-        if (replay >= 0) begin
+        if (args.replay >= 0) begin
           u_cut.counting = 1'b1;
           repeat (2000) align();
           u_cut.counting = 1'b0;
@@ -625,11 +496,11 @@ module tb_campaign
           $display(
               "campaign: %0d of %0d flips, %0d detected, %0d no effect, %0d misses, %0d hangs",
               done,
-              flips,
-              count_detected,
-              count_none,
-              count_miss,
-              count_hang
+              args.flips,
+              tally.counts["detected"],
+              tally.counts["no_effect"],
+              tally.counts["miss"],
+              tally.counts["hang"]
           );
       end
     end
@@ -637,8 +508,9 @@ module tb_campaign
 
     $display(
         "campaign: %0d flips: %0d no effect, %0d detected (%0d by the alarm), %0d without a verdict, %0d hangs, %0d misses (%0d on a defective CUT)",
-        done, count_none, count_detected, count_alarm, count_no_verdict, count_hang, count_miss,
-        count_miss_defective);
+        done, tally.counts["no_effect"], tally.counts["detected"], tally.counts["alarm"],
+        tally.counts["no_verdict"], tally.counts["hang"], tally.counts["miss"],
+        tally.counts["defective_miss"]);
     $display("CAMPAIGN DONE");
     $finish;
   end

@@ -1,34 +1,12 @@
 // Single-event upsets in the control flops of sc_top
 
-// Invert one bit of a stored register by a write from the testbench, which the
-// register keeps until its next update. A force and release in the same step
-// does the same in Verilator, but every forced register then costs a
-// multiplexer in each evaluation and the campaign runs three times slower.
-`define CAMPAIGN_FLIP(PATH, LOW) \
-        old_value = 64'(tb_campaign.u_dut.PATH); \
-        new_value = old_value ^ (64'h1 << ((LOW) + bit_index)); \
-        tb_campaign.u_dut.PATH = type(tb_campaign.u_dut.PATH)'(new_value[$bits(tb_campaign.u_dut.PATH)-1:0]); \
-        read_value = 64'(tb_campaign.u_dut.PATH);
+`define FLIP_DUT tb_campaign.u_dut
 
 `define CAMPAIGN_REG(INDEX, PART, PATH) \
-      INDEX: begin \
-        part  = PART; \
-        name  = `"PATH`"; \
-        width = $bits(tb_campaign.u_dut.PATH); \
-        if (apply) begin \
-          `CAMPAIGN_FLIP(PATH, 0) \
-        end \
-      end
+      `TB_FLIP_REG(INDEX, PART, `"PATH`", `FLIP_DUT.PATH)
 
 `define CAMPAIGN_FIELD(INDEX, PART, PATH, LOW, WIDTH) \
-      INDEX: begin \
-        part  = PART; \
-        name  = {`"PATH`", ".result"}; \
-        width = WIDTH; \
-        if (apply) begin \
-          `CAMPAIGN_FLIP(PATH, LOW) \
-        end \
-      end
+      `TB_FLIP_FIELD(INDEX, PART, {`"PATH`", ".result"}, `FLIP_DUT.PATH, LOW, WIDTH)
 
 module tb_campaign_flip;
   import sc_fdm_pkg::RESULT_BITS;
@@ -36,10 +14,9 @@ module tb_campaign_flip;
 
   localparam int NUM_TARGETS = 202;
   localparam int REPORT_RESULT_LOW = $bits(lbist_report_t) - RESULT_BITS;
+  localparam int FLIP_BITS = 64;
 
-  logic [63:0] old_value;
-  logic [63:0] new_value;
-  logic [63:0] read_value;
+  `include "tb_flip.svh"
 
   // Name, class and width of a target, and its flip when apply is set
   task automatic target(input int index, input bit apply, input int bit_index, output string part,
@@ -255,23 +232,11 @@ module tb_campaign_flip;
     if (apply && bit_index >= width) $fatal(1, "flip: bit %0d of the %0d-bit %s", bit_index, width, name);
   endtask
 
-  // Flip one bit and check that the register took it
-  task automatic flip(input int index, input int bit_index);
-    string part;
-    string name;
-    int width;
-    target(index, 1'b1, bit_index, part, name, width);
-    if (read_value !== new_value)
-      $fatal(1, "flip: %s bit %0d reads %h after the flip, expected %h (was %h)", name, bit_index,
-             read_value, new_value, old_value);
-  endtask
-
-  function automatic int count();
-    return NUM_TARGETS;
-  endfunction
-
 endmodule
 
-`undef CAMPAIGN_FLIP
+`undef FLIP_DUT
 `undef CAMPAIGN_REG
 `undef CAMPAIGN_FIELD
+`undef TB_FLIP
+`undef TB_FLIP_REG
+`undef TB_FLIP_FIELD

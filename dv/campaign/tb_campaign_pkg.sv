@@ -5,49 +5,11 @@ package tb_campaign_pkg;
   import sc_lbist_pkg::*;
   import sc_model_pkg::*;
   import sc_lbist_model_pkg::*;
+  import tb_flip_pkg::*;
 
   localparam int unsigned CELLS = 16;
 
   typedef logic [CELLS-1:0] cells_t;
-
-  // Seed of a named stream, FNV-1a over the name and the index
-  function automatic longint unsigned stream_seed(string name, longint unsigned index);
-    longint unsigned hash;
-    hash = 64'hcbf2_9ce4_8422_2325;
-    foreach (name[i]) hash = (hash ^ 64'(name[i])) * 64'h0000_0100_0000_01b3;
-    for (int b = 0; b < 8; b++)
-    hash = (hash ^ ((index >> (8 * b)) & 64'hff)) * 64'h0000_0100_0000_01b3;
-    if (hash == 0) hash = 64'h1;
-    return hash;
-  endfunction
-
-  // Xorshift64* stream
-  class random_stream;
-    longint unsigned state;
-
-    function new(string name, longint unsigned index);
-      state = stream_seed(name, index);
-    endfunction
-
-    function longint unsigned next();
-      state ^= state >> 12;
-      state ^= state << 25;
-      state ^= state >> 27;
-      return state * 64'h2545_f491_4f6c_dd1d;
-    endfunction
-
-    function int below(int bound);
-      return int'((next() >> 16) % longint'(bound));
-    endfunction
-
-    function int between(int low, int high);
-      return low + below(high - low + 1);
-    endfunction
-
-    function bit coin();
-      return next() >> 63;
-    endfunction
-  endclass
 
   // Pin-level CUT: 128 chains, capture through the model's capture function
   class campaign_cut;

@@ -5,6 +5,7 @@ module tb_mbist_campaign
   import sc_mbist_pkg::*;
   import sc_mbist_regs_pkg::*;
   import sc_mbist_model_pkg::*;
+  import tb_flip_pkg::*;
   import tb_mbist_campaign_pkg::*;
 ;
 
@@ -89,24 +90,11 @@ module tb_mbist_campaign
   end
 
   // Functional side: acknowledge the quiesce request after a delay
-  int unsigned ack_delay;
-  int unsigned request_cycles;
-
-  initial begin
-    ack_delay         = 6;
-    request_cycles    = 0;
-    tb_if.quiesce_ack = 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (!tb_if.quiesce_req) begin
-      request_cycles = 0;
-      tb_if.quiesce_ack <= #1ns 1'b0;
-    end else begin
-      if (request_cycles >= ack_delay) tb_if.quiesce_ack <= #1ns 1'b1;
-      request_cycles++;
-    end
-  end
+  tb_quiesce_ack u_func (
+      .i_clk        (clk),
+      .i_quiesce_req(tb_if.quiesce_req),
+      .o_quiesce_ack(tb_if.quiesce_ack)
+  );
 
   // ------------------------------------------------------------------
   // APB4 requester on the memory BIST page
@@ -174,11 +162,10 @@ module tb_mbist_campaign
   // Runs
   // ------------------------------------------------------------------
 
-  string  seed_name;
-  bit     injected;
-  bit     verbose;
-  longint run_start;
-  int     memories  [NUM_MEMS];
+  campaign_args args;
+  bit           injected;
+  longint       run_start;
+  int           memories  [NUM_MEMS];
 
   // Power-on and core reset, assertions back on
   task automatic power_on();
@@ -235,8 +222,8 @@ module tb_mbist_campaign
     // Power on with the defects and the fuse record, program and start
     config_run.load(memories);
     foreach (config_run.fuse_words[k]) u_mem.fuse_words[k] = config_run.fuse_words[k];
-    u_mem.fuse_wait = config_run.fuse_wait;
-    ack_delay = config_run.ack_delay;
+    u_mem.fuse_wait  = config_run.fuse_wait;
+    u_func.ack_delay = config_run.ack_delay;
     power_on();
     program_run(config_run);
     u_mem.ops = 0;
@@ -263,9 +250,7 @@ module tb_mbist_campaign
         begin
           while (cycle < run_start + longint'(offset)) @(posedge clk);
           @(negedge clk);
-          $assertoff;
-          u_dut.u_fault_check.fault_injected = 1'b1;
-          u_flip.flip(target_index, bit_index);
+          u_flip.inject(target_index, bit_index);
           flipped  = 1'b1;
           injected = 1'b1;
         end
@@ -449,27 +434,11 @@ module tb_mbist_campaign
   // Checks of the flip itself
   // ------------------------------------------------------------------
 
-  task automatic find_target(input string name, output int index);
-    string part;
-    string target_name;
-    int width;
-    for (int i = 0; i < u_flip.count(); i++) begin
-      u_flip.target(i, 1'b0, 0, part, target_name, width);
-      if (target_name == name) begin
-        index = i;
-        return;
-      end
-    end
-    $fatal(1, "campaign: no target %s", name);
-  endtask
-
   task automatic flip_now(input string name, input int bit_index);
     int index;
-    find_target(name, index);
+    u_flip.find(name, index);
     @(negedge clk);
-    $assertoff;
-    u_dut.u_fault_check.fault_injected = 1'b1;
-    u_flip.flip(index, bit_index);
+    u_flip.inject(index, bit_index);
   endtask
 
   // A flipped repair word keeps its value, trips its parity and raises the
@@ -521,95 +490,42 @@ module tb_mbist_campaign
   // ------------------------------------------------------------------
 
   initial begin
-    int flips;
-    int first;
-    int per_group;
-    int replay;
-    string out_path;
     int out;
-    int count_none;
-    int count_alarm;
-    int count_fail;
-    int count_no_verdict;
-    int count_hang;
-    int count_miss;
+    outcome_tally tally;
     run_config config_run;
     observation golden;
     int golden_cycles;
-    int first_group;
-    int last_group;
     int done;
 
     // Give the three resets a falling edge before the first clock edge,
     // whatever their initial values
-    por_n             = 1'b1;
-    mbist_start       = 1'b0;
-    tb_if.rst_n       = 1'b1;
-    tb_if.trst_n      = 1'b1;
-    tb_if.tck         = 1'b0;
-    tb_if.tms         = 1'b1;
-    tb_if.tdi         = 1'b0;
-    tb_if.psel        = 1'b0;
-    tb_if.penable     = 1'b0;
-    tb_if.pwrite      = 1'b0;
-    tb_if.paddr       = '0;
-    tb_if.pwdata      = '0;
-    tb_if.pstrb       = '0;
-    tb_if.pprot       = '0;
-    tb_if.wake_req    = 1'b0;
-    tb_if.lbist_start = 1'b0;
+    por_n       = 1'b1;
+    mbist_start = 1'b0;
+    idle_pins(tb_if);
     #1ns;
-    por_n        = 1'b0;
-    tb_if.rst_n  = 1'b0;
-    tb_if.trst_n = 1'b0;
-    #20ns;
-    tb_if.trst_n = 1'b1;
-
-    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "mbist-flips";
-    if (!$value$plusargs("flips=%d", flips)) flips = 100;
-    if (!$value$plusargs("first=%d", first)) first = 0;
-    if (!$value$plusargs("per_group=%d", per_group)) per_group = 10;
-    if (!$value$plusargs("replay=%d", replay)) replay = -1;
-    if (!$value$plusargs("out=%s", out_path)) out_path = "campaign.tsv";
-    verbose = $test$plusargs("verbose") || replay >= 0;
-    if (replay >= 0) begin
-      first = replay;
-      flips = 1;
-    end
+    por_n = 1'b0;
+    drop_resets(tb_if);
+    args = new("mbist-flips", 100);
 
     create_reference();
     #1ns;
     u_mem.handles(memories);
 
-    $display("campaign: seed %s, flips %0d to %0d, %0d flips per configuration, %0d targets",
-             seed_name, first, first + flips - 1, per_group, u_flip.count());
+    $display("%s", args.describe(u_flip.count()));
     check_flip_mechanism();
 
-    out = $fopen(out_path, "w");
-    if (out == 0) $fatal(1, "campaign: cannot write %s", out_path);
-    $fdisplay(out, "# seed %s per_group %0d targets %0d", seed_name, per_group, u_flip.count());
-    $fdisplay(
-        out,
-        "# flip\tgroup\tgolden\tpartition\tregister\tbit\tcycle\tcycles\toutcome\tchanges\tmemories\treport");
+    out   = open_results(args, u_flip.count(), '{"memories", "report"});
+    tally = new('{"no_effect", "alarm", "fail", "no_verdict", "hang", "miss"});
+    done  = 0;
 
-    count_none       = 0;
-    count_alarm      = 0;
-    count_fail       = 0;
-    count_no_verdict = 0;
-    count_hang       = 0;
-    count_miss       = 0;
-    done             = 0;
-    first_group      = first / per_group;
-    last_group       = (first + flips - 1) / per_group;
-
-    for (int group = first_group; group <= last_group; group++) begin
+    for (int group = args.first_group(); group <= args.last_group(); group++) begin
       string model_changes;
 
       // Golden run, checked against the model
-      config_run = new(seed_name, group);
+      config_run = new(args.seed_name, group);
       golden = new();
       run(config_run, 1'b0, 0, 0, 0, GOLDEN_LIMIT, golden);
-      if (verbose) begin
+      if (args.verbose) begin
         $display("campaign: %s", config_run.describe());
         show("golden", golden);
       end
@@ -629,73 +545,51 @@ module tb_mbist_campaign
       golden_cycles = int'(irq_cycle - run_start);
 
       // Flips of this configuration
-      for (int flip = group * per_group; flip < (group + 1) * per_group; flip++) begin
-        random_stream random;
-        string part;
-        string name;
-        int width;
-        int target_index;
-        int bit_index;
-        int offset;
+      for (int flip = group * args.per_group; flip < (group + 1) * args.per_group; flip++) begin
+        flip_draw drawn;
         int limit;
         observation seen;
         string changed;
         string other;
-        string memories;
+        string all_changes;
+        string memory_changes;
         string outcome;
-        if (flip < first || flip >= first + flips) continue;
+        if (!args.owns(flip)) continue;
 
-        random = new({seed_name, "/flip"}, longint'(flip));
-        target_index = random.below(u_flip.count());
-        u_flip.target(target_index, 1'b0, 0, part, name, width);
-        bit_index = random.below(width);
-        offset = random.below(golden_cycles);
+        u_flip.draw(args.seed_name, flip, golden_cycles, drawn);
         limit = 2 * golden_cycles + config_run.longest_run + 2000;
-        seen = new();
-        run(config_run, 1'b1, target_index, bit_index, offset, limit, seen);
+        seen  = new();
+        run(config_run, 1'b1, drawn.index, drawn.bit_index, drawn.offset, limit, seen);
 
+        // Classify and record
         changed = outcome_differences(golden, seen);
         other   = other_differences(golden, seen, 1'b1);
-        if (seen.hang) begin
-          outcome = "hang";
-          count_hang++;
-        end else if (changed == "") begin
-          outcome = "no_effect";
-          count_none++;
-        end else if (seen.alarm()) begin
-          outcome = "alarm";
-          count_alarm++;
-        end else if (reported_fail(seen)) begin
-          outcome = "fail";
-          count_fail++;
-        end else if (reported_pass(config_run, seen)) begin
-          outcome = "miss";
-          count_miss++;
-        end else begin
-          outcome = "no_verdict";
-          count_no_verdict++;
-        end
-        memories = join_list(memory_differences(golden, seen));
-        $fdisplay(out, "%0d\t%0d\t%s\t%s\t%s\t%0d\t%0d\t%0d\t%s\t%s\t%s\t%s", flip, group,
-                  config_run.golden_name(), part, name, bit_index, offset, golden_cycles, outcome,
-                  changed == "" && other == "" ? "-" : join_list({changed, other}),
-                  memories == "" ? "-" : memories, report_text(config_run, seen));
-        if (verbose || outcome == "miss") begin
-          $display("campaign: flip %0d: %s bit %0d at cycle %0d of %0d: %s (%s)", flip, name,
-                   bit_index, offset, golden_cycles, outcome, join_list({changed, other}));
-          if (verbose) show("flipped", seen);
+        if (seen.hang) outcome = "hang";
+        else if (changed == "") outcome = "no_effect";
+        else if (seen.alarm()) outcome = "alarm";
+        else if (reported_fail(seen)) outcome = "fail";
+        else if (reported_pass(config_run, seen)) outcome = "miss";
+        else outcome = "no_verdict";
+        tally.add(outcome);
+        all_changes    = join_list({changed, other});
+        memory_changes = join_list(memory_differences(golden, seen));
+        write_result(out, drawn, group, config_run.golden_name(), golden_cycles, outcome,
+                     all_changes, '{memory_changes, report_text(config_run, seen)});
+        if (args.verbose || outcome == "miss") begin
+          $display("campaign: %s", drawn.describe(golden_cycles, outcome, all_changes));
+          if (args.verbose) show("flipped", seen);
         end
         done++;
         if (done % PROGRESS_FLIPS == 0)
           $display(
               "campaign: %0d of %0d flips, %0d alarm, %0d fail, %0d no effect, %0d misses, %0d hangs",
               done,
-              flips,
-              count_alarm,
-              count_fail,
-              count_none,
-              count_miss,
-              count_hang
+              args.flips,
+              tally.counts["alarm"],
+              tally.counts["fail"],
+              tally.counts["no_effect"],
+              tally.counts["miss"],
+              tally.counts["hang"]
           );
       end
     end
@@ -703,7 +597,8 @@ module tb_mbist_campaign
 
     $display(
         "campaign: %0d flips: %0d no effect, %0d alarm, %0d reported FAIL or ABORTED, %0d without a verdict, %0d hangs, %0d misses",
-        done, count_none, count_alarm, count_fail, count_no_verdict, count_hang, count_miss);
+        done, tally.counts["no_effect"], tally.counts["alarm"], tally.counts["fail"],
+        tally.counts["no_verdict"], tally.counts["hang"], tally.counts["miss"]);
     $display("CAMPAIGN DONE");
     $finish;
   end

@@ -1,36 +1,23 @@
 // Single-event upsets in the memory BIST control flops of sc_top
 
-// Invert one bit of a stored register by a write from the testbench, which
-// the register keeps until its next update. Registers reach 256 bits.
-`define MB_FLIP(PATH, BIT) \
-        old_value = 256'(tb_mbist_campaign.u_dut.u_mbist.PATH); \
-        new_value = old_value ^ (256'h1 << (BIT)); \
-        tb_mbist_campaign.u_dut.u_mbist.PATH = \
-            type(tb_mbist_campaign.u_dut.u_mbist.PATH)'(new_value[$bits(tb_mbist_campaign.u_dut.u_mbist.PATH)-1:0]); \
-        read_value = 256'(tb_mbist_campaign.u_dut.u_mbist.PATH);
+`define FLIP_DUT tb_mbist_campaign.u_dut
 
 `define MB_REG(INDEX, PART, PATH) \
-      INDEX: begin \
-        part  = PART; \
-        name  = `"PATH`"; \
-        width = $bits(tb_mbist_campaign.u_dut.u_mbist.PATH); \
-        if (apply) begin \
-          `MB_FLIP(PATH, bit_index) \
-        end \
-      end
+      `TB_FLIP_REG(INDEX, PART, `"PATH`", `FLIP_DUT.u_mbist.PATH)
 
 // One register of the six sub-analyzers of a memory, the sub-analyzer taken
 // from the high part of the bit number
 `define MB_SUB_FLIP(MEM, SUB, REG) \
           SUB: begin \
-            `MB_FLIP(u_core.g_bira[MEM].u_bira.g_sub[SUB].u_sub.REG, bit_index % sub_width) \
+            `TB_FLIP(`FLIP_DUT.u_mbist.u_core.g_bira[MEM].u_bira.g_sub[SUB].u_sub.REG, \
+                     bit_index % sub_width) \
           end
 
 `define MB_SUB(INDEX, PART, MEM, REG) \
       INDEX: begin \
         part      = PART; \
         name      = `"u_core.g_bira[MEM].u_bira.g_sub.u_sub.REG`"; \
-        sub_width = $bits(tb_mbist_campaign.u_dut.u_mbist.u_core.g_bira[MEM].u_bira.g_sub[0].u_sub.REG); \
+        sub_width = $bits(`FLIP_DUT.u_mbist.u_core.g_bira[MEM].u_bira.g_sub[0].u_sub.REG); \
         width     = ANALYZERS * sub_width; \
         if (apply) begin \
           case (bit_index / sub_width) \
@@ -55,12 +42,11 @@
 
 module tb_mbist_campaign_flip;
   import sc_mbist_pkg::ANALYZERS;
+  localparam int FLIP_BITS = 256;
 
   localparam int NUM_TARGETS = 127;
 
-  logic [255:0] old_value;
-  logic [255:0] new_value;
-  logic [255:0] read_value;
+  `include "tb_flip.svh"
 
   // Name, class and width of a target, and its flip when apply is set
   task automatic target(input int index, input bit apply, input int bit_index, output string part,
@@ -184,25 +170,13 @@ module tb_mbist_campaign_flip;
       $fatal(1, "flip: bit %0d of the %0d-bit %s", bit_index, width, name);
   endtask
 
-  // Flip one bit and check that the register took it
-  task automatic flip(input int index, input int bit_index);
-    string part;
-    string name;
-    int width;
-    target(index, 1'b1, bit_index, part, name, width);
-    if (read_value !== new_value)
-      $fatal(1, "flip: %s bit %0d reads %h after the flip, expected %h (was %h)", name, bit_index,
-             read_value, new_value, old_value);
-  endtask
-
-  function automatic int count();
-    return NUM_TARGETS;
-  endfunction
-
 endmodule
 
-`undef MB_FLIP
+`undef FLIP_DUT
 `undef MB_REG
 `undef MB_SUB_FLIP
 `undef MB_SUB
 `undef MB_BIRA
+`undef TB_FLIP
+`undef TB_FLIP_REG
+`undef TB_FLIP_FIELD

@@ -3,51 +3,13 @@
 package tb_mbist_campaign_pkg;
   import sc_mbist_pkg::*;
   import sc_mbist_model_pkg::*;
+  import tb_flip_pkg::*;
 
   localparam int ALL_MEMS = (1 << NUM_MEMS) - 1;
 
   // Memories a run may select, smallest first
   localparam int SMALL_MEM = 3;
   localparam int SECOND_MEM = 2;
-
-  // Seed of a named stream, FNV-1a over the name and the index
-  function automatic longint unsigned stream_seed(string name, longint unsigned index);
-    longint unsigned hash;
-    hash = 64'hcbf2_9ce4_8422_2325;
-    foreach (name[i]) hash = (hash ^ 64'(name[i])) * 64'h0000_0100_0000_01b3;
-    for (int b = 0; b < 8; b++)
-    hash = (hash ^ ((index >> (8 * b)) & 64'hff)) * 64'h0000_0100_0000_01b3;
-    if (hash == 0) hash = 64'h1;
-    return hash;
-  endfunction
-
-  // Xorshift64* stream
-  class random_stream;
-    longint unsigned state;
-
-    function new(string name, longint unsigned index);
-      state = stream_seed(name, index);
-    endfunction
-
-    function longint unsigned next();
-      state ^= state >> 12;
-      state ^= state << 25;
-      state ^= state >> 27;
-      return state * 64'h2545_f491_4f6c_dd1d;
-    endfunction
-
-    function int below(int bound);
-      return int'((next() >> 16) % longint'(bound));
-    endfunction
-
-    function int between(int low, int high);
-      return low + below(high - low + 1);
-    endfunction
-
-    function bit coin();
-      return next() >> 63;
-    endfunction
-  endclass
 
   // One defect of a memory, in the fault kinds of the model
   class defect;
