@@ -211,6 +211,34 @@ def flip_section(title, rows, render, after=()):
     return lines
 
 
+def flip_table(rows, with_report, extra=()):
+    """Flips with register, bit, cycle and changes, then the campaign's (header, cell) pairs."""
+    headers = ["Flip", "Golden", "Register", "Bit", "Cycle", "Changed"]
+    headers += [header for header, _ in extra]
+    if with_report:
+        headers.append("Reported")
+    lines = []
+    for row in rows:
+        line = [row["flip"], row["golden"], f"``{row['register']}``", row["bit"],
+                f"{row['cycle']} of {row['cycles']}", ", ".join(changes(row))]
+        line += [cell(row) for _, cell in extra]
+        if with_report:
+            line.append(row["report"])
+        lines.append(line)
+    return table(headers, lines)
+
+
+def page_tail(campaign, rows, outcome_headers, partitions, extra=()):
+    """Last sections of a page: the runs that never ended and the flips by register."""
+    lines = flip_section(
+        "Runs that never ended", [row for row in rows if row["outcome"] == "hang"],
+        lambda hangs: flip_table(hangs, False, extra))
+    lines.extend(heading("Flips by register", "-"))
+    lines.append(table(["Register", "Flips"] + outcome_headers,
+                       counts_by(campaign, rows, "register", partitions)))
+    return "\n".join(lines)
+
+
 def main(campaign):
     parser = argparse.ArgumentParser(description=campaign.description)
     parser.add_argument("--flips", type=int, required=True, help="flips the run must hold")

@@ -66,31 +66,12 @@ class LbistCampaign(core.Campaign):
                                 core.counts_by(self, rows, "partition", PARTITIONS)))
         lines.extend(core.flip_section(
             "Misses", [row for row in rows if row["outcome"] == "miss"],
-            lambda misses: flip_table(misses, True),
+            lambda misses: core.flip_table(misses, True),
             core.wrap("The cycle counts from the CTRL.START write to the rise of ``o_irq`` in "
                       "the golden run. ``make fault-campaign-replay CAMPAIGN_FLIP=<flip>`` "
                       "reruns one flip with its golden run.") + [""]))
-        lines.extend(core.flip_section(
-            "Runs that never ended", [row for row in rows if row["outcome"] == "hang"],
-            lambda hangs: flip_table(hangs, False)))
-        lines.extend(core.heading("Flips by register", "-"))
-        lines.append(core.table(["Register", "Flips"] + OUTCOME_HEADERS,
-                                core.counts_by(self, rows, "register", PARTITIONS)))
+        lines.append(core.page_tail(self, rows, OUTCOME_HEADERS, PARTITIONS))
         return "\n".join(lines)
-
-
-def flip_table(rows, with_report):
-    headers = ["Flip", "Golden", "Register", "Bit", "Cycle", "Changed"]
-    if with_report:
-        headers.append("Reported")
-    lines = []
-    for row in rows:
-        line = [row["flip"], row["golden"], f"``{row['register']}``", row["bit"],
-                f"{row['cycle']} of {row['cycles']}", ", ".join(core.changes(row))]
-        if with_report:
-            line.append(row["report"])
-        lines.append(line)
-    return core.table(headers, lines)
 
 
 if __name__ == "__main__":

@@ -57,19 +57,11 @@ def miss_kind(row):
     return "pending"
 
 
-def flip_table(rows, with_report):
-    headers = ["Flip", "Golden", "Register", "Bit", "Cycle", "Changed", "Memories"]
-    if with_report:
-        headers.append("Reported")
-    lines = []
-    for row in rows:
-        line = [row["flip"], row["golden"], f"``{row['register']}``", row["bit"],
-                f"{row['cycle']} of {row['cycles']}", ", ".join(core.changes(row)),
-                row["memories"].replace(",", ", ") if row["memories"] != "-" else ""]
-        if with_report:
-            line.append(row["report"])
-        lines.append(line)
-    return core.table(headers, lines)
+def memories_cell(row):
+    return row["memories"].replace(",", ", ") if row["memories"] != "-" else ""
+
+
+MEMORIES = (("Memories", memories_cell),)
 
 
 class MbistCampaign(core.Campaign):
@@ -138,13 +130,8 @@ class MbistCampaign(core.Campaign):
         lines.extend(self.misses_section([row for row in rows if row["outcome"] == "miss"]))
         lines.extend(core.flip_section(
             "Runs without a verdict", [row for row in rows if row["outcome"] == "no_verdict"],
-            lambda open_rows: flip_table(open_rows, True)))
-        lines.extend(core.flip_section(
-            "Runs that never ended", [row for row in rows if row["outcome"] == "hang"],
-            lambda hangs: flip_table(hangs, False)))
-        lines.extend(core.heading("Flips by register", "-"))
-        lines.append(core.table(["Register", "Flips"] + OUTCOME_HEADERS,
-                                core.counts_by(self, rows, "register", PARTITIONS)))
+            lambda open_rows: core.flip_table(open_rows, True, MEMORIES)))
+        lines.append(core.page_tail(self, rows, OUTCOME_HEADERS, PARTITIONS, MEMORIES))
         return "\n".join(lines)
 
     def misses_section(self, misses):
@@ -160,7 +147,7 @@ class MbistCampaign(core.Campaign):
         lines.append("")
         lines.append(core.table(["Kind of miss", "Flips"],
                                 [[text, core.number(kinds[kind])] for kind, text in MISS_KINDS]))
-        lines.append(flip_table(misses, True))
+        lines.append(core.flip_table(misses, True, MEMORIES))
         lines.extend(core.wrap(
             "The cycle counts from the start of the run to the rise of ``o_irq`` in the "
             "golden run. ``make fault-campaign-mbist-replay CAMPAIGN_MBIST_FLIP=<flip>`` "
