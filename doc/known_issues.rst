@@ -140,14 +140,6 @@ Limits and weaknesses
        after the first power-on reset has been seen would serve every
        testbench; it changes a file that the reachable-value table hashes,
        so it waits for the next rebuild of that table.
-   * - TRST at time 0 in the LBIST campaign testbench
-     - dv/campaign/tb_campaign.sv drives TRST low from time 0. Without a
-       falling edge the TAP-domain flops with an asynchronous reset take the
-       reset only at the first TCK edge, so until then the SIB update cells
-       and their parity flop hold random values, and a draw can raise the
-       network's parity alarm. The memory BIST campaign testbench starts TRST
-       high and drops it at 1 ns; the LBIST campaign has passed with its
-       seeds so far, but has not been changed the same way.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a

@@ -242,9 +242,17 @@ in its own interface, which also holds its pin checkers. The gate-level
 testbench uses the same files in Icarus Verilog and compiles rtl/sc_pkg.sv for
 the widths.
 
+The testbenches that run ``sc_top`` without memories (the LBIST testbench, the
+LBIST fault-injection campaign and the session on the scan-stitched CUT)
+include dv/common/sc_top_lbist.svh in place of their own instance. It declares
+``u_dut`` with the ``CHAIN_LENGTHS`` of the including testbench, drives
+``i_por_n`` from the core reset and leaves the memory BIST ports without
+collars or a fuse box.
+
 When you add a port to ``sc_top``, add its signal to dv/common/sc_top_pins.svh
 and its connection to dv/common/sc_top_ports.svh, and tie it off in each
-testbench that does not drive it.
+testbench that does not drive it, or in dv/common/sc_top_lbist.svh for the
+testbenches that include it.
 
 Top-level testbench
 -------------------
@@ -1902,6 +1910,21 @@ groups that every session masks. Sessions have 8 to 32 patterns and L from 12
 to 16, so a run takes 550 to 2,900 cycles, the longest with a diagnosis
 re-run. The fault detection check of dv/common is bound into ``sc_top``, and
 the RTL assertions are on except from the flip to the next core reset.
+
+The memory BIST campaign below shares its mechanics with this one. The package
+dv/common/tb_flip_pkg.sv holds the random streams drawn from the seed name, the
+run arguments, the pin values at time zero and the format of the result file,
+one tab-separated line per flip. Both testbenches start with every reset high
+and drop the core reset and TRST at 1 ns, so the TAP-domain flops take their
+reset before the first TCK edge. The header dv/common/tb_flip.svh, included in
+each flip module, holds the flip and its read-back, the draw of target, bit
+and cycle from the seed and the flip index, and the row macros of the target
+list. When you add a target, add its row to the list of the flip module and
+raise ``NUM_TARGETS`` to match, because a row at or above ``NUM_TARGETS`` is
+never drawn. Both report scripts build on scripts/campaign_report.py, which
+stops with an error when a result file lacks its seed or column line, a line
+does not parse, the files disagree on the seed, or a flip is missing or
+recorded twice.
 
 Configurations
 ~~~~~~~~~~~~~~

@@ -406,7 +406,8 @@ module tb_campaign
     int golden_cycles;
     int done;
 
-    // Give i_rst_n a falling edge before the first clock edge, whatever its initial value
+    // Give i_rst_n and i_trst_n a falling edge before the first clock edge, whatever their
+    // initial values
     idle_pins(tb_if);
     #1ns;
     drop_resets(tb_if);
