@@ -160,7 +160,7 @@ Limits and weaknesses
        reads another register (a STATUS poll whose word bit 3 flips reads
        TABLE_DATA_HI with a wait state). These flops are control state, and
        the fault-injection campaign flips all of them and the ``strobe``
-       field, but not the write data. Nine of its 259 flips of these flops
+       field, but not the write data. Six of its 278 flips of these flops
        changed the outcome, each by corrupting one STATUS poll.
 
        Of the memory BIST, these flops are in no partition:
@@ -230,14 +230,22 @@ Limits and weaknesses
        the reported failing window, because PASS and FAIL come from the
        session's expected signature.
    * - Flips that end in a reported pass
-     - ``make fault-campaign`` meets its target with 2 misses in 5,969
+     - ``make fault-campaign`` meets its target with 4 misses in 6,008
        outcome-changing flips. They are listed with their registers in
-       *Fault-injection campaign results*. A flip of ``u_apb_fe.unmapped_r``
-       answers one STATUS poll with ``PSLVERR``, and a flip of
-       ``u_occ.gate_en_r`` after the last unload gives the CUT one extra
-       clock pulse that the capture pulse check does not see, because no
-       capture window is open. Both were on a fault-free CUT, and no flip
-       turned a detected defect into a pass.
+       *Fault-injection campaign results*. Three flips of
+       ``u_apb_fe.unmapped_r`` answer one STATUS poll with ``PSLVERR``, and
+       a flip of ``u_occ.gate_en_r`` before the first load gives the CUT one
+       extra shift pulse that the capture pulse check does not see, because
+       no capture window is open. All four were on a fault-free CUT, and no
+       flip turned a detected defect into a pass.
+   * - LBIST run that never ends after a quiesce request flip
+     - In ``make fault-campaign`` a flip of ``u_occ.quiesce_req_r`` four
+       cycles before the end of a run (flip 507) leaves ``o_quiesce_req``
+       high and STATUS.BUSY set past the campaign's cycle limit, and
+       ``o_quiesce_req`` is still high 2,000 cycles later
+       (``make fault-campaign-replay CAMPAIGN_FLIP=507``). The alarm and
+       ``o_fault`` are set, so the fault is reported, but the run does not
+       end by itself.
    * - Capture request flag flipped between sessions
      - A flip of the LBIST sequencer's ``capture_pending_r`` while no
        capture is requested, in the quiesce state or after a session, holds

@@ -2046,14 +2046,14 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign`` measured 2 misses in 5,969 outcome-changing flips of
-10,000, which is 0.03% against the target of at most 1%. The alarm decided
-5,597 of the 5,962 detections. Counted over the 372 outcome-changing flips
-that did not set the alarm, the 2 misses are 0.54%. Both misses are on a
+``make fault-campaign`` measured 4 misses in 6,008 outcome-changing flips of
+10,000, which is 0.07% against the target of at most 1%. The alarm decided
+5,640 of the 6,002 detections. Counted over the 368 outcome-changing flips
+that did not set the alarm, the 4 misses are 1.09%. Every miss is on a
 fault-free CUT, so no single flip turned a detected defect into a reported
-pass. Five runs ended without a verdict, and no run hung. The results
-page lists every miss and every run that never ended, with the counts by
-partition and register.
+pass. One run ended without a verdict and one never ended. The results page
+lists every miss and every run that never ended, with the counts by partition
+and register.
 
 .. list-table::
    :header-rows: 1
@@ -2063,25 +2063,25 @@ partition and register.
      - Outcome changed
      - Misses
    * - fault detection partitions
-     - 6,977
-     - 3,636
+     - 7,005
+     - 3,696
      - 1
    * - parity-protected registers of the LBIST register file
-     - 2,189
-     - 2,189
+     - 2,167
+     - 2,167
      - 0
    * - capture pulse check
-     - 417
-     - 81
+     - 405
+     - 84
      - 0
    * - second CUT reset timer
-     - 158
-     - 54
+     - 145
+     - 55
      - 0
    * - registered request of the APB4 completer
-     - 259
-     - 9
-     - 1
+     - 278
+     - 6
+     - 3
 
 .. list-table::
    :header-rows: 1
@@ -2091,25 +2091,30 @@ partition and register.
      - What changed
    * - ``u_occ.gate_en_r``
      - 1
-     - A flip 25 cycles before the end of the run gives the CUT one extra
-       clock pulse with scan enable low after the last unload and before the
-       CUT reset sequence. The signature, the RESULT words and STATUS are
-       those of the golden run (flip 6806).
+     - A flip 14 cycles after the start gives the CUT one extra shift pulse
+       before the first load. The load shifts every chain in full, so the
+       signature, the RESULT words and STATUS are those of the golden run
+       (flip 2421).
    * - ``u_apb_fe.unmapped_r``
-     - 1
+     - 3
      - A flip in the access phase of a STATUS poll answers the poll with
        ``PSLVERR``. The run and its report are those of the golden run
-       (flip 9207).
+       (flips 1164, 1764 and 4520).
 
-The nine outcome-changing flips of the APB4 request all act on one STATUS poll.
-A flipped ``write`` or ``word`` field or a dropped page flag answers the poll
-with an error, with zero or with another register, so BUSY reads 0. The
-testbench then stops polling and reads RESULT while the session still runs, so
-five of these runs end without a verdict and two with the FAIL of an earlier
-session. A flipped unmapped flag answers one poll with ``PSLVERR`` and changes
-nothing else, which is the miss above on a fault-free CUT and a detection on a
-defective one. The ``strobe`` field only matters for writes, and no flip of it
+The six outcome-changing flips of the APB4 request all act on one STATUS poll.
+A flipped ``write`` field turns the poll into a refused write, so BUSY reads
+0. The testbench then stops polling and reads RESULT while the session still
+runs, so the run ends without a verdict (flip 6066). A flipped unmapped flag
+answers one poll with ``PSLVERR`` and changes nothing else, which is a miss
+on a fault-free CUT (three flips) and a detection on a defective one (two
+flips). No flip of the page flag, the ``word`` field or the ``strobe`` field
 changed the outcome.
+
+The run that never ended is a flip of ``u_occ.quiesce_req_r`` four cycles
+before the end of the run (flip 507). It leaves ``o_quiesce_req`` high and
+STATUS.BUSY set, with STATUS.ALARM set, both sessions reading FAIL and
+``o_fault`` high, so the safety controller sees the fault although the run
+does not end.
 
 A run of the campaign before the drain limit of the sequencer had three runs
 that never ended, all flips of ``capture_pending_r`` while no capture was
