@@ -249,9 +249,17 @@ in its own interface, which also holds its pin checkers. The gate-level
 testbench uses the same files in Icarus Verilog and compiles rtl/sc_pkg.sv for
 the widths.
 
+The testbenches that run ``sc_top`` without memories (the LBIST testbench, the
+LBIST fault-injection campaign and the session on the scan-stitched CUT)
+include dv/common/sc_top_lbist.svh in place of their own instance. It declares
+``u_dut`` with the ``CHAIN_LENGTHS`` of the including testbench, drives
+``i_por_n`` from the core reset and leaves the memory BIST ports without
+collars or a fuse box.
+
 When you add a port to ``sc_top``, add its signal to dv/common/sc_top_pins.svh
 and its connection to dv/common/sc_top_ports.svh, and tie it off in each
-testbench that does not drive it.
+testbench that does not drive it, or in dv/common/sc_top_lbist.svh for the
+testbenches that include it.
 
 Top-level testbench
 -------------------
@@ -2069,6 +2077,21 @@ to 16, so a run takes 550 to 2,900 cycles, the longest with a diagnosis
 re-run. The fault detection check of dv/common is bound into ``sc_top``, and
 the RTL assertions are on except from the flip to the next core reset.
 
+The memory BIST campaign below shares its mechanics with this one. The package
+dv/common/tb_flip_pkg.sv holds the random streams drawn from the seed name, the
+run arguments, the pin values at time zero and the format of the result file,
+one tab-separated line per flip. Both testbenches start with every reset high
+and drop the core reset and TRST at 1 ns, so the TAP-domain flops take their
+reset before the first TCK edge. The header dv/common/tb_flip.svh, included in
+each flip module, holds the flip and its read-back, the draw of target, bit
+and cycle from the seed and the flip index, and the row macros of the target
+list. When you add a target, add its row to the list of the flip module and
+raise ``NUM_TARGETS`` to match, because a row at or above ``NUM_TARGETS`` is
+never drawn. Both report scripts build on scripts/campaign_report.py, which
+stops with an error when a result file lacks its seed or column line, a line
+does not parse, the files disagree on the seed, or a flip is missing or
+recorded twice.
+
 Configurations
 ~~~~~~~~~~~~~~
 
@@ -2189,14 +2212,14 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign`` measured 2 misses in 5,969 outcome-changing flips of
-10,000, which is 0.03% against the target of at most 1%. The alarm decided
-5,597 of the 5,962 detections. Counted over the 372 outcome-changing flips
-that did not set the alarm, the 2 misses are 0.54%. Both misses are on a
+``make fault-campaign`` measured 4 misses in 6,008 outcome-changing flips of
+10,000, which is 0.07% against the target of at most 1%. The alarm decided
+5,640 of the 6,002 detections. Counted over the 368 outcome-changing flips
+that did not set the alarm, the 4 misses are 1.09%. Every miss is on a
 fault-free CUT, so no single flip turned a detected defect into a reported
-pass. Five runs ended without a verdict, and no run hung. The results
-page lists every miss and every run that never ended, with the counts by
-partition and register.
+pass. One run ended without a verdict and one never ended. The results page
+lists every miss and every run that never ended, with the counts by partition
+and register.
 
 .. list-table::
    :header-rows: 1
@@ -2206,25 +2229,25 @@ partition and register.
      - Outcome changed
      - Misses
    * - fault detection partitions
-     - 6,977
-     - 3,636
+     - 7,005
+     - 3,696
      - 1
    * - parity-protected registers of the LBIST register file
-     - 2,189
-     - 2,189
+     - 2,167
+     - 2,167
      - 0
    * - capture pulse check
-     - 417
-     - 81
+     - 405
+     - 84
      - 0
    * - second CUT reset timer
-     - 158
-     - 54
+     - 145
+     - 55
      - 0
    * - registered request of the APB4 completer
-     - 259
-     - 9
-     - 1
+     - 278
+     - 6
+     - 3
 
 .. list-table::
    :header-rows: 1
@@ -2234,25 +2257,30 @@ partition and register.
      - What changed
    * - ``u_occ.gate_en_r``
      - 1
-     - A flip 25 cycles before the end of the run gives the CUT one extra
-       clock pulse with scan enable low after the last unload and before the
-       CUT reset sequence. The signature, the RESULT words and STATUS are
-       those of the golden run (flip 6806).
+     - A flip 14 cycles after the start gives the CUT one extra shift pulse
+       before the first load. The load shifts every chain in full, so the
+       signature, the RESULT words and STATUS are those of the golden run
+       (flip 2421).
    * - ``u_apb_fe.unmapped_r``
-     - 1
+     - 3
      - A flip in the access phase of a STATUS poll answers the poll with
        ``PSLVERR``. The run and its report are those of the golden run
-       (flip 9207).
+       (flips 1164, 1764 and 4520).
 
-The nine outcome-changing flips of the APB4 request all act on one STATUS poll.
-A flipped ``write`` or ``word`` field or a dropped page flag answers the poll
-with an error, with zero or with another register, so BUSY reads 0. The
-testbench then stops polling and reads RESULT while the session still runs, so
-five of these runs end without a verdict and two with the FAIL of an earlier
-session. A flipped unmapped flag answers one poll with ``PSLVERR`` and changes
-nothing else, which is the miss above on a fault-free CUT and a detection on a
-defective one. The ``strobe`` field only matters for writes, and no flip of it
+The six outcome-changing flips of the APB4 request all act on one STATUS poll.
+A flipped ``write`` field turns the poll into a refused write, so BUSY reads
+0. The testbench then stops polling and reads RESULT while the session still
+runs, so the run ends without a verdict (flip 6066). A flipped unmapped flag
+answers one poll with ``PSLVERR`` and changes nothing else, which is a miss
+on a fault-free CUT (three flips) and a detection on a defective one (two
+flips). No flip of the page flag, the ``word`` field or the ``strobe`` field
 changed the outcome.
+
+The run that never ended is a flip of ``u_occ.quiesce_req_r`` four cycles
+before the end of the run (flip 507). It leaves ``o_quiesce_req`` high and
+STATUS.BUSY set, with STATUS.ALARM set, both sessions reading FAIL and
+``o_fault`` high, so the safety controller sees the fault although the run
+does not end.
 
 A run of the campaign before the drain limit of the sequencer had three runs
 that never ended, all flips of ``capture_pending_r`` while no capture was
