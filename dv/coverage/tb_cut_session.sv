@@ -27,7 +27,6 @@ module tb_cut_session
   localparam logic [5:0] WORD_SIGNATURE_HI = 6'h0d;
   localparam logic [5:0] WORD_PROGRESS = 6'h0e;
   localparam logic [5:0] WORD_VERSION = 6'h0f;
-  localparam int unsigned READY_LIMIT = 16;
   localparam logic [5:0] WORD_TABLE_DATA_LO = 6'h08;
   localparam logic [5:0] WORD_TABLE_DATA_HI = 6'h09;
   localparam logic [5:0] WORD_SEED_LO = 6'h10;
@@ -128,7 +127,6 @@ module tb_cut_session
   assign tb_if.chan        = 4'h0;
   assign tb_if.wake_req    = 1'b0;
   assign tb_if.lbist_start = 1'b0;
-  assign tb_if.pprot       = 3'b000;
 
   // The wrapper holds the CUT reset inactive, as the expected signature assumes
   sc_cut_scan_wrap #(
@@ -225,35 +223,14 @@ module tb_cut_session
   // reset a TABLE_DATA read takes one wait state and every other transfer none.
   task automatic apb_transfer(input bit write, input logic [5:0] word, input logic [31:0] wdata,
                               output logic [31:0] rdata);
+    logic        refused;
     int unsigned waits;
     int unsigned expected_waits;
-    tb_if.psel    = 1'b1;
-    tb_if.penable = 1'b0;
-    tb_if.pwrite  = write;
-    tb_if.paddr   = {4'h0, word, 2'b00};
-    tb_if.pwdata  = write ? wdata : 32'h0;
-    tb_if.pstrb   = write ? 4'hf : 4'h0;
-    @(posedge clk);
-    #1ns;
-    tb_if.penable = 1'b1;
-    @(negedge clk);
     expected_waits = (!write && (word == WORD_TABLE_DATA_LO || word == WORD_TABLE_DATA_HI)) ? 1 : 0;
-    waits = 0;
-    while (tb_if.pready !== 1'b1 && waits < READY_LIMIT) begin
-      waits++;
-      @(negedge clk);
-    end
-    if (tb_if.pready !== 1'b1)
-      error($sformatf("PREADY low for %0d cycles at word %h", waits, word));
+    tb_if.apb_transfer(write, {4'h0, word, 2'b00}, wdata, 4'hf, rdata, refused, waits);
     if (waits != expected_waits)
       error($sformatf("%0d wait states at word %h, expected %0d", waits, word, expected_waits));
-    if (tb_if.pslverr !== 1'b0) error($sformatf("PSLVERR at word %h", word));
-    rdata = tb_if.prdata;
-    @(posedge clk);
-    #1ns;
-    tb_if.psel    = 1'b0;
-    tb_if.penable = 1'b0;
-    tb_if.pwrite  = 1'b0;
+    if (refused) error($sformatf("PSLVERR at word %h", word));
   endtask
 
   task automatic apb_write(input logic [5:0] word, input logic [31:0] data);
@@ -417,16 +394,12 @@ module tb_cut_session
     logic  [63:0] flipped;
 
     // Give i_rst_n a falling edge before the first clock edge
-    tb_if.rst_n   = 1'b1;
-    tb_if.trst_n  = 1'b0;
-    tb_if.psel    = 1'b0;
-    tb_if.penable = 1'b0;
-    tb_if.pwrite  = 1'b0;
-    tb_if.paddr   = '0;
-    tb_if.pwdata  = '0;
-    tb_if.pstrb   = '0;
-    run_active    = 1'b0;
-    errors        = 0;
+    tb_if.rst_n  = 1'b1;
+    tb_if.trst_n = 1'b0;
+    tb_if.apb_idle();
+    tb_if.apb_name = "tb_cut_session";
+    run_active     = 1'b0;
+    errors         = 0;
     #1ns;
     tb_if.rst_n = 1'b0;
 

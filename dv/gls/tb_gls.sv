@@ -346,69 +346,16 @@ module tb_gls #(
     dr_scan(STATUS_WIDTH, '0, status);
   endtask
 
-  // APB4 transfers, inputs changed 1 ns after the edge and outputs sampled in the access phase
-  task automatic apb_transfer(input bit write, input logic [5:0] word, input logic [31:0] data,
-                              output logic [31:0] read_data);
-    int wait_states;
-    @(posedge clk);
-    #1;
-    tb_if.psel = 1'b1;
-    tb_if.penable = 1'b0;
-    tb_if.pwrite = write;
-    tb_if.paddr = {4'h0, word, 2'b00};
-    tb_if.pwdata = data;
-    tb_if.pstrb = write ? 4'hf : 4'h0;
-    @(posedge clk);
-    #1;
-    tb_if.penable = 1'b1;
-
-    // Wait for PREADY, the completer may insert wait states
-    wait_states   = 0;
-    @(negedge clk);
-    while (tb_if.pready !== 1'b1) begin
-      if (tb_if.pready !== 1'b0 || wait_states == APB_WAIT_LIMIT)
-        $fatal(
-            1,
-            "%s: APB %s of word %h: PREADY %b after %0d wait states",
-            test_name,
-            write ? "write" : "read",
-            word,
-            tb_if.pready,
-            wait_states
-        );
-      wait_states++;
-      @(negedge clk);
-    end
-    if (tb_if.pslverr !== 1'b0 || (!write && $isunknown(tb_if.prdata)))
-      $fatal(
-          1,
-          "%s: APB %s of word %h gave PSLVERR %b PRDATA %h",
-          test_name,
-          write ? "write" : "read",
-          word,
-          tb_if.pslverr,
-          tb_if.prdata
-      );
-    read_data = tb_if.prdata;
-    @(posedge clk);
-    #1;
-    tb_if.psel = 1'b0;
-    tb_if.penable = 1'b0;
-    tb_if.pwrite = 1'b0;
-  endtask
-
+  // APB4 transfers from 1 ns after the next rising edge
   task automatic apb_write(input logic [5:0] word, input logic [31:0] data);
-    logic [31:0] unused;
-    apb_transfer(1'b1, word, data, unused);
+    tb_if.apb_align();
+    tb_if.apb_write({4'h0, word, 2'b00}, data);
   endtask
 
   task automatic apb_expect(input logic [5:0] word, input logic [31:0] mask,
                             input logic [31:0] expected, input string what);
-    logic [31:0] value;
-    apb_transfer(1'b0, word, '0, value);
-    if ((value & mask) !== (expected & mask))
-      $fatal(1, "%s: %s reads %h, expected %h (mask %h)", test_name, what, value, expected, mask);
-    $display("%s: %s = %h", test_name, what, value);
+    tb_if.apb_align();
+    tb_if.apb_read_expect({4'h0, word, 2'b00}, mask, expected, what);
   endtask
 
   // Resets
@@ -698,13 +645,7 @@ module tb_gls #(
     quiesce_ack_count = 0;
     tb_if.wake_req = 1'b0;
     tb_if.lbist_start = 1'b0;
-    tb_if.psel = 1'b0;
-    tb_if.penable = 1'b0;
-    tb_if.pwrite = 1'b0;
-    tb_if.paddr = '0;
-    tb_if.pwdata = '0;
-    tb_if.pstrb = '0;
-    tb_if.pprot = '0;
+    tb_if.apb_idle();
     core_edge = -1;
     cycle = 0;
     known_check_on = 1'b0;
@@ -713,6 +654,9 @@ module tb_gls #(
     nibble_count = 0;
     nibble_next = 0;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no test selected, give +test=<name>");
+    tb_if.apb_name = test_name;
+    tb_if.apb_wait_limit = APB_WAIT_LIMIT;
+    tb_if.apb_log = 1'b1;
     if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "no vector folder, give +vectors=");
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 40000;
 

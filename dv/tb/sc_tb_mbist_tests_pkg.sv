@@ -55,7 +55,6 @@ package sc_tb_mbist_tests_pkg;
     localparam int ALL_MEMS = (1 << NUM_MEMS) - 1;
     localparam int RUN_LIMIT = 800_000;
     localparam int POLL_LIMIT = 200_000;
-    localparam int READY_LIMIT = 16;
     localparam int POWER_ON_CYCLES = 8;
     localparam int CUT_RESET_CYCLES = 24;
 
@@ -196,32 +195,11 @@ package sc_tb_mbist_tests_pkg;
     // One APB4 transfer without the LBIST register model
     task apb_raw(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                  output logic [31:0] rdata, output bit error);
-      int waits;
-      @(posedge vif.clk);
-      #1ns;
-      vif.psel    = 1'b1;
-      vif.penable = 1'b0;
-      vif.pwrite  = write;
-      vif.paddr   = addr;
-      vif.pwdata  = wdata;
-      vif.pstrb   = write ? 4'hf : 4'h0;
-      vif.pprot   = 3'b000;
-      @(posedge vif.clk);
-      #1ns;
-      vif.penable = 1'b1;
-      @(negedge vif.clk);
-      waits = 0;
-      while (vif.pready !== 1'b1 && waits < READY_LIMIT) begin
-        waits++;
-        @(negedge vif.clk);
-      end
-      if (vif.pready !== 1'b1) $fatal(1, "%s: APB access to %h without PREADY", test_name, addr);
-      rdata = vif.prdata;
-      error = vif.pslverr;
-      @(posedge vif.clk);
-      #1ns;
-      vif.psel    = 1'b0;
-      vif.penable = 1'b0;
+      logic refused;
+      int unsigned waits;
+      vif.apb_align();
+      vif.apb_transfer(write, addr, wdata, 4'hf, rdata, refused, waits);
+      error = refused;
     endtask
 
     task mb_write(input mb_word_t word, input logic [31:0] data, input bit refused = 1'b0);

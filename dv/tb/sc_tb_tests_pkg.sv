@@ -42,13 +42,7 @@ package sc_tb_tests_pkg;
       capture_config = CAPTURE_DEFAULT;
       regs = new();
       vif.rst_n = 1'b0;
-      vif.psel = 1'b0;
-      vif.penable = 1'b0;
-      vif.pwrite = 1'b0;
-      vif.paddr = '0;
-      vif.pwdata = '0;
-      vif.pstrb = '0;
-      vif.pprot = '0;
+      vif.apb_idle();
     endfunction
 
     task read_status(output status_t status);
@@ -65,7 +59,6 @@ package sc_tb_tests_pkg;
     // One APB4 transfer, checked against the register file model
     task apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                     input logic [3:0] strobe = 4'hf);
-      localparam int unsigned READY_LIMIT = 16;
       bit refused;
       bit known;
       logic [31:0] expected;
@@ -75,43 +68,28 @@ package sc_tb_tests_pkg;
       string wanted;
       string outcome;
       #1ns;
-      vif.psel    = 1'b1;
-      vif.penable = 1'b0;
-      vif.pwrite  = write;
-      vif.paddr   = addr;
-      vif.pwdata  = wdata;
-      vif.pstrb   = write ? strobe : 4'h0;
-      vif.pprot   = 3'b000;
-      @(posedge vif.clk);
-      #1ns;
-      vif.penable = 1'b1;
+      vif.apb_start(write, addr, wdata, strobe, 3'b000);
 
-      // Sample in the middle of each access cycle until PREADY is high, where
-      // the read value is valid
-      @(negedge vif.clk);
+      // Take the wait states in the first access cycle and the outcome in the
+      // cycle with PREADY high, where the read value is valid
       expected_waits = regs.apb_waits(write, addr, vif.rst_n);
-      waits = 0;
-      while (vif.pready !== 1'b1 && waits < READY_LIMIT) begin
-        waits++;
-        @(negedge vif.clk);
-      end
+      vif.apb_wait_ready(waits);
       regs.apb_access(write, addr, wdata, vif.pstrb, vif.rst_n, refused, expected, known);
       kind = write ? "write" : "read";
       if (write || refused) wanted = "-";
       else if (known) wanted = $sformatf("%h", expected);
       else wanted = "any";
-      if (vif.pready !== 1'b1 || waits != expected_waits || vif.pslverr !== refused ||
+      if (waits != expected_waits || vif.pslverr !== refused ||
           (!write && !refused && known && vif.prdata !== expected))
         $fatal(
             1,
-            "%s: APB %s %h (data %h, strobe %h) gave %0d wait states PREADY %b PSLVERR %b PRDATA %h, expected %0d 1 %b %s",
+            "%s: APB %s %h (data %h, strobe %h) gave %0d wait states PSLVERR %b PRDATA %h, expected %0d %b %s",
             test_name,
             kind,
             addr,
             wdata,
             vif.pstrb,
             waits,
-            vif.pready,
             vif.pslverr,
             vif.prdata,
             expected_waits,
@@ -122,10 +100,7 @@ package sc_tb_tests_pkg;
       else if (write) outcome = $sformatf("<= %h accepted", wdata);
       else outcome = $sformatf("-> %h", vif.prdata);
       $display("%s: APB %s %h (strobe %h) %s", test_name, kind, addr, vif.pstrb, outcome);
-      @(posedge vif.clk);
-      #1ns;
-      vif.psel    = 1'b0;
-      vif.penable = 1'b0;
+      vif.apb_end();
     endtask
 
     // Write, then read the same address back

@@ -152,6 +152,7 @@ module tb_top
     tap = new(tb_if, TCK_HALF);
     test = new(tb_if, mem_if, tap, LONG_CHAINS, lengths);
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no test selected, give +test=<name>");
+    tb_if.apb_name = name;
     test.run(name);
     $display(
         "%s: %0d shift pulses, %0d capture pulses, %0d loads checked, o_resp[0] rose %0d times",

@@ -113,10 +113,11 @@ module tb_lbist
       test.apb.track_reset();
     join_none
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no test selected, give +test=<name>");
+    tb_if.apb_name = name;
     test.run(name);
     $display(
         "%s: %0d loads checked against the model, %0d APB transfers (%0d wait states), %0d TAP accesses",
-        name, cut.checked_loads, test.apb.transfers, test.apb.wait_states, tap.access_count);
+        name, cut.checked_loads, tb_if.apb_transfers, tb_if.apb_wait_states, tap.access_count);
     $display("TEST PASSED");
     $finish;
   end

@@ -450,36 +450,24 @@ package tb_lbist_pkg;
     longint functional_errors;
   endclass
 
-  // APB4 requester, transfers start at the current time and end just after
-  // the edge that completes their access phase
+  // Expected wait states around the APB4 requester of sc_top_if. Transfers
+  // start at the current time and end just after the edge that completes
+  // their access phase.
   class apb_requester;
-    localparam int unsigned READY_LIMIT = 16;
     localparam logic [11:0] TABLE_DATA_LO_ADDRESS = 12'h020;
     localparam logic [11:0] TABLE_DATA_HI_ADDRESS = 12'h024;
 
     virtual sc_top_if vif;
-    int unsigned      transfers;
-    int unsigned      wait_states;
     int unsigned      high_edges;
 
     function new(virtual sc_top_if vif);
-      this.vif    = vif;
-      transfers   = 0;
-      wait_states = 0;
-      high_edges  = 0;
-      vif.psel    = 1'b0;
-      vif.penable = 1'b0;
-      vif.pwrite  = 1'b0;
-      vif.paddr   = '0;
-      vif.pwdata  = '0;
-      vif.pstrb   = '0;
-      vif.pprot   = '0;
+      this.vif   = vif;
+      high_edges = 0;
+      vif.apb_idle();
     endfunction
 
-    // Move to just after the next rising edge
     task automatic align();
-      @(posedge vif.clk);
-      #1ns;
+      vif.apb_align();
     endtask
 
     // Count the edges with i_rst_n sampled high. The core is out of reset
@@ -503,33 +491,16 @@ package tb_lbist_pkg;
       return (addr == TABLE_DATA_LO_ADDRESS || addr == TABLE_DATA_HI_ADDRESS) ? 1 : 0;
     endfunction
 
+    // Reads carry changing PWDATA and every transfer a changing PPROT, which
+    // the completer must ignore
     task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit error);
       int unsigned waits;
       int unsigned expected;
-
-      // Setup phase
-      vif.psel    = 1'b1;
-      vif.penable = 1'b0;
-      vif.pwrite  = write;
-      vif.paddr   = addr;
-      vif.pwdata  = write ? wdata : 32'(transfers * 32'h9e37_79b9);
-      vif.pstrb   = write ? strb : 4'h0;
-      vif.pprot   = 3'(transfers);
-      @(posedge vif.clk);
-      #1ns;
-
-      // Access phase, sampled in the middle of each cycle until PREADY is high
-      vif.penable = 1'b1;
-      waits = 0;
-      @(negedge vif.clk);
+      vif.apb_start(write, addr, write ? wdata : 32'(vif.apb_transfers * 32'h9e37_79b9), strb,
+                    3'(vif.apb_transfers));
       expected = expected_waits(write, addr);
-      while (vif.pready !== 1'b1) begin
-        if (waits == READY_LIMIT)
-          $fatal(1, "apb: PREADY low for %0d cycles at address %h", READY_LIMIT, addr);
-        waits++;
-        @(negedge vif.clk);
-      end
+      vif.apb_wait_ready(waits);
       if (waits != expected)
         $fatal(
             1,
@@ -539,17 +510,9 @@ package tb_lbist_pkg;
             write,
             expected
         );
-      wait_states += waits;
-      if (vif.pslverr !== 1'b0 && vif.pslverr !== 1'b1)
-        $fatal(1, "apb: PSLVERR unknown at address %h", addr);
       rdata = vif.prdata;
       error = vif.pslverr;
-      @(posedge vif.clk);
-      #1ns;
-      vif.psel    = 1'b0;
-      vif.penable = 1'b0;
-      vif.pwrite  = 1'b0;
-      transfers++;
+      vif.apb_end();
     endtask
   endclass
 
