@@ -3,6 +3,7 @@
 module tb_lbist_regs;
   import sc_pkg::*;
   import sc_lbist_pkg::*;
+  import sc_tb_apb_pkg::*;
 
   localparam logic [63:0] STIMULUS_SEED = 64'h1b15_7e55_0000_0c0b;
   localparam int unsigned RANDOM_CYCLES = 400000;
@@ -509,27 +510,10 @@ module tb_lbist_regs;
   endtask
 
   // APB requester
-  typedef struct {
-    logic [11:0] addr;
-    bit          write;
-    data_t       data;
-    logic [3:0]  strobe;
-  } apb_transfer_t;
-
-  typedef enum int {
-    APB_IDLE,
-    APB_SETUP,
-    APB_ACCESS
-  } apb_phase_e;
-
-  apb_transfer_t apb_queue         [$];
-  apb_transfer_t apb_current;
-  apb_phase_e    apb_phase;
-  int unsigned   apb_access_cycle;
+  apb_schedule   apb = new();
   bit            apb_completed;
   data_t         apb_table_data;
   bit            apb_table_known;
-  int unsigned   apb_gap;
   bit            apb_random;
   bit            apb_back_to_back;
   word_t         last_change_word;
@@ -622,7 +606,7 @@ module tb_lbist_regs;
 
     // Expect one wait state in the first access cycle of a TABLE_DATA read
     // outside reset, and PREADY high in every other cycle
-    apb_wait = apb_access && apb_access_cycle == 0 && rst_n && !pwrite &&
+    apb_wait = apb_access && apb.access_cycle == 0 && rst_n && !pwrite &&
         (paddr == A_DATA_LO || paddr == A_DATA_HI);
     if (pready !== !apb_wait) begin
       fail_test($sformatf(
@@ -633,7 +617,7 @@ module tb_lbist_regs;
                 penable,
                 pwrite,
                 paddr,
-                apb_access_cycle
+                apb.access_cycle
                 ));
     end
     apb_completed = apb_access && !apb_wait;
@@ -695,7 +679,7 @@ module tb_lbist_regs;
       if (refused && !model_refused(paddr, 1'b1, pwrite, pwdata, pstrb, 1'b0)) busy_refusals++;
       if (cycle == reset_done_cycle) first_cycle_accesses++;
       if (!pwrite && !refused) begin
-        if (apb_access_cycle == 0) begin
+        if (apb.access_cycle == 0) begin
           expected = model_read(word, known);
         end else begin
           expected = apb_table_data;
@@ -900,41 +884,28 @@ module tb_lbist_regs;
   // Drive the inputs of the next cycle, right after the edge
   task automatic drive_next();
     // APB phases, with the access phase held while PREADY is low
-    if (apb_phase == APB_SETUP) begin
-      apb_phase        = APB_ACCESS;
-      apb_access_cycle = 0;
-    end else if (apb_phase == APB_ACCESS && !apb_completed) begin
-      apb_access_cycle++;
-    end else begin
-      if (apb_random && apb_queue.size() == 0 && chance(600)) apb_queue.push_back(random_apb());
-      if (apb_phase == APB_ACCESS) begin
-        apb_gap = chance(400) ? 0 : pick(1, 3);
-        if (apb_back_to_back) apb_gap = 0;
+    if (!apb.advance(apb_completed)) begin
+      if (apb_random && apb.queue.size() == 0 && chance(600)) apb.queue.push_back(random_apb());
+      if (apb.phase == APB_ACCESS) begin
+        apb.gap = chance(400) ? 0 : pick(1, 3);
+        if (apb_back_to_back) apb.gap = 0;
       end
-      if (apb_gap > 0) begin
-        apb_gap--;
-        apb_phase = APB_IDLE;
-      end else if (apb_queue.size() > 0) begin
-        apb_current = apb_queue.pop_front();
-        apb_phase   = APB_SETUP;
-      end else begin
-        apb_phase = APB_IDLE;
-      end
+      apb.next(1'b1);
     end
-    psel    = apb_phase != APB_IDLE;
-    penable = apb_phase == APB_ACCESS;
-    if (apb_phase == APB_IDLE) begin
+    psel    = apb.sel();
+    penable = apb.enable();
+    if (apb.phase == APB_IDLE) begin
       paddr  = 12'(rand32());
       pwrite = chance(500);
       pwdata = rand32();
       pstrb  = 4'(rand32());
     end else begin
-      paddr  = apb_current.addr;
-      pwrite = apb_current.write;
-      pwdata = apb_current.data;
-      pstrb  = apb_current.strobe;
+      paddr  = apb.current.addr;
+      pwrite = apb.current.write;
+      pwdata = apb.current.data;
+      pstrb  = apb.current.strobe;
     end
-    if (apb_phase != APB_ACCESS) pprot = 3'(rand32());
+    if (apb.phase != APB_ACCESS) pprot = 3'(rand32());
 
     // TAP requests, some timed to meet an APB access phase
     tap_req_valid = 1'b0;
@@ -944,14 +915,14 @@ module tb_lbist_regs;
       tap_queue.push_back('{req: random_tap(), timing: chance(500) ? TAP_AT_ACCESS : TAP_ANY});
     end
     // A request waiting for an APB phase that no queued transfer brings goes alone
-    if (tap_queue.size() > 0 && tap_queue[0].timing != TAP_ANY && apb_phase == APB_IDLE &&
-        apb_queue.size() == 0 && !apb_random) begin
+    if (tap_queue.size() > 0 && tap_queue[0].timing != TAP_ANY && apb.phase == APB_IDLE &&
+        apb.queue.size() == 0 && !apb_random) begin
       tap_queue[0].timing = TAP_ANY;
     end
     if (rst_n && reset_left == 0 && !tap_outstanding && tap_gap == 0 && tap_queue.size() > 0 &&
         (tap_queue[0].timing == TAP_ANY ||
-         (tap_queue[0].timing == TAP_AT_ACCESS && apb_phase == APB_ACCESS) ||
-         (tap_queue[0].timing == TAP_AT_SETUP && apb_phase == APB_SETUP))) begin
+         (tap_queue[0].timing == TAP_AT_ACCESS && apb.phase == APB_ACCESS) ||
+         (tap_queue[0].timing == TAP_AT_SETUP && apb.phase == APB_SETUP))) begin
       tap_transfer_t t;
       t = tap_queue.pop_front();
       tap_req_valid = 1'b1;
@@ -1073,16 +1044,14 @@ module tb_lbist_regs;
     drive_sequencer();
     drive_next();
     // Start the setup phase of a queued access in the last reset cycle
-    if (reset_left == 1 && apb_phase == APB_IDLE && apb_queue.size() > 0) begin
-      apb_current = apb_queue.pop_front();
-      apb_phase   = APB_SETUP;
-      apb_gap     = 0;
-      psel        = 1'b1;
-      penable     = 1'b0;
-      paddr       = apb_current.addr;
-      pwrite      = apb_current.write;
-      pwdata      = apb_current.data;
-      pstrb       = apb_current.strobe;
+    if (reset_left == 1 && apb.phase == APB_IDLE && apb.queue.size() > 0) begin
+      apb.start();
+      psel    = 1'b1;
+      penable = 1'b0;
+      paddr   = apb.current.addr;
+      pwrite  = apb.current.write;
+      pwdata  = apb.current.data;
+      pstrb   = apb.current.strobe;
     end
   endtask
 
@@ -1097,7 +1066,7 @@ module tb_lbist_regs;
   task automatic drain();
     int unsigned limit;
     limit = 0;
-    while (apb_queue.size() > 0 || apb_phase != APB_IDLE || tap_queue.size() > 0 ||
+    while (apb.busy() || tap_queue.size() > 0 ||
            tap_outstanding) begin
       step();
       limit++;
@@ -1107,11 +1076,11 @@ module tb_lbist_regs;
   endtask
 
   task automatic apb_write(word_t word, data_t data);
-    apb_queue.push_back('{addr: {4'd0, word, 2'd0}, write: 1'b1, data: data, strobe: 4'hf});
+    apb.write_word(word, data);
   endtask
 
   task automatic apb_read(word_t word);
-    apb_queue.push_back('{addr: {4'd0, word, 2'd0}, write: 1'b0, data: '0, strobe: 4'hf});
+    apb.read_word(word);
   endtask
 
   task automatic tap_access(word_t word, bit write, data_t data, bit meet);
@@ -1166,10 +1135,8 @@ module tb_lbist_regs;
     checkpoint = '0;
     seq_ram_en = 1'b0;
     seq_ram_addr = '0;
-    apb_phase = APB_IDLE;
-    apb_access_cycle = 0;
+    apb.clear();
     apb_completed = 1'b0;
-    apb_gap = 0;
     apb_random = 1'b0;
     apb_back_to_back = 1'b0;
     tap_random = 1'b0;
@@ -1335,14 +1302,14 @@ module tb_lbist_regs;
     apb_write(W_VERSION, 32'h1);
     apb_write(W_SESSION0 + 7, 32'h5);
     apb_write(W_CHECKPOINT_HI, 32'h1);
-    apb_queue.push_back('{addr: {4'd0, W_WATCHDOG, 2'd0}, write: 1'b1, data: 32'h7, strobe: 4'h7
+    apb.queue.push_back('{addr: {4'd0, W_WATCHDOG, 2'd0}, write: 1'b1, data: 32'h7, strobe: 4'h7
                         });
-    apb_queue.push_back('{addr: {4'd0, W_WATCHDOG, 2'd1}, write: 1'b1, data: 32'h7, strobe: 4'hf
+    apb.queue.push_back('{addr: {4'd0, W_WATCHDOG, 2'd1}, write: 1'b1, data: 32'h7, strobe: 4'hf
                         });
-    apb_queue.push_back('{addr: {4'd1, W_WATCHDOG, 2'd0}, write: 1'b1, data: 32'h7, strobe: 4'hf
+    apb.queue.push_back('{addr: {4'd1, W_WATCHDOG, 2'd0}, write: 1'b1, data: 32'h7, strobe: 4'hf
                         });
-    apb_queue.push_back('{addr: {4'd0, 6'h30, 2'd0}, write: 1'b0, data: 32'h0, strobe: 4'hf});
-    apb_queue.push_back('{addr: {4'd0, 6'h3f, 2'd0}, write: 1'b1, data: 32'h0, strobe: 4'hf});
+    apb.queue.push_back('{addr: {4'd0, 6'h30, 2'd0}, write: 1'b0, data: 32'h0, strobe: 4'hf});
+    apb.queue.push_back('{addr: {4'd0, 6'h3f, 2'd0}, write: 1'b1, data: 32'h0, strobe: 4'hf});
     tap_access(6'h31, 1'b0, '0, 1'b0);
     tap_access(W_VERSION, 1'b1, 32'h0, 1'b0);
     tap_access(W_TIMING, 1'b1, 32'h0000_0111, 1'b0);
@@ -1469,7 +1436,7 @@ module tb_lbist_regs;
   task automatic wait_access_phase();
     int unsigned limit;
     limit = 0;
-    while (apb_phase != APB_ACCESS) begin
+    while (apb.phase != APB_ACCESS) begin
       step();
       limit++;
       if (limit > 100) fail_test("APB transfer did not reach its access phase");
@@ -1576,7 +1543,7 @@ module tb_lbist_regs;
     seq_manual = 1'b1;
     run_left   = 0;
     for (int unsigned n = 0; n < 20000; n++) begin
-      if (apb_queue.size() == 0) begin
+      if (apb.queue.size() == 0) begin
         if (chance(200)) apb_write(W_INDEX, 32'(pick(0, 255)));
         if (chance(700)) apb_write(W_DATA_LO, rand32());
         apb_write(W_DATA_HI, rand32());
@@ -1674,7 +1641,7 @@ module tb_lbist_regs;
             step();
           end
           while (busy) begin
-            if (apb_queue.size() == 0) apb_read(chance(500) ? W_DATA_LO : W_DATA_HI);
+            if (apb.queue.size() == 0) apb_read(chance(500) ? W_DATA_LO : W_DATA_HI);
             if (tap_queue.size() == 0 && !tap_outstanding) begin
               tap_access(chance(500) ? W_DATA_LO : W_DATA_HI, 1'b0, '0, chance(500));
             end
@@ -1720,7 +1687,7 @@ module tb_lbist_regs;
       apb_write(W_DATA_LO, rand32());
       apb_write(W_DATA_HI, rand32());
       if (chance(500)) tap_access(W_DATA_HI, 1'b1, rand32(), 1'b1);
-      while (apb_queue.size() > 0 || apb_phase != APB_IDLE) step();
+      while (apb.busy()) step();
       pulse_reset(pick(2, 3));
       while (reset_left > 2) step();
       tap_gap = 0;

@@ -4,6 +4,7 @@ module tb_mbist_regs;
   import sc_mbist_pkg::*;
   import sc_mbist_regs_pkg::*;
   import sc_apb_pkg::*;
+  import sc_tb_apb_pkg::*;
 
   localparam logic [63:0] STIMULUS_SEED = 64'h3b15_7e55_0000_0d0c;
   localparam int unsigned RANDOM_CYCLES = 300000;
@@ -428,26 +429,10 @@ module tb_mbist_regs;
   endtask
 
   // APB requester
-  typedef struct {
-    logic [11:0] addr;
-    bit          write;
-    data_t       data;
-    logic [3:0]  strobe;
-  } apb_transfer_t;
-
-  typedef enum int {
-    APB_IDLE,
-    APB_SETUP,
-    APB_ACCESS
-  } apb_phase_e;
-
-  apb_transfer_t apb_queue   [$];
-  apb_transfer_t apb_current;
-  apb_phase_e    apb_phase;
-  int unsigned   apb_gap;
-  bit            apb_random;
-  data_t         last_read;
-  bit            last_error;
+  apb_schedule apb = new();
+  bit          apb_random;
+  data_t       last_read;
+  bit          last_error;
 
   // TDR requester: a request goes in any cycle or waits for an APB access phase
   typedef struct {
@@ -717,35 +702,26 @@ module tb_mbist_regs;
 
   // Drive the bus inputs of the next cycle, right after the edge
   task automatic drive_next();
-    if (apb_phase == APB_SETUP) begin
-      apb_phase = APB_ACCESS;
-    end else begin
-      if (apb_random && apb_queue.size() == 0 && chance(500)) apb_queue.push_back(random_apb());
-      if (apb_phase == APB_ACCESS) apb_gap = chance(500) ? 0 : pick(1, 3);
-      if (apb_gap > 0) begin
-        apb_gap--;
-        apb_phase = APB_IDLE;
-      end else if (apb_queue.size() > 0 && reset_left == 0) begin
-        apb_current = apb_queue.pop_front();
-        apb_phase   = APB_SETUP;
-      end else begin
-        apb_phase = APB_IDLE;
-      end
+    // The completer inserts no wait states
+    if (!apb.advance(1'b1)) begin
+      if (apb_random && apb.queue.size() == 0 && chance(500)) apb.queue.push_back(random_apb());
+      if (apb.phase == APB_ACCESS) apb.gap = chance(500) ? 0 : pick(1, 3);
+      apb.next(reset_left == 0);
     end
-    psel    = apb_phase != APB_IDLE;
-    penable = apb_phase == APB_ACCESS;
-    if (apb_phase == APB_IDLE) begin
+    psel    = apb.sel();
+    penable = apb.enable();
+    if (apb.phase == APB_IDLE) begin
       paddr  = 12'(rand32());
       pwrite = chance(500);
       pwdata = rand32();
       pstrb  = 4'(rand32());
     end else begin
-      paddr  = apb_current.addr;
-      pwrite = apb_current.write;
-      pwdata = apb_current.data;
-      pstrb  = apb_current.strobe;
+      paddr  = apb.current.addr;
+      pwrite = apb.current.write;
+      pwdata = apb.current.data;
+      pstrb  = apb.current.strobe;
     end
-    if (apb_phase != APB_ACCESS) pprot = 3'(rand32());
+    if (apb.phase != APB_ACCESS) pprot = 3'(rand32());
 
     tdr_req_valid = 1'b0;
     tdr_req = mb_access_req_t'(39'(rand64()));
@@ -753,12 +729,12 @@ module tb_mbist_regs;
     if (tdr_random && tdr_queue.size() == 0 && chance(200)) begin
       tdr_queue.push_back('{req: random_tdr(), at_access: chance(400)});
     end
-    if (tdr_queue.size() > 0 && tdr_queue[0].at_access && apb_phase == APB_IDLE &&
-        apb_queue.size() == 0 && !apb_random) begin
+    if (tdr_queue.size() > 0 && tdr_queue[0].at_access && apb.phase == APB_IDLE &&
+        apb.queue.size() == 0 && !apb_random) begin
       tdr_queue[0].at_access = 1'b0;
     end
     if (rst_n && reset_left == 0 && !tdr_outstanding && tdr_gap == 0 && tdr_queue.size() > 0 &&
-        (!tdr_queue[0].at_access || apb_phase == APB_ACCESS)) begin
+        (!tdr_queue[0].at_access || apb.phase == APB_ACCESS)) begin
       tdr_transfer_t t;
       t = tdr_queue.pop_front();
       tdr_req_valid = 1'b1;
@@ -878,8 +854,7 @@ module tb_mbist_regs;
   task automatic drain();
     int unsigned limit;
     limit = 0;
-    while (apb_queue.size() > 0 || apb_phase != APB_IDLE || tdr_queue.size() > 0 ||
-           tdr_outstanding) begin
+    while (apb.busy() || tdr_queue.size() > 0 || tdr_outstanding) begin
       step();
       limit++;
       if (limit > 10000) fail_test("traffic did not drain");
@@ -888,11 +863,11 @@ module tb_mbist_regs;
   endtask
 
   task automatic apb_write(word_t word, data_t data);
-    apb_queue.push_back('{addr: {4'd0, word, 2'd0}, write: 1'b1, data: data, strobe: 4'hf});
+    apb.write_word(word, data);
   endtask
 
   task automatic apb_read(word_t word);
-    apb_queue.push_back('{addr: {4'd0, word, 2'd0}, write: 1'b0, data: '0, strobe: 4'hf});
+    apb.read_word(word);
   endtask
 
   task automatic tdr_access(word_t word, bit write, data_t data, bit meet);
@@ -953,8 +928,7 @@ module tb_mbist_regs;
     fuse_status = FUSE_BLANK;
     crc_error = 1'b0;
     record = '0;
-    apb_phase = APB_IDLE;
-    apb_gap = 0;
+    apb.clear();
     apb_random = 1'b0;
     tdr_random = 1'b0;
     run_random = 1'b0;
@@ -1210,11 +1184,11 @@ module tb_mbist_regs;
     end
     // Partial strobes refuse an APB write; misaligned and off-page addresses
     // never reach the page
-    apb_queue.push_back('{addr: {4'd0, W_CONFIG, 2'd0}, write: 1'b1, data: 32'h1, strobe: 4'h7
+    apb.queue.push_back('{addr: {4'd0, W_CONFIG, 2'd0}, write: 1'b1, data: 32'h1, strobe: 4'h7
                         });
-    apb_queue.push_back('{addr: {4'd0, W_CONFIG, 2'd1}, write: 1'b1, data: 32'h1, strobe: 4'hf
+    apb.queue.push_back('{addr: {4'd0, W_CONFIG, 2'd1}, write: 1'b1, data: 32'h1, strobe: 4'hf
                         });
-    apb_queue.push_back('{addr: {4'd2, W_CONFIG, 2'd0}, write: 1'b1, data: 32'h1, strobe: 4'hf
+    apb.queue.push_back('{addr: {4'd2, W_CONFIG, 2'd0}, write: 1'b1, data: 32'h1, strobe: 4'hf
                         });
     drain();
     // Boundary values that pass
@@ -1364,7 +1338,7 @@ module tb_mbist_regs;
     // A run end in the cycle of the W1C keeps the flag
     for (int n = 0; n < 40; n++) begin
       apb_write(W_IRQ, 32'h1);
-      while (apb_queue.size() > 0 || apb_phase != APB_ACCESS) step();
+      while (apb.queue.size() > 0 || apb.phase != APB_ACCESS) step();
       run_cycles(n % 3);
       done = 1'b1;
       step();
