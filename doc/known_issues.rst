@@ -148,6 +148,14 @@ Limits and weaknesses
        network's parity alarm. The memory BIST campaign testbench starts TRST
        high and drops it at 1 ns; the LBIST campaign has passed with its
        seeds so far, but has not been changed the same way.
+   * - APB4 requesters of the campaign testbenches
+     - The two fault-injection campaign testbenches (dv/campaign and
+       dv/campaign_mbist) keep their own APB4 requester. They sample 1 ns
+       after the falling edge, where a flip made at that edge is already
+       visible, and they record a wrong number of wait states after a flip as
+       a changed outcome instead of failing. The shared requester of
+       ``sc_top_if`` samples at the falling edge and has no setting for that
+       delay yet.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a

@@ -246,6 +246,74 @@ When you add a port to ``sc_top``, add its signal to dv/common/sc_top_pins.svh
 and its connection to dv/common/sc_top_ports.svh, and tie it off in each
 testbench that does not drive it.
 
+APB4 requester
+--------------
+
+The interface ``sc_top_if`` also holds the APB4 requester that the top-level,
+LBIST, gate-level and CUT session testbenches share. A transfer drives its
+setup phase at the time of the call and raises ``PENABLE`` 1 ns after the next
+rising edge. It samples ``PREADY``, ``PRDATA`` and ``PSLVERR`` at each falling
+edge of the access phase and ends 1 ns after the rising edge that completes
+it, with every APB input back at 0. Call ``apb_align`` first where a transfer
+should start 1 ns after the next rising edge. The requester runs in Verilator
+and in Icarus Verilog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task or function
+     - Use
+   * - ``apb_idle``
+     - drives 0 on every APB input, called by each testbench at time 0
+   * - ``apb_align``
+     - waits until 1 ns after the next rising edge
+   * - ``apb_transfer``
+     - one transfer with its strobes, returning ``PRDATA``, ``PSLVERR`` and
+       the number of wait states
+   * - ``apb_write``, ``apb_read``
+     - a full-word transfer that fails the test when it is refused
+   * - ``apb_read_expect``
+     - a read whose value under a mask must equal the expected value
+   * - ``apb_start``, ``apb_wait_ready``, ``apb_end``
+     - the three steps of ``apb_transfer``, for a testbench that asks its
+       register model for the wait states in the first access cycle and for
+       the outcome in the last one
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Default
+     - Meaning
+   * - ``apb_name``
+     - ``apb``
+     - prefix of every message, the test name in each testbench
+   * - ``apb_wait_limit``
+     - 16
+     - wait states after which the test fails (4 in the gate-level testbench)
+   * - ``apb_log``
+     - 0
+     - prints one line for each call of ``apb_transfer`` (1 in the gate-level
+       testbench)
+   * - ``apb_transfers``, ``apb_wait_states``
+     - 0
+     - counts of completed transfers and wait states
+
+The requester fails the test on a time-out and on an unknown ``PREADY``,
+``PSLVERR`` or read value of an accepted read. The number of wait states is
+checked by each testbench against its own rule. The top-level and LBIST
+testbenches take it from the register model in the first access cycle, and the
+CUT session testbench from the address. Verilator cannot write a string of an
+interface through a virtual interface, so set ``apb_name`` in the module that
+holds the instance ``tb_if``.
+
+The unit testbenches of the two register files drive the completer once a
+cycle from a random schedule and check it in the middle of each cycle. They
+share the class ``apb_schedule`` of dv/common/sc_tb_apb_pkg.sv, which queues
+the transfers and steps their setup and access phases. Each testbench draws its
+own gaps and idle values, so its stream of random draws is the same as before
+the class was shared.
+
 Top-level testbench
 -------------------
 
@@ -490,9 +558,10 @@ in every session.
 
 The testbench contains:
 
-- an APB4 requester with setup and access phases, which waits for
-  ``o_pready``, fails a test whose wait states differ from the rule of the
-  register file and returns ``PSLVERR`` to the test;
+- the APB4 requester of ``sc_top_if`` (section `APB4 requester`_), with a
+  check that fails a test whose wait states differ from the rule of the
+  register file, and changing ``PWDATA`` on reads and ``PPROT`` on every
+  transfer;
 - the TAP bus-functional model of dv/tb for LBIST, CONFIG and STATUS scans;
 - a functional side that acknowledges the quiesce request after a
   programmable delay, in the cycle the request rises, or never, and drivers
@@ -2428,8 +2497,9 @@ Testbench
 ~~~~~~~~~
 
 The testbench (dv/gls/tb_gls.sv) drives the pins of ``sc_top`` with its own
-TAP, channel and APB4 tasks, written from the interface specification. The
-APB4 requester waits for ``o_pready`` and fails after four wait states. The CUT
+TAP and channel tasks, written from the interface specification, and the APB4
+requester of ``sc_top_if`` (section `APB4 requester`_). The requester fails
+after four wait states and prints every transfer. The CUT
 (dv/gls/tb_gls_cut.sv) has 128 chains of L = 4 cells between ``o_chain_si``
 and ``i_chain_so``, clocked by ``o_cut_clk``. It captures through the
 reference model's capture function once per capture window, and it compares
