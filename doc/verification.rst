@@ -287,7 +287,8 @@ and in Icarus Verilog.
      - Meaning
    * - ``apb_name``
      - ``apb``
-     - prefix of every message, the test name in each testbench
+     - prefix of every message, the test name (``tb_cut_session`` in the CUT
+       session testbench)
    * - ``apb_wait_limit``
      - 16
      - wait states after which the test fails (4 in the gate-level testbench)
@@ -297,7 +298,8 @@ and in Icarus Verilog.
        testbench)
    * - ``apb_transfers``, ``apb_wait_states``
      - 0
-     - counts of completed transfers and wait states
+     - counts of completed transfers and wait states, which the LBIST
+       testbench prints at the end of each test
 
 The requester fails the test on a time-out and on an unknown ``PREADY``,
 ``PSLVERR`` or read value of an accepted read. The number of wait states is
@@ -310,9 +312,8 @@ holds the instance ``tb_if``.
 The unit testbenches of the two register files drive the completer once a
 cycle from a random schedule and check it in the middle of each cycle. They
 share the class ``apb_schedule`` of dv/common/sc_tb_apb_pkg.sv, which queues
-the transfers and steps their setup and access phases. Each testbench draws its
-own gaps and idle values, so its stream of random draws is the same as before
-the class was shared.
+the transfers and steps their setup and access phases. Each testbench draws the
+gaps between transfers and the idle values of the bus from its own generator.
 
 Top-level testbench
 -------------------
