@@ -54,6 +54,9 @@ interface sc_top_if (
   // Return in the middle of the access cycle that has PREADY high, and fail
   // the test past the wait-state limit or on an unknown response
   task automatic apb_wait_ready(output int unsigned waits);
+    string kind;
+    kind = "read";
+    if (pwrite) kind = "write";
     waits = 0;
     while (pready !== 1'b1) begin
       if (pready !== 1'b0 || waits == apb_wait_limit)
@@ -61,7 +64,7 @@ interface sc_top_if (
             1,
             "%s: APB %s of %h: PREADY %b after %0d wait states",
             apb_name,
-            pwrite ? "write" : "read",
+            kind,
             paddr,
             pready,
             waits
@@ -70,9 +73,7 @@ interface sc_top_if (
       @(negedge clk);
     end
     if (pslverr !== 1'b0 && pslverr !== 1'b1)
-      $fatal(
-          1, "%s: APB %s of %h: PSLVERR %b", apb_name, pwrite ? "write" : "read", paddr, pslverr
-      );
+      $fatal(1, "%s: APB %s of %h: PSLVERR %b", apb_name, kind, paddr, pslverr);
     if (!pwrite && pslverr === 1'b0 && $isunknown(prdata))
       $fatal(1, "%s: APB read of %h: PRDATA %h", apb_name, paddr, prdata);
     apb_wait_states += waits;
