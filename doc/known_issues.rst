@@ -156,6 +156,12 @@ Limits and weaknesses
        a changed outcome instead of failing. The shared requester of
        ``sc_top_if`` samples at the falling edge and has no setting for that
        delay yet.
+   * - Failure paths of the APB4 requester
+     - The requester of ``sc_top_if`` ends the simulation with ``$fatal`` on a
+       time-out and on an unknown ``PREADY``, ``PSLVERR`` or read value, so no
+       target of ``make test`` can pass through these paths, and
+       ``unit-apb_requester`` checks only the transfers that complete. In
+       Verilator, which is two-state, the checks of unknown values never fire.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a

@@ -199,6 +199,14 @@ TAP-level testbench, which also builds ``sc_top``, was built with coverage in
        run ends against IRQ clears, CLEAR and starts in the same cycle,
        parity errors, and 400,000 cycles of random APB, TAP and sequencer
        traffic
+   * - ``unit-apb_requester``
+     - the APB4 requester of ``sc_top_if`` (section `APB4 requester`_) against
+       a completer in the testbench that inserts 0 to 3 wait states by address
+       and refuses the upper half of the address space: 400 random transfers
+       with strobes, back to back or 1 ns after an edge, the request held from
+       the setup phase to the end of the access phase, ``PSTRB`` 0 in reads,
+       every APB input 0 after each transfer, the wait states, refusal and read
+       data of each transfer, and the requester's counts. It has no reset.
    * - ``unit-ijtag``
      - a one-bit path after TRST, SIB_EXT opened, four SIBs opened at one
        Update-DR, a closed segment that keeps its SIBs and instruments,
