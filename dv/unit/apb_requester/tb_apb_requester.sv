@@ -5,7 +5,7 @@
 module tb_apb_requester;
   localparam realtime CLK_HALF = 6.25ns;
   localparam int unsigned TRANSFERS = 400;
-  localparam logic [63:0] STIMULUS_SEED = 64'h0a9b_4e57_0000_0001;
+  localparam int unsigned STIMULUS_SEED = 32'h0a9b_4e57;
 
   logic clk = 1'b0;
   always #(CLK_HALF) clk = ~clk;
@@ -68,16 +68,6 @@ module tb_apb_requester;
     held_strb  = tb_if.pstrb;
   end
 
-  // Stimulus generator
-  logic [63:0] random_state = STIMULUS_SEED;
-
-  function automatic logic [63:0] next_random();
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 7;
-    random_state ^= random_state << 17;
-    return random_state;
-  endfunction
-
   // Check the idle bus after a transfer
   task automatic check_idle();
     if ({tb_if.psel, tb_if.penable, tb_if.pwrite, tb_if.paddr, tb_if.pwdata, tb_if.pstrb,
@@ -102,6 +92,7 @@ module tb_apb_requester;
     tb_if.apb_name = "tb_apb_requester";
     total_waits = 0;
     refusals = 0;
+    void'($urandom(STIMULUS_SEED));
 
     // Random transfers, back to back or 1 ns after an edge
     $display("tb_apb_requester: %0d random transfers", TRANSFERS);
@@ -113,7 +104,7 @@ module tb_apb_requester;
       logic        [ 3:0] strb;
       bit                 write;
       int unsigned        word;
-      draw  = next_random();
+      draw  = {$urandom, $urandom};
       word  = int'(draw[5:0]);
       addr  = {draw[8] && draw[9], 3'b000, 6'(word), 2'b00};
       write = draw[10];
