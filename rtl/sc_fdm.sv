@@ -15,7 +15,7 @@ module sc_fdm
   import sc_mbist_seq_pkg::seq_state_e;
   import sc_mbist_bira_pkg::bira_sub_state_t;
   import sc_mbist_fuse_pkg::fdm_fuse_read_t;
-  import sc_mbist_regs_pkg::MB_PARITY_BITS;
+  import sc_mbist_regs_pkg::MB_CHECK_BITS;
   import sc_mbist_regs_pkg::mb_regs_fdm_t;
   import sc_mbist_ctl_pkg::fdm_mbist_ctl_run_t;
   import sc_mbist_ctl_pkg::fdm_mbist_t;
@@ -35,7 +35,7 @@ module sc_fdm
     input logic [  DICT_ENTRIES-1:0] i_dict_parity_error,
     input logic                      i_mask_parity_error,
     input logic [LB_PARITY_BITS-1:0] i_lbist_parity_error,
-    input logic [  MB_PARITY_BITS:0] i_mbist_parity_error,
+    input logic [ MB_CHECK_BITS-1:0] i_mbist_parity_error,
 
     // Capture pulse count check, already registered
     input logic i_capture_error,

@@ -136,6 +136,7 @@ package sc_fdm_pkg;
     logic refused;
     logic ate_blocked;
     logic lbist_blocked;
+    logic mbist_blocked;
   } fdm_occ_pulse_t;
 
   typedef struct packed {

@@ -51,10 +51,10 @@ module sc_mbist
     input  fuse_word_t i_fuse_rdata,
 
     // Interrupt, fault line and fault detection
-    output logic                          o_irq,
-    output logic                          o_fault,
-    output logic       [MB_PARITY_BITS:0] o_parity_error,
-    output fdm_mbist_t                    o_fdm_state
+    output logic                           o_irq,
+    output logic                           o_fault,
+    output logic       [MB_CHECK_BITS-1:0] o_parity_error,
+    output fdm_mbist_t                     o_fdm_state
 );
 
   // Register accesses of the TDR
@@ -100,6 +100,10 @@ module sc_mbist
   fuse_word_t                          fuse_record         [FUSE_WORDS];
   logic           [      NUM_MEMS-1:0] staged_valid;
   logic                                repair_parity_error;
+  logic                                stage_error;
+  logic                                staged_error;
+  logic                                initial_error;
+  logic                                verify_select_error;
   repair_t                             repair              [  NUM_MEMS];
 
   // Packed forms for the register file
@@ -175,69 +179,73 @@ module sc_mbist
       .i_fuse_record        (record_packed),
       .o_irq                (o_irq),
       .o_parity_error       (regs_parity_error),
+      .o_stage_error        (stage_error),
       .o_fdm_state          (o_fdm_state.regs)
   );
 
   // Run control, sequencer, comparator, analyzers and fuse
   sc_mbist_core u_core (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_por_n            (i_por_n),
-      .i_start            (start),
-      .i_stop             (stop),
-      .i_clear            (clear),
-      .i_mem_select       (run_config.mem_select),
-      .i_algorithm        (run_config.algorithm),
-      .i_user             (user),
-      .i_background       (run_config.background),
-      .i_row_fast         (run_config.row_fast),
-      .i_addr_down        (run_config.addr_down),
-      .i_repair_en        (run_config.repair_en),
-      .i_retention        (retention),
-      .i_watchdog         (watchdog),
-      .i_quiesce_timeout  (quiesce_timeout),
-      .i_stage_write      (stage_write),
-      .i_stage_mem        (stage_mem),
-      .i_stage_repair     (stage_repair),
-      .o_staged_valid     (staged_valid),
-      .o_busy             (busy),
-      .o_started          (started),
-      .o_done             (done),
-      .o_fail             (fail),
-      .o_aborted          (aborted),
-      .o_verify           (verify),
-      .o_refused          (refused),
-      .o_mem              (mem),
-      .o_result           (result),
-      .o_new_repair       (new_repair),
-      .o_overflow         (overflow),
-      .o_count_run        (count_run),
-      .o_count_verify     (count_verify),
-      .o_first_fail_valid (first_fail_valid),
-      .o_first_fail       (first_fail),
-      .o_first_fail_verify(first_fail_verify),
-      .o_fuse_status      (fuse_status),
-      .o_fuse_crc_error   (fuse_crc_error),
-      .o_fuse_record      (fuse_record),
-      .i_mbist_start      (i_mbist_start),
-      .i_wake_req         (i_wake_req),
-      .i_quiesce_ack      (i_quiesce_ack),
-      .i_alarm            (i_alarm),
-      .o_occ_req          (o_occ_req),
-      .i_occ_grant        (i_occ_grant),
-      .i_occ_held         (i_occ_held),
-      .i_occ_refused      (i_occ_refused),
-      .o_test_req         (o_test_req),
-      .o_test_select      (o_test_select),
-      .i_test_rdata       (i_test_rdata),
-      .o_repair           (repair),
-      .o_fuse_req         (o_fuse_req),
-      .o_fuse_addr        (o_fuse_addr),
-      .i_fuse_valid       (i_fuse_valid),
-      .i_fuse_rdata       (i_fuse_rdata),
-      .o_fault            (o_fault),
-      .o_parity_error     (repair_parity_error),
-      .o_fdm_state        (o_fdm_state.core)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_por_n              (i_por_n),
+      .i_start              (start),
+      .i_stop               (stop),
+      .i_clear              (clear),
+      .i_mem_select         (run_config.mem_select),
+      .i_algorithm          (run_config.algorithm),
+      .i_user               (user),
+      .i_background         (run_config.background),
+      .i_row_fast           (run_config.row_fast),
+      .i_addr_down          (run_config.addr_down),
+      .i_repair_en          (run_config.repair_en),
+      .i_retention          (retention),
+      .i_watchdog           (watchdog),
+      .i_quiesce_timeout    (quiesce_timeout),
+      .i_stage_write        (stage_write),
+      .i_stage_mem          (stage_mem),
+      .i_stage_repair       (stage_repair),
+      .o_staged_valid       (staged_valid),
+      .o_busy               (busy),
+      .o_started            (started),
+      .o_done               (done),
+      .o_fail               (fail),
+      .o_aborted            (aborted),
+      .o_verify             (verify),
+      .o_refused            (refused),
+      .o_mem                (mem),
+      .o_result             (result),
+      .o_new_repair         (new_repair),
+      .o_overflow           (overflow),
+      .o_count_run          (count_run),
+      .o_count_verify       (count_verify),
+      .o_first_fail_valid   (first_fail_valid),
+      .o_first_fail         (first_fail),
+      .o_first_fail_verify  (first_fail_verify),
+      .o_fuse_status        (fuse_status),
+      .o_fuse_crc_error     (fuse_crc_error),
+      .o_fuse_record        (fuse_record),
+      .i_mbist_start        (i_mbist_start),
+      .i_wake_req           (i_wake_req),
+      .i_quiesce_ack        (i_quiesce_ack),
+      .i_alarm              (i_alarm),
+      .o_occ_req            (o_occ_req),
+      .i_occ_grant          (i_occ_grant),
+      .i_occ_held           (i_occ_held),
+      .i_occ_refused        (i_occ_refused),
+      .o_test_req           (o_test_req),
+      .o_test_select        (o_test_select),
+      .i_test_rdata         (i_test_rdata),
+      .o_repair             (repair),
+      .o_fuse_req           (o_fuse_req),
+      .o_fuse_addr          (o_fuse_addr),
+      .i_fuse_valid         (i_fuse_valid),
+      .i_fuse_rdata         (i_fuse_rdata),
+      .o_fault              (o_fault),
+      .o_parity_error       (repair_parity_error),
+      .o_staged_error       (staged_error),
+      .o_initial_error      (initial_error),
+      .o_verify_select_error(verify_select_error),
+      .o_fdm_state          (o_fdm_state.core)
   );
 
   // Pack the per-memory status for the register file
@@ -257,6 +265,15 @@ module sc_mbist
   assign unused_irq_en = irq_en;
 
   assign o_repair = repair;
-  assign o_parity_error = {repair_parity_error, regs_parity_error};
+  // Gather the checks for the fault detection
+  always_comb begin
+    o_parity_error                         = '0;
+    o_parity_error[MB_PARITY_BITS-1:0]     = regs_parity_error;
+    o_parity_error[MB_CHECK_REPAIR]        = repair_parity_error;
+    o_parity_error[MB_CHECK_STAGED]        = staged_error;
+    o_parity_error[MB_CHECK_STAGE_WRITE]   = stage_error;
+    o_parity_error[MB_CHECK_INITIAL]       = initial_error;
+    o_parity_error[MB_CHECK_VERIFY_SELECT] = verify_select_error;
+  end
 
 endmodule

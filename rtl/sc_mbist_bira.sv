@@ -17,6 +17,7 @@ module sc_mbist_bira
     output logic    o_overflow,
     output repair_t o_repair,
     output logic    o_new_spares,
+    output logic    o_initial_error,
 
     // Fault detection partitions
     output bira_fdm_state_t o_fdm_state
@@ -24,6 +25,8 @@ module sc_mbist_bira
 
   repair_t                                                        initial_r;
   repair_t                                                        initial_nxt;
+  logic                                                           initial_parity_r;
+  logic                                                           initial_parity_nxt;
   mem_data_t                                                      initial_io_mask;
 
   logic            [ANALYZERS-1:0]                                sub_overflow;
@@ -34,16 +37,23 @@ module sc_mbist_bira
   logic            [ANALYZERS-1:0][ SPARE_IOS-1:0][ IO_WIDTH-1:0] io;
   bira_sub_state_t [ANALYZERS-1:0]                                sub_state;
 
-  // Take the initial repair with the clear
+  // Take the initial repair and its parity with the clear
   assign initial_nxt = i_clear ? i_initial : initial_r;
+  assign initial_parity_nxt = i_clear ? ^i_initial : initial_parity_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      initial_r <= '0;
+      initial_r        <= '0;
+      initial_parity_r <= 1'b0;
     end else begin
-      initial_r <= initial_nxt;
+      initial_r        <= initial_nxt;
+      initial_parity_r <= initial_parity_nxt;
     end
   end
+
+  // Check the initial repair in every cycle. The soft repair writes it back
+  // with the new spares, so a flip would otherwise become a repair word.
+  assign o_initial_error = initial_parity_r ^ (^initial_r);
 
   // Decode the initial spare IOs
   always_comb begin
@@ -125,6 +135,11 @@ module sc_mbist_bira
       };
 
 `ifndef SYNTHESIS
+  // A clear leaves the initial repair checked clean
+  a_initial_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_initial_error)
+  else $error("initial repair taken out of step with its parity");
+
   // Overflow holds until the clear
   a_overflow_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow && !i_clear |=> o_overflow)

@@ -78,6 +78,9 @@ module sc_mbist_core
     // Fault line and fault detection
     output logic            o_fault,
     output logic            o_parity_error,
+    output logic            o_staged_error,
+    output logic            o_initial_error,
+    output logic            o_verify_select_error,
     output fdm_mbist_core_t o_fdm_state
 );
 
@@ -109,6 +112,8 @@ module sc_mbist_core
   mem_req_t                   test_req;
   logic                       apply_staged;
   logic                       soft_write;
+  logic        [NUM_MEMS-1:0] soft_select;
+  logic        [NUM_MEMS-1:0] initial_error;
   logic                       verify_run;
   repair_t                    repair           [NUM_MEMS];
   repair_t                    staged           [NUM_MEMS];
@@ -118,63 +123,65 @@ module sc_mbist_core
 
   // Run and verify sequence
   sc_mbist_ctl u_ctl (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_start          (i_start),
-      .i_stop           (i_stop),
-      .i_clear          (i_clear),
-      .i_mem_select     (i_mem_select),
-      .i_repair_en      (i_repair_en),
-      .i_retention      (i_retention),
-      .i_watchdog       (i_watchdog),
-      .i_quiesce_timeout(i_quiesce_timeout),
-      .o_busy           (o_busy),
-      .o_started        (o_started),
-      .o_done           (o_done),
-      .o_fail           (o_fail),
-      .o_aborted        (o_aborted),
-      .o_verify         (o_verify),
-      .o_verify_run     (verify_run),
-      .o_refused        (o_refused),
-      .o_result         (o_result),
-      .o_new_repair     (o_new_repair),
-      .o_overflow       (o_overflow),
-      .o_count_run      (o_count_run),
-      .o_count_verify   (o_count_verify),
-      .i_mbist_start    (i_mbist_start),
-      .i_wake_req       (i_wake_req),
-      .i_quiesce_ack    (i_quiesce_ack),
-      .i_alarm          (i_alarm),
-      .o_occ_req        (o_occ_req),
-      .i_occ_grant      (i_occ_grant),
-      .i_occ_held       (i_occ_held),
-      .i_occ_refused    (i_occ_refused),
-      .o_seq_start      (seq_start),
-      .o_seq_abort      (seq_abort),
-      .o_seq_mem_select (seq_mem_select),
-      .i_seq_busy       (seq_busy),
-      .i_seq_done       (seq_done),
-      .i_seq_mem_end    (seq_mem_end),
-      .i_seq_mem        (seq_mem),
-      .i_seq_req_enable (seq_req.enable),
-      .i_seq_select     (seq_select),
-      .o_cmp_clear      (cmp_clear),
-      .i_cmp_idle       (cmp_idle),
-      .i_fail_valid     (fail_valid),
-      .i_fail_mem       (fail_word.mem),
-      .i_fail_count     (fail_count_list),
-      .o_bira_clear     (bira_clear),
-      .o_bira_enable    (bira_enable),
-      .i_bira_overflow  (bira_overflow),
-      .i_bira_new_spares(bira_new_spares),
-      .o_hold_path      (hold_path),
-      .o_apply_staged   (apply_staged),
-      .o_soft_write     (soft_write),
-      .i_fuse_ready     (o_fuse_status != FUSE_READING),
-      .i_fuse_crc_error (o_fuse_crc_error),
-      .o_select         (o_test_select),
-      .o_fault          (o_fault),
-      .o_fdm_state      (o_fdm_state.ctl)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_start              (i_start),
+      .i_stop               (i_stop),
+      .i_clear              (i_clear),
+      .i_mem_select         (i_mem_select),
+      .i_repair_en          (i_repair_en),
+      .i_retention          (i_retention),
+      .i_watchdog           (i_watchdog),
+      .i_quiesce_timeout    (i_quiesce_timeout),
+      .o_busy               (o_busy),
+      .o_started            (o_started),
+      .o_done               (o_done),
+      .o_fail               (o_fail),
+      .o_aborted            (o_aborted),
+      .o_verify             (o_verify),
+      .o_verify_run         (verify_run),
+      .o_refused            (o_refused),
+      .o_result             (o_result),
+      .o_new_repair         (o_new_repair),
+      .o_overflow           (o_overflow),
+      .o_count_run          (o_count_run),
+      .o_count_verify       (o_count_verify),
+      .i_mbist_start        (i_mbist_start),
+      .i_wake_req           (i_wake_req),
+      .i_quiesce_ack        (i_quiesce_ack),
+      .i_alarm              (i_alarm),
+      .o_occ_req            (o_occ_req),
+      .i_occ_grant          (i_occ_grant),
+      .i_occ_held           (i_occ_held),
+      .i_occ_refused        (i_occ_refused),
+      .o_seq_start          (seq_start),
+      .o_seq_abort          (seq_abort),
+      .o_seq_mem_select     (seq_mem_select),
+      .i_seq_busy           (seq_busy),
+      .i_seq_done           (seq_done),
+      .i_seq_mem_end        (seq_mem_end),
+      .i_seq_mem            (seq_mem),
+      .i_seq_req_enable     (seq_req.enable),
+      .i_seq_select         (seq_select),
+      .o_cmp_clear          (cmp_clear),
+      .i_cmp_idle           (cmp_idle),
+      .i_fail_valid         (fail_valid),
+      .i_fail_mem           (fail_word.mem),
+      .i_fail_count         (fail_count_list),
+      .o_bira_clear         (bira_clear),
+      .o_bira_enable        (bira_enable),
+      .i_bira_overflow      (bira_overflow),
+      .i_bira_new_spares    (bira_new_spares),
+      .o_hold_path          (hold_path),
+      .o_apply_staged       (apply_staged),
+      .o_soft_write         (soft_write),
+      .o_soft_select        (soft_select),
+      .i_fuse_ready         (o_fuse_status != FUSE_READING),
+      .i_fuse_crc_error     (o_fuse_crc_error),
+      .o_select             (o_test_select),
+      .o_fault              (o_fault),
+      .o_verify_select_error(o_verify_select_error),
+      .o_fdm_state          (o_fdm_state.ctl)
   );
 
   // March sequencer
@@ -221,17 +228,18 @@ module sc_mbist_core
   // Redundancy analysis, one analyzer per memory
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_bira
     sc_mbist_bira u_bira (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_clear     (bira_clear),
-        .i_initial   (repair[m]),
-        .i_fail_valid(bira_enable & fail_valid & (fail_word.mem == mem_index_t'(m))),
-        .i_fail_row  (fail_word.row),
-        .i_fail_mask (fail_word.mask),
-        .o_overflow  (bira_overflow[m]),
-        .o_repair    (bira_repair[m]),
-        .o_new_spares(bira_new_spares[m]),
-        .o_fdm_state (o_fdm_state.bira[m])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_clear        (bira_clear),
+        .i_initial      (repair[m]),
+        .i_fail_valid   (bira_enable & fail_valid & (fail_word.mem == mem_index_t'(m))),
+        .i_fail_row     (fail_word.row),
+        .i_fail_mask    (fail_word.mask),
+        .o_overflow     (bira_overflow[m]),
+        .o_repair       (bira_repair[m]),
+        .o_new_spares   (bira_new_spares[m]),
+        .o_initial_error(initial_error[m]),
+        .o_fdm_state    (o_fdm_state.bira[m])
     );
 
     assign fail_count_list[m] = fail_count[m];
@@ -253,9 +261,11 @@ module sc_mbist_core
       .i_stage_repair(i_stage_repair),
       .o_staged_valid(o_staged_valid),
       .o_staged      (staged),
+      .o_staged_error(o_staged_error),
       .i_hold_path   (hold_path),
       .i_apply_staged(apply_staged),
       .i_soft_write  (soft_write),
+      .i_soft_select (soft_select),
       .i_soft_repair (bira_repair),
       .o_repair      (repair),
       .o_parity_error(o_parity_error),
@@ -277,6 +287,7 @@ module sc_mbist_core
   end
 
   assign o_test_req = test_req;
+  assign o_initial_error = |initial_error;
   assign o_repair = repair;
   assign o_mem = seq_mem;
   assign o_first_fail_verify = verify_run;

@@ -68,17 +68,19 @@ module sc_mbist_ctl
     input  logic [NUM_MEMS-1:0] i_bira_new_spares,
 
     // Repair words
-    output logic o_hold_path,
-    output logic o_apply_staged,
-    output logic o_soft_write,
-    input  logic i_fuse_ready,
-    input  logic i_fuse_crc_error,
+    output logic                o_hold_path,
+    output logic                o_apply_staged,
+    output logic                o_soft_write,
+    output logic [NUM_MEMS-1:0] o_soft_select,
+    input  logic                i_fuse_ready,
+    input  logic                i_fuse_crc_error,
 
     // Collars
     output logic [NUM_MEMS-1:0] o_select,
 
     // Fault line and fault detection partitions
     output logic           o_fault,
+    output logic           o_verify_select_error,
     output fdm_mbist_ctl_t o_fdm_state
 );
 
@@ -122,12 +124,15 @@ module sc_mbist_ctl
   mem_mask_t                              failed_nxt;
   mem_mask_t                              verify_select_r;
   mem_mask_t                              verify_select_nxt;
+  logic                                   verify_select_write;
+  logic                                   verify_select_parity_r;
+  logic                                   verify_select_parity_nxt;
   result_set_t                            result_r;
   result_set_t                            result_nxt;
   mem_mask_t                              overflow_r;
   mem_mask_t                              overflow_nxt;
-  fail_count_t                            count_run_r        [NUM_MEMS];
-  fail_count_t                            count_run_nxt      [NUM_MEMS];
+  fail_count_t                            count_run_r              [NUM_MEMS];
+  fail_count_t                            count_run_nxt            [NUM_MEMS];
 
   // Timers
   logic        [       TIMEOUT_WIDTH-1:0] quiesce_count_r;
@@ -216,27 +221,28 @@ module sc_mbist_ctl
 
   // Sequence the run
   always_comb begin
-    state_nxt          = state_r;
-    request_nxt        = request_r;
-    busy_nxt           = busy_r;
-    aborting_nxt       = aborting_r | abort_event;
-    alarm_abort_nxt    = alarm_abort_r | (abort_event & i_alarm);
-    drain_nxt          = drain_r | (in_test & i_seq_done);
-    verify_nxt         = verify_r;
-    start_pulse_nxt    = 1'b0;
-    soft_written_nxt   = soft_written_r;
-    done_nxt           = 1'b0;
-    started_nxt        = 1'b0;
-    refused_nxt        = refused_r;
-    selected_nxt       = selected_r;
-    tested_nxt         = tested_r;
-    failed_nxt         = failed_r;
-    verify_select_nxt  = verify_select_r;
-    result_nxt         = result_r;
-    overflow_nxt       = overflow_r;
-    count_run_nxt      = count_run_r;
-    quiesce_count_nxt  = quiesce_count_r;
-    watchdog_count_nxt = watchdog_count_r;
+    state_nxt           = state_r;
+    request_nxt         = request_r;
+    busy_nxt            = busy_r;
+    aborting_nxt        = aborting_r | abort_event;
+    alarm_abort_nxt     = alarm_abort_r | (abort_event & i_alarm);
+    drain_nxt           = drain_r | (in_test & i_seq_done);
+    verify_nxt          = verify_r;
+    start_pulse_nxt     = 1'b0;
+    soft_written_nxt    = soft_written_r;
+    done_nxt            = 1'b0;
+    started_nxt         = 1'b0;
+    refused_nxt         = refused_r;
+    selected_nxt        = selected_r;
+    tested_nxt          = tested_r;
+    failed_nxt          = failed_r;
+    verify_select_nxt   = verify_select_r;
+    verify_select_write = 1'b0;
+    result_nxt          = result_r;
+    overflow_nxt        = overflow_r;
+    count_run_nxt       = count_run_r;
+    quiesce_count_nxt   = quiesce_count_r;
+    watchdog_count_nxt  = watchdog_count_r;
 
     // Track the memories under test
     if (in_test) begin
@@ -267,34 +273,36 @@ module sc_mbist_ctl
     unique case (state_r)
       CTL_IDLE: begin
         if (i_clear) begin
-          refused_nxt       = 1'b0;
-          aborting_nxt      = 1'b0;
-          overflow_nxt      = '0;
-          verify_nxt        = 1'b0;
-          soft_written_nxt  = 1'b0;
-          verify_select_nxt = '0;
+          refused_nxt         = 1'b0;
+          aborting_nxt        = 1'b0;
+          overflow_nxt        = '0;
+          verify_nxt          = 1'b0;
+          soft_written_nxt    = 1'b0;
+          verify_select_nxt   = '0;
+          verify_select_write = 1'b1;
           for (int unsigned m = 0; m < NUM_MEMS; m++) begin
             result_nxt[m]    = MEM_NOT_RUN;
             count_run_nxt[m] = '0;
           end
         end
         if (start_event && i_mem_select != '0) begin
-          state_nxt         = CTL_QUIESCE;
-          request_nxt       = 1'b1;
-          busy_nxt          = 1'b1;
-          started_nxt       = 1'b1;
-          aborting_nxt      = 1'b0;
-          alarm_abort_nxt   = 1'b0;
-          drain_nxt         = 1'b0;
-          verify_nxt        = 1'b0;
-          soft_written_nxt  = 1'b0;
-          refused_nxt       = 1'b0;
-          selected_nxt      = i_mem_select;
-          tested_nxt        = '0;
-          failed_nxt        = '0;
-          verify_select_nxt = '0;
-          overflow_nxt      = '0;
-          quiesce_count_nxt = TIMEOUT_WIDTH'(1);
+          state_nxt           = CTL_QUIESCE;
+          request_nxt         = 1'b1;
+          busy_nxt            = 1'b1;
+          started_nxt         = 1'b1;
+          aborting_nxt        = 1'b0;
+          alarm_abort_nxt     = 1'b0;
+          drain_nxt           = 1'b0;
+          verify_nxt          = 1'b0;
+          soft_written_nxt    = 1'b0;
+          refused_nxt         = 1'b0;
+          selected_nxt        = i_mem_select;
+          tested_nxt          = '0;
+          failed_nxt          = '0;
+          verify_select_nxt   = '0;
+          verify_select_write = 1'b1;
+          overflow_nxt        = '0;
+          quiesce_count_nxt   = TIMEOUT_WIDTH'(1);
           for (int unsigned m = 0; m < NUM_MEMS; m++) begin
             result_nxt[m]    = MEM_NOT_RUN;
             count_run_nxt[m] = '0;
@@ -339,8 +347,9 @@ module sc_mbist_ctl
             state_nxt   = CTL_REPORT;
             request_nxt = 1'b0;
           end else if (go_soft) begin
-            state_nxt         = CTL_SOFT;
-            verify_select_nxt = need_repair;
+            state_nxt           = CTL_SOFT;
+            verify_select_nxt   = need_repair;
+            verify_select_write = 1'b1;
             for (int unsigned m = 0; m < NUM_MEMS; m++) begin
               count_run_nxt[m] = i_fail_count[m];
             end
@@ -410,58 +419,66 @@ module sc_mbist_ctl
 
   assign fault_nxt = any_fail_result | i_fuse_crc_error | i_alarm;
 
+  // Keep a parity bit over the verify selection, taken only when it is
+  // written. A flip during the verify run would report a repaired memory
+  // as PASS.
+  assign verify_select_parity_nxt = verify_select_write ? ^verify_select_nxt :
+      verify_select_parity_r;
+
   // Register the run control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r            <= CTL_IDLE;
-      request_r          <= 1'b0;
-      busy_r             <= 1'b0;
-      aborting_r         <= 1'b0;
-      alarm_abort_r      <= 1'b0;
-      drain_r            <= 1'b0;
-      verify_r           <= 1'b0;
-      start_pulse_r      <= 1'b0;
-      soft_written_r     <= 1'b0;
-      done_r             <= 1'b0;
-      refused_r          <= 1'b0;
-      started_r          <= 1'b0;
-      mbist_start_prev_r <= 1'b1;
-      fault_r            <= 1'b0;
-      selected_r         <= '0;
-      tested_r           <= '0;
-      failed_r           <= '0;
-      verify_select_r    <= '0;
-      overflow_r         <= '0;
-      quiesce_count_r    <= '0;
-      watchdog_count_r   <= '0;
+      state_r                <= CTL_IDLE;
+      request_r              <= 1'b0;
+      busy_r                 <= 1'b0;
+      aborting_r             <= 1'b0;
+      alarm_abort_r          <= 1'b0;
+      drain_r                <= 1'b0;
+      verify_r               <= 1'b0;
+      start_pulse_r          <= 1'b0;
+      soft_written_r         <= 1'b0;
+      done_r                 <= 1'b0;
+      refused_r              <= 1'b0;
+      started_r              <= 1'b0;
+      mbist_start_prev_r     <= 1'b1;
+      fault_r                <= 1'b0;
+      selected_r             <= '0;
+      tested_r               <= '0;
+      failed_r               <= '0;
+      verify_select_r        <= '0;
+      verify_select_parity_r <= 1'b0;
+      overflow_r             <= '0;
+      quiesce_count_r        <= '0;
+      watchdog_count_r       <= '0;
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
         result_r[m]    <= MEM_NOT_RUN;
         count_run_r[m] <= '0;
       end
     end else begin
-      state_r            <= state_nxt;
-      request_r          <= request_nxt;
-      busy_r             <= busy_nxt;
-      aborting_r         <= aborting_nxt;
-      alarm_abort_r      <= alarm_abort_nxt;
-      drain_r            <= drain_nxt;
-      verify_r           <= verify_nxt;
-      start_pulse_r      <= start_pulse_nxt;
-      soft_written_r     <= soft_written_nxt;
-      done_r             <= done_nxt;
-      refused_r          <= refused_nxt;
-      started_r          <= started_nxt;
-      mbist_start_prev_r <= i_mbist_start;
-      fault_r            <= fault_nxt;
-      selected_r         <= selected_nxt;
-      tested_r           <= tested_nxt;
-      failed_r           <= failed_nxt;
-      verify_select_r    <= verify_select_nxt;
-      result_r           <= result_nxt;
-      overflow_r         <= overflow_nxt;
-      quiesce_count_r    <= quiesce_count_nxt;
-      watchdog_count_r   <= watchdog_count_nxt;
-      count_run_r        <= count_run_nxt;
+      state_r                <= state_nxt;
+      request_r              <= request_nxt;
+      busy_r                 <= busy_nxt;
+      aborting_r             <= aborting_nxt;
+      alarm_abort_r          <= alarm_abort_nxt;
+      drain_r                <= drain_nxt;
+      verify_r               <= verify_nxt;
+      start_pulse_r          <= start_pulse_nxt;
+      soft_written_r         <= soft_written_nxt;
+      done_r                 <= done_nxt;
+      refused_r              <= refused_nxt;
+      started_r              <= started_nxt;
+      mbist_start_prev_r     <= i_mbist_start;
+      fault_r                <= fault_nxt;
+      selected_r             <= selected_nxt;
+      tested_r               <= tested_nxt;
+      failed_r               <= failed_nxt;
+      verify_select_r        <= verify_select_nxt;
+      verify_select_parity_r <= verify_select_parity_nxt;
+      result_r               <= result_nxt;
+      overflow_r             <= overflow_nxt;
+      quiesce_count_r        <= quiesce_count_nxt;
+      watchdog_count_r       <= watchdog_count_nxt;
+      count_run_r            <= count_run_nxt;
     end
   end
 
@@ -470,6 +487,7 @@ module sc_mbist_ctl
   assign o_hold_path = hold;
   assign o_apply_staged = (state_r == CTL_APPLY) & hold & ~abort_event;
   assign o_soft_write = (state_r == CTL_SOFT) & hold & ~abort_event;
+  assign o_soft_select = verify_select_r;
   assign o_seq_start = start_pulse_r & in_test & ~aborting_r & ~abort_event;
   assign o_seq_abort = aborting_r | abort_event;
   assign o_seq_mem_select = verify_r ? verify_select_r : selected_r;
@@ -492,6 +510,7 @@ module sc_mbist_ctl
   assign o_overflow = overflow_r;
   assign o_new_repair = verify_select_r & {NUM_MEMS{soft_written_r}};
   assign o_fault = fault_r;
+  assign o_verify_select_error = verify_select_parity_r ^ (^verify_select_r);
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_status
     assign o_result[m] = result_r[m];
@@ -558,6 +577,14 @@ module sc_mbist_ctl
   a_abort_quiet :
   assert property (aborting_r |-> !o_seq_start && !o_apply_staged && !o_soft_write)
   else $error("run step after an abort");
+
+  a_verify_select_clean :
+  assert property (verify_select_write |=> !o_verify_select_error)
+  else $error("verify selection written out of step with its parity");
+
+  a_soft_select_repaired :
+  assert property (o_soft_write |-> o_soft_select != '0 && (o_soft_select & ~selected_r) == '0)
+  else $error("soft repair without a selected memory to verify");
 
   a_done_idle :
   assert property (done_r |-> !busy_r)

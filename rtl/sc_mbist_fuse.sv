@@ -24,12 +24,14 @@ module sc_mbist_fuse
     input  repair_t                   i_stage_repair,
     output logic       [NUM_MEMS-1:0] o_staged_valid,
     output repair_t                   o_staged      [NUM_MEMS],
+    output logic                      o_staged_error,
 
     // Writes while MBIST holds the path
-    input logic    i_hold_path,
-    input logic    i_apply_staged,
-    input logic    i_soft_write,
-    input repair_t i_soft_repair[NUM_MEMS],
+    input logic                   i_hold_path,
+    input logic                   i_apply_staged,
+    input logic                   i_soft_write,
+    input logic    [NUM_MEMS-1:0] i_soft_select,
+    input repair_t                i_soft_repair [NUM_MEMS],
 
     // Repair words and record
     output repair_t    o_repair      [  NUM_MEMS],
@@ -78,6 +80,10 @@ module sc_mbist_fuse
   repair_set_t                   staged_nxt;
   logic         [  NUM_MEMS-1:0] staged_valid_r;
   logic         [  NUM_MEMS-1:0] staged_valid_nxt;
+  logic         [  NUM_MEMS-1:0] staged_write;
+  logic         [  NUM_MEMS-1:0] staged_parity_r;
+  logic         [  NUM_MEMS-1:0] staged_parity_nxt;
+  logic         [  NUM_MEMS-1:0] staged_mismatch;
 
   logic                          marker_word;
   logic                          crc_word_valid;
@@ -209,33 +215,52 @@ module sc_mbist_fuse
   always_comb begin
     staged_nxt       = staged_r;
     staged_valid_nxt = staged_valid_r;
+    staged_write     = '0;
     if (apply) begin
       staged_valid_nxt = '0;
+      staged_write     = '1;
     end
     if (i_stage_write) begin
       staged_nxt[i_stage_mem]       = i_stage_repair;
       staged_valid_nxt[i_stage_mem] = 1'b1;
+      staged_write[i_stage_mem]     = 1'b1;
+    end
+  end
+
+  // Keep one parity bit over each staged word and its pending flag, taken
+  // only when they are written
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      staged_parity_nxt[m] = staged_write[m] ? ^{staged_nxt[m], staged_valid_nxt[m]} :
+          staged_parity_r[m];
+      staged_mismatch[m] = staged_parity_r[m] ^ (^{staged_r[m], staged_valid_r[m]});
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_por_n || !i_rst_n) begin
-      staged_r       <= '0;
-      staged_valid_r <= '0;
+      staged_r        <= '0;
+      staged_valid_r  <= '0;
+      staged_parity_r <= '0;
     end else begin
-      staged_r       <= staged_nxt;
-      staged_valid_r <= staged_valid_nxt;
+      staged_r        <= staged_nxt;
+      staged_valid_r  <= staged_valid_nxt;
+      staged_parity_r <= staged_parity_nxt;
     end
   end
 
+  assign o_staged_error = |staged_mismatch;
+
   // Select the new repair words. Parity is taken from the written value
-  // only, so a flipped flop keeps disagreeing with its parity bit.
+  // only, so a flipped flop keeps disagreeing with its parity bit. The soft
+  // repair writes only the memories of the verify run, because an analyzer
+  // of another memory holds an untested copy of its repair word.
   always_comb begin
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-      repair_write[m] = load | soft_write | (apply & staged_valid_r[m]);
+      repair_write[m] = load | (soft_write & i_soft_select[m]) | (apply & staged_valid_r[m]);
       if (load) begin
         repair_nxt[m] = data_r[m*REPAIR_WIDTH+:REPAIR_WIDTH];
-      end else if (soft_write) begin
+      end else if (soft_write && i_soft_select[m]) begin
         repair_nxt[m] = i_soft_repair[m];
       end else if (apply && staged_valid_r[m]) begin
         repair_nxt[m] = staged_r[m];
@@ -309,34 +334,46 @@ module sc_mbist_fuse
       };
 
 `ifndef SYNTHESIS
+  // Enable the assertions once the power-on reset has been seen, because
+  // before it the flops hold their random initial state
+  bit por_seen;
+
+  initial por_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_por_n) begin
+      por_seen <= 1'b1;
+    end
+  end
+
   a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_por_n)
+  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
       o_fuse_req && !i_fuse_valid |=> o_fuse_req && $stable(
       o_fuse_addr
   ))
   else $error("fuse request dropped or moved before its valid");
 
   a_request_state :
-  assert property (@(posedge i_clk) disable iff (!i_por_n)
+  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
       request_r == (fetch_state_r == FETCH_WORD))
   else $error("fuse request out of step with the read sequence");
 
   a_repair_changes :
-  assert property (@(posedge i_clk) disable iff (!i_por_n)
+  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
       repair_nxt != repair_r |-> load || i_hold_path)
   else $error("repair word changed outside the load and without the path held");
 
   a_load_once :
-  assert property (@(posedge i_clk) disable iff (!i_por_n) load |-> status_r == FUSE_READING)
+  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen) load |-> status_r == FUSE_READING)
   else $error("fuse load after the read ended");
 
   a_no_repair_unloaded :
-  assert property (@(posedge i_clk) disable iff (!i_por_n)
+  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
       status_r == FUSE_READING |-> repair_r == '0)
   else $error("repair word set while the fuse record is read");
 
   a_parity_written :
-  assert property (@(posedge i_clk) disable iff (!i_por_n) |$past(
+  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen) |$past(
       repair_write
   ) |-> (parity_mismatch & $past(
       repair_write
@@ -344,11 +381,28 @@ module sc_mbist_fuse
   else $error("parity bit written out of step with its repair word");
 
   a_parity_flagged :
-  assert property (@(posedge i_clk) disable iff (!i_por_n) |parity_mismatch |=> o_parity_error)
+  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen) |parity_mismatch |=> o_parity_error)
   else $error("repair parity mismatch not flagged");
 
+  a_staged_parity_written :
+  assert property (@(posedge i_clk) disable iff (!i_por_n || !i_rst_n || !por_seen) |$past(
+      staged_write
+  ) |-> (staged_mismatch & $past(
+      staged_write
+  )) == '0)
+  else $error("staged parity bit written out of step with its word");
+
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_soft_check
+    a_soft_write_selected :
+    assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
+        soft_write && !apply && !load && !i_soft_select[m] |=> $stable(
+        repair_r[m]
+    ))
+    else $error("soft repair wrote memory %0d outside the verify selection", m);
+  end
+
   a_parity_error_cause :
-  assert property (@(posedge i_clk) disable iff (!i_por_n) o_parity_error |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen) o_parity_error |-> $past(
       |parity_mismatch
   ))
   else $error("parity error without a mismatch");

@@ -65,6 +65,7 @@ module sc_mbist_regs
 
     // Fault detection
     output logic         [MB_PARITY_BITS-1:0] o_parity_error,
+    output logic                              o_stage_error,
     output mb_regs_fdm_t                      o_fdm_state
 );
 
@@ -194,6 +195,7 @@ module sc_mbist_regs
   logic                                     clear_nxt;
   logic                                     stage_write_r;
   logic                                     stage_write_nxt;
+  logic                                     stage_write_copy_r;
   mem_index_t                               stage_mem_r;
   mem_index_t                               stage_mem_nxt;
   repair_t                                  stage_repair_r;
@@ -236,7 +238,7 @@ module sc_mbist_regs
   logic                                     repair_hi;
 
   // Read data of every word
-  mb_data_t                                 word_data        [REG_WORDS];
+  mb_data_t                                 word_data          [REG_WORDS];
 
   // Decode the APB request registered in its setup phase
   assign apb_slot = i_rst_n & i_req_valid;
@@ -411,25 +413,27 @@ module sc_mbist_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_r        <= 1'b0;
-      stop_r         <= 1'b0;
-      clear_r        <= 1'b0;
-      stage_write_r  <= 1'b0;
-      stage_mem_r    <= '0;
-      stage_repair_r <= '0;
-      done_r         <= 1'b0;
-      irq_done_r     <= 1'b0;
-      irq_r          <= 1'b0;
+      start_r            <= 1'b0;
+      stop_r             <= 1'b0;
+      clear_r            <= 1'b0;
+      stage_write_r      <= 1'b0;
+      stage_write_copy_r <= 1'b0;
+      stage_mem_r        <= '0;
+      stage_repair_r     <= '0;
+      done_r             <= 1'b0;
+      irq_done_r         <= 1'b0;
+      irq_r              <= 1'b0;
     end else begin
-      start_r        <= start_nxt;
-      stop_r         <= stop_nxt;
-      clear_r        <= clear_nxt;
-      stage_write_r  <= stage_write_nxt;
-      stage_mem_r    <= stage_mem_nxt;
-      stage_repair_r <= stage_repair_nxt;
-      done_r         <= done_nxt;
-      irq_done_r     <= irq_done_nxt;
-      irq_r          <= irq_done_nxt & irq_en_nxt;
+      start_r            <= start_nxt;
+      stop_r             <= stop_nxt;
+      clear_r            <= clear_nxt;
+      stage_write_r      <= stage_write_nxt;
+      stage_write_copy_r <= stage_write_nxt;
+      stage_mem_r        <= stage_mem_nxt;
+      stage_repair_r     <= stage_repair_nxt;
+      done_r             <= done_nxt;
+      irq_done_r         <= irq_done_nxt;
+      irq_r              <= irq_done_nxt & irq_en_nxt;
     end
   end
 
@@ -580,6 +584,10 @@ module sc_mbist_regs
   assign o_quiesce_timeout = quiesce_r;
   assign o_irq_en = irq_en_r;
   assign o_stage_write = stage_write_r;
+
+  // Compare the stage pulse with its copy. A lone flip of the pulse would
+  // stage a stale word that the next run applies with a correct parity.
+  assign o_stage_error = stage_write_r ^ stage_write_copy_r;
   assign o_stage_mem = stage_mem_r;
   assign o_stage_repair = stage_repair_r;
   assign o_irq = irq_r;
@@ -649,6 +657,9 @@ module sc_mbist_regs
   assert property (disable iff (!i_rst_n) start_r || stop_r || clear_r || stage_write_r |-> $past(
       write_commit
   ));
+
+  a_stage_copy_written :
+  assert property (disable iff (!i_rst_n) stage_write_copy_r |-> $past(write_commit));
 
   // Nothing guarded changes while a run is in progress
   a_run_stable :

@@ -132,6 +132,15 @@ package sc_mbist_regs_pkg;
   localparam int unsigned MB_PARITY_REPAIR_LO = MB_PARITY_ELEMENT + MAX_ELEMENTS;
   localparam int unsigned MB_PARITY_BITS = MB_PARITY_REPAIR_LO + NUM_MEMS;
 
+  // Checks of the block that follow the register parity bits in the check
+  // vector of sc_mbist
+  localparam int unsigned MB_CHECK_REPAIR = MB_PARITY_BITS;
+  localparam int unsigned MB_CHECK_STAGED = MB_PARITY_BITS + 1;
+  localparam int unsigned MB_CHECK_STAGE_WRITE = MB_PARITY_BITS + 2;
+  localparam int unsigned MB_CHECK_INITIAL = MB_PARITY_BITS + 3;
+  localparam int unsigned MB_CHECK_VERIFY_SELECT = MB_PARITY_BITS + 4;
+  localparam int unsigned MB_CHECK_BITS = MB_PARITY_BITS + 5;
+
   // Per-memory report of the run control
   typedef struct packed {
     logic        overflow;

@@ -526,7 +526,8 @@ module sc_occ
           capture_done: capture_done_r,
           refused: refused_r,
           ate_blocked: ate_blocked_r,
-          lbist_blocked: lbist_blocked_r
+          lbist_blocked: lbist_blocked_r,
+          mbist_blocked: mbist_blocked_r
       };
 
 `ifndef SYNTHESIS

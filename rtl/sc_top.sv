@@ -6,7 +6,7 @@ module sc_top
   import sc_fdm_pkg::*;
   import sc_ijtag_pkg::*;
   import sc_mbist_pkg::*;
-  import sc_mbist_regs_pkg::MB_PARITY_BITS;
+  import sc_mbist_regs_pkg::MB_CHECK_BITS;
   import sc_mbist_ctl_pkg::fdm_mbist_t;
 #(
     parameter logic [31:0] IDCODE_VALUE = IDCODE_DEFAULT,
@@ -845,16 +845,16 @@ module sc_top
 
   // Memory BIST: its test request leaves and its read data enter through
   // one flop stage each, which COLLAR_LATENCY and READ_LATENCY count
-  logic                          mbist_irq;
-  logic                          mbist_fault;
-  logic       [MB_PARITY_BITS:0] mbist_parity_error;
-  fdm_mbist_t                    mbist_fdm_state;
-  mem_req_t                      mbist_test_req;
-  logic       [    NUM_MEMS-1:0] mbist_test_select;
-  mem_data_t  [    NUM_MEMS-1:0] mem_test_rdata_r;
-  repair_t                       mbist_repair       [NUM_MEMS];
-  mem_req_t                      mem_test_req_r;
-  logic       [    NUM_MEMS-1:0] mem_test_select_r;
+  logic                           mbist_irq;
+  logic                           mbist_fault;
+  logic       [MB_CHECK_BITS-1:0] mbist_parity_error;
+  fdm_mbist_t                     mbist_fdm_state;
+  mem_req_t                       mbist_test_req;
+  logic       [     NUM_MEMS-1:0] mbist_test_select;
+  mem_data_t  [     NUM_MEMS-1:0] mem_test_rdata_r;
+  repair_t                        mbist_repair       [NUM_MEMS];
+  mem_req_t                       mem_test_req_r;
+  logic       [     NUM_MEMS-1:0] mem_test_select_r;
 
   sc_mbist u_mbist (
       .i_clk         (i_clk),

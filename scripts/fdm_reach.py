@@ -102,9 +102,9 @@ PARTITIONS = [
     Partition("OCC_OWNER", "sc_occ", ".owner", 15,
               "state_r[3:0] phase_r[1:0] holder_r[1:0] owner_r[1:0] quiesce_req_r scan_en_r "
               "path_ready_r release_r cut_rst_n_r"),
-    Partition("OCC_PULSE", "sc_occ", ".pulse", 10,
+    Partition("OCC_PULSE", "sc_occ", ".pulse", 11,
               "gate_en_r shift_pulse_r capture_pulse_r second_pulse_r decided_r take_r "
-              "capture_done_r refused_r ate_blocked_r lbist_blocked_r"),
+              "capture_done_r refused_r ate_blocked_r lbist_blocked_r mbist_blocked_r"),
     Partition("CWDEC", "sc_cwdec", "", 14,
               "active_r state_r last_seen_r seg_valid_r ctl_valid_r ctl_op_r[3:0] done_r error_r "
               "seg_last_r crc_wait_r crc_early_r"),
