@@ -127,7 +127,7 @@ module tb_mbist;
 
   logic                              irq;
   logic                              fault;
-  logic         [  MB_PARITY_BITS:0] parity_error;
+  logic         [ MB_CHECK_BITS-1:0] parity_error;
   fdm_mbist_t                        fdm_state;
   logic                              tdr_so;
 

@@ -7,7 +7,7 @@ module tb_fdm;
   import sc_fdm_pkg::*;
   import sc_fdm_table_pkg::*;
   import sc_mbist_pkg::NUM_MEMS;
-  import sc_mbist_regs_pkg::MB_PARITY_BITS;
+  import sc_mbist_regs_pkg::MB_CHECK_BITS;
   import sc_mbist_ctl_pkg::*;
 
   localparam int unsigned ALARM_LATENCY = 2;
@@ -19,7 +19,7 @@ module tb_fdm;
   localparam int unsigned TIMER_INPUT = LBIST_PARITY_FIRST + LB_PARITY_BITS;
   localparam int unsigned IJTAG_INPUT = TIMER_INPUT + 1;
   localparam int unsigned MBIST_PARITY_FIRST = IJTAG_INPUT + 1;
-  localparam int unsigned PARITY_INPUTS = MBIST_PARITY_FIRST + MB_PARITY_BITS + 1;
+  localparam int unsigned PARITY_INPUTS = MBIST_PARITY_FIRST + MB_CHECK_BITS;
 
   // One check per table partition, and one more per further memory for each
   // analyzer partition, whose table serves every memory
@@ -33,7 +33,7 @@ module tb_fdm;
   fdm_cwdec_t                       cwdec_state;
   fdm_lbist_t                       lbist_state;
   fdm_mbist_t                       mbist_state;
-  logic        [  MB_PARITY_BITS:0] mbist_parity_error;
+  logic        [ MB_CHECK_BITS-1:0] mbist_parity_error;
   logic        [LB_PARITY_BITS-1:0] lbist_parity_error;
   logic        [               5:0] cfg_parity_error;
   logic        [  DICT_ENTRIES-1:0] dict_parity_error;

@@ -19,6 +19,7 @@ module tb_mbist_bira;
   logic            overflow;
   repair_t         repair;
   logic            new_spares;
+  logic            initial_error;
   bira_fdm_state_t fdm_state;
 
   sc_mbist_bira u_dut (
@@ -32,6 +33,7 @@ module tb_mbist_bira;
       .o_overflow  (overflow),
       .o_repair    (repair),
       .o_new_spares(new_spares),
+      .o_initial_error(initial_error),
       .o_fdm_state (fdm_state)
   );
 
@@ -56,6 +58,10 @@ module tb_mbist_bira;
     repair_t expected;
     expected = repair_t'(sc_mbist_bira_repair(model_mem));
     words_checked++;
+    if (initial_error !== 1'b0) begin
+      errors++;
+      if (errors <= 10) $display("ERROR %s: initial repair parity error without a flip", where);
+    end
     if (overflow !== 1'(sc_mbist_bira_overflow(model_mem)) || repair !== expected ||
         new_spares !== 1'(sc_mbist_bira_new_spares(model_mem))) begin
       errors++;
@@ -289,6 +295,33 @@ module tb_mbist_bira;
     end
   endtask
 
+  // Flip each bit of a held initial repair and expect the parity error until
+  // the next clear
+  task automatic case_initial_flip();
+    repair_t held;
+    start(0, make_repair(1, 37, 0, 0, 1, 5, 0, 0));
+    held = u_dut.initial_r;
+    // The flips change the repair output without a fail word on purpose
+    $assertoff;
+    for (int b = 0; b < REPAIR_WIDTH; b++) begin
+      @(negedge clk);
+      force u_dut.initial_r = held ^ (repair_t'(1) << b);
+      #1;
+      expect_true(initial_error === 1'b1, $sformatf("no parity error with initial bit %0d flipped", b));
+      @(negedge clk);
+      release u_dut.initial_r;
+      force u_dut.initial_r = held;
+      #1;
+      expect_true(initial_error === 1'b0, $sformatf("parity error after bit %0d was restored", b));
+      release u_dut.initial_r;
+    end
+    repeat (2) @(negedge clk);
+    $asserton;
+    start(0, make_repair(0, 0, 1, 300, 0, 0, 1, 17));
+    expect_true(initial_error === 1'b0, "parity error after a clear");
+    $display("initial repair: every bit flip raised the parity error");
+  endtask
+
   initial begin
     int unsigned maps;
     int unsigned agree;
@@ -309,6 +342,7 @@ module tb_mbist_bira;
     case_several_spares();
     case_overflow_cycle();
     case_reset_mid_traffic();
+    case_initial_flip();
 
     for (int mem = 0; mem < int'(NUM_MEMS); mem++) begin
       $display("memory %0d: %0d random fail maps", mem, maps);

@@ -33,7 +33,9 @@ module tb_mbist_fuse;
   logic                        hold_path;
   logic                        apply_staged;
   logic                        soft_write;
+  logic         [NUM_MEMS-1:0] soft_select;
   repair_t                     soft_repair  [  NUM_MEMS];
+  logic                        staged_error;
   repair_t                     repair       [  NUM_MEMS];
   logic                        parity_error;
   fuse_word_t                  record       [FUSE_WORDS];
@@ -54,9 +56,11 @@ module tb_mbist_fuse;
       .i_stage_repair(stage_repair),
       .o_staged_valid(staged_valid),
       .o_staged      (staged),
+      .o_staged_error(staged_error),
       .i_hold_path   (hold_path),
       .i_apply_staged(apply_staged),
       .i_soft_write  (soft_write),
+      .i_soft_select (soft_select),
       .i_soft_repair (soft_repair),
       .o_repair      (repair),
       .o_parity_error(parity_error),
@@ -180,6 +184,7 @@ module tb_mbist_fuse;
       end
       if (!injecting) begin
         check(parity_error === 1'b0, "parity error without a flipped bit");
+        check(staged_error === 1'b0, "staged parity error without a flipped bit");
         parity_checks++;
       end
       for (int m = 0; m < MBIST_NUM_MEMS; m++) begin
@@ -218,6 +223,7 @@ module tb_mbist_fuse;
     hold_path    = 1'b0;
     apply_staged = 1'b0;
     soft_write   = 1'b0;
+    soft_select  = NUM_MEMS'($urandom());
     for (int m = 0; m < NUM_MEMS; m++) soft_repair[m] = repair_t'({$urandom(), $urandom()});
   endtask
 
@@ -257,7 +263,8 @@ module tb_mbist_fuse;
       if (core_reset_mid && cycles == 14) rst_n = 1'b1;
       if (write_mid && cycles == 12) begin
         hold_path  = 1'b1;
-        soft_write = 1'b1;
+        soft_write  = 1'b1;
+        soft_select = '1;
         for (int m = 0; m < NUM_MEMS; m++) soft_repair[m] = repair_t'(random_repair(m));
       end
       if (write_mid && cycles == 13) begin
@@ -291,6 +298,44 @@ module tb_mbist_fuse;
              box_reads);
   endtask
 
+  // Flip one staged flop, a pending flag or a bit of a staged word, and
+  // expect the staged parity error until an apply writes every pending flag
+  task automatic inject_staged(input bit flag);
+    logic [NUM_MEMS-1:0] valid_flipped;
+    repair_t [NUM_MEMS-1:0] words_flipped;
+    int mem;
+    int bit_index;
+    mem = $urandom_range(NUM_MEMS - 1);
+    bit_index = $urandom_range(REPAIR_WIDTH - 1);
+    valid_flipped = staged_valid;
+    for (int m = 0; m < NUM_MEMS; m++) words_flipped[m] = staged[m];
+    if (flag) valid_flipped[mem] = ~valid_flipped[mem];
+    else words_flipped[mem][bit_index] = ~words_flipped[mem][bit_index];
+    injecting = 1'b1;
+    if (flag) force u_dut.staged_valid_r = valid_flipped;
+    else force u_dut.staged_r = words_flipped;
+    expected_staged_valid = valid_flipped;
+    for (int m = 0; m < NUM_MEMS; m++) expected_staged[m] = words_flipped[m];
+    tick();
+    check(staged_error === 1'b1, $sformatf(
+          "no staged parity error with %s of memory %0d flipped",
+          flag ? "the pending flag" : $sformatf("bit %0d of the staged word", bit_index),
+          mem
+          ));
+    if (flag) release u_dut.staged_valid_r;
+    else release u_dut.staged_r;
+    tick(2);
+    check(staged_error === 1'b1, "staged parity error cleared without a write");
+    apply(1'b1);
+    tick();
+    idle_inputs();
+    tick();
+    injecting = 1'b0;
+    tick();
+    $display("staged parity: %s of memory %0d flipped, error raised and cleared by an apply",
+             flag ? "pending flag" : $sformatf("bit %0d of the word", bit_index), mem);
+  endtask
+
   function automatic record_t programmed_record();
     repair_set_t words;
     record_t result;
@@ -321,12 +366,14 @@ module tb_mbist_fuse;
     end
   endtask
 
-  task automatic soft_repair_write(input bit hold);
-    hold_path  = hold;
-    soft_write = 1'b1;
+  // Only the memories of the verify selection take their soft repair word
+  task automatic soft_repair_write(input bit hold, input logic [NUM_MEMS-1:0] select = '1);
+    hold_path   = hold;
+    soft_write  = 1'b1;
+    soft_select = select;
     for (int m = 0; m < NUM_MEMS; m++) begin
       soft_repair[m] = repair_t'(random_repair(m));
-      if (hold) expected_repair[m] = longint'(soft_repair[m]);
+      if (hold && select[m]) expected_repair[m] = longint'(soft_repair[m]);
     end
   endtask
 
@@ -455,7 +502,7 @@ module tb_mbist_fuse;
     tick(2);
     $display("staged writes applied with the path held");
 
-    // A soft write needs the path
+    // A soft write needs the path and writes only the selected memories
     soft_repair_write(1'b0);
     tick();
     idle_inputs();
@@ -463,7 +510,17 @@ module tb_mbist_fuse;
     tick();
     idle_inputs();
     tick(2);
-    $display("soft repair written");
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      soft_repair_write(1'b1, NUM_MEMS'(1 << m));
+      tick();
+      idle_inputs();
+      tick();
+    end
+    soft_repair_write(1'b1, 4'b0101);
+    tick();
+    idle_inputs();
+    tick(2);
+    $display("soft repair written to the selected memories");
 
     // Core reset alone keeps the repair words and drops the staged ones
     stage(1, random_repair(1));
@@ -484,6 +541,15 @@ module tb_mbist_fuse;
     // Parity errors in use and in a core reset
     for (int i = 0; i < 6; i++) inject_parity(i % 2 == 1);
 
+    // Staged parity errors, with and without a pending word
+    for (int i = 0; i < 8; i++) begin
+      if (i % 2 == 0) stage($urandom_range(NUM_MEMS - 1), random_repair($urandom_range(NUM_MEMS - 1)));
+      tick();
+      idle_inputs();
+      tick();
+      inject_staged(i < 4);
+    end
+
     // Random use
     for (int unsigned cycle = 0; cycle < RANDOM_USE_CYCLES; cycle++) begin
       int pick;
@@ -492,7 +558,7 @@ module tb_mbist_fuse;
       if (pick < 20)
         stage($urandom_range(NUM_MEMS - 1), random_repair($urandom_range(NUM_MEMS - 1)));
       if (pick >= 20 && pick < 28) apply($urandom_range(1));
-      if (pick >= 28 && pick < 32) soft_repair_write($urandom_range(1));
+      if (pick >= 28 && pick < 32) soft_repair_write($urandom_range(1), NUM_MEMS'($urandom()));
       if (pick >= 32 && pick < 36) hold_path = 1'b1;
       // Stage and apply in one cycle: the apply takes the older word
       if (pick >= 36 && pick < 41) begin
@@ -502,7 +568,7 @@ module tb_mbist_fuse;
       // Apply and soft write in one cycle: the soft write wins
       if (pick >= 41 && pick < 44) begin
         apply(1'b1);
-        soft_repair_write(1'b1);
+        soft_repair_write(1'b1, NUM_MEMS'($urandom()));
       end
       if (pick == 99) begin
         core_reset($urandom_range(1, 3));

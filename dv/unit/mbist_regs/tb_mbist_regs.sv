@@ -93,6 +93,7 @@ module tb_mbist_regs;
   fuse_word_t     [    FUSE_WORDS-1:0] record;
   logic                                irq;
   logic           [MB_PARITY_BITS-1:0] parity_error;
+  logic                                stage_error;
   mb_regs_fdm_t                        fdm_state;
 
   // The page sits behind the APB front end. The testbench puts the register
@@ -170,6 +171,7 @@ module tb_mbist_regs;
       .i_fuse_record        (record),
       .o_irq                (irq),
       .o_parity_error       (parity_error),
+      .o_stage_error        (stage_error),
       .o_fdm_state          (fdm_state)
   );
 
@@ -509,6 +511,7 @@ module tb_mbist_regs;
       if (element !== m_element[e]) fail_test($sformatf("o_user element %0d", e));
     end
     if (parity_error !== '0) fail_test($sformatf("parity error %h", parity_error));
+    if (stage_error !== 1'b0) fail_test("stage pulse differs from its copy");
     if (irq_en !== m_irq_en) fail_test("o_irq_en");
     if (irq !== (m_irq_done && m_irq_en)) fail_test($sformatf("o_irq %b", irq));
   endtask
@@ -1135,6 +1138,7 @@ module tb_mbist_regs;
 
     $display("tb_mbist_regs: parity error on every stored register");
     inject_parity();
+    inject_stage_copy();
 
     $display("tb_mbist_regs: reset in mid-traffic");
     apb_random = 1'b1;
@@ -1384,6 +1388,29 @@ module tb_mbist_regs;
     apb_write(W_IRQ, 32'h1);
     drain();
     run_manual = 1'b0;
+  endtask
+
+  // Flip the copy of the stage pulse for one cycle, with and without a stage
+  // write, and expect the mismatch for that cycle only
+  task automatic inject_stage_copy();
+    parity_injected = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if (k == 1) apb_write(W_REPAIR0 + 1, 32'h0000_0003);
+      wait (stage_write === 1'(k));
+      // A copy without a write breaks the unit's own assertion on purpose
+      if (k == 0) $assertoff;
+      force u_dut.stage_write_copy_r = 1'(1 - k);
+      #1;
+      if (stage_error !== 1'b1) fail_test($sformatf("no stage error with the copy at %0d", 1 - k));
+      step();
+      release u_dut.stage_write_copy_r;
+      step();
+      $asserton;
+      if (stage_error !== 1'b0) fail_test("stage error held after the copy recovered");
+      drain();
+    end
+    parity_injected = 1'b0;
+    $display("tb_mbist_regs: stage pulse copy checked with and without a stage write");
   endtask
 
   // Flip one bit of each stored register and expect exactly its parity error
