@@ -56,7 +56,7 @@
 module tb_mbist_campaign_flip;
   import sc_mbist_pkg::ANALYZERS;
 
-  localparam int NUM_TARGETS = 127;
+  localparam int NUM_TARGETS = 134;
 
   logic [255:0] old_value;
   logic [255:0] new_value;
@@ -178,6 +178,13 @@ module tb_mbist_campaign_flip;
       `MB_REG(124, "REGS_CONFIG", u_regs.user_count_r)
       `MB_REG(125, "REGS_CONFIG", u_regs.element_r)
       `MB_REG(126, "REGS_CONFIG", u_regs.parity_r)
+      `MB_REG(127, "FUSE_HOLD", u_core.u_fuse.staged_parity_r)
+      `MB_REG(128, "REGS_CONTROL", u_regs.stage_write_copy_r)
+      `MB_REG(129, "BIRA_0", u_core.g_bira[0].u_bira.initial_parity_r)
+      `MB_REG(130, "BIRA_1", u_core.g_bira[1].u_bira.initial_parity_r)
+      `MB_REG(131, "BIRA_2", u_core.g_bira[2].u_bira.initial_parity_r)
+      `MB_REG(132, "BIRA_3", u_core.g_bira[3].u_bira.initial_parity_r)
+      `MB_REG(133, "CTL_MEM", u_core.u_ctl.verify_select_parity_r)
       default: $fatal(1, "flip: no target %0d", index);
     endcase
     if (apply && bit_index >= width)
