@@ -127,15 +127,6 @@ module tb_top
       .i_quiesce_ack(tb_if.quiesce_ack)
   );
 
-  // Hold the assertions off for the first clock edges. The reset
-  // synchronizers of sc_top take the resets only at the first edge, so until
-  // then the assertions would judge the simulator's random initial state.
-  initial begin
-    $assertoff;
-    repeat (3) @(posedge clk);
-    $asserton;
-  end
-
   // Build the testbench objects and run the selected test
   initial begin
     mbist_test test;
