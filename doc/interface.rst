@@ -2097,13 +2097,39 @@ of the configuration registers, of the 12 dictionary entries, of the mask
 register and of the 33 parity-protected registers of the LBIST register file
 (CTRL, TIMING, QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the seven stored words
 of each session descriptor), and the parity of the SIB update cells of the
-instrument network. Of the memory BIST it watches the 19 bits of
-``o_parity_error`` of ``sc_mbist``: one for each stored register of its
-register file (IRQ_EN of CTRL, CONFIG, RETENTION, WATCHDOG, QUIESCE_TIMEOUT,
-USER_COUNT, the eight USER_ELEMENT words and the four held REPAIR_LO halves)
-and, in the top bit, one for the repair words of the four memories. It also
-counts the CUT clock pulses of every capture window, as the section "Capture
-pulse check" describes.
+instrument network. Of the memory BIST it watches the 23 check bits of
+``o_parity_error`` of ``sc_mbist`` (``MB_CHECK_BITS`` in
+``sc_mbist_regs_pkg``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Check
+   * - 0
+     - Parity of IRQ_EN of CTRL
+   * - 1 to 5
+     - Parity of CONFIG, RETENTION, WATCHDOG, QUIESCE_TIMEOUT and USER_COUNT
+   * - 6 to 13
+     - Parity of the eight USER_ELEMENT words
+   * - 14 to 17
+     - Parity of the four held REPAIR_LO halves
+   * - 18
+     - Parity of the repair words of the four memories
+   * - 19
+     - Parity of each staged repair word together with its pending flag
+   * - 20
+     - The stage pulse of the register file against its second copy
+   * - 21
+     - Parity of the initial repair of each memory's analyzer, taken when the
+       analyzer is cleared at the start of run 1
+   * - 22
+     - Parity of the verify selection, taken when it is written
+
+Every parity bit is written only together with the flops it covers, so a flip
+of a covered flop keeps disagreeing with it until the next write. The unit
+also counts the CUT clock pulses of every capture window, as the section
+"Capture pulse check" describes.
 
 An unlisted value, a parity error or a wrong capture pulse count sets the
 alarm. The alarm is set at the second rising edge of ``i_clk`` after the edge
@@ -2189,9 +2215,9 @@ Partitions
      - 61
    * - OCC_PULSE
      - ``sc_occ``
-     - ``gate_en_r``, ``shift_pulse_r``, ``capture_pulse_r``, ``second_pulse_r``, ``decided_r``, ``take_r``, ``capture_done_r``, ``refused_r``, ``ate_blocked_r``, ``lbist_blocked_r``
-     - 10
-     - 100
+     - ``gate_en_r``, ``shift_pulse_r``, ``capture_pulse_r``, ``second_pulse_r``, ``decided_r``, ``take_r``, ``capture_done_r``, ``refused_r``, ``ate_blocked_r``, ``lbist_blocked_r``, ``mbist_blocked_r``
+     - 11
+     - 189
    * - CWDEC
      - ``sc_cwdec``
      - ``active_r``, ``state_r``, ``last_seen_r``, ``seg_valid_r``, ``ctl_valid_r``, ``ctl_op_r`` (4), ``done_r``, ``error_r``, ``seg_last_r``, ``crc_wait_r``, ``crc_early_r``
@@ -2329,7 +2355,7 @@ in the order of the partition value. Each MB_CTL_MEM partition holds the run
 flags and the result of one memory. The four analyzer partitions are checked
 in each of the four analyzers against the same lists, because
 ``sc_mbist_bira`` has no parameter and reaches the same values in every
-memory. The 34 partitions thus make 46 checks, which hold 415 flops. A RESULT
+memory. The 34 partitions thus make 46 checks, which hold 416 flops. A RESULT
 partition holds the codes of two sessions, the higher session first. The
 register file stores a report whose RESULT code is not one of the five codes
 as FAIL, so the stored codes keep their distance whatever the sequencer sends.

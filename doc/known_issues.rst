@@ -193,36 +193,26 @@ Limits and weaknesses
          ``first_valid_r`` of the comparator, whose inputs reach every
          combination. The quiesce, watchdog and fail counts, the fail words
          and the first-fail record are data.
-       - The row and IO numbers of the initial repair and of each
-         sub-analyzer, which are data.
-       - ``staged_valid_r`` and the staged repair words of the fuse unit, and
-         ``stage_mem_r`` and ``stage_repair_r`` of the register file. Every
-         combination of the flags is reachable, and the staged words carry no
-         parity, so a flip of a staged word before the next run is applied
-         as the repair and its parity is taken from the flipped value. The
-         REPAIR_LO half held in the register file does carry parity.
+       - The row and IO numbers of each sub-analyzer, which are data. The
+         initial repair of each analyzer carries a parity bit instead.
+       - ``staged_valid_r`` and the staged repair words of the fuse unit,
+         which the parity over each staged word and its pending flag covers,
+         and ``stage_mem_r`` and ``stage_repair_r`` of the register file,
+         which are read only with the stage pulse and reloaded by every
+         stage write. The REPAIR_LO half held in the register file carries
+         parity of its own.
        - ``parity_r`` and ``parity_error_r`` of the repair words in the fuse
          unit, because the repair word parity check covers them. A flip of a
          parity bit is a mismatch, and the error flag drives the alarm. They
          are reset by the power-on reset only, so they could not share a
          partition with the staged flags, which the core reset also resets.
+       - The parity bits of the staged words, of the analyzers' initial
+         repairs and of the verify selection, and the copy of the stage
+         pulse, each of which its own check covers.
        - The fuse read word, CRC and record flops, which the CRC check
          covers, the TDR flops in the TCK domain, which is not the clock of
          the fault detection unit, like the TAP's own flops, and the collars,
          which sit at the memories outside ``sc_top``.
-       - ``mbist_blocked_r`` of the clock controller, the refused flag of the
-         memory BIST, which ``o_fdm_state`` of ``sc_occ`` does not show yet.
-         It belongs with ``ate_blocked_r`` and ``lbist_blocked_r`` in
-         OCC_PULSE.
-   * - Refused memory BIST request
-     - The flop that keeps a refused memory BIST request refused
-       (``mbist_blocked_r`` in ``sc_occ``) is in no partition, because the
-       clock controller's partitions are fixed. A flip that clears it while
-       the tester or LBIST holds the path lowers ``o_mbist_refused`` for one
-       cycle, after which the request is refused again, or takes the path if
-       it has become free in that cycle. A flip that sets it
-       refuses a memory BIST request that would have been taken, and the
-       run ends as refused.
    * - Capture that never starts
      - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
        capture request drops the capture. Scan enable stays high and no

@@ -270,7 +270,11 @@ after which the record is read. A core reset alone keeps them and their check,
 so clearing an alarm never takes the repair away from a memory in use. A
 register write of a repair word is staged and takes effect at the start of the
 next run, and the soft repair found by a run takes effect while the memory
-BIST still holds the scan path.
+BIST still holds the scan path. A core reset drops the staged words. Each
+staged word and its pending flag share a parity bit, and the stage pulse of
+the register file has a second copy, so that a flip can never leave a word
+pending that the next run would apply unseen (*Interface specification*, section
+"Fault detection").
 
 Run
 ---
@@ -283,9 +287,11 @@ repair words are applied, and each memory's analyzer starts from the repair
 words now in use.
 
 Run 1 tests the selected memories one after another. When it ends, and repair
-is enabled, and every memory with fails is repairable, the new repair words are
-applied at once (soft repair) and run 2 repeats the test on the memories that
-received new spares. Otherwise no repair word changes. The path is then
+is enabled, and every memory with fails is repairable, the memories that
+received new spares form the verify selection. Their new repair words are
+applied at once (soft repair) and run 2 repeats the test on them. The repair
+words of the other memories keep their values. Otherwise no repair word
+changes. The path is then
 released and the interrupt is raised once the clock controller has taken it
 back.
 

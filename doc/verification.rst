@@ -1573,8 +1573,8 @@ files it was made from.
      - every partition with a value outside its table, every parity input,
        the capture check input, alarm latency, latching and release by reset
        only, at unit level and through the pins. The memory BIST partitions,
-       each memory's copy of the analyzer partitions and the 19 memory BIST
-       parity inputs are checked at unit level only, with three unlisted
+       each memory's copy of the analyzer partitions and the 23 memory BIST
+       check inputs are checked at unit level only, with three unlisted
        values per check and every listed value
    * - ``unit-fdm_capture``
      - the capture pulse check against the rules of the interface
@@ -2174,7 +2174,7 @@ so every golden outcome is checked against the model.
 Flips
 ~~~~~
 
-A flip chooses a register with equal weight among the 127 targets below, then
+A flip chooses a register with equal weight among the 134 targets below, then
 one of its bits, then a cycle from the start to the rise of ``o_irq`` in the
 golden run. The six sub-analyzers of a memory form one target per register,
 and the bit picks the sub-analyzer. At the falling edge of that cycle the
@@ -2191,9 +2191,10 @@ flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
      - Check in the design
    * - run control
      - every flop of ``sc_mbist_ctl``, the fail count of run 1 per memory
-       included (26 registers)
+       and the parity bit of the verify selection included (27 registers)
      - partitions MB_CTL_RUN and MB_CTL_MEM0 to MB_CTL_MEM3, except the
-       counters, the fault line flop and the start pin's last value
+       counters, the fault line flop and the start pin's last value, and
+       parity for the verify selection
    * - March sequencer
      - every flop of ``sc_mbist_seq``, the request split into enable, write,
        address and write data (33 registers)
@@ -2201,25 +2202,29 @@ flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
        memory, indices and flags; none for the element words, address
        counters, request address and data or the expected-read record
    * - analyzers
-     - ``initial_r`` and the five registers of the sub-analyzers of each of
-       the four analyzers (24 registers)
+     - ``initial_r`` with its parity bit and the five registers of the
+       sub-analyzers of each of the four analyzers (28 registers)
      - partitions MB_BIRA_ROWS, MB_BIRA_IOS, MB_BIRA_SUB43 and MB_BIRA_SUB21
-       for the valid bits and flags; none for the row and IO numbers
+       for the valid bits and flags, parity for the initial repair; none for
+       the row and IO numbers of the sub-analyzers
    * - fuse loader
      - read sequence, record word, CRC, record data and record CRC, staged
-       flags, parity bits and parity error (13 registers)
-     - partition MB_FUSE_READ for the read sequence; none for the others
+       flags, parity bits of the repair and staged words and parity error
+       (14 registers)
+     - partition MB_FUSE_READ for the read sequence, parity for the staged
+       flags; none for the others
    * - repair words
      - the four repair words in use, the four staged words, the four low
        halves of the REPAIR registers and the word on its way to staging
        (13 registers)
-     - parity for the words in use and the low halves
+     - parity for the words in use, the staged words and the low halves
    * - register file
-     - the control flags, TDR flags and stage memory, and the
-       parity-protected CTRL, CONFIG, RETENTION, WATCHDOG,
+     - the control flags, the stage pulse and its copy, TDR flags and stage
+       memory, and the parity-protected CTRL, CONFIG, RETENTION, WATCHDOG,
        QUIESCE_TIMEOUT, USER_COUNT and user elements with their parity bits
-       (18 registers)
-     - partition MB_REGS for the flags, parity for the stored registers
+       (19 registers)
+     - partition MB_REGS for the flags, the copy for the stage pulse, parity
+       for the stored registers
 
 The comparator, the TDR, the clock controller's memory BIST flops and the
 collar flops of ``sc_top`` are not flipped.
