@@ -31,8 +31,9 @@ module sc_mbist_seq
     output logic    o_expect_valid,
     output expect_t o_expect,
 
-    // Fault detection partitions
-    output fdm_mbist_seq_t o_fdm_state
+    // Fault detection partitions and the flop checks
+    output fdm_mbist_seq_t o_fdm_state,
+    output logic           o_check_error
 );
 
   typedef logic [NUM_MEMS-1:0] mem_mask_t;
@@ -82,7 +83,6 @@ module sc_mbist_seq
   localparam col_table_t COL_LAST = col_last_table();
   localparam col_bits_table_t COL_BITS = col_bits_table();
   localparam data_table_t DATA_MASK = data_mask_table();
-
   localparam op_index_t OP_INDEX_LAST = op_index_t'(MAX_OPS - 1);
 
   // Lowest memory of a select mask
@@ -449,6 +449,21 @@ module sc_mbist_seq
     end
   end
 
+  // Hold the memory while idle and the expected read between reads
+  mem_index_t     mem_out_nxt;
+  mem_index_t     expect_mem_nxt;
+  row_t           expect_row_nxt;
+  col_t           expect_col_nxt;
+  element_index_t expect_element_nxt;
+  op_index_t      expect_op_nxt;
+
+  assign mem_out_nxt = (state_r != SEQ_IDLE) ? mem_r : mem_out_r;
+  assign expect_mem_nxt = expect_valid_nxt ? mem_r : expect_mem_r;
+  assign expect_row_nxt = expect_valid_nxt ? row_r : expect_row_r;
+  assign expect_col_nxt = expect_valid_nxt ? col_r : expect_col_r;
+  assign expect_element_nxt = expect_valid_nxt ? element_r : expect_element_r;
+  assign expect_op_nxt = expect_valid_nxt ? op_r : expect_op_r;
+
   // Register the request, the select and the expected read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -467,24 +482,20 @@ module sc_mbist_seq
       expect_element_r <= '0;
       expect_op_r      <= '0;
     end else begin
-      req_r          <= req_nxt;
-      select_r       <= select_nxt;
-      mem_start_r    <= mem_start_nxt;
-      mem_end_r      <= mem_end_nxt;
-      last_r         <= last_nxt;
-      busy_r         <= busy_nxt;
-      done_r         <= done_nxt;
-      expect_valid_r <= expect_valid_nxt;
-      if (state_r != SEQ_IDLE) begin
-        mem_out_r <= mem_r;
-      end
-      if (expect_valid_nxt) begin
-        expect_mem_r     <= mem_r;
-        expect_row_r     <= row_r;
-        expect_col_r     <= col_r;
-        expect_element_r <= element_r;
-        expect_op_r      <= op_r;
-      end
+      req_r            <= req_nxt;
+      select_r         <= select_nxt;
+      mem_out_r        <= mem_out_nxt;
+      mem_start_r      <= mem_start_nxt;
+      mem_end_r        <= mem_end_nxt;
+      last_r           <= last_nxt;
+      busy_r           <= busy_nxt;
+      done_r           <= done_nxt;
+      expect_valid_r   <= expect_valid_nxt;
+      expect_mem_r     <= expect_mem_nxt;
+      expect_row_r     <= expect_row_nxt;
+      expect_col_r     <= expect_col_nxt;
+      expect_element_r <= expect_element_nxt;
+      expect_op_r      <= expect_op_nxt;
     end
   end
 
@@ -526,6 +537,106 @@ module sc_mbist_seq
           mem_end: mem_end_r,
           last: last_r
       };
+
+  typedef mem_addr_t [NUM_MEMS-1:0] addr_table_t;
+  typedef mem_mask_t [NUM_MEMS-1:0] mem_table_t;
+
+  // Last word address of each memory
+  function automatic addr_table_t addr_last_table();
+    addr_table_t t;
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      t[m] = MEM_ADDR_WIDTH'(32'(GEOMETRY[m].words) - 32'd1);
+    end
+    return t;
+  endfunction
+
+  // Memories up to and including each memory
+  function automatic mem_table_t up_to_table();
+    mem_table_t t;
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      t[m] = mem_mask_t'((32'd2 << m) - 32'd1);
+    end
+    return t;
+  endfunction
+
+  localparam addr_table_t ADDR_LAST = addr_last_table();
+  localparam mem_table_t UP_TO = up_to_table();
+
+  seq_parity_t parity_nxt;
+  seq_parity_t parity_r;
+  seq_parity_t parity_now;
+  seq_check_t  check;
+  logic        running;
+  logic        check_error_nxt;
+  logic        check_error_r;
+
+  // Take the parity of each group from its next values
+  assign parity_nxt.request = ^req_nxt;
+  assign parity_nxt.step = ^{op_nxt, element_nxt, pause_left_nxt, mem_first_nxt, mem_start_nxt,
+                             mem_end_nxt, last_nxt, expect_valid_nxt};
+  assign parity_nxt.element = ^{elem_nxt, next_elem_nxt, next_element_nxt, has_next_nxt, down_nxt};
+  assign parity_nxt.address = ^{row_nxt, col_nxt, row_last_nxt, col_last_nxt};
+  assign parity_nxt.run = ^{state_nxt, mem_nxt, remaining_nxt, select_nxt, mem_out_nxt, busy_nxt,
+                            done_nxt};
+  assign parity_nxt.expected = ^{expect_mem_nxt, expect_row_nxt, expect_col_nxt, expect_element_nxt,
+                                 expect_op_nxt};
+
+  // Take the same parities from the stored values
+  assign parity_now.request = ^req_r;
+  assign parity_now.step = ^{op_r, element_r, pause_left_r, mem_first_r, mem_start_r, mem_end_r,
+                             last_r, expect_valid_r};
+  assign parity_now.element = ^{elem_r, next_elem_r, next_element_r, has_next_r, down_r};
+  assign parity_now.address = ^{row_r, col_r, row_last_r, col_last_r};
+  assign parity_now.run = ^{state_r, mem_r, remaining_r, select_r, mem_out_r, busy_r, done_r};
+  assign parity_now.expected = ^{expect_mem_r, expect_row_r, expect_col_r, expect_element_r,
+                                 expect_op_r};
+
+  assign running = state_r != SEQ_IDLE;
+
+  // Compare the parity groups
+  assign check.parity = parity_r ^ parity_now;
+
+  // Check the operation index against its element. The index stays 0
+  // after a reset, while the element is still empty.
+  assign check.op_range = (op_r > OP_INDEX_LAST) |
+      ((op_r != '0) & (OP_COUNT_WIDTH'(op_r) >= elem_r.count));
+
+  // Check the position against the last row and column, and these against
+  // the geometry of the memory
+  assign check.position = (row_r > row_last_r) | (col_r > col_last_r);
+  assign check.geometry = running &
+      ((row_last_r != ROW_LAST[mem_r]) | (col_last_r != COL_LAST[mem_r]));
+
+  // Check the request against its memory
+  assign check.request_range = req_r.enable &
+      ((req_r.addr > ADDR_LAST[mem_out_r]) | ((req_r.wdata & ~DATA_MASK[mem_out_r]) != '0));
+
+  // Check the select and the memories still to run
+  assign check.select = ((select_r != '0) & (select_r != (mem_mask_t'(1'b1) << mem_out_r))) |
+      (req_r.enable & (select_r == '0)) | ((remaining_r & UP_TO[mem_r]) != '0);
+
+  // Check the pulses that go with a request
+  assign check.flags = (~req_r.enable & (req_r.write | mem_start_r | mem_end_r)) |
+      (last_r & ~mem_end_r) | (expect_valid_r != (req_r.enable & ~req_r.write));
+
+  // Check the current and the next element
+  assign check.elements = (running & (elem_r.count == '0)) |
+      (has_next_r & ((next_elem_r.count == '0) | (next_element_r <= element_r)));
+
+  assign check_error_nxt = check != '0;
+
+  // Register the parity and the check error
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parity_r      <= '0;
+      check_error_r <= 1'b0;
+    end else begin
+      parity_r      <= parity_nxt;
+      check_error_r <= check_error_nxt;
+    end
+  end
+
+  assign o_check_error = check_error_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -597,6 +708,41 @@ module sc_mbist_seq
   a_position_range :
   assert property (state_r != SEQ_IDLE |-> row_r <= row_last_r && col_r <= col_last_r)
   else $error("position beyond the memory");
+
+  // Check that no range or consistency check fires. The parity groups carry
+  // no assertion, because it would restate their comparison.
+  a_check_op_range :
+  assert property (!check.op_range)
+  else $error("operation index %0d beyond element count %0d", op_r, elem_r.count);
+
+  a_check_position :
+  assert property (!check.position)
+  else $error("row %0d column %0d beyond the last row and column", row_r, col_r);
+
+  a_check_geometry :
+  assert property (!check.geometry)
+  else $error("last row and column differ from the geometry of memory %0d", mem_r);
+
+  a_check_request_range :
+  assert property (!check.request_range)
+  else $error("request address or data beyond memory %0d", mem_out_r);
+
+  a_check_select :
+  assert property (!check.select)
+  else $error("select %b, remaining %b, memory %0d", select_r, remaining_r, mem_r);
+
+  a_check_flags :
+  assert property (!check.flags)
+  else $error("request flags inconsistent");
+
+  a_check_elements :
+  assert property (!check.elements)
+  else $error("current or next element inconsistent");
+
+  // Check that the error follows the checks by one cycle
+  a_check_error_registered :
+  assert property (o_check_error == $past(check != '0))
+  else $error("check error out of step with the checks");
 `endif
 
 endmodule

@@ -44,4 +44,27 @@ package sc_mbist_seq_pkg;
     fdm_mbist_seq_step_t step;
   } fdm_mbist_seq_t;
 
+  // Parity groups of the sequencer flops, each taken from the next values
+  // and stored beside the group
+  typedef struct packed {
+    logic request;
+    logic step;
+    logic element;
+    logic address;
+    logic run;
+    logic expected;
+  } seq_parity_t;
+
+  // Checks of the sequencer flops. Any set bit raises the check error.
+  typedef struct packed {
+    seq_parity_t parity;
+    logic        op_range;
+    logic        position;
+    logic        geometry;
+    logic        request_range;
+    logic        select;
+    logic        flags;
+    logic        elements;
+  } seq_check_t;
+
 endpackage

@@ -13,6 +13,17 @@ module tb_mbist_seq;
   localparam int CHAIN_RUNS = 12;
   localparam int RESET_RUNS = 12;
   localparam int ENCODING_RUNS = 120;
+  localparam int FLIP_RETENTION = 60;
+  localparam int STALL_CYCLES = 200;
+
+  // Parity groups, numbered as their bits in seq_parity_t
+  localparam int GROUP_REQUEST = 5;
+  localparam int GROUP_STEP = 4;
+  localparam int GROUP_ELEMENT = 3;
+  localparam int GROUP_ADDRESS = 2;
+  localparam int GROUP_RUN = 1;
+  localparam int GROUP_EXPECTED = 0;
+
 
   // Stop a hung test. A passing test takes about 8 million cycles.
   localparam int unsigned CYCLE_LIMIT = 20000000;
@@ -75,6 +86,9 @@ module tb_mbist_seq;
   logic           expect_valid;
   expect_t        expected;
   fdm_mbist_seq_t fdm_state;
+  logic           check_error;
+
+  tb_mbist_seq_flip u_flip ();
 
   sc_mbist_seq dut (
       .i_clk         (clk),
@@ -97,7 +111,8 @@ module tb_mbist_seq;
       .o_select      (select),
       .o_expect_valid(expect_valid),
       .o_expect      (expected),
-      .o_fdm_state   (fdm_state)
+      .o_fdm_state   (fdm_state),
+      .o_check_error (check_error)
   );
 
   // ---------------------------------------------------------------------
@@ -128,6 +143,18 @@ module tb_mbist_seq;
     errors++;
     if (errors >= MAX_ERRORS) $fatal(1, "TEST FAILED: %0d errors", errors);
   endtask
+
+  // The flop checks must stay quiet in every cycle out of reset, except
+  // after a flip that the testbench planted
+  bit injecting = 1'b0;
+  longint unsigned quiet_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && !injecting) begin
+      quiet_cycles++;
+      if (check_error !== 1'b0) fail($sformatf("check error without a flip, checks %b", dut.check));
+    end
+  end
 
   function automatic mem_mask_t onehot(int m);
     return mem_mask_t'(1) << m;
@@ -667,6 +694,326 @@ module tb_mbist_seq;
     $display("%0d resets in mid-run passed", resets);
   endtask
 
+
+  // ---------------------------------------------------------------------
+  // Planted flips of the sequencer flops
+
+  int unsigned flips = 0;
+  int unsigned flips_in_pause = 0;
+  int unsigned flips_idle = 0;
+  int unsigned range_cases = 0;
+
+  // Apply a run's configuration and raise start for one cycle
+  task automatic start_run(run_cfg_t cfg);
+    @(negedge clk);
+    mem_select = cfg.mem_select;
+    algorithm = cfg.algorithm;
+    user = cfg.user;
+    background = cfg.background;
+    row_fast = cfg.row_fast;
+    addr_down = cfg.addr_down;
+    retention = retention_t'(cfg.retention);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+  endtask
+
+  // Switch the assertions off, since the flip breaks their invariants, and
+  // stop the quiet check from here to the next reset
+  task automatic begin_injection();
+    $assertoff;
+    injecting = 1'b1;
+  endtask
+
+  // Reset the sequencer after an injection, then check again
+  task automatic end_injection();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    abort = 1'b0;
+    $asserton;
+    injecting = 1'b0;
+    idle_check(2);
+  endtask
+
+  // The check error must follow in the next cycle
+  task automatic expect_error(string what);
+    @(negedge clk);
+    if (check_error !== 1'b1) fail($sformatf("%s: no check error in the next cycle", what));
+  endtask
+
+  // Flip one bit and expect the parity of its group
+  task automatic flip_and_check(int index, int bit_index, string where);
+    string name;
+    int width;
+    seq_parity_t group;
+    seq_check_t seen;
+    begin_injection();
+    u_flip.target(index, 1'b1, bit_index, name, width, group);
+    #1;
+    seen = dut.check;
+    context_name = $sformatf("flip of %s[%0d] %s", name, bit_index, where);
+    if (seen.parity != group) fail($sformatf("parity checks %b, expected %b", seen.parity, group));
+    expect_error(name);
+    flips++;
+    end_injection();
+  endtask
+
+  // Every bit of every target in a run, in a retention pause and while idle
+  task automatic test_flips();
+    string name;
+    int width;
+    seq_parity_t group;
+    $display("-- planted flips of the sequencer flops");
+    for (int index = 0; index < u_flip.TARGETS; index++) begin
+      u_flip.target(index, 1'b0, 0, name, width, group);
+      for (int b = 0; b < width; b++) begin
+        run_cfg_t cfg;
+
+        // In a run, at a random cycle
+        cfg = random_cfg(1'b1);
+        start_run(cfg);
+        repeat ($urandom_range(400, 0)) @(negedge clk);
+        flip_and_check(index, b, "in a run");
+
+        // In the first retention pause of the checkerboard
+        cfg = builtin_cfg(4'b1000, ALG_CHECKERBOARD, BG_SOLID, 1'b0, 1'b0, FLIP_RETENTION);
+        cfg.row_fast = 1'($urandom_range(1, 0));
+        cfg.addr_down = 1'($urandom_range(1, 0));
+        start_run(cfg);
+        while (dut.state_r != SEQ_PAUSE) @(negedge clk);
+        repeat ($urandom_range(FLIP_RETENTION - 10, 0)) @(negedge clk);
+        if (dut.state_r != SEQ_PAUSE) fail("flip not in a pause");
+        flip_and_check(index, b, "in a pause");
+        flips_in_pause++;
+
+        // While idle
+        repeat ($urandom_range(4, 0)) @(negedge clk);
+        flip_and_check(index, b, "while idle");
+        flips_idle++;
+      end
+    end
+
+    // The error flop itself
+    begin_injection();
+    context_name = "flip of check_error_r";
+    dut.check_error_r = 1'b1;
+    #1;
+    if (check_error !== 1'b1) fail("flipped error flop not on the output");
+    flips++;
+    end_injection();
+    $display("%0d flips of %0d targets raised the check error: %0d in a pause, %0d idle", flips,
+             u_flip.TARGETS + 1, flips_in_pause, flips_idle);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Range and consistency checks, each on a corruption that leaves every
+  // parity group intact
+
+  // Toggle the parity flop of a group when the change has odd weight
+  task automatic keep_parity(int group, logic [255:0] change);
+    if (^change) dut.parity_r = dut.parity_r ^ seq_parity_t'(1 << group);
+  endtask
+
+  // Expect exactly the named check in this cycle and the error in the next
+  task automatic expect_check(string what, seq_check_t wanted);
+    seq_check_t seen;
+    #1;
+    seen = dut.check;
+    context_name = what;
+    if (seen != wanted) fail($sformatf("checks %b, expected %b", seen, wanted));
+    expect_error(what);
+    range_cases++;
+    end_injection();
+  endtask
+
+  task automatic wait_request();
+    while (!dut.req_r.enable) @(negedge clk);
+  endtask
+
+  task automatic test_range_checks();
+    run_cfg_t cfg;
+    seq_check_t wanted;
+    logic [255:0] change;
+    $display("-- range and consistency checks with the parity intact");
+
+    // Operation index beyond a two-operation element of MATS+
+    cfg = builtin_cfg(4'b1000, ALG_MATS_PLUS, BG_SOLID, 1'b0, 1'b0, 1);
+    start_run(cfg);
+    while (!(dut.element_r == 1 && dut.op_r == 0 && dut.state_r == SEQ_RUN)) @(negedge clk);
+    begin_injection();
+    dut.op_r = 3'd2;
+    keep_parity(GROUP_STEP, 256'd2);
+    wanted = '0;
+    wanted.op_range = 1'b1;
+    expect_check("operation index 2 in an element of 2", wanted);
+
+    // Operation index beyond the table in an element of 7 operations
+    cfg = builtin_cfg(4'b1000, ALG_USER, BG_SOLID, 1'b0, 1'b0, 1);
+    cfg.user = '0;
+    cfg.user.count = 4'd1;
+    cfg.user.elements[0].count = 3'd7;
+    start_run(cfg);
+    while (!(dut.op_r == 5 && dut.state_r == SEQ_RUN)) @(negedge clk);
+    begin_injection();
+    dut.op_r = 3'd6;
+    keep_parity(GROUP_STEP, 256'(3'd5 ^ 3'd6));
+    wanted = '0;
+    wanted.op_range = 1'b1;
+    expect_check("operation index 6", wanted);
+
+    // Row beyond the last row of the 256-word memory
+    cfg = builtin_cfg(4'b1000, ALG_MARCH_C, BG_SOLID, 1'b0, 1'b0, 1);
+    start_run(cfg);
+    repeat (20) @(negedge clk);
+    begin_injection();
+    change = 256'(dut.row_r ^ 9'd128);
+    dut.row_r = 9'd128;
+    keep_parity(GROUP_ADDRESS, change);
+    wanted = '0;
+    wanted.position = 1'b1;
+    expect_check("row 128 of 128 rows", wanted);
+
+    // Column beyond the last column
+    start_run(cfg);
+    repeat (20) @(negedge clk);
+    begin_injection();
+    change = 256'(dut.col_r ^ 3'd2);
+    dut.col_r = 3'd2;
+    keep_parity(GROUP_ADDRESS, change);
+    wanted = '0;
+    wanted.position = 1'b1;
+    expect_check("column 2 of 2 columns", wanted);
+
+    // Last row that differs from the geometry
+    start_run(cfg);
+    repeat (20) @(negedge clk);
+    begin_injection();
+    change = 256'(dut.row_last_r ^ 9'd255);
+    dut.row_last_r = 9'd255;
+    keep_parity(GROUP_ADDRESS, change);
+    wanted = '0;
+    wanted.geometry = 1'b1;
+    expect_check("last row 255 on the 256-word memory", wanted);
+
+    // Request address beyond the memory
+    start_run(cfg);
+    repeat (20) @(negedge clk);
+    wait_request();
+    begin_injection();
+    dut.req_r.addr[8] = 1'b1;
+    keep_parity(GROUP_REQUEST, 256'd1);
+    wanted = '0;
+    wanted.request_range = 1'b1;
+    expect_check("address 256 or above on the 256-word memory", wanted);
+
+    // Write data beyond the width of the 24-bit memory
+    start_run(builtin_cfg(4'b0100, ALG_MARCH_C, BG_SOLID, 1'b0, 1'b0, 1));
+    wait_request();
+    begin_injection();
+    dut.req_r.wdata[40] = ~dut.req_r.wdata[40];
+    keep_parity(GROUP_REQUEST, 256'd1);
+    wanted = '0;
+    wanted.request_range = 1'b1;
+    expect_check("data bit 40 on the 24-bit memory", wanted);
+
+    // Select of another memory, two bits changed
+    start_run(cfg);
+    wait_request();
+    begin_injection();
+    dut.select_r = 4'b0100;
+    wanted = '0;
+    wanted.select = 1'b1;
+    expect_check("select of memory 2 in a request to memory 3", wanted);
+
+    // No select with a request
+    start_run(cfg);
+    wait_request();
+    begin_injection();
+    dut.select_r = '0;
+    keep_parity(GROUP_RUN, 256'd1);
+    wanted = '0;
+    wanted.select = 1'b1;
+    expect_check("request without a select", wanted);
+
+    // A memory still to run below the current one
+    start_run(builtin_cfg(4'b1100, ALG_MATS_PLUS, BG_SOLID, 1'b0, 1'b0, 1));
+    wait_request();
+    begin_injection();
+    dut.remaining_r = dut.remaining_r | 4'b0010;
+    keep_parity(GROUP_RUN, 256'd1);
+    wanted = '0;
+    wanted.select = 1'b1;
+    expect_check("memory 1 remaining while memory 2 runs", wanted);
+
+    // A memory end without a request, in a pause
+    start_run(builtin_cfg(4'b1000, ALG_CHECKERBOARD, BG_SOLID, 1'b0, 1'b0, FLIP_RETENTION));
+    while (dut.state_r != SEQ_PAUSE) @(negedge clk);
+    repeat (2) @(negedge clk);
+    begin_injection();
+    dut.mem_end_r = 1'b1;
+    keep_parity(GROUP_STEP, 256'd1);
+    wanted = '0;
+    wanted.flags = 1'b1;
+    expect_check("memory end in a pause", wanted);
+
+    // A run end without a memory end
+    start_run(cfg);
+    repeat (20) @(negedge clk);
+    begin_injection();
+    dut.last_r = 1'b1;
+    keep_parity(GROUP_STEP, 256'd1);
+    wanted = '0;
+    wanted.flags = 1'b1;
+    expect_check("last flag without a memory end", wanted);
+
+    // A next element that does not follow the current one
+    start_run(cfg);
+    repeat (20) @(negedge clk);
+    begin_injection();
+    change = 256'(dut.next_element_r);
+    dut.next_element_r = '0;
+    keep_parity(GROUP_ELEMENT, change);
+    wanted = '0;
+    wanted.elements = 1'b1;
+    expect_check("next element 0 after element 0", wanted);
+
+    // A current element without operations
+    start_run(cfg);
+    repeat (20) @(negedge clk);
+    begin_injection();
+    change = 256'(dut.elem_r.count);
+    dut.elem_r.count = '0;
+    keep_parity(GROUP_ELEMENT, change);
+    wanted = '0;
+    wanted.elements = 1'b1;
+    expect_check("element of no operations in a run", wanted);
+
+    $display("%0d corruptions with intact parity raised exactly their check", range_cases);
+  endtask
+
+  // A pause count held from its next value stalls the sequencer with every
+  // flop consistent, so the checks stay quiet and only a watchdog can see it
+  task automatic test_stall();
+    $display("-- pause held through its next value");
+    context_name = "held pause";
+    start_run(builtin_cfg(4'b1000, ALG_CHECKERBOARD, BG_SOLID, 1'b0, 1'b0, FLIP_RETENTION));
+    while (dut.state_r != SEQ_PAUSE) @(negedge clk);
+    force dut.pause_left_nxt = '1;
+    repeat (STALL_CYCLES) begin
+      @(negedge clk);
+      if (dut.state_r != SEQ_PAUSE) fail("sequencer left the held pause");
+      if (req.enable) fail("request in the held pause");
+    end
+    release dut.pause_left_nxt;
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    idle_check(IDLE_CHECK_CYCLES);
+    $display("%0d cycles in a held pause without a check error", STALL_CYCLES);
+  endtask
+
   // ---------------------------------------------------------------------
 
   initial begin
@@ -685,6 +1032,9 @@ module tb_mbist_seq;
     test_user();
     test_abort();
     test_encodings();
+    test_flips();
+    test_range_checks();
+    test_stall();
     test_chain();
     test_reset();
 
@@ -711,6 +1061,7 @@ module tb_mbist_seq;
 
     $display("%0d runs, %0d operations and %0d cycles checked against the model", runs,
              ops_checked, cycles_checked);
+    $display("%0d cycles out of reset without a flip and without a check error", quiet_cycles);
     if (errors != 0 || !ok) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
