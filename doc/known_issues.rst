@@ -17,6 +17,12 @@ flops are in the partitions of the fault detection with parity over the
 repair words, the user algorithm and the configuration. Only ``make pnr``
 with the memory BIST is missing.
 
+The March sequencer checks its own flops (*Memory BIST units*, section
+"Sequencer checks"), but its check error ends in ``sc_mbist_core`` on the
+unread net ``unused_seq_check_error`` and does not reach the fault detection
+yet. These checks therefore change no result, and the figures of ``make
+fault-campaign-mbist`` below were measured without them.
+
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
 
@@ -101,6 +107,13 @@ Failing tests and missed targets
        operation index, address counters, last row and column and select
        would close these paths. *Memory BIST fault-injection campaign
        results* lists every miss with its cycle.
+   * - ``make fdm-table-hash``
+     - The reachable-value table was made before the sequencer checks were
+       added to ``rtl/sc_mbist_seq.sv``, one of the files it hashes, so the
+       hash check fails until ``make fdm-table`` is run again. The checks
+       add flops beside the partitions and change the next value of no
+       partition flop, so the table itself is expected to stay the same, but
+       this has not been run.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The last complete ``.ci/run``, of the version
@@ -121,6 +134,20 @@ Limits and weaknesses
 
    * - Item
      - Detail
+   * - Sequencer checks
+     - Each parity group of the sequencer has one parity bit, so two bits
+       flipped in one group in the same cycle pass unless a range or
+       consistency check sees the result. A flip that the next values take
+       up gives an error of one cycle, which the fault detection must latch.
+       The element checks assume that the configuration holds during a run,
+       as the register file ensures by refusing those writes while busy.
+   * - Sequencer checks and the watchdog test
+     - The watchdog test of ``make mbist`` stalls the sequencer by holding
+       ``pause_left_r``, which the step parity reports in every cycle of the
+       hold. Once the check error reaches the fault detection, the alarm will
+       end that run before the watchdog does. Holding ``pause_left_nxt``
+       instead keeps every group consistent, and ``make unit-mbist_seq``
+       shows that such a hold raises no check error.
    * - Memory BIST TDR and a reset by TMS
      - Five TMS high from Shift-DR pass Update-DR on the way to
        Test-Logic-Reset, as IEEE 1149.1 has it. If SIB_MBIST is open, the
@@ -179,7 +206,8 @@ Limits and weaknesses
          of 2,048 or 4,096 words (the end of a memory that is not the last
          one), which pdr does not reach within the flow's limit. A flip of ``mem_end_r`` in a run can mark a memory as
          tested before its last operation, so an abort after it reports PASS
-         for a memory that was not tested to the end.
+         for a memory that was not tested to the end. The three flags carry
+         the step parity of the sequencer checks.
        - ``has_next_r``, ``down_r``, the current and next element
          (``elem_r``, ``next_elem_r``, ``next_element_r``), the address
          counters and the pause count of the sequencer. They are copies of
@@ -187,7 +215,9 @@ Limits and weaknesses
          the algorithm as a free input, and the parity of USER_ELEMENT ends at
          the register file. A flip changes the operations or the addresses of
          the element in progress, and the memory is tested with another
-         sequence than the one configured.
+         sequence than the one configured. These flops carry the parity
+         groups of the sequencer checks, which do not reach the fault
+         detection yet.
        - ``fault_r`` and the edge detector of ``i_mbist_start`` in the run
          control, and the valid bits of the compare pipeline and
          ``first_valid_r`` of the comparator, whose inputs reach every

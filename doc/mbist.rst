@@ -203,6 +203,71 @@ background, ``r[0] ^ c[0]`` for the checkerboard, ``r[0]`` for row stripes and
 ``c[0]`` for column stripes. It is the same for every bit of a word, because
 the words of a row are interleaved bit by bit.
 
+Sequencer checks
+----------------
+
+The sequencer checks its own flops in every cycle and raises ``o_check_error``
+in the cycle after a check fails. Each group of flops below has a parity flop
+that is loaded with the parity of the group's next values, so one flipped bit
+of a group is a parity mismatch until the next clock edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Flops
+   * - request
+     - ``req_r`` (enable, write, address and write data)
+   * - step
+     - ``op_r``, ``element_r``, ``pause_left_r``, ``mem_first_r``,
+       ``mem_start_r``, ``mem_end_r``, ``last_r``, ``expect_valid_r``
+   * - element
+     - ``elem_r``, ``next_elem_r``, ``next_element_r``, ``has_next_r``,
+       ``down_r``
+   * - address
+     - ``row_r``, ``col_r``, ``row_last_r``, ``col_last_r``
+   * - run
+     - ``state_r``, ``mem_r``, ``remaining_r``, ``select_r``, ``mem_out_r``,
+       ``busy_r``, ``done_r``
+   * - expected
+     - ``expect_mem_r``, ``expect_row_r``, ``expect_col_r``,
+       ``expect_element_r``, ``expect_op_r``
+
+Range and consistency checks also catch values that a group's parity misses
+when two of its bits flip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - ``op_range``
+     - the operation index is above 5, or is not 0 and not below the
+       operation count of the current element
+   * - ``position``
+     - the row or column lies beyond the last row or column
+   * - ``geometry``
+     - in a run, the last row or column differs from the geometry of the
+       current memory
+   * - ``request_range``
+     - a request addresses a word beyond its memory or sets write data bits
+       above the memory width
+   * - ``select``
+     - the select is set but is not that of the request's memory, a request
+       has no select, or a memory still to run lies at or below the current
+       one
+   * - ``flags``
+     - a write, memory start or memory end comes without a request, a run end
+       without a memory end, or the expected-read flag differs from a read
+       request
+   * - ``elements``
+     - in a run the current element has no operations, or the next element
+       has none or does not follow the current one
+
+A flip of a parity flop raises the error too. A stall of the sequencer in its
+logic rather than in a flop, such as a pause count held through its next
+value, leaves every group consistent and is left to the watchdog.
+
 Fail words
 ----------
 

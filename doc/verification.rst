@@ -781,7 +781,15 @@ code in the testbench written from the register map and the TDR format.
        model's operation stream: every built-in algorithm on each memory and
        on all four, every background and order, 240 user algorithms with
        pauses, aborts, chained runs and resets; the cycle count from start to
-       done is the number of operations plus the pauses plus 2
+       done is the number of operations plus the pauses plus 2. The flop
+       checks: every bit of the 33 checked registers (the request split into
+       its four fields) and of the six parity flops flipped in a run, in a
+       retention pause and while idle, each reported by its own parity group
+       and raising the check error in the next cycle (664 flips with the
+       error flop itself), 14 corruptions that keep the parity and
+       raise exactly their range or consistency check, a pause held through
+       its next value without an error, and no check error in the 8,044,640
+       cycles without a flip
    * - ``unit-mbist_cmp``
      - fail words, counts, first fail and idle every cycle against the
        model, including a fail on every read with saturated counts

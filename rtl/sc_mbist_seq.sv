@@ -538,6 +538,7 @@ module sc_mbist_seq
           last: last_r
       };
 
+  // Flop checks
   typedef mem_addr_t [NUM_MEMS-1:0] addr_table_t;
   typedef mem_mask_t [NUM_MEMS-1:0] mem_table_t;
 
@@ -709,8 +710,9 @@ module sc_mbist_seq
   assert property (state_r != SEQ_IDLE |-> row_r <= row_last_r && col_r <= col_last_r)
   else $error("position beyond the memory");
 
-  // Check that no range or consistency check fires. The parity groups carry
-  // no assertion, because it would restate their comparison.
+  // Check that the range and consistency checks stay quiet. The parity
+  // groups have no assertion here, since a testbench may hold a flop to
+  // stall the sequencer.
   a_check_op_range :
   assert property (!check.op_range)
   else $error("operation index %0d beyond element count %0d", op_r, elem_r.count);
