@@ -43,8 +43,7 @@ module sc_mbist_seq
   typedef logic [NUM_MEMS-1:0][1:0] col_bits_table_t;
   typedef mem_data_t [NUM_MEMS-1:0] data_table_t;
 
-  // Per-memory constants, so that no shift or subtract of the geometry
-  // lies in the step logic
+  // Per-memory constants, which keep geometry shifts out of the step logic
   function automatic row_table_t row_last_table();
     row_table_t t;
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
@@ -83,6 +82,7 @@ module sc_mbist_seq
   localparam col_table_t COL_LAST = col_last_table();
   localparam col_bits_table_t COL_BITS = col_bits_table();
   localparam data_table_t DATA_MASK = data_mask_table();
+
   localparam op_index_t OP_INDEX_LAST = op_index_t'(MAX_OPS - 1);
 
   // Lowest memory of a select mask
@@ -539,30 +539,6 @@ module sc_mbist_seq
       };
 
   // Flop checks
-  typedef mem_addr_t [NUM_MEMS-1:0] addr_table_t;
-  typedef mem_mask_t [NUM_MEMS-1:0] mem_table_t;
-
-  // Last word address of each memory
-  function automatic addr_table_t addr_last_table();
-    addr_table_t t;
-    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-      t[m] = MEM_ADDR_WIDTH'(32'(GEOMETRY[m].words) - 32'd1);
-    end
-    return t;
-  endfunction
-
-  // Memories up to and including each memory
-  function automatic mem_table_t up_to_table();
-    mem_table_t t;
-    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-      t[m] = mem_mask_t'((32'd2 << m) - 32'd1);
-    end
-    return t;
-  endfunction
-
-  localparam addr_table_t ADDR_LAST = addr_last_table();
-  localparam mem_table_t UP_TO = up_to_table();
-
   seq_parity_t parity_nxt;
   seq_parity_t parity_r;
   seq_parity_t parity_now;
@@ -610,11 +586,14 @@ module sc_mbist_seq
 
   // Check the request against its memory
   assign check.request_range = req_r.enable &
-      ((req_r.addr > ADDR_LAST[mem_out_r]) | ((req_r.wdata & ~DATA_MASK[mem_out_r]) != '0));
+      (({1'b0, req_r.addr} >= GEOMETRY[mem_out_r].words) |
+       ((req_r.wdata & ~DATA_MASK[mem_out_r]) != '0));
 
-  // Check the select and the memories still to run
+  // Check the select, and that the memories still to run lie above the
+  // current one
   assign check.select = ((select_r != '0) & (select_r != (mem_mask_t'(1'b1) << mem_out_r))) |
-      (req_r.enable & (select_r == '0)) | ((remaining_r & UP_TO[mem_r]) != '0);
+      (req_r.enable & (select_r == '0)) |
+      ((remaining_r & ~mem_mask_t'({mem_mask_t'('1), 1'b0} << mem_r)) != '0);
 
   // Check the pulses that go with a request
   assign check.flags = (~req_r.enable & (req_r.write | mem_start_r | mem_end_r)) |
