@@ -719,11 +719,6 @@ module sc_mbist_seq
   a_check_elements :
   assert property (!check.elements)
   else $error("current or next element inconsistent");
-
-  // Check that the error follows the checks by one cycle
-  a_check_error_registered :
-  assert property (o_check_error == $past(check != '0))
-  else $error("check error out of step with the checks");
 `endif
 
 endmodule

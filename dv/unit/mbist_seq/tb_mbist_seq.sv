@@ -24,7 +24,6 @@ module tb_mbist_seq;
   localparam int GROUP_RUN = 1;
   localparam int GROUP_EXPECTED = 0;
 
-
   // Stop a hung test. A passing test takes about 8 million cycles.
   localparam int unsigned CYCLE_LIMIT = 20000000;
 
@@ -693,7 +692,6 @@ module tb_mbist_seq;
     end
     $display("%0d resets in mid-run passed", resets);
   endtask
-
 
   // ---------------------------------------------------------------------
   // Planted flips of the sequencer flops
