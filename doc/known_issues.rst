@@ -21,7 +21,9 @@ The March sequencer checks its own flops (*Memory BIST units*, section
 "Sequencer checks"), but its check error ends in ``sc_mbist_core`` on the
 unread net ``unused_seq_check_error`` and does not reach the fault detection
 yet. These checks therefore change no result, and the figures of ``make
-fault-campaign-mbist`` below were measured without them.
+fault-campaign-mbist`` below were measured without them. Synthesis removes
+the unread checks, so the cell count and timing of ``make mbist-syn`` do not
+include them either.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
