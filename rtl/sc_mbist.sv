@@ -104,6 +104,7 @@ module sc_mbist
   logic                                staged_error;
   logic                                initial_error;
   logic                                verify_select_error;
+  logic                                seq_check_error;
   repair_t                             repair              [  NUM_MEMS];
 
   // Packed forms for the register file
@@ -245,6 +246,7 @@ module sc_mbist
       .o_staged_error       (staged_error),
       .o_initial_error      (initial_error),
       .o_verify_select_error(verify_select_error),
+      .o_seq_check_error    (seq_check_error),
       .o_fdm_state          (o_fdm_state.core)
   );
 
@@ -274,6 +276,7 @@ module sc_mbist
     o_parity_error[MB_CHECK_STAGE_WRITE]   = stage_error;
     o_parity_error[MB_CHECK_INITIAL]       = initial_error;
     o_parity_error[MB_CHECK_VERIFY_SELECT] = verify_select_error;
+    o_parity_error[MB_CHECK_SEQ]           = seq_check_error;
   end
 
 endmodule

@@ -81,6 +81,7 @@ module sc_mbist_core
     output logic            o_staged_error,
     output logic            o_initial_error,
     output logic            o_verify_select_error,
+    output logic            o_seq_check_error,
     output fdm_mbist_core_t o_fdm_state
 );
 
@@ -102,12 +103,12 @@ module sc_mbist_core
   logic                       fail_valid;
   fail_word_t                 fail_word;
   fail_count_t [NUM_MEMS-1:0] fail_count;
-  fail_count_t                fail_count_list        [NUM_MEMS];
+  fail_count_t                fail_count_list  [NUM_MEMS];
   logic                       bira_clear;
   logic                       bira_enable;
   logic        [NUM_MEMS-1:0] bira_overflow;
   logic        [NUM_MEMS-1:0] bira_new_spares;
-  repair_t                    bira_repair            [NUM_MEMS];
+  repair_t                    bira_repair      [NUM_MEMS];
   logic                       hold_path;
   mem_req_t                   test_req;
   logic                       apply_staged;
@@ -115,12 +116,11 @@ module sc_mbist_core
   logic        [NUM_MEMS-1:0] soft_select;
   logic        [NUM_MEMS-1:0] initial_error;
   logic                       verify_run;
-  repair_t                    repair                 [NUM_MEMS];
-  repair_t                    staged                 [NUM_MEMS];
-  repair_t                    unused_staged          [NUM_MEMS];
+  repair_t                    repair           [NUM_MEMS];
+  repair_t                    staged           [NUM_MEMS];
+  repair_t                    unused_staged    [NUM_MEMS];
   logic                       unused_mem_start;
   fail_word_t                 unused_fail_word;
-  logic                       unused_seq_check_error;
 
   // Run and verify sequence
   sc_mbist_ctl u_ctl (
@@ -208,7 +208,7 @@ module sc_mbist_core
       .o_expect_valid(expect_valid),
       .o_expect      (expect_word),
       .o_fdm_state   (o_fdm_state.seq),
-      .o_check_error (unused_seq_check_error)
+      .o_check_error (o_seq_check_error)
   );
 
   // Read compare

@@ -139,7 +139,8 @@ package sc_mbist_regs_pkg;
   localparam int unsigned MB_CHECK_STAGE_WRITE = MB_PARITY_BITS + 2;
   localparam int unsigned MB_CHECK_INITIAL = MB_PARITY_BITS + 3;
   localparam int unsigned MB_CHECK_VERIFY_SELECT = MB_PARITY_BITS + 4;
-  localparam int unsigned MB_CHECK_BITS = MB_PARITY_BITS + 5;
+  localparam int unsigned MB_CHECK_SEQ = MB_PARITY_BITS + 5;
+  localparam int unsigned MB_CHECK_BITS = MB_PARITY_BITS + 6;
 
   // Per-memory report of the run control
   typedef struct packed {
