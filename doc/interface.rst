@@ -2097,7 +2097,7 @@ of the configuration registers, of the 12 dictionary entries, of the mask
 register and of the 33 parity-protected registers of the LBIST register file
 (CTRL, TIMING, QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the seven stored words
 of each session descriptor), and the parity of the SIB update cells of the
-instrument network. Of the memory BIST it watches the 23 check bits of
+instrument network. Of the memory BIST it watches the 24 check bits of
 ``o_parity_error`` of ``sc_mbist`` (``MB_CHECK_BITS`` in
 ``sc_mbist_regs_pkg``).
 
@@ -2125,6 +2125,10 @@ instrument network. Of the memory BIST it watches the 23 check bits of
        analyzer is cleared at the start of run 1
    * - 22
      - Parity of the verify selection, taken when it is written
+   * - 23
+     - The sequencer's check error: parity of its flop groups, and range and
+       consistency checks of its indices, addresses and flags (*Memory BIST
+       units*, section "Sequencer checks")
 
 Every parity bit is written only together with the flops it covers, so a flip
 of a covered flop keeps disagreeing with it until the next write. The unit

@@ -17,14 +17,6 @@ flops are in the partitions of the fault detection with parity over the
 repair words, the user algorithm and the configuration. Only ``make pnr``
 with the memory BIST is missing.
 
-The March sequencer checks its own flops (*Memory BIST units*, section
-"Sequencer checks"), but its check error ends in ``sc_mbist_core`` on the
-unread net ``unused_seq_check_error`` and does not reach the fault detection
-yet. These checks therefore change no result, and the figures of ``make
-fault-campaign-mbist`` below were measured without them. Synthesis removes
-the unread checks, so the cell count and timing of ``make mbist-syn`` do not
-include them either.
-
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
 
@@ -146,10 +138,11 @@ Limits and weaknesses
    * - Sequencer checks and the watchdog test
      - The watchdog test of ``make mbist`` stalls the sequencer by holding
        ``pause_left_r``, which the step parity reports in every cycle of the
-       hold. Once the check error reaches the fault detection, the alarm will
-       end that run before the watchdog does. Holding ``pause_left_nxt``
-       instead keeps every group consistent, and ``make unit-mbist_seq``
-       shows that such a hold raises no check error.
+       hold. That testbench drives the alarm input itself, so its run still
+       ends by the watchdog. In ``sc_top`` the alarm ends such a run before
+       the watchdog does, and only a stall that keeps every parity group
+       consistent (a held ``pause_left_nxt``, which ``make unit-mbist_seq``
+       shows raises no check error) reaches the watchdog.
    * - Memory BIST TDR and a reset by TMS
      - Five TMS high from Shift-DR pass Update-DR on the way to
        Test-Logic-Reset, as IEEE 1149.1 has it. If SIB_MBIST is open, the
@@ -218,8 +211,8 @@ Limits and weaknesses
          the register file. A flip changes the operations or the addresses of
          the element in progress, and the memory is tested with another
          sequence than the one configured. These flops carry the parity
-         groups of the sequencer checks, which do not reach the fault
-         detection yet.
+         groups of the sequencer checks, whose error reaches the fault
+         detection.
        - ``fault_r`` and the edge detector of ``i_mbist_start`` in the run
          control, and the valid bits of the compare pipeline and
          ``first_valid_r`` of the comparator, whose inputs reach every
@@ -239,8 +232,10 @@ Limits and weaknesses
          are reset by the power-on reset only, so they could not share a
          partition with the staged flags, which the core reset also resets.
        - The parity bits of the staged words, of the analyzers' initial
-         repairs and of the verify selection, and the copy of the stage
-         pulse, each of which its own check covers.
+         repairs, of the verify selection and of the sequencer's flop
+         groups, and the copy of the stage pulse, each of which its own check
+         covers, and the sequencer's check error flop, which is read only by
+         the fault detection.
        - The fuse read word, CRC and record flops, which the CRC check
          covers, the TDR flops in the TCK domain, which is not the clock of
          the fault detection unit, like the TAP's own flops, and the collars,

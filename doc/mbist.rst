@@ -207,7 +207,8 @@ Sequencer checks
 ----------------
 
 The sequencer checks its own flops in every cycle and raises ``o_check_error``
-in the cycle after a check fails. Each group of flops below has a parity flop
+in the cycle after a check fails. The fault detection takes it as one of the
+memory BIST checks and raises the alarm. Each group of flops below has a parity flop
 that is loaded with the parity of the group's next values, so one flipped bit
 of a group is a parity mismatch until the next clock edge.
 

@@ -1729,7 +1729,7 @@ files it was made from.
      - every partition with a value outside its table, every parity input,
        the capture check input, alarm latency, latching and release by reset
        only, at unit level and through the pins. The memory BIST partitions,
-       each memory's copy of the analyzer partitions and the 23 memory BIST
+       each memory's copy of the analyzer partitions and the 24 memory BIST
        check inputs are checked at unit level only, with three unlisted
        values per check and every listed value
    * - ``unit-fdm_capture``
@@ -2330,7 +2330,7 @@ so every golden outcome is checked against the model.
 Flips
 ~~~~~
 
-A flip chooses a register with equal weight among the 134 targets below, then
+A flip chooses a register with equal weight among the 136 targets below, then
 one of its bits, then a cycle from the start to the rise of ``o_irq`` in the
 golden run. The six sub-analyzers of a memory form one target per register,
 and the bit picks the sub-analyzer. At the falling edge of that cycle the
@@ -2353,10 +2353,11 @@ flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
        parity for the verify selection
    * - March sequencer
      - every flop of ``sc_mbist_seq``, the request split into enable, write,
-       address and write data (33 registers)
+       address and write data, the parity flops of its checks and its check
+       error flop included (35 registers)
      - partitions MB_SEQ_RUN, MB_SEQ_STEP and MB_SEQ_SELECT for the state,
-       memory, indices and flags; none for the element words, address
-       counters, request address and data or the expected-read record
+       memory, indices and flags, and the sequencer checks (parity of every
+       flop group, range and consistency checks) for every flop
    * - analyzers
      - ``initial_r`` with its parity bit and the five registers of the
        sub-analyzers of each of the four analyzers (28 registers)

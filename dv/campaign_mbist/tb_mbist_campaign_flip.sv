@@ -56,7 +56,7 @@
 module tb_mbist_campaign_flip;
   import sc_mbist_pkg::ANALYZERS;
 
-  localparam int NUM_TARGETS = 134;
+  localparam int NUM_TARGETS = 136;
 
   logic [255:0] old_value;
   logic [255:0] new_value;
@@ -185,6 +185,8 @@ module tb_mbist_campaign_flip;
       `MB_REG(131, "BIRA_2", u_core.g_bira[2].u_bira.initial_parity_r)
       `MB_REG(132, "BIRA_3", u_core.g_bira[3].u_bira.initial_parity_r)
       `MB_REG(133, "CTL_MEM", u_core.u_ctl.verify_select_parity_r)
+      `MB_REG(134, "SEQ_CHECK", u_core.u_seq.parity_r)
+      `MB_REG(135, "SEQ_CHECK", u_core.u_seq.check_error_r)
       default: $fatal(1, "flip: no target %0d", index);
     endcase
     if (apply && bit_index >= width)
