@@ -151,17 +151,17 @@ Limits and weaknesses
        ``make unit-ijtag`` shows such an access once. Only TRST abandons a
        scan without an update. A length or check field in the TDR word would
        close this.
-   * - Assertions of the fuse loader before the first clock edge
-     - The assertions of ``sc_mbist_fuse`` are disabled by the power-on reset
-       as ``sc_top`` synchronizes it. That synchronizer takes the reset only
-       at the first clock edge, so at that edge the assertions judge the
-       simulator's random initial state and fail with some seeds
-       (``a_parity_written``, ``a_request_state``, ``a_no_repair_unloaded``).
-       The top-level testbench holds every assertion off for its first three
-       clock edges. A guard in the unit that enables its assertions only
-       after the first power-on reset has been seen would serve every
-       testbench; it changes a file that the reachable-value table hashes,
-       so it waits for the next rebuild of that table.
+   * - Assertions before the first clock edge
+     - The reset synchronizers of ``sc_top`` take the resets only at the first
+       clock edge, so at that edge an assertion that only the synchronized
+       reset disables judges the simulator's random initial state. The fuse
+       loader enables its assertions only after it has seen the power-on
+       reset, but the other units have no such guard. Without the hold
+       described next, ``top-short-config_access`` with Verilator seed 7
+       fails ``a_dict_limit`` of ``sc_lpct_ctl`` at the first edge, while no
+       fuse loader assertion failed with seeds 1 to 9. The top-level
+       testbench therefore still holds every assertion off for its first
+       three clock edges.
    * - TRST at time 0 in the LBIST campaign testbench
      - dv/campaign/tb_campaign.sv drives TRST low from time 0. Without a
        falling edge the TAP-domain flops with an asynchronous reset take the

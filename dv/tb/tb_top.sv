@@ -127,6 +127,15 @@ module tb_top
       .i_quiesce_ack(tb_if.quiesce_ack)
   );
 
+  // Hold the assertions off for the first clock edges. The reset
+  // synchronizers of sc_top take the resets only at the first edge, so until
+  // then the assertions would judge the simulator's random initial state.
+  initial begin
+    $assertoff;
+    repeat (3) @(posedge clk);
+    $asserton;
+  end
+
   // Flip one SIB update cell while a memory BIST test asks for it, to raise
   // the parity alarm of the network. The assertions are off from the flip
   // until a TAP reset has restored the cell, because the network's own

@@ -63,7 +63,7 @@ the network.
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
 | Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout and fault-injection campaign are listed in the known issues |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
-| Fault detection over 34 partitions (46 checks) of 415 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers and of the repair words, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
+| Fault detection over 34 partitions (46 checks) of 416 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers, of the repair words and staged repair words, of the analyzers' initial repairs and of the verify selection, the memory BIST sequencer's own checks, a second copy of the repair stage pulse, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
 ## Contents
 
