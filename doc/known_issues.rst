@@ -58,56 +58,6 @@ Failing tests and missed targets
        capacitance and 441 maximum fanout violations in its final report.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
-   * - ``make fault-campaign-mbist``
-     - The memory BIST campaign misses its target. Of the 2,000 flips, 1,112
-       change the outcome and 75 of these end in a reported PASS or REPAIRED,
-       which is 6.74% against at most 1%. These flips of the seed
-       ``mbist-flips`` end silently wrong, by register:
-
-       - ``u_regs.stage_write_r``, 22 flips: 177, 598, 764, 809, 909, 933,
-         971, 1067, 1119, 1133, 1193, 1225, 1291, 1514, 1522, 1544, 1597,
-         1776, 1809, 1832, 1836 and 1994
-       - ``u_core.u_fuse.staged_valid_r``, 20 flips: 40, 92, 125, 138, 218,
-         333, 351, 360, 381, 515, 585, 773, 873, 1095, 1200, 1322, 1467,
-         1562, 1921 and 1943
-       - ``u_core.u_seq.req_r.wdata``, 9 flips: 158, 299, 435, 590, 693,
-         1302, 1511, 1517 and 1863
-       - ``initial_r`` of the analyzers, 12 flips: 513, 895, 1316 and 1979
-         (memory 0), 1179, 1496, 1774 and 1937 (memory 1), 816 and 1714
-         (memory 2), 1459 and 1951 (memory 3)
-       - ``u_core.u_seq.op_r``, 4 flips: 551, 897, 1220 and 1242
-       - ``u_core.u_ctl.verify_select_r``, 2 flips: 255 and 1716
-       - ``u_core.u_seq.select_r``, 2 flips: 410 and 491
-       - ``u_core.u_seq.col_r``, 2 flips: 470 and 1792
-       - ``u_core.u_seq.row_last_r``, flip 557, and
-         ``u_core.u_seq.req_r.addr``, flip 1761
-
-       A flip of the stage pulse or of a pending flag leaves a staged word
-       pending after a correct report, and the next run applies that word to
-       its memory whether the memory is tested or not. The soft repair writes
-       the repair word of every memory from its analyzer, so a flipped
-       initial repair of a memory outside the run becomes that memory's
-       repair word without a test. A flipped request bit, operation index,
-       select, column counter or last row gives run 1 a spurious fail or
-       skips operations or rows, and the verify run then passes with another
-       repair word, as it does after a flipped initial repair of the tested
-       memory. A flipped verify selection during the verify run makes a
-       repaired memory read PASS with its new repair word applied, so the
-       tester is not told to burn it. Soft writes limited to the memories of
-       the verify selection, parity over each staged word with its pending
-       flag, a second copy of the stage pulse, parity of each analyzer's
-       initial repair taken at its clear, parity of the verify selection,
-       and parity of the sequencer's request with range checks of its
-       operation index, address counters, last row and column and select
-       would close these paths. *Memory BIST fault-injection campaign
-       results* lists every miss with its cycle.
-   * - ``make fdm-table-hash``
-     - The reachable-value table was made before the sequencer checks were
-       added to ``rtl/sc_mbist_seq.sv``, one of the files it hashes, so the
-       hash check fails until ``make fdm-table`` is run again. The checks
-       add flops beside the partitions and change the next value of no
-       partition flop, so the table itself is expected to stay the same, but
-       this has not been run.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The last complete ``.ci/run``, of the version
@@ -128,6 +78,28 @@ Limits and weaknesses
 
    * - Item
      - Detail
+   * - Memory BIST flips that end in PASS or REPAIRED
+     - ``make fault-campaign-mbist`` ends 3 of its 1,530 outcome-changing
+       flips in a reported REPAIRED with another repair word than the golden
+       run. In each the verify run passed with that word. The flips are:
+
+       - flip 376, bit 4 of ``row_r`` of a sub-analyzer of memory 3. The row
+         numbers of the sub-analyzers are data without a check, and the
+         flipped row becomes part of the soft repair word.
+       - flip 815, ``overflow_r`` of a sub-analyzer of memory 3. The flip
+         gives a value that MB_BIRA_SUB43 or MB_BIRA_SUB21 lists as
+         reachable, so another sub-analyzer's repair is chosen.
+       - flip 1096, ``start_pulse_r`` of the run control during run 1. The
+         spurious pulse gives a value that MB_CTL_RUN lists as reachable and
+         clears the analyzers in the middle of run 1, so the analysis starts
+         again from the fails that follow.
+
+       Every detected flip, also one that would not have changed the result,
+       changes the outcome through STATUS.ALARM, so the sequencer checks
+       raise the count of outcome-changing flips as well as catching the
+       misses. Counted over the 67 outcome-changing flips without the alarm,
+       the 3 misses are 4.48%. *Memory BIST fault-injection campaign
+       results* lists every flip.
    * - Sequencer checks
      - Each parity group of the sequencer has one parity bit, so two bits
        flipped in one group in the same cycle pass unless a range or

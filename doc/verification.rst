@@ -2451,14 +2451,14 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign-mbist`` measured 75 misses in 1,112 outcome-changing
-flips of 2,000, which is 6.74% against the target of at most 1%, so the target
-is missed (see *Known issues*). The alarm decided 898 of the 1,032 detections.
-Counted over the 214 outcome-changing flips that did not set the alarm, the 75
-misses are 35%. Five runs ended without a verdict, each after a flip of
-``selected_r`` that dropped a memory from the run, and every run ended. No
-flip raised a collar select without the quiesce acknowledge. The run took
-642 seconds of wall time with two processes after the build.
+``make fault-campaign-mbist`` measured 3 misses in 1,530 outcome-changing
+flips of 2,000, which is 0.20% against the target of at most 1%, so the target
+is met. The alarm decided 1,463 of the 1,524 detections. Counted over the 67
+outcome-changing flips that did not set the alarm, the 3 misses are 4.48%.
+Three runs ended without a verdict, each after a flip of ``selected_r`` that
+dropped a memory from the run, and every run ended. No flip raised a collar
+select without the quiesce acknowledge. The run took 885 seconds of wall time
+with two processes after the build.
 
 .. list-table::
    :header-rows: 1
@@ -2469,45 +2469,25 @@ flip raised a collar select without the quiesce acknowledge. The run took
      - Misses
    * - PASS
      - 1,000
-     - 564
-     - 24
+     - 758
+     - 0
    * - REPAIRED
      - 1,000
-     - 548
-     - 51
+     - 772
+     - 3
 
-.. list-table::
-   :header-rows: 1
+Each of the three misses is a tested memory that passed its verify run with
+another repair word than the golden run: a row number of a sub-analyzer of
+memory 3, which has no check, and an overflow flag of a sub-analyzer of
+memory 3 and the run control's start pulse, whose flips gave values that
+their partitions list as reachable. *Known issues* explains each, and the
+results page lists every flip with its cycle and the memories it changed.
 
-   * - Kind of miss
-     - Flips
-     - Registers
-   * - a staged repair word left pending, which the next run applies to its
-       memory whether that memory is tested or not
-     - 42
-     - ``u_regs.stage_write_r`` (22), ``u_core.u_fuse.staged_valid_r`` (20)
-   * - the repair word of a memory outside the run rewritten by the soft
-       repair from its analyzer
-     - 10
-     - ``initial_r`` of the analyzers of memories 0, 1 and 2
-   * - a spurious fail or a skipped operation in run 1, after which the
-       analyzer spends a spare on good cells or a range of rows goes
-       untested, and the verify run passes with another repair word
-     - 21
-     - ``req_r.wdata`` (9), ``op_r`` (4), ``select_r`` (2), ``col_r`` (2),
-       ``row_last_r`` (1) and ``req_r.addr`` (1) of the sequencer,
-       ``initial_r`` of the analyzer of memory 3 (2)
-   * - a repaired memory that reads PASS with its new repair word applied
-     - 2
-     - ``u_core.u_ctl.verify_select_r`` in the verify run
-
-Of these registers, ``stage_write_r``, ``op_r``, ``select_r``,
-``verify_select_r`` and the valid bits of ``initial_r`` are in fault detection
-partitions, but each flip gave a value that its partition lists as reachable.
-``staged_valid_r``, the row and IO numbers of ``initial_r`` and the
-sequencer's write data, address, column counter and last row have no check.
-The results page lists every miss with its cycle and the memories it
-changed.
+Every flip of a sequencer flop set the alarm, whether or not it would have
+changed the result, because the sequencer checks cover every flop. A detected
+flip counts as an outcome change, so the checks raise the count of
+outcome-changing flips (1,112 without the new checks) as well as removing
+misses.
 
 Gate-level simulation
 ---------------------

@@ -189,11 +189,11 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) |  | 4.66 and 1.36 | `make compress-sample` |
 | LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in *LBIST stuck-at coverage results*) (1.0) | `make lbist-coverage` |
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 2 of 5,969 (0.03%), none on a defective CUT, listed in *Fault-injection campaign results*, and every run ended | `make fault-campaign` |
-| Single flips in the memory BIST control flops during runs that changed the outcome and ended in a reported PASS or REPAIRED (2,000 flips, seed `mbist-flips`) | at most 1% | 75 of 1,112 (6.74%), missed (known issue), listed in *Memory BIST fault-injection campaign results*, and every run ended | `make fault-campaign-mbist` |
+| Single flips in the memory BIST control flops during runs that changed the outcome and ended in a reported PASS or REPAIRED (2,000 flips, seed `mbist-flips`) | at most 1% | 3 of 1,530 (0.20%), none on a defective memory, listed in *Memory BIST fault-injection campaign results*, and every run ended | `make fault-campaign-mbist` |
 | Line and branch coverage of rtl/sc_top.f and rtl/mbist.f over the unit, top-level, TAP-level, LBIST and memory BIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.9% lines (3,825 of 3,869), 98.4% branches (1,458 of 1,482), every cover point hit | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source and instrument network (abc pdr, unbounded) and their SVA in simulation | all pass | 16 of 16 proofs, 6 of 6 cover tasks, 6 of 6 SVA testbenches | `make formal` |
 | Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 73 of 75 killed (the 12 rows of the memory BIST draw, M69 to M80, all killed in their own run with `MUTANT_IDS`), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
-| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | equal, 34 partitions; of the earlier partitions only OCC_OWNER (49 to 61 values) and OCC_PULSE (87 to 100) changed, with the memory BIST states of the clock controller (1,569 s to build and 1,393 s to check, two jobs each) | `make fdm-table`, `make fdm-table-check` |
+| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | rebuilt, 34 partitions; only OCC_PULSE changed, to 11 flops and 189 values with the memory BIST refusal flag (1,636 s to build with two jobs); `make fdm-table-check` not rerun on this version | `make fdm-table` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
 | Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 5 cycles after the first cycle with the quiesce request and acknowledge high, `o_irq` 10 cycles after the last operation, in both runs | `make top-short-mbist_rate` |
 | SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 24 s, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
