@@ -58,49 +58,6 @@ Failing tests and missed targets
        capacitance and 441 maximum fanout violations in its final report.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
-   * - ``make fault-campaign-mbist``
-     - The memory BIST campaign misses its target. Of the 2,000 flips, 1,112
-       change the outcome and 75 of these end in a reported PASS or REPAIRED,
-       which is 6.74% against at most 1%. These flips of the seed
-       ``mbist-flips`` end silently wrong, by register:
-
-       - ``u_regs.stage_write_r``, 22 flips: 177, 598, 764, 809, 909, 933,
-         971, 1067, 1119, 1133, 1193, 1225, 1291, 1514, 1522, 1544, 1597,
-         1776, 1809, 1832, 1836 and 1994
-       - ``u_core.u_fuse.staged_valid_r``, 20 flips: 40, 92, 125, 138, 218,
-         333, 351, 360, 381, 515, 585, 773, 873, 1095, 1200, 1322, 1467,
-         1562, 1921 and 1943
-       - ``u_core.u_seq.req_r.wdata``, 9 flips: 158, 299, 435, 590, 693,
-         1302, 1511, 1517 and 1863
-       - ``initial_r`` of the analyzers, 12 flips: 513, 895, 1316 and 1979
-         (memory 0), 1179, 1496, 1774 and 1937 (memory 1), 816 and 1714
-         (memory 2), 1459 and 1951 (memory 3)
-       - ``u_core.u_seq.op_r``, 4 flips: 551, 897, 1220 and 1242
-       - ``u_core.u_ctl.verify_select_r``, 2 flips: 255 and 1716
-       - ``u_core.u_seq.select_r``, 2 flips: 410 and 491
-       - ``u_core.u_seq.col_r``, 2 flips: 470 and 1792
-       - ``u_core.u_seq.row_last_r``, flip 557, and
-         ``u_core.u_seq.req_r.addr``, flip 1761
-
-       A flip of the stage pulse or of a pending flag leaves a staged word
-       pending after a correct report, and the next run applies that word to
-       its memory whether the memory is tested or not. The soft repair writes
-       the repair word of every memory from its analyzer, so a flipped
-       initial repair of a memory outside the run becomes that memory's
-       repair word without a test. A flipped request bit, operation index,
-       select, column counter or last row gives run 1 a spurious fail or
-       skips operations or rows, and the verify run then passes with another
-       repair word, as it does after a flipped initial repair of the tested
-       memory. A flipped verify selection during the verify run makes a
-       repaired memory read PASS with its new repair word applied, so the
-       tester is not told to burn it. Soft writes limited to the memories of
-       the verify selection, parity over each staged word with its pending
-       flag, a second copy of the stage pulse, parity of each analyzer's
-       initial repair taken at its clear, parity of the verify selection,
-       and parity of the sequencer's request with range checks of its
-       operation index, address counters, last row and column and select
-       would close these paths. *Memory BIST fault-injection campaign
-       results* lists every miss with its cycle.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. The last complete ``.ci/run``, of the version
@@ -138,17 +95,6 @@ Limits and weaknesses
        warnings. The TDR format is in ``sc_mbist_tdr_pkg``. Removing them, and
        the two waivers with them, changes a file that the reachable-value
        table hashes, so it waits for the next rebuild of that table.
-   * - Assertions of the fuse loader before the first clock edge
-     - The assertions of ``sc_mbist_fuse`` are disabled by the power-on reset
-       as ``sc_top`` synchronizes it. That synchronizer takes the reset only
-       at the first clock edge, so at that edge the assertions judge the
-       simulator's random initial state and fail with some seeds
-       (``a_parity_written``, ``a_request_state``, ``a_no_repair_unloaded``).
-       The top-level testbench holds every assertion off for its first three
-       clock edges. A guard in the unit that enables its assertions only
-       after the first power-on reset has been seen would serve every
-       testbench; it changes a file that the reachable-value table hashes,
-       so it waits for the next rebuild of that table.
    * - APB4 requesters of the campaign testbenches
      - The two fault-injection campaign testbenches (dv/campaign and
        dv/campaign_mbist) keep their own APB4 requester. They sample 1 ns
@@ -163,6 +109,54 @@ Limits and weaknesses
        target of ``make test`` can pass through these paths, and
        ``unit-apb_requester`` checks only the transfers that complete. In
        Verilator, which is two-state, the checks of unknown values never fire.
+   * - Memory BIST flips that end in PASS or REPAIRED
+     - ``make fault-campaign-mbist`` ends 3 of its 1,530 outcome-changing
+       flips in a reported REPAIRED with another repair word than the golden
+       run. In each the verify run passed with that word. The flips are:
+
+       - flip 376, bit 4 of ``row_r`` of a sub-analyzer of memory 3. The row
+         numbers of the sub-analyzers are data without a check, and the
+         flipped row becomes part of the soft repair word.
+       - flip 815, ``overflow_r`` of a sub-analyzer of memory 3. The flip
+         gives a value that MB_BIRA_SUB43 or MB_BIRA_SUB21 lists as
+         reachable, so another sub-analyzer's repair is chosen.
+       - flip 1096, ``start_pulse_r`` of the run control during run 1. The
+         spurious pulse gives a value that MB_CTL_RUN lists as reachable and
+         clears the analyzers in the middle of run 1, so the analysis starts
+         again from the fails that follow.
+
+       Every detected flip, also one that would not have changed the result,
+       changes the outcome through STATUS.ALARM, so the sequencer checks
+       raise the count of outcome-changing flips as well as catching the
+       misses. Counted over the 67 outcome-changing flips without the alarm,
+       the 3 misses are 4.48%. *Memory BIST fault-injection campaign
+       results* lists every flip.
+   * - Sequencer checks
+     - Each parity group of the sequencer has one parity bit, so two bits
+       flipped in one group in the same cycle pass unless a range or
+       consistency check sees the result. A flip that the next values take
+       up gives an error of one cycle, which the fault detection must latch.
+       The element checks assume that the configuration holds during a run,
+       as the register file ensures by refusing those writes while busy.
+   * - Sequencer checks and the watchdog test
+     - The watchdog test of ``make mbist`` stalls the sequencer by holding
+       ``pause_left_r``, which the step parity reports in every cycle of the
+       hold. That testbench drives the alarm input itself, so its run still
+       ends by the watchdog. In ``sc_top`` the alarm ends such a run before
+       the watchdog does, and only a stall that keeps every parity group
+       consistent (a held ``pause_left_nxt``, which ``make unit-mbist_seq``
+       shows raises no check error) reaches the watchdog.
+   * - Assertions before the first clock edge
+     - The reset synchronizers of ``sc_top`` take the resets only at the first
+       clock edge, so at that edge an assertion that only the synchronized
+       reset disables judges the simulator's random initial state. The fuse
+       loader enables its assertions only after it has seen the power-on
+       reset, but the other units have no such guard. Without the hold
+       described next, ``top-short-config_access`` with Verilator seed 7
+       fails ``a_dict_limit`` of ``sc_lpct_ctl`` at the first edge, while no
+       fuse loader assertion failed with seeds 1 to 9. The top-level
+       testbench therefore still holds every assertion off for its first
+       three clock edges.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a
@@ -194,7 +188,8 @@ Limits and weaknesses
          of 2,048 or 4,096 words (the end of a memory that is not the last
          one), which pdr does not reach within the flow's limit. A flip of ``mem_end_r`` in a run can mark a memory as
          tested before its last operation, so an abort after it reports PASS
-         for a memory that was not tested to the end.
+         for a memory that was not tested to the end. The three flags carry
+         the step parity of the sequencer checks.
        - ``has_next_r``, ``down_r``, the current and next element
          (``elem_r``, ``next_elem_r``, ``next_element_r``), the address
          counters and the pause count of the sequencer. They are copies of
@@ -202,42 +197,36 @@ Limits and weaknesses
          the algorithm as a free input, and the parity of USER_ELEMENT ends at
          the register file. A flip changes the operations or the addresses of
          the element in progress, and the memory is tested with another
-         sequence than the one configured.
+         sequence than the one configured. These flops carry the parity
+         groups of the sequencer checks, whose error reaches the fault
+         detection.
        - ``fault_r`` and the edge detector of ``i_mbist_start`` in the run
          control, and the valid bits of the compare pipeline and
          ``first_valid_r`` of the comparator, whose inputs reach every
          combination. The quiesce, watchdog and fail counts, the fail words
          and the first-fail record are data.
-       - The row and IO numbers of the initial repair and of each
-         sub-analyzer, which are data.
-       - ``staged_valid_r`` and the staged repair words of the fuse unit, and
-         ``stage_mem_r`` and ``stage_repair_r`` of the register file. Every
-         combination of the flags is reachable, and the staged words carry no
-         parity, so a flip of a staged word before the next run is applied
-         as the repair and its parity is taken from the flipped value. The
-         REPAIR_LO half held in the register file does carry parity.
+       - The row and IO numbers of each sub-analyzer, which are data. The
+         initial repair of each analyzer carries a parity bit instead.
+       - ``staged_valid_r`` and the staged repair words of the fuse unit,
+         which the parity over each staged word and its pending flag covers,
+         and ``stage_mem_r`` and ``stage_repair_r`` of the register file,
+         which are read only with the stage pulse and reloaded by every
+         stage write. The REPAIR_LO half held in the register file carries
+         parity of its own.
        - ``parity_r`` and ``parity_error_r`` of the repair words in the fuse
          unit, because the repair word parity check covers them. A flip of a
          parity bit is a mismatch, and the error flag drives the alarm. They
          are reset by the power-on reset only, so they could not share a
          partition with the staged flags, which the core reset also resets.
+       - The parity bits of the staged words, of the analyzers' initial
+         repairs, of the verify selection and of the sequencer's flop
+         groups, and the copy of the stage pulse, each of which its own check
+         covers, and the sequencer's check error flop, which is read only by
+         the fault detection.
        - The fuse read word, CRC and record flops, which the CRC check
          covers, the TDR flops in the TCK domain, which is not the clock of
          the fault detection unit, like the TAP's own flops, and the collars,
          which sit at the memories outside ``sc_top``.
-       - ``mbist_blocked_r`` of the clock controller, the refused flag of the
-         memory BIST, which ``o_fdm_state`` of ``sc_occ`` does not show yet.
-         It belongs with ``ate_blocked_r`` and ``lbist_blocked_r`` in
-         OCC_PULSE.
-   * - Refused memory BIST request
-     - The flop that keeps a refused memory BIST request refused
-       (``mbist_blocked_r`` in ``sc_occ``) is in no partition, because the
-       clock controller's partitions are fixed. A flip that clears it while
-       the tester or LBIST holds the path lowers ``o_mbist_refused`` for one
-       cycle, after which the request is refused again, or takes the path if
-       it has become free in that cycle. A flip that sets it
-       refuses a memory BIST request that would have been taken, and the
-       run ends as refused.
    * - Capture that never starts
      - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
        capture request drops the capture. Scan enable stays high and no

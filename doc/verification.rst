@@ -874,7 +874,15 @@ code in the testbench written from the register map and the TDR format.
        model's operation stream: every built-in algorithm on each memory and
        on all four, every background and order, 240 user algorithms with
        pauses, aborts, chained runs and resets; the cycle count from start to
-       done is the number of operations plus the pauses plus 2
+       done is the number of operations plus the pauses plus 2. The flop
+       checks: every bit of the 33 checked registers (the request split into
+       its four fields) and of the six parity flops flipped in a run, in a
+       retention pause and while idle, each reported by its own parity group
+       and raising the check error in the next cycle (664 flips with the
+       error flop itself), 14 corruptions that keep the parity and
+       raise exactly their range or consistency check, a pause held through
+       its next value without an error, and no check error in the 8,044,640
+       cycles without a flip
    * - ``unit-mbist_cmp``
      - fail words, counts, first fail and idle every cycle against the
        model, including a fail on every read with saturated counts
@@ -1823,8 +1831,8 @@ files it was made from.
      - every partition with a value outside its table, every parity input,
        the capture check input, alarm latency, latching and release by reset
        only, at unit level and through the pins. The memory BIST partitions,
-       each memory's copy of the analyzer partitions and the 19 memory BIST
-       parity inputs are checked at unit level only, with three unlisted
+       each memory's copy of the analyzer partitions and the 24 memory BIST
+       check inputs are checked at unit level only, with three unlisted
        values per check and every listed value
    * - ``unit-fdm_capture``
      - the capture pulse check against the rules of the interface
@@ -2447,7 +2455,7 @@ so every golden outcome is checked against the model.
 Flips
 ~~~~~
 
-A flip chooses a register with equal weight among the 127 targets below, then
+A flip chooses a register with equal weight among the 136 targets below, then
 one of its bits, then a cycle from the start to the rise of ``o_irq`` in the
 golden run. The six sub-analyzers of a memory form one target per register,
 and the bit picks the sub-analyzer. At the falling edge of that cycle the
@@ -2464,35 +2472,41 @@ flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
      - Check in the design
    * - run control
      - every flop of ``sc_mbist_ctl``, the fail count of run 1 per memory
-       included (26 registers)
+       and the parity bit of the verify selection included (27 registers)
      - partitions MB_CTL_RUN and MB_CTL_MEM0 to MB_CTL_MEM3, except the
-       counters, the fault line flop and the start pin's last value
+       counters, the fault line flop and the start pin's last value, and
+       parity for the verify selection
    * - March sequencer
      - every flop of ``sc_mbist_seq``, the request split into enable, write,
-       address and write data (33 registers)
+       address and write data, the parity flops of its checks and its check
+       error flop included (35 registers)
      - partitions MB_SEQ_RUN, MB_SEQ_STEP and MB_SEQ_SELECT for the state,
-       memory, indices and flags; none for the element words, address
-       counters, request address and data or the expected-read record
+       memory, indices and flags, and the sequencer checks (parity of every
+       flop group, range and consistency checks) for every flop
    * - analyzers
-     - ``initial_r`` and the five registers of the sub-analyzers of each of
-       the four analyzers (24 registers)
+     - ``initial_r`` with its parity bit and the five registers of the
+       sub-analyzers of each of the four analyzers (28 registers)
      - partitions MB_BIRA_ROWS, MB_BIRA_IOS, MB_BIRA_SUB43 and MB_BIRA_SUB21
-       for the valid bits and flags; none for the row and IO numbers
+       for the valid bits and flags, parity for the initial repair; none for
+       the row and IO numbers of the sub-analyzers
    * - fuse loader
      - read sequence, record word, CRC, record data and record CRC, staged
-       flags, parity bits and parity error (13 registers)
-     - partition MB_FUSE_READ for the read sequence; none for the others
+       flags, parity bits of the repair and staged words and parity error
+       (14 registers)
+     - partition MB_FUSE_READ for the read sequence, parity for the staged
+       flags; none for the others
    * - repair words
      - the four repair words in use, the four staged words, the four low
        halves of the REPAIR registers and the word on its way to staging
        (13 registers)
-     - parity for the words in use and the low halves
+     - parity for the words in use, the staged words and the low halves
    * - register file
-     - the control flags, TDR flags and stage memory, and the
-       parity-protected CTRL, CONFIG, RETENTION, WATCHDOG,
+     - the control flags, the stage pulse and its copy, TDR flags and stage
+       memory, and the parity-protected CTRL, CONFIG, RETENTION, WATCHDOG,
        QUIESCE_TIMEOUT, USER_COUNT and user elements with their parity bits
-       (18 registers)
-     - partition MB_REGS for the flags, parity for the stored registers
+       (19 registers)
+     - partition MB_REGS for the flags, the copy for the stage pulse, parity
+       for the stored registers
 
 The comparator, the TDR, the clock controller's memory BIST flops and the
 collar flops of ``sc_top`` are not flipped.
@@ -2562,14 +2576,14 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign-mbist`` measured 75 misses in 1,112 outcome-changing
-flips of 2,000, which is 6.74% against the target of at most 1%, so the target
-is missed (see *Known issues*). The alarm decided 898 of the 1,032 detections.
-Counted over the 214 outcome-changing flips that did not set the alarm, the 75
-misses are 35%. Five runs ended without a verdict, each after a flip of
-``selected_r`` that dropped a memory from the run, and every run ended. No
-flip raised a collar select without the quiesce acknowledge. The run took
-642 seconds of wall time with two processes after the build.
+``make fault-campaign-mbist`` measured 3 misses in 1,530 outcome-changing
+flips of 2,000, which is 0.20% against the target of at most 1%, so the target
+is met. The alarm decided 1,463 of the 1,524 detections. Counted over the 67
+outcome-changing flips that did not set the alarm, the 3 misses are 4.48%.
+Three runs ended without a verdict, each after a flip of ``selected_r`` that
+dropped a memory from the run, and every run ended. No flip raised a collar
+select without the quiesce acknowledge. The run took 885 seconds of wall time
+with two processes after the build.
 
 .. list-table::
    :header-rows: 1
@@ -2580,45 +2594,25 @@ flip raised a collar select without the quiesce acknowledge. The run took
      - Misses
    * - PASS
      - 1,000
-     - 564
-     - 24
+     - 758
+     - 0
    * - REPAIRED
      - 1,000
-     - 548
-     - 51
+     - 772
+     - 3
 
-.. list-table::
-   :header-rows: 1
+Each of the three misses is a tested memory that passed its verify run with
+another repair word than the golden run: a row number of a sub-analyzer of
+memory 3, which has no check, and an overflow flag of a sub-analyzer of
+memory 3 and the run control's start pulse, whose flips gave values that
+their partitions list as reachable. *Known issues* explains each, and the
+results page lists every flip with its cycle and the memories it changed.
 
-   * - Kind of miss
-     - Flips
-     - Registers
-   * - a staged repair word left pending, which the next run applies to its
-       memory whether that memory is tested or not
-     - 42
-     - ``u_regs.stage_write_r`` (22), ``u_core.u_fuse.staged_valid_r`` (20)
-   * - the repair word of a memory outside the run rewritten by the soft
-       repair from its analyzer
-     - 10
-     - ``initial_r`` of the analyzers of memories 0, 1 and 2
-   * - a spurious fail or a skipped operation in run 1, after which the
-       analyzer spends a spare on good cells or a range of rows goes
-       untested, and the verify run passes with another repair word
-     - 21
-     - ``req_r.wdata`` (9), ``op_r`` (4), ``select_r`` (2), ``col_r`` (2),
-       ``row_last_r`` (1) and ``req_r.addr`` (1) of the sequencer,
-       ``initial_r`` of the analyzer of memory 3 (2)
-   * - a repaired memory that reads PASS with its new repair word applied
-     - 2
-     - ``u_core.u_ctl.verify_select_r`` in the verify run
-
-Of these registers, ``stage_write_r``, ``op_r``, ``select_r``,
-``verify_select_r`` and the valid bits of ``initial_r`` are in fault detection
-partitions, but each flip gave a value that its partition lists as reachable.
-``staged_valid_r``, the row and IO numbers of ``initial_r`` and the
-sequencer's write data, address, column counter and last row have no check.
-The results page lists every miss with its cycle and the memories it
-changed.
+Every flip of a sequencer flop set the alarm, whether or not it would have
+changed the result, because the sequencer checks cover every flop. A detected
+flip counts as an outcome change, so the checks raise the count of
+outcome-changing flips (1,112 without the new checks) as well as removing
+misses.
 
 Gate-level simulation
 ---------------------
