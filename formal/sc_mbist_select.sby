@@ -13,7 +13,7 @@ cover: depth 60
 cover: smtbmc yices
 
 [script]
-read_slang --top sc_mbist_select_props sc_pkg.sv sc_apb_pkg.sv sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_xhs.sv sc_crc16.sv sc_mbist_pkg.sv sc_mbist_bira_pkg.sv sc_mbist_fuse_pkg.sv sc_mbist_seq_pkg.sv sc_mbist_regs_pkg.sv sc_mbist_ctl_pkg.sv sc_mbist_collar.sv sc_mbist_seq.sv sc_mbist_fuse.sv sc_mbist_regs.sv sc_mbist_tdr.sv sc_mbist_cmp.sv sc_mbist_bira_sub.sv sc_mbist_bira.sv sc_mbist_ctl.sv sc_mbist_core.sv sc_mbist.sv sc_mbist_select_props.sv
+read_slang --top sc_mbist_select_props sc_pkg.sv sc_apb_pkg.sv sc_sync.sv sc_sync_rst.sv sc_xside.sv sc_xhs.sv sc_crc16.sv sc_mbist_pkg.sv sc_mbist_bira_pkg.sv sc_mbist_fuse_pkg.sv sc_mbist_seq_pkg.sv sc_mbist_regs_pkg.sv sc_mbist_ctl_pkg.sv sc_mbist_tdr_pkg.sv sc_mbist_collar.sv sc_mbist_seq.sv sc_mbist_fuse.sv sc_mbist_regs.sv sc_mbist_tdr.sv sc_mbist_cmp.sv sc_mbist_bira_sub.sv sc_mbist_bira.sv sc_mbist_ctl.sv sc_mbist_core.sv sc_mbist.sv sc_mbist_select_props.sv
 prep -top sc_mbist_select_props
 
 [files]
@@ -30,6 +30,7 @@ prep -top sc_mbist_select_props
 ../rtl/sc_mbist_seq_pkg.sv
 ../rtl/sc_mbist_regs_pkg.sv
 ../rtl/sc_mbist_ctl_pkg.sv
+../rtl/sc_mbist_tdr_pkg.sv
 ../rtl/sc_mbist_collar.sv
 ../rtl/sc_mbist_seq.sv
 ../rtl/sc_mbist_fuse.sv
