@@ -14,8 +14,8 @@ repair is built and connected in ``sc_top``: its ports and their flops, the
 power-on reset, the register page 1, the TDR behind SIB_MBIST, the third
 owner of the scan path, the fault line and the interrupt, and its control
 flops are in the partitions of the fault detection with parity over the
-repair words, the user algorithm and the configuration. Only ``make pnr``
-with the memory BIST is missing.
+repair words, the user algorithm and the configuration. The layout with the
+memory BIST misses its setup target and is listed below.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -37,25 +37,22 @@ Failing tests and missed targets
        the worst hold slack at the macro inputs is +0.04 ns at the fast
        corner.
    * - ``make pnr`` on the current version
-     - No layout run was made with the memory BIST in ``sc_top``, whose
-       configuration now has a 2,030 um die. None of the five layout runs of
-       the version before it finished (section "Layout" of *Verification*),
-       so the routed timing, DRC and electrical rule figures of the README
-       are those of release 1.0, and the network, the APB4 completer, the
-       split LBIST units and the bound on the sequencer's wait in NEXT have
-       no routed figures. The best figure after global routing is that of
-       run 2, a worst setup slack of -0.02 ns (``o_prdata``) with no slew,
-       capacitance or fanout violation. Run 4 and its repeat, run 5, had no
-       electrical rule violation after global routing, but a setup slack of
-       -0.45 ns (TNS -4.17 ns) and a hold slack of -0.08 ns at the chain
-       outputs ``o_chain_si``. The clock tree balances the latency of
-       ``o_cut_clk`` at the port, about 19 delay buffers on the CUT clock
-       path, and the hold repair then buffers the chain outputs against
-       their minimum output delay of 0.0 ns until their setup fails. Giving
-       the chain outputs a minimum output delay that matches the CUT clock's
-       latency at the port, or leaving that port out of the latency
-       balancing, is the next step. Release 1.0 ended with one maximum
-       capacitance and 441 maximum fanout violations in its final report.
+     - The layout with the memory BIST misses its setup target and has not
+       reached the end of the flow in two runs (section "Layout" of
+       *Verification*), so the routed timing, DRC and electrical rule
+       figures of the README are those of release 1.0. The best figure is
+       that of run 7 after global routing: a worst setup slack of -0.569 ns
+       at the slow corner (``o_prdata[4]``, TNS -2.6 ns over 17 endpoints),
+       no hold violation after the repair and no routing overflow. The
+       APB4 read data leave the block in the cycle of the access, through
+       the read multiplexer of a page, the page merge and the output
+       buffers, after a core clock latency of up to 2.5 ns on the 2,030 um
+       die, against 5.0 ns of external delay. A registered read path (one
+       wait state for every read) or a floorplan that keeps the register
+       files near the APB pins would close it. Run 7 was made on the RTL
+       before the memory BIST's fault checks and the TDR check field, and it
+       was stopped in the antenna repair of global routing, so it has no
+       detailed route, DRC or final electrical rule figures.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
    * - ``.ci/run``, run time

@@ -2844,7 +2844,14 @@ wire is longer than its estimate. The clock tree synthesis clusters at most 6
 sinks per leaf buffer and places a buffer at every branching point of its
 H-tree that is 10 um or more from the next (``CTS_ARGS``), because the TCK
 sinks fill a small region where the tree had no buffer at its upper branching
-points and its root drove 16 buffers. The timing repair after global routing
+points and its root drove 16 buffers. The tree chooses its own buffer distance
+and inserts no delay buffers to balance latencies (``-delay_buffer_derate 0``).
+A buffer every 100 um gave the core clock 18 to 19 levels and up to 3.4 ns of
+latency on the 2,030 um die, which the core ports pay against their 5.0 ns of
+external delay, and the balancing put about 19 delay buffers in front of the
+CUT clock port, against which the hold repair then buffered the chain outputs
+until their setup failed (run 4). The CUT clock port is balanced against the
+CUT's own tree where the block is placed. The timing repair after global routing
 keeps the buffers of the placement repair (``SKIP_BUFFER_REMOVAL``), because
 removing one merged its loads into the driver's net and left nets of up to 15
 loads. The library's limits are used as they are.
@@ -2854,9 +2861,12 @@ Runs of the current version
 
 The die is 2,030 um square since the memory BIST joined ``sc_top``, sized
 for the core utilization of the release 1.0 layout (46%) from the area of
-``make synth``. No layout run with the memory BIST was made. Five layout runs
-were made on the version before it, all on a 1,500 um die and none of them to
-the end, so the routed figures below are still those of release 1.0.
+``make synth``. Two layout runs were made with the memory BIST (runs 6 and 7)
+and five on the version before it, on a 1,500 um die. None of them reached
+the end of the flow, so the routed figures of the README are still those of
+release 1.0. Runs 6 and 7 were started by ``make pnr`` on a copy of the
+repository at the commit they name, with six threads on the eight-core
+machine beside other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -2911,6 +2921,28 @@ the end, so the routed figures below are still those of release 1.0.
      - 0 after clock tree synthesis and after global routing
      - the same as run 4: -0.03 ns after clock tree synthesis, -0.45 ns
        (TNS -4.17 ns) after global routing
+   * - 6
+     - RTL with the memory BIST (commit 185bc34), 2,030 um die, delay
+       buffers of the latency balancing off, a clock buffer every 100 um
+     - stopped in the pin access of global routing, 56 min after its start,
+       because the clock tree synthesis had shown the setup miss below
+     - not read
+     - -3.57 ns after the repair of clock tree synthesis
+       (``o_prdata[10]``), TNS -65.5 ns over 68 endpoints: the core clock
+       tree had 18 to 19 levels (latency 1.5 to 3.4 ns), and the APB read data of the memory
+       BIST page were mapped to a chain of 16 gates over its words. The hold
+       repair placed 10,670 buffers and left -0.07 ns at ``o_chain_si[102]``
+   * - 7
+     - run 6 with the memory BIST page's read data as one OR reduction per
+       bit and the clock buffer distance left to the tree (commit 8c92c06)
+     - stopped in the antenna repair of global routing, 2 h 16 min after
+       its start, to free the machine for the test command
+     - the repair after global routing found 26 slew and 35 capacitance
+       violations of the 80% limits and buffered 45 nets; not read after it
+     - -0.195 ns after clock tree synthesis (``o_prdata[5]``, 6 endpoints),
+       with 6 to 7 clock tree levels and 7,818 hold buffers that met the
+       hold margin; after global routing -0.569 ns (``o_prdata[4]``), TNS
+       -2.6 ns over 17 endpoints, and no hold violation after the repair
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
