@@ -57,15 +57,10 @@ Failing tests and missed targets
        run, because those of release 1.0 lack the network ports.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
-       eight-core machine. The last complete ``.ci/run``, of the version
-       before the memory BIST joined ``sc_top``, passed in 54 min 19 s. The
-       ``.ci/run`` of this version on a clean clone stopped after 2,449 s at
-       ``make coverage``, whose waiver lines for ``sc_ijtag`` and ``sc_occ``
-       had moved; every other target it had reached passed. The waivers were
-       corrected and the coverage report was run again on the merged data of
-       that run, but the whole ``.ci/run`` was not repeated, so its run time
-       with the memory BIST is not measured. The longest single job was the
-       coverage run at 1,570 s.
+       eight-core machine. ``.ci/run`` on a clean clone of this version, with
+       an empty HOME and no other job on the machine, passed in 2,519 s
+       (41 min 59 s). The longest single job was the coverage run at
+       1,872 s.
 
 Limits and weaknesses
 ---------------------
