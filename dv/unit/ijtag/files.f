@@ -11,5 +11,6 @@ rtl/sc_tap.sv
 rtl/sc_ijtag_sib.sv
 rtl/sc_ijtag.sv
 rtl/sc_mbist_tdr.sv
+dv/common/tb_crc8_pkg.sv
 dv/unit/ijtag/tb_ijtag_instrument.sv
 dv/unit/ijtag/tb_ijtag.sv

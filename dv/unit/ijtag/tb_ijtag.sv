@@ -394,26 +394,8 @@ module tb_ijtag;
     else ref_shift[target.index] = value;
   endfunction
 
-  // CRC-8/AUTOSAR of the 40 bits below the check field, bit 39 first, one
-  // byte at a time through its table
-  logic [7:0] crc_table[256];
-
-  function automatic void build_crc_table();
-    for (int value = 0; value < 256; value++) begin
-      logic [7:0] remainder = 8'(value);
-      repeat (8) remainder = remainder[7] ? {remainder[6:0], 1'b0} ^ 8'h2f : {remainder[6:0], 1'b0};
-      crc_table[value] = remainder;
-    end
-  endfunction
-
-  function automatic logic [7:0] crc_bytes(logic [63:0] value, int bytes);
-    logic [7:0] crc = 8'hff;
-    for (int b = bytes - 1; b >= 0; b--) crc = crc_table[crc^value[8*b+:8]];
-    return crc ^ 8'hff;
-  endfunction
-
   function automatic tdr_t with_check(tdr_t word);
-    word[TDR_CHECK+:TDR_CHECK_WIDTH] = crc_bytes(64'(word[TDR_CHECK-1:0]), TDR_CHECK / 8);
+    word[TDR_CHECK+:TDR_CHECK_WIDTH] = tb_crc8_pkg::crc8(64'(word[TDR_CHECK-1:0]), TDR_CHECK / 8);
     return word;
   endfunction
 
@@ -1286,16 +1268,7 @@ module tb_ijtag;
 
   initial begin
     process::self().srandom(SEED_IJTAG);
-    build_crc_table();
-    if (crc_bytes(
-            64'h0000_0000, 4
-        ) !== 8'h12 || crc_bytes(
-            64'hf2_0183, 3
-        ) !== 8'hc2 || crc_bytes(
-            64'h0faa_0055, 4
-        ) !== 8'hc6 || crc_bytes(
-            64'h926b_55, 3
-        ) !== 8'h33) begin
+    if (!tb_crc8_pkg::crc8_reference_ok()) begin
       $fatal(1, "ijtag: testbench CRC differs from the CRC-8/AUTOSAR check values");
     end
     foreach (core_regs[word]) begin

@@ -155,46 +155,13 @@ module tb_mbist_tdr;
     #1ns;
   endtask
 
-  // CRC-8/AUTOSAR (polynomial 0x2F, initial value and final XOR 0xFF), one
-  // byte at a time through a table, most significant byte first
-  logic [7:0] crc_table[256];
-
-  function automatic void build_crc_table();
-    for (int value = 0; value < 256; value++) begin
-      logic [7:0] remainder;
-      remainder = 8'(value);
-      repeat (8) remainder = remainder[7] ? {remainder[6:0], 1'b0} ^ 8'h2f : {remainder[6:0], 1'b0};
-      crc_table[value] = remainder;
-    end
-  endfunction
-
-  function automatic logic [7:0] crc_bytes(logic [63:0] value, int bytes);
-    logic [7:0] crc;
-    crc = 8'hff;
-    for (int b = bytes - 1; b >= 0; b--) crc = crc_table[crc^value[8*b+:8]];
-    return crc ^ 8'hff;
-  endfunction
-
   function automatic logic [7:0] word_check(payload_t payload);
-    return crc_bytes(64'(payload), PAYLOAD_BITS / 8);
+    return tb_crc8_pkg::crc8(64'(payload), PAYLOAD_BITS / 8);
   endfunction
 
   // Check values of the CRC-8/AUTOSAR specification
   task automatic check_crc_reference();
-    build_crc_table();
-    if (crc_bytes(
-            64'h0000_0000, 4
-        ) !== 8'h12 || crc_bytes(
-            64'hf2_0183, 3
-        ) !== 8'hc2 || crc_bytes(
-            64'h0faa_0055, 4
-        ) !== 8'hc6 || crc_bytes(
-            64'h00ff_5511, 4
-        ) !== 8'h77 || crc_bytes(
-            64'h92_6b55, 3
-        ) !== 8'h33 || crc_bytes(
-            64'hffff_ffff, 4
-        ) !== 8'h6c) begin
+    if (!tb_crc8_pkg::crc8_reference_ok()) begin
       fail_test("testbench CRC differs from the CRC-8/AUTOSAR check values");
     end
   endtask
