@@ -265,7 +265,11 @@ module sc_lbist_seq
     end
 
     unique case (state_r)
+      // Clear busy and the path request while idle, so that a flip of either
+      // can hold neither STATUS.BUSY nor the scan path
       LB_ST_IDLE: begin
+        busy_nxt    = 1'b0;
+        request_nxt = 1'b0;
         if (start_event) begin
           state_nxt           = LB_ST_QUIESCE;
           busy_nxt            = 1'b1;
@@ -646,7 +650,7 @@ module sc_lbist_seq
   else $error("path request withdrawn for one cycle only");
 
   a_request_in_run :
-  assert property (request_r |-> busy_r)
+  assert property (request_r |-> busy_r && state_r != LB_ST_IDLE)
   else $error("path request outside a run");
 
   a_shift_owned :

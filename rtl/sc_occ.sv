@@ -96,6 +96,7 @@ module sc_occ
   logic                         quiesce_req_nxt;
   logic                         scan_en_r;
   logic                         scan_en_nxt;
+  logic                         scan_en_seq;
   logic   [   SETTLE_WIDTH-1:0] stable_count_r;
   logic   [   SETTLE_WIDTH-1:0] stable_count_nxt;
   logic   [   SETTLE_WIDTH-1:0] stable_count_inc;
@@ -183,8 +184,7 @@ module sc_occ
     state_nxt         = state_r;
     phase_nxt         = phase_r;
     holder_nxt        = holder_r;
-    quiesce_req_nxt   = quiesce_req_r;
-    scan_en_nxt       = scan_en_r;
+    scan_en_seq       = scan_en_r;
     shift_pulse_nxt   = 1'b0;
     capture_pulse_nxt = 1'b0;
     second_pulse_nxt  = 1'b0;
@@ -195,31 +195,31 @@ module sc_occ
     refused_nxt       = ate_conflict | lbist_conflict | mbist_conflict;
 
     unique case (state_r)
-      // Take the path for the tester, the memory BIST or LBIST, in this order
+      // Take the path for the tester, the memory BIST or LBIST, in this order.
+      // The holder and the release flag are cleared here, so that a flip of
+      // either while the path is free is undone at the next edge.
       ST_IDLE: begin
+        holder_nxt  = OWNER_NONE;
+        release_nxt = 1'b0;
         if (cut_released && ate_want) begin
-          state_nxt       = ST_QUIESCE;
-          holder_nxt      = OWNER_ATE;
-          quiesce_req_nxt = 1'b1;
+          state_nxt  = ST_QUIESCE;
+          holder_nxt = OWNER_ATE;
         end else if (cut_released && mbist_want) begin
-          state_nxt       = ST_MBIST;
-          holder_nxt      = OWNER_MBIST;
-          quiesce_req_nxt = 1'b1;
+          state_nxt  = ST_MBIST;
+          holder_nxt = OWNER_MBIST;
         end else if (cut_released && lbist_want) begin
-          state_nxt       = ST_QUIESCE;
-          holder_nxt      = OWNER_LBIST;
-          quiesce_req_nxt = 1'b1;
+          state_nxt  = ST_QUIESCE;
+          holder_nxt = OWNER_LBIST;
         end
       end
 
       ST_QUIESCE: begin
         if (!holder_req) begin
-          state_nxt       = ST_IDLE;
-          holder_nxt      = OWNER_NONE;
-          quiesce_req_nxt = 1'b0;
+          state_nxt  = ST_IDLE;
+          holder_nxt = OWNER_NONE;
         end else if (i_quiesce_ack) begin
           state_nxt   = ST_RISE;
-          scan_en_nxt = 1'b1;
+          scan_en_seq = 1'b1;
         end
       end
 
@@ -229,9 +229,8 @@ module sc_occ
       // flipped in another owner's state must never give a reachable value.
       ST_MBIST: begin
         if (owner_r != OWNER_MBIST && !holder_req) begin
-          state_nxt       = ST_IDLE;
-          holder_nxt      = OWNER_NONE;
-          quiesce_req_nxt = 1'b0;
+          state_nxt  = ST_IDLE;
+          holder_nxt = OWNER_NONE;
         end else if (owner_r == OWNER_MBIST && leaving) begin
           state_nxt   = ST_MBIST_END;
           refused_nxt = refused_nxt | ~i_quiesce_ack;
@@ -241,15 +240,14 @@ module sc_occ
       // Scan enable stayed low and the CUT was clocked functionally, so the
       // release needs neither a settle wait nor a CUT reset
       ST_MBIST_END: begin
-        state_nxt       = ST_IDLE;
-        holder_nxt      = OWNER_NONE;
-        quiesce_req_nxt = 1'b0;
+        state_nxt  = ST_IDLE;
+        holder_nxt = OWNER_NONE;
       end
 
       ST_RISE: begin
         if (leaving) begin
           state_nxt   = ST_RELEASE;
-          scan_en_nxt = 1'b0;
+          scan_en_seq = 1'b0;
           refused_nxt = refused_nxt | ~i_quiesce_ack;
         end else if (rise_settled) begin
           state_nxt       = ST_OWNED;
@@ -268,10 +266,10 @@ module sc_occ
           PH_SHIFT: begin
             if (leaving) begin
               state_nxt   = ST_RELEASE;
-              scan_en_nxt = 1'b0;
+              scan_en_seq = 1'b0;
             end else if (i_capture_start) begin
               phase_nxt   = PH_FALL;
-              scan_en_nxt = 1'b0;
+              scan_en_seq = 1'b0;
               decided_nxt = i_capture_decide;
               take_nxt    = i_capture_take;
             end else begin
@@ -294,7 +292,7 @@ module sc_occ
               state_nxt = ST_RELEASE;
             end else if (decided && fall_settled_now) begin
               phase_nxt   = PH_RISE;
-              scan_en_nxt = 1'b1;
+              scan_en_seq = 1'b1;
             end
           end
 
@@ -308,14 +306,14 @@ module sc_occ
               release_nxt = 1'b0;
             end else begin
               phase_nxt   = PH_RISE;
-              scan_en_nxt = 1'b1;
+              scan_en_seq = 1'b1;
             end
           end
 
           PH_RISE: begin
             if (leaving) begin
               state_nxt   = ST_RELEASE;
-              scan_en_nxt = 1'b0;
+              scan_en_seq = 1'b0;
             end else if (rise_settled) begin
               phase_nxt        = PH_SHIFT;
               capture_done_nxt = 1'b1;
@@ -337,26 +335,34 @@ module sc_occ
         if (fall_settled && holder_r == OWNER_LBIST) begin
           state_nxt = ST_RESET;
         end else if (fall_settled) begin
-          state_nxt       = ST_IDLE;
-          holder_nxt      = OWNER_NONE;
-          quiesce_req_nxt = 1'b0;
+          state_nxt  = ST_IDLE;
+          holder_nxt = OWNER_NONE;
         end
       end
 
       // Hand the path back one cycle after the CUT reset is released
       ST_RESET: begin
         if (cut_released) begin
-          state_nxt       = ST_IDLE;
-          holder_nxt      = OWNER_NONE;
-          quiesce_req_nxt = 1'b0;
+          state_nxt  = ST_IDLE;
+          holder_nxt = OWNER_NONE;
         end
       end
 
+      // Leave an illegal state through the release while a holder is named,
+      // so that scan enable settles low and an LBIST holder gets its CUT
+      // reset before the request drops
       default: begin
-        state_nxt = ST_IDLE;
+        state_nxt = (holder_r == OWNER_NONE) ? ST_IDLE : ST_RELEASE;
       end
     endcase
   end
+
+  // Derive the quiesce request and scan enable from the next state. The
+  // request is high in every state but idle, and scan enable only while the
+  // path is rising or owned, so a flip of either flop lasts one cycle at most
+  // outside those states.
+  assign quiesce_req_nxt = state_nxt != ST_IDLE;
+  assign scan_en_nxt = scan_en_seq & ((state_nxt == ST_RISE) | (state_nxt == ST_OWNED));
 
   // Derive the registered outputs
   // The owner is reported only while it may use the path, so the receiver
@@ -613,6 +619,15 @@ module sc_occ
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_RESET && !cut_released |=> quiesce_req_r)
   else $error("quiesce request dropped while the CUT is in reset");
+
+  a_quiesce_req_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiesce_req_r == (state_r != ST_IDLE))
+  else $error("quiesce request out of step with the clock controller state");
+
+  a_idle_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_IDLE |-> holder_r == OWNER_NONE && !scan_en_r && !release_r)
+  else $error("holder, scan enable or release flag set while the path is free");
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {ST_IDLE, ST_QUIESCE,
