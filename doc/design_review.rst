@@ -293,6 +293,25 @@ work, and its findings are LW-1 to LW-5.
        would catch only the quiesce case.
      - ``make lbist-fdm_capture_pending``, ``make fault-campaign``
        (replay of flips 71, 8113 and 1417)
+   * - DR-29
+     - A flip of the clock controller's ``quiesce_req_r`` after the end of a
+       run's release, in the cycle in which the path is free and the LBIST
+       sequencer still waits for it in RELEASE (flip 507 of ``make
+       fault-campaign``), leaves ``o_quiesce_req`` high for good, because no
+       state without a holder drove it low again. The sequencer never sees
+       the path idle, so the alarm is set but STATUS.BUSY and the path are
+       held until the next core reset.
+     - high
+     - The quiesce request and scan enable are loaded from the next state at
+       every edge, and the holder and release flag are cleared while the path
+       is free, so a flip of any of them while the path is free is undone at
+       the next edge and the alarm reports it. An illegal state code releases
+       the path through the release state. The LBIST sequencer clears its
+       busy flag and path request while idle.
+     - ``make lbist-fdm_quiesce_request``,
+       ``make top-short-mbist_quiesce_flip``, ``make unit-occ``,
+       ``make formal`` (clock controller),
+       ``make fault-campaign-replay CAMPAIGN_FLIP=507``
    * - LW-1
      - The memories are clocked from ``o_cut_clk``. During an LBIST shift only
        every second pulse reaches them, so half the March operations are lost

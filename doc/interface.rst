@@ -908,6 +908,26 @@ LBIST manager, so at key-on the memory BIST runs first. A new request does not
 wait for ``i_quiesce_ack`` to fall after the previous release, so an
 acknowledge that is tied high cannot deadlock the handshake.
 
+``o_quiesce_req`` and ``o_scan_en`` leave flops that are loaded at every edge
+from the next state of the clock controller. The request is high in every
+state from the edge that takes a request to the end of the release and low
+while the path has no holder, and scan enable can be high only while the path
+rises or is owned. The holder and the release flag are cleared in every cycle
+in which the path is free, and an illegal state code releases the path as a
+release from the owned state does. A flipped request flop therefore holds its
+value only until the next edge of ``i_clk``. While the path has no holder,
+after the release of any owner included, the bound is N = 3 cycles, with the
+edge that ends the cycle of the flip counted as edge 1:
+
+- ``o_quiesce_req`` is low again from edge 1;
+- a run of the LBIST manager or of the memory BIST that waits for the end of
+  its release clears STATUS.BUSY at edge 3 at the latest;
+- the fault detection sets the alarm at edge 2, because the request never
+  differs from the state in a fault-free design (partition OCC_OWNER).
+
+The LBIST manager clears its busy flag and its path request in every idle
+cycle in the same way, so a flip of either cannot hold STATUS.BUSY or the path.
+
 Memory BIST as owner
 ~~~~~~~~~~~~~~~~~~~~
 

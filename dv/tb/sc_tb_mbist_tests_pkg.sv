@@ -63,6 +63,19 @@ package sc_tb_mbist_tests_pkg;
   bit flip_cells_restored = 1'b0;
   bit flip_fault_injected = 1'b0;
 
+  // Request to flip the clock controller's quiesce request in the first cycle
+  // after a memory BIST release, which tb_top carries out, and what it saw at
+  // the edges after the flip (edge 1 ends the cycle of the flip, 0 for not
+  // within FLIP_QUIESCE_EDGES)
+  localparam int FLIP_QUIESCE_EDGES = 16;
+  bit flip_quiesce_request = 1'b0;
+  bit flip_quiesce_done = 1'b0;
+  bit flip_quiesce_in_release;
+  bit flip_quiesce_seen;
+  int flip_quiesce_req_low_edge;
+  int flip_quiesce_busy_low_edge;
+  int flip_quiesce_alarm_edge;
+
   class mbist_test extends cw_test;
     localparam logic [11:0] MB_PAGE_BASE = 12'h100;
     localparam int ALL_MEMS = (1 << NUM_MEMS) - 1;
@@ -175,6 +188,7 @@ package sc_tb_mbist_tests_pkg;
         "mbist_user_algorithm": test_user_algorithm();
         "mbist_all_reads_fail": test_all_reads_fail();
         "mbist_alarm": test_alarm();
+        "mbist_quiesce_flip": test_quiesce_flip();
         "mbist_rate": test_rate();
         "mbist_ijtag_record": test_ijtag_record();
         default: begin
@@ -1685,6 +1699,76 @@ package sc_tb_mbist_tests_pkg;
 
       // A run after the reset passes memory 1
       mem_select = 4'b0010;
+      model_expect(2, no_repair);
+      start_run();
+      wait_done();
+      check_run();
+    endtask
+
+    // Bounds of a flipped quiesce request from the specification, in edges
+    // after the flip: the request falls at the first, STATUS.BUSY of a run
+    // waiting for its release by the third, and the alarm is set at the second
+    localparam int FLIP_REQ_EDGE = 1;
+    localparam int FLIP_BUSY_BOUND = 3;
+    localparam int FLIP_ALARM_EDGE = 2;
+
+    // The quiesce request flipped high in the first cycle after the release
+    // of a memory BIST run, while the run control waits for the clock
+    // controller to hand the path back. The flip must be undone at the next
+    // edge and reported by the alarm, the run must end with the model's
+    // results, and after a core reset the path must be free for the next run.
+    task test_quiesce_flip();
+      reset_config();
+      blank_fuse();
+      power_on();
+      mem_select = 4'b0010;
+      model_expect(2, no_repair);
+      check(exp_result[1] == MEM_PASS, "model passes memory 1");
+      fault_allowed = 1'b1;
+      flip_fault_injected = 1'b1;
+      flip_quiesce_request = 1'b1;
+      start_run();
+      wait_done();
+      wait (flip_quiesce_done);
+      flip_quiesce_request = 1'b0;
+
+      check(flip_quiesce_in_release, "the flip did not meet the release of a busy run");
+      check(flip_quiesce_seen, "o_quiesce_req did not follow the flip");
+      $display("%s: o_quiesce_req low at edge %0d, busy low at edge %0d, alarm at edge %0d",
+               test_name, flip_quiesce_req_low_edge, flip_quiesce_busy_low_edge,
+               flip_quiesce_alarm_edge);
+      check(flip_quiesce_req_low_edge == FLIP_REQ_EDGE, $sformatf(
+            "o_quiesce_req low first at edge %0d after the flip, expected %0d",
+            flip_quiesce_req_low_edge,
+            FLIP_REQ_EDGE
+            ));
+      check(flip_quiesce_busy_low_edge > 0 && flip_quiesce_busy_low_edge <= FLIP_BUSY_BOUND,
+            $sformatf(
+            "STATUS.BUSY low first at edge %0d after the flip, expected 1 to %0d",
+            flip_quiesce_busy_low_edge,
+            FLIP_BUSY_BOUND
+            ));
+      check(flip_quiesce_alarm_edge == FLIP_ALARM_EDGE, $sformatf(
+            "alarm first at edge %0d after the flip, expected %0d",
+            flip_quiesce_alarm_edge,
+            FLIP_ALARM_EDGE
+            ));
+
+      // The run had ended, so its results stand and only the alarm is added
+      for (int m = 0; m < NUM_MEMS; m++)
+        check(result[m] == exp_result[m], $sformatf(
+              "memory %0d result %0s, model %0s", m, result[m].name(), exp_result[m].name()));
+      check(fail == any_fault_result(), $sformatf("STATUS.FAIL %0d", fail));
+      check(alarm_flag, "memory BIST STATUS.ALARM clear after the flip");
+      check(vif.fault === 1'b1, "o_fault low after the flip");
+      check(vif.quiesce_req === 1'b0, "o_quiesce_req high after the run");
+
+      // Clear the alarm with a core reset and run again on a free path
+      core_reset(8);
+      wait_cycles(CUT_RESET_CYCLES);
+      check(vif.fault === 1'b0, "o_fault high after the core reset");
+      flip_fault_injected = 1'b0;
+      fault_allowed = 1'b0;
       model_expect(2, no_repair);
       start_run();
       wait_done();

@@ -161,6 +161,48 @@ module tb_top
     end
   end
 
+  // Flip the clock controller's quiesce request in the first cycle in which
+  // it is idle again after a memory BIST release, while the run control still
+  // waits in its release state, and note the first edges after the flip at
+  // which o_quiesce_req and the busy flag behind STATUS.BUSY are low and the
+  // alarm is set. The alarm check stays off until the test has cleared the
+  // alarm.
+  initial begin
+    forever begin
+      wait (flip_quiesce_request);
+      @(negedge clk);
+      while (!(u_dut.u_occ.state_r == 4'b0000 && !u_dut.u_occ.quiesce_req_r &&
+               u_dut.u_mbist.u_core.u_ctl.state_r == sc_mbist_ctl_pkg::CTL_RELEASE))
+      @(negedge clk);
+      $assertoff;
+      u_dut.u_fault_check.fault_injected = 1'b1;
+      flip_quiesce_in_release = u_dut.u_occ.holder_r == OWNER_NONE &&
+          u_dut.u_mbist.u_core.u_ctl.o_busy;
+      u_dut.u_occ.quiesce_req_r = !u_dut.u_occ.quiesce_req_r;
+      $display("tb_top: quiesce request flipped after the memory BIST release");
+      #1ns;
+      flip_quiesce_seen = tb_if.quiesce_req;
+      flip_quiesce_req_low_edge = 0;
+      flip_quiesce_busy_low_edge = 0;
+      flip_quiesce_alarm_edge = 0;
+      for (int edge_index = 1; edge_index <= FLIP_QUIESCE_EDGES; edge_index++) begin
+        @(posedge clk);
+        #1ns;
+        if (flip_quiesce_req_low_edge == 0 && !tb_if.quiesce_req)
+          flip_quiesce_req_low_edge = edge_index;
+        if (flip_quiesce_busy_low_edge == 0 && !u_dut.u_mbist.u_core.u_ctl.o_busy)
+          flip_quiesce_busy_low_edge = edge_index;
+        if (flip_quiesce_alarm_edge == 0 && u_dut.alarm) flip_quiesce_alarm_edge = edge_index;
+      end
+      $asserton;
+      flip_quiesce_done = 1'b1;
+      wait (!flip_quiesce_request);
+      flip_quiesce_done = 1'b0;
+      wait (!flip_fault_injected);
+      u_dut.u_fault_check.fault_injected = 1'b0;
+    end
+  end
+
   // Build the testbench objects and run the selected test
   initial begin
     mbist_test test;

@@ -120,6 +120,14 @@ module tb_lbist_fdm (
             upset_applied = 1'b1;
           end
         end
+        tb_lbist_pkg::UPSET_QUIESCE_REQUEST: begin
+          if (tb_lbist.u_dut.u_occ.state_r == 4'b0000 && !tb_lbist.u_dut.u_occ.quiesce_req_r &&
+              tb_lbist.u_dut.u_lbist.u_seq.state_r == sc_lbist_pkg::LB_ST_RELEASE) begin
+            $assertoff;
+            flip_quiesce_request();
+            upset_applied = 1'b1;
+          end
+        end
         default: ;
       endcase
     end
@@ -128,8 +136,12 @@ module tb_lbist_fdm (
     if (upset_applied) begin
       $display("fdm: upset %s at cycle %0d", tb_lbist_pkg::upset_request.name(),
                tb_lbist_pkg::pins.cycle);
-      if (tb_lbist_pkg::upset_request inside {tb_lbist_pkg::UPSET_PENDING_QUIESCE,
-                                              tb_lbist_pkg::UPSET_PENDING_NEXT}) begin
+      if (tb_lbist_pkg::upset_request == tb_lbist_pkg::UPSET_QUIESCE_REQUEST) begin
+        tb_lbist_pkg::alarm_injected = 1'b1;
+        watch_quiesce_flip();
+        $asserton;
+      end else if (tb_lbist_pkg::upset_request inside {tb_lbist_pkg::UPSET_PENDING_QUIESCE,
+                                                       tb_lbist_pkg::UPSET_PENDING_NEXT}) begin
         // Leave the CUT checks strict, as the flag starts no capture
         tb_lbist_pkg::upset_cycle = tb_lbist_pkg::pins.cycle;
         repeat (2) @(negedge i_clk);
@@ -147,6 +159,37 @@ module tb_lbist_fdm (
       tb_lbist_pkg::upset_done = 1'b1;
     end
   end
+
+  // Flip the quiesce request flop and note the cycle and where the clock
+  // controller and the sequencer stand
+  task automatic flip_quiesce_request();
+    tb_lbist_pkg::quiesce_flip_cycle = tb_lbist_pkg::pins.cycle;
+    tb_lbist_pkg::quiesce_flip_occ_idle = tb_lbist.u_dut.u_occ.state_r == 4'b0000 &&
+        tb_lbist.u_dut.u_occ.holder_r == sc_pkg::OWNER_NONE;
+    tb_lbist_pkg::quiesce_flip_seq_release =
+        tb_lbist.u_dut.u_lbist.u_seq.state_r == sc_lbist_pkg::LB_ST_RELEASE;
+    tb_lbist.u_dut.u_occ.quiesce_req_r = !tb_lbist.u_dut.u_occ.quiesce_req_r;
+    #1ns;
+    tb_lbist_pkg::quiesce_flip_seen = tb_lbist.u_dut.o_quiesce_req;
+  endtask
+
+  // Find the first edges after the flip at which o_quiesce_req is low, the
+  // busy flag behind STATUS.BUSY is low and the alarm is set
+  task automatic watch_quiesce_flip();
+    tb_lbist_pkg::quiesce_flip_req_low_edge  = 0;
+    tb_lbist_pkg::quiesce_flip_busy_low_edge = 0;
+    tb_lbist_pkg::quiesce_flip_alarm_edge    = 0;
+    for (int edge_index = 1; edge_index <= tb_lbist_pkg::QUIESCE_FLIP_EDGES; edge_index++) begin
+      @(posedge i_clk);
+      #1ns;
+      if (tb_lbist_pkg::quiesce_flip_req_low_edge == 0 && !tb_lbist.u_dut.o_quiesce_req)
+        tb_lbist_pkg::quiesce_flip_req_low_edge = edge_index;
+      if (tb_lbist_pkg::quiesce_flip_busy_low_edge == 0 && !tb_lbist.u_dut.u_lbist.busy)
+        tb_lbist_pkg::quiesce_flip_busy_low_edge = edge_index;
+      if (tb_lbist_pkg::quiesce_flip_alarm_edge == 0 && tb_lbist.u_dut.alarm)
+        tb_lbist_pkg::quiesce_flip_alarm_edge = edge_index;
+    end
+  endtask
 
   // The alarm rises at the second edge after the edge that closes the capture window
   task automatic check_alarm_after_window(bit window_open);

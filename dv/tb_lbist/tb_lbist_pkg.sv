@@ -548,7 +548,8 @@ package tb_lbist_pkg;
     UPSET_CAPTURE_ADD,
     UPSET_CAPTURE_DROP,
     UPSET_PENDING_QUIESCE,
-    UPSET_PENDING_NEXT
+    UPSET_PENDING_NEXT,
+    UPSET_QUIESCE_REQUEST
   } upset_e;
 
   upset_e upset_request = UPSET_NONE;
@@ -559,6 +560,19 @@ package tb_lbist_pkg;
   longint upset_cycle;
   bit upset_done;
   longint upset_alarm_cycle;
+
+  // Flip of the clock controller's quiesce request at the falling edge of the
+  // cycle in which it is idle again while the sequencer waits in RELEASE, and
+  // what the forced-fault module saw at the edges after it (edge 1 ends the
+  // cycle of the flip, 0 for not within QUIESCE_FLIP_EDGES)
+  localparam int QUIESCE_FLIP_EDGES = 16;
+  longint quiesce_flip_cycle;
+  bit quiesce_flip_occ_idle;
+  bit quiesce_flip_seq_release;
+  bit quiesce_flip_seen;
+  int quiesce_flip_req_low_edge;
+  int quiesce_flip_busy_low_edge;
+  int quiesce_flip_alarm_edge;
 
   // Final compare flag of the sequencer, forced high by the forced-fault module
   bit compare_force_request;

@@ -2015,6 +2015,103 @@ package tb_lbist_tests_pkg;
       check_end();
     endtask
 
+    // Bounds of a flipped quiesce request from the specification, in edges
+    // after the flip: the request falls at the first, STATUS.BUSY of a run
+    // waiting for its release by the third, and the alarm is set at the second
+    localparam int QUIESCE_FLIP_REQ_EDGE = 1;
+    localparam int QUIESCE_FLIP_BUSY_BOUND = 3;
+    localparam int QUIESCE_FLIP_ALARM_EDGE = 2;
+
+    // Wait for o_irq and give the first edge that samples it high, which is
+    // where the fault-injection campaign places the end of a run
+    task wait_irq_cycle(output longint irq_cycle);
+      int unsigned waited;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        #1ns;
+        if (++waited > run_cycle_bound()) $fatal(1, "%s: no interrupt", test_name);
+      end while (vif.irq !== 1'b1);
+      irq_cycle = pins.cycle + 1;
+    endtask
+
+    // The quiesce request flipped high in the one cycle of a run in which
+    // the clock controller has handed the path back and the sequencer still
+    // waits in RELEASE for it to be idle, a few cycles before the interrupt.
+    // This is the flip that held the path and BUSY in the fault-injection
+    // campaign. It must be undone at the next edge, the run must end, and the
+    // alarm must report the flip.
+    task test_fdm_quiesce_request();
+      longint start_cycle;
+      longint irq_cycle;
+      longint end_offset;
+
+      // Run without the flip and take the cycle of its interrupt
+      ctrl_bits = CTRL_IRQ_EN;
+      setup_three(10, 10, 10, 1'b1);
+      start_by_ctrl();
+      start_cycle = pins.cycle;
+      wait_irq_cycle(irq_cycle);
+      end_offset = irq_cycle - start_cycle;
+      wait_run_end();
+      expected_session = 2;
+      check_end();
+      $display("%s: run without the flip ends %0d cycles after its start", test_name, end_offset);
+
+      // Same run, flipped four cycles before that end
+      start_test();
+      alarm_injected = 1'b0;
+      ctrl_bits = CTRL_IRQ_EN;
+      setup_three(10, 10, 10, 1'b1);
+      expect_alarm();
+      upset_done = 1'b0;
+      upset_request = UPSET_QUIESCE_REQUEST;
+      start_by_ctrl();
+      start_cycle = pins.cycle;
+      wait_run_end();
+      while (!upset_done) @(posedge vif.clk);
+      upset_request = UPSET_NONE;
+      $display("%s: quiesce request flipped %0d cycles before the end of the run without it",
+               test_name, start_cycle + end_offset - quiesce_flip_cycle);
+
+      if (!quiesce_flip_occ_idle || !quiesce_flip_seq_release)
+        $fatal(
+            1,
+            "%s: the flip did not meet an idle clock controller and a sequencer in RELEASE",
+            test_name
+        );
+      if (!quiesce_flip_seen) $fatal(1, "%s: o_quiesce_req did not follow the flip", test_name);
+      $display("%s: o_quiesce_req low at edge %0d, busy low at edge %0d, alarm at edge %0d",
+               test_name, quiesce_flip_req_low_edge, quiesce_flip_busy_low_edge,
+               quiesce_flip_alarm_edge);
+      if (quiesce_flip_req_low_edge != QUIESCE_FLIP_REQ_EDGE)
+        $fatal(
+            1,
+            "%s: o_quiesce_req low first at edge %0d after the flip, expected %0d",
+            test_name,
+            quiesce_flip_req_low_edge,
+            QUIESCE_FLIP_REQ_EDGE
+        );
+      if (quiesce_flip_busy_low_edge == 0 || quiesce_flip_busy_low_edge > QUIESCE_FLIP_BUSY_BOUND)
+        $fatal(
+            1,
+            "%s: STATUS.BUSY low first at edge %0d after the flip, expected 1 to %0d",
+            test_name,
+            quiesce_flip_busy_low_edge,
+            QUIESCE_FLIP_BUSY_BOUND
+        );
+      if (quiesce_flip_alarm_edge != QUIESCE_FLIP_ALARM_EDGE)
+        $fatal(
+            1,
+            "%s: alarm first at edge %0d after the flip, expected %0d",
+            test_name,
+            quiesce_flip_alarm_edge,
+            QUIESCE_FLIP_ALARM_EDGE
+        );
+      check_end();
+      check_alarm_visible();
+    endtask
+
     // Raise the sequencer's final compare flag in the load of pattern p of
     // plan entry e, after the given number of its shifts
     task force_final_compare(input int e, input int p, input int shifts);
@@ -3813,6 +3910,7 @@ package tb_lbist_tests_pkg;
         "fdm_second_pulse": test_fdm_second_pulse();
         "fdm_capture_start": test_fdm_capture_start();
         "fdm_capture_pending": test_fdm_capture_pending();
+        "fdm_quiesce_request": test_fdm_quiesce_request();
         "stale_final_compare": test_stale_final_compare();
         "refused": test_refused();
         "ate_en_during_run": test_ate_en_during_run();
