@@ -659,7 +659,8 @@ Tests
 
 The ``lbist-dr5_*`` and ``lbist-dr6_*`` tests cover the findings DR-5 and DR-6
 of *Design review*, ``lbist-stale_final_compare`` covers DR-27 and
-``lbist-fdm_capture_pending`` covers DR-28.
+``lbist-fdm_capture_pending`` covers DR-28 and ``lbist-fdm_quiesce_request``
+covers DR-29.
 
 .. list-table::
    :header-rows: 1
@@ -743,6 +744,15 @@ of *Design review*, ``lbist-stale_final_compare`` covers DR-27 and
        the flip, after exactly one CUT reset sequence, with the alarm and
        ``o_fault`` low. On the RTL without the limit the first case never
        ends and the test fails.
+   * - ``lbist-fdm_quiesce_request``
+     - the clock controller's quiesce request flipped high in the cycle in
+       which the path is free again and the sequencer still waits in
+       RELEASE, 3 cycles before the interrupt of the same run without the
+       flip. ``o_quiesce_req`` is low from the first edge after the flip, the
+       busy flag behind STATUS.BUSY from the third and the alarm is set at
+       the second, and the run ends with every RESULT FAIL with cause ALARM.
+       On the RTL that held the request in the idle state the run never ends
+       and the test fails.
    * - ``lbist-stale_final_compare``
      - the sequencer's ``final_equal_valid_r`` forced high for one edge
        between the seed load and the final compare of a session that the
@@ -1221,6 +1231,13 @@ register must be clear.
        ABORTED WITH FAILS with the model's count, memories 1 to 3 ABORTED,
        no repair word, the TAP STATUS alarm set. A TAP reset and a core
        reset clear the alarm, and a run then passes
+   * - ``top-short-mbist_quiesce_flip``
+     - the clock controller's quiesce request flipped high in the first cycle
+       after the release of a run of memory 1, while the run control still
+       waits in its release state: ``o_quiesce_req`` low from the first edge
+       after the flip, STATUS.BUSY from the third at the latest, the alarm at
+       the second, the model's results with STATUS.ALARM and ``o_fault`` set.
+       After a core reset a second run passes on the free path
    * - ``top-short-mbist_rate``
      - March C- and March SS over the four memories: 10 and 22 operations
        per word, every operation of a run in consecutive cycles across
@@ -1851,6 +1868,9 @@ files it was made from.
    * - ``lbist-fdm_capture_pending``
      - a flipped capture pending flag between sessions ends the run at the
        drain limit (see `LBIST testbench`_)
+   * - ``lbist-fdm_quiesce_request``, ``top-short-mbist_quiesce_flip``
+     - a quiesce request flipped after the release of an LBIST or memory
+       BIST run falls at the next edge and sets the alarm, and the run ends
 
 Mutants
 -------
@@ -2363,10 +2383,13 @@ flips). No flip of the page flag, the ``word`` field or the ``strobe`` field
 changed the outcome.
 
 The run that never ended is a flip of ``u_occ.quiesce_req_r`` four cycles
-before the end of the run (flip 507). It leaves ``o_quiesce_req`` high and
+before the end of the run (flip 507). It left ``o_quiesce_req`` high and
 STATUS.BUSY set, with STATUS.ALARM set, both sessions reading FAIL and
-``o_fault`` high, so the safety controller sees the fault although the run
-does not end.
+``o_fault`` high, so the safety controller saw the fault although the run
+did not end. The request is now loaded from the clock controller's state, so
+the flip is undone at the next edge, and ``make fault-campaign-replay
+CAMPAIGN_FLIP=507`` ends the run in as many cycles as the golden run, with the
+alarm set and every RESULT reading FAIL (a detection).
 
 A run of the campaign before the drain limit of the sequencer had three runs
 that never ended, all flips of ``capture_pending_r`` while no capture was
