@@ -1029,6 +1029,114 @@ module tb_occ;
   endtask
 
   // ---------------------------------------------------------------------
+  // Flips of the control flops while the path is free. Each flop is forced
+  // from just after one edge to just before the next, so it holds the
+  // flipped value for that cycle, and every output must be back in
+  // functional mode from the next edge on. The assertions are off for the
+  // flipped cycle, as they reject the flipped values.
+
+  localparam int IDLE_FLIPS = 8;
+
+  task automatic force_idle_flop(int which);
+    unique case (which)
+      0: force u_dut.quiesce_req_r = 1'b1;
+      1: force u_dut.holder_r = OWNER_ATE;
+      2: force u_dut.holder_r = OWNER_LBIST;
+      3: force u_dut.holder_r = OWNER_MBIST;
+      4: force u_dut.scan_en_r = 1'b1;
+      5: force u_dut.release_r = 1'b1;
+      6: force u_dut.state_r = type (u_dut.state_r)'(4'b0001);
+      default: force u_dut.state_r = type (u_dut.state_r)'(4'b1000);
+    endcase
+  endtask
+
+  task automatic release_idle_flop(int which);
+    unique case (which)
+      0: release u_dut.quiesce_req_r;
+      1, 2, 3: release u_dut.holder_r;
+      4: release u_dut.scan_en_r;
+      5: release u_dut.release_r;
+      default: release u_dut.state_r;
+    endcase
+  endtask
+
+  task automatic flipped_idle_flop(int which);
+    string names[IDLE_FLIPS] = '{
+        "quiesce_req_r",
+        "holder_r to the tester",
+        "holder_r to LBIST",
+        "holder_r to the memory BIST",
+        "scan_en_r",
+        "release_r",
+        "state_r bit 0",
+        "state_r bit 3"
+    };
+    bit flipped;
+    $display("flip of %s while the path is free", names[which]);
+    wait_free();
+    repeat (3) next_cycle();
+    $assertoff;
+    #1;
+    force_idle_flop(which);
+    #1;
+    flipped = (which == 0) ? (quiesce_req && !idle) : (which inside {1, 2, 3}) ?
+        holder != OWNER_NONE : (which == 4) ? scan_en : (which == 5) ? u_dut.release_r : !idle;
+    if (!flipped) fail($sformatf("flip of %s not seen at the outputs", names[which]));
+    #4;
+    release_idle_flop(which);
+    next_cycle();
+    if (quiesce_req || scan_en || holder != OWNER_NONE || owner != OWNER_NONE || !idle ||
+        mbist_held || path_ready || u_dut.release_r || !gate_en)
+      fail($sformatf("flip of %s not undone at the next edge", names[which]));
+    $asserton;
+    repeat (3) next_cycle();
+  endtask
+
+  // Flip the state code while LBIST owns the path. The illegal code must
+  // release the path: scan enable falls at the next edge, the CUT reset runs
+  // with the request held, and the request falls only after it. The model
+  // does not follow the flip, so it is off until a core reset.
+  task automatic flipped_owned_state();
+    int unsigned reset_low;
+    int unsigned waited;
+    $display("flip of state_r bit 0 while LBIST owns the path");
+    wait_free();
+    lbist_req <= 1'b1;
+    while (!path_ready) next_cycle();
+    repeat (5) next_cycle();
+    checking = 1'b0;
+    $assertoff;
+    #1;
+    force u_dut.state_r = type (u_dut.state_r)'(u_dut.state_r ^ 4'b0001);
+    #5;
+    release u_dut.state_r;
+    next_cycle();
+    if (scan_en || !quiesce_req || path_ready || owner != OWNER_NONE || holder != OWNER_LBIST)
+      fail("illegal state code did not start a release with the request held");
+    $asserton;
+    reset_low = 0;
+    waited = 0;
+    while (quiesce_req && waited < 200) begin
+      if (!cut_rst_n) reset_low++;
+      if (scan_en) fail("scan enable high after the illegal state code");
+      next_cycle();
+      waited++;
+    end
+    if (quiesce_req) fail("request still high 200 cycles after the illegal state code");
+    if (reset_low != int'(reset_cycles_cfg))
+      fail($sformatf(
+           "CUT reset of %0d cycles after the illegal state code, expected %0d",
+           reset_low,
+           reset_cycles_cfg
+           ));
+    lbist_req <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (2) next_cycle();
+    rst_n <= 1'b1;
+    next_cycle();
+  endtask
+
+  // ---------------------------------------------------------------------
   // Directed tests of the memory BIST as third owner. The model checks every
   // edge; these add the sequence that each case must show.
 
@@ -1429,6 +1537,8 @@ module tb_occ;
     for (int which = 0; which < 5; which++) flipped_cut_reset(which);
     flipped_hold_outside_sequence();
     flip_window = 1'b0;
+    for (int which = 0; which < IDLE_FLIPS; which++) flipped_idle_flop(which);
+    flipped_owned_state();
 
     // Memory BIST as a third owner, directed, then in random sessions with
     // the other two
