@@ -913,8 +913,9 @@ from the next state of the clock controller. The request is high in every
 state from the edge that takes a request to the end of the release and low
 while the path has no holder, and scan enable can be high only while the path
 rises or is owned. The holder and the release flag are cleared in every cycle
-in which the path is free, and an illegal state code releases the path as a
-release from the owned state does. A flipped request flop therefore holds its
+in which the path is free. An illegal state code frees the path at once or,
+while a holder is named, releases it as a release from the owned state does
+(FALL_SETTLE, then the CUT reset for LBIST). A flipped request flop holds its
 value only until the next edge of ``i_clk``. While the path has no holder,
 after the release of any owner included, the bound is N = 3 cycles, with the
 edge that ends the cycle of the flip counted as edge 1:
