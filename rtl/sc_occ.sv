@@ -96,7 +96,6 @@ module sc_occ
   logic                         quiesce_req_nxt;
   logic                         scan_en_r;
   logic                         scan_en_nxt;
-  logic                         scan_en_seq;
   logic   [   SETTLE_WIDTH-1:0] stable_count_r;
   logic   [   SETTLE_WIDTH-1:0] stable_count_nxt;
   logic   [   SETTLE_WIDTH-1:0] stable_count_inc;
@@ -184,7 +183,7 @@ module sc_occ
     state_nxt         = state_r;
     phase_nxt         = phase_r;
     holder_nxt        = holder_r;
-    scan_en_seq       = scan_en_r;
+    scan_en_nxt       = scan_en_r;
     shift_pulse_nxt   = 1'b0;
     capture_pulse_nxt = 1'b0;
     second_pulse_nxt  = 1'b0;
@@ -196,10 +195,12 @@ module sc_occ
 
     unique case (state_r)
       // Take the path for the tester, the memory BIST or LBIST, in this order.
-      // The holder and the release flag are cleared here, so that a flip of
-      // either while the path is free is undone at the next edge.
+      // The holder, scan enable and the release flag are cleared here, so
+      // that a flip of any of them while the path is free is undone at the
+      // next edge.
       ST_IDLE: begin
         holder_nxt  = OWNER_NONE;
+        scan_en_nxt = 1'b0;
         release_nxt = 1'b0;
         if (cut_released && ate_want) begin
           state_nxt  = ST_QUIESCE;
@@ -214,12 +215,13 @@ module sc_occ
       end
 
       ST_QUIESCE: begin
+        scan_en_nxt = 1'b0;
         if (!holder_req) begin
           state_nxt  = ST_IDLE;
           holder_nxt = OWNER_NONE;
         end else if (i_quiesce_ack) begin
           state_nxt   = ST_RISE;
-          scan_en_seq = 1'b1;
+          scan_en_nxt = 1'b1;
         end
       end
 
@@ -228,6 +230,7 @@ module sc_occ
       // OWNER_MBIST is one bit away from the other owners, so a holder bit
       // flipped in another owner's state must never give a reachable value.
       ST_MBIST: begin
+        scan_en_nxt = 1'b0;
         if (owner_r != OWNER_MBIST && !holder_req) begin
           state_nxt  = ST_IDLE;
           holder_nxt = OWNER_NONE;
@@ -240,14 +243,15 @@ module sc_occ
       // Scan enable stayed low and the CUT was clocked functionally, so the
       // release needs neither a settle wait nor a CUT reset
       ST_MBIST_END: begin
-        state_nxt  = ST_IDLE;
-        holder_nxt = OWNER_NONE;
+        scan_en_nxt = 1'b0;
+        state_nxt   = ST_IDLE;
+        holder_nxt  = OWNER_NONE;
       end
 
       ST_RISE: begin
         if (leaving) begin
           state_nxt   = ST_RELEASE;
-          scan_en_seq = 1'b0;
+          scan_en_nxt = 1'b0;
           refused_nxt = refused_nxt | ~i_quiesce_ack;
         end else if (rise_settled) begin
           state_nxt       = ST_OWNED;
@@ -266,10 +270,10 @@ module sc_occ
           PH_SHIFT: begin
             if (leaving) begin
               state_nxt   = ST_RELEASE;
-              scan_en_seq = 1'b0;
+              scan_en_nxt = 1'b0;
             end else if (i_capture_start) begin
               phase_nxt   = PH_FALL;
-              scan_en_seq = 1'b0;
+              scan_en_nxt = 1'b0;
               decided_nxt = i_capture_decide;
               take_nxt    = i_capture_take;
             end else begin
@@ -292,7 +296,7 @@ module sc_occ
               state_nxt = ST_RELEASE;
             end else if (decided && fall_settled_now) begin
               phase_nxt   = PH_RISE;
-              scan_en_seq = 1'b1;
+              scan_en_nxt = 1'b1;
             end
           end
 
@@ -306,14 +310,14 @@ module sc_occ
               release_nxt = 1'b0;
             end else begin
               phase_nxt   = PH_RISE;
-              scan_en_seq = 1'b1;
+              scan_en_nxt = 1'b1;
             end
           end
 
           PH_RISE: begin
             if (leaving) begin
               state_nxt   = ST_RELEASE;
-              scan_en_seq = 1'b0;
+              scan_en_nxt = 1'b0;
             end else if (rise_settled) begin
               phase_nxt        = PH_SHIFT;
               capture_done_nxt = 1'b1;
@@ -330,6 +334,7 @@ module sc_occ
       // Scan enable always rose before a release, so an LBIST release
       // resets the CUT before the functional side gets it back
       ST_RELEASE: begin
+        scan_en_nxt = 1'b0;
         release_nxt = 1'b0;
         decided_nxt = 1'b0;
         if (fall_settled && holder_r == OWNER_LBIST) begin
@@ -342,6 +347,7 @@ module sc_occ
 
       // Hand the path back one cycle after the CUT reset is released
       ST_RESET: begin
+        scan_en_nxt = 1'b0;
         if (cut_released) begin
           state_nxt  = ST_IDLE;
           holder_nxt = OWNER_NONE;
@@ -352,17 +358,15 @@ module sc_occ
       // so that scan enable settles low and an LBIST holder gets its CUT
       // reset before the request drops
       default: begin
-        state_nxt = (holder_r == OWNER_NONE) ? ST_IDLE : ST_RELEASE;
+        state_nxt   = (holder_r == OWNER_NONE) ? ST_IDLE : ST_RELEASE;
+        scan_en_nxt = 1'b0;
       end
     endcase
   end
 
-  // Derive the quiesce request and scan enable from the next state. The
-  // request is high in every state but idle, and scan enable only while the
-  // path is rising or owned, so a flip of either flop lasts one cycle at most
-  // outside those states.
+  // Derive the quiesce request from the next state, high in every state but
+  // idle, so that a flipped request lasts one cycle at most
   assign quiesce_req_nxt = state_nxt != ST_IDLE;
-  assign scan_en_nxt = scan_en_seq & ((state_nxt == ST_RISE) | (state_nxt == ST_OWNED));
 
   // Derive the registered outputs
   // The owner is reported only while it may use the path, so the receiver
