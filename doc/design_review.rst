@@ -308,7 +308,7 @@ work, and its findings are LW-1 to LW-5.
        the next edge and the alarm reports it. An illegal state code releases
        the path through the release state. The LBIST sequencer clears its
        busy flag and path request while idle.
-     - ``make lbist-fdm_quiesce_request``,
+     - ``make lbist-fdm_quiesce_request``, ``make lbist-fdm_idle_flags``,
        ``make top-short-mbist_quiesce_flip``, ``make unit-occ``,
        ``make formal`` (clock controller),
        ``make fault-campaign-replay CAMPAIGN_FLIP=507``

@@ -927,7 +927,10 @@ edge that ends the cycle of the flip counted as edge 1:
   differs from the state in a fault-free design (partition OCC_OWNER).
 
 The LBIST manager clears its busy flag and its path request in every idle
-cycle in the same way, so a flip of either cannot hold STATUS.BUSY or the path.
+cycle in the same way. A flip of the busy flag while no run is in progress
+sets STATUS.BUSY until edge 1 only, and a flip of the path request raises
+``o_quiesce_req`` for one cycle at most, with ``o_scan_en`` low. The fault
+detection sets the alarm at edge 2 in both cases (partition LB_RUN).
 
 Memory BIST as owner
 ~~~~~~~~~~~~~~~~~~~~

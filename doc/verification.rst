@@ -659,8 +659,8 @@ Tests
 
 The ``lbist-dr5_*`` and ``lbist-dr6_*`` tests cover the findings DR-5 and DR-6
 of *Design review*, ``lbist-stale_final_compare`` covers DR-27 and
-``lbist-fdm_capture_pending`` covers DR-28 and ``lbist-fdm_quiesce_request``
-covers DR-29.
+``lbist-fdm_capture_pending`` covers DR-28, and ``lbist-fdm_quiesce_request``
+and ``lbist-fdm_idle_flags`` cover DR-29.
 
 .. list-table::
    :header-rows: 1
@@ -753,6 +753,12 @@ covers DR-29.
        the second, and the run ends with every RESULT FAIL with cause ALARM.
        On the RTL that held the request in the idle state the run never ends
        and the test fails.
+   * - ``lbist-fdm_idle_flags``
+     - the sequencer's busy flag and path request flipped while no run is in
+       progress. Busy is low again from the first edge, the request raises
+       ``o_quiesce_req`` for one cycle and ``o_scan_en`` never, STATUS.BUSY
+       reads 0 and the alarm is set at the second edge in both cases. After
+       a core reset a run of three sessions passes.
    * - ``lbist-stale_final_compare``
      - the sequencer's ``final_equal_valid_r`` forced high for one edge
        between the seed load and the final compare of a session that the
@@ -1868,9 +1874,12 @@ files it was made from.
    * - ``lbist-fdm_capture_pending``
      - a flipped capture pending flag between sessions ends the run at the
        drain limit (see `LBIST testbench`_)
-   * - ``lbist-fdm_quiesce_request``, ``top-short-mbist_quiesce_flip``
+   * - ``lbist-fdm_quiesce_request``, ``top-short-mbist_quiesce_flip``,
+       ``lbist-fdm_idle_flags``
      - a quiesce request flipped after the release of an LBIST or memory
-       BIST run falls at the next edge and sets the alarm, and the run ends
+       BIST run falls at the next edge and sets the alarm, and the run ends.
+       The LBIST sequencer's busy flag and path request flipped while idle
+       are cleared at the next edge and set the alarm
 
 Mutants
 -------

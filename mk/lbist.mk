@@ -12,7 +12,7 @@ LBIST_TESTS := session_pass four_sessions first_unload_flush status_irq signatur
 	dr6_first_fail_latched dr6_window dr6_tail_window dr6_short_session dr6_not_reproduced \
 	dr6_rerun_abort dr6_other_tag dr6_diag_off \
 	wake_quiesce wake_load wake_pair wake_flush wake_compare wake_release watchdog stop \
-	dr5_quiesce_timeout alarm_mid_session alarm_at_start fdm_second_pulse fdm_capture_start fdm_capture_pending fdm_quiesce_request stale_final_compare refused ate_en_during_run tester_blocked \
+	dr5_quiesce_timeout alarm_mid_session alarm_at_start fdm_second_pulse fdm_capture_start fdm_capture_pending fdm_quiesce_request fdm_idle_flags stale_final_compare refused ate_en_during_run tester_blocked \
 	ack_drop regs_reset regs_pslverr regs_range regs_busy regs_table regs_apb_tap_meet regs_start_write \
 	regs_same_cycle abort_before_ack timeout_one_meets_tester tester_clear_during_run \
 	core_reset_mid trst_mid

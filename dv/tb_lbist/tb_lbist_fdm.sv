@@ -128,6 +128,17 @@ module tb_lbist_fdm (
             upset_applied = 1'b1;
           end
         end
+        tb_lbist_pkg::UPSET_IDLE_BUSY, tb_lbist_pkg::UPSET_IDLE_REQUEST: begin
+          if (tb_lbist.u_dut.u_lbist.u_seq.state_r == sc_lbist_pkg::LB_ST_IDLE &&
+              tb_lbist.u_dut.u_occ.state_r == 4'b0000) begin
+            $assertoff;
+            tb_lbist_pkg::quiesce_flip_cycle = tb_lbist_pkg::pins.cycle;
+            if (tb_lbist_pkg::upset_request == tb_lbist_pkg::UPSET_IDLE_BUSY)
+              tb_lbist.u_dut.u_lbist.u_seq.busy_r = !tb_lbist.u_dut.u_lbist.u_seq.busy_r;
+            else tb_lbist.u_dut.u_lbist.u_seq.request_r = !tb_lbist.u_dut.u_lbist.u_seq.request_r;
+            upset_applied = 1'b1;
+          end
+        end
         default: ;
       endcase
     end
@@ -136,7 +147,9 @@ module tb_lbist_fdm (
     if (upset_applied) begin
       $display("fdm: upset %s at cycle %0d", tb_lbist_pkg::upset_request.name(),
                tb_lbist_pkg::pins.cycle);
-      if (tb_lbist_pkg::upset_request == tb_lbist_pkg::UPSET_QUIESCE_REQUEST) begin
+      if (tb_lbist_pkg::upset_request inside {tb_lbist_pkg::UPSET_QUIESCE_REQUEST,
+                                              tb_lbist_pkg::UPSET_IDLE_BUSY,
+                                              tb_lbist_pkg::UPSET_IDLE_REQUEST}) begin
         tb_lbist_pkg::alarm_injected = 1'b1;
         watch_quiesce_flip();
         $asserton;
@@ -174,11 +187,14 @@ module tb_lbist_fdm (
   endtask
 
   // Find the first edges after the flip at which o_quiesce_req is low, the
-  // busy flag behind STATUS.BUSY is low and the alarm is set
+  // busy flag behind STATUS.BUSY is low and the alarm is set, and count the
+  // edges after which o_quiesce_req or o_scan_en is high
   task automatic watch_quiesce_flip();
-    tb_lbist_pkg::quiesce_flip_req_low_edge  = 0;
-    tb_lbist_pkg::quiesce_flip_busy_low_edge = 0;
-    tb_lbist_pkg::quiesce_flip_alarm_edge    = 0;
+    tb_lbist_pkg::quiesce_flip_req_low_edge   = 0;
+    tb_lbist_pkg::quiesce_flip_busy_low_edge  = 0;
+    tb_lbist_pkg::quiesce_flip_alarm_edge     = 0;
+    tb_lbist_pkg::quiesce_flip_req_high_edges = 0;
+    tb_lbist_pkg::quiesce_flip_scan_en_edges  = 0;
     for (int edge_index = 1; edge_index <= tb_lbist_pkg::QUIESCE_FLIP_EDGES; edge_index++) begin
       @(posedge i_clk);
       #1ns;
@@ -188,6 +204,8 @@ module tb_lbist_fdm (
         tb_lbist_pkg::quiesce_flip_busy_low_edge = edge_index;
       if (tb_lbist_pkg::quiesce_flip_alarm_edge == 0 && tb_lbist.u_dut.alarm)
         tb_lbist_pkg::quiesce_flip_alarm_edge = edge_index;
+      if (tb_lbist.u_dut.o_quiesce_req) tb_lbist_pkg::quiesce_flip_req_high_edges++;
+      if (tb_lbist.u_dut.o_scan_en) tb_lbist_pkg::quiesce_flip_scan_en_edges++;
     end
   endtask
 

@@ -549,7 +549,9 @@ package tb_lbist_pkg;
     UPSET_CAPTURE_DROP,
     UPSET_PENDING_QUIESCE,
     UPSET_PENDING_NEXT,
-    UPSET_QUIESCE_REQUEST
+    UPSET_QUIESCE_REQUEST,
+    UPSET_IDLE_BUSY,
+    UPSET_IDLE_REQUEST
   } upset_e;
 
   upset_e upset_request = UPSET_NONE;
@@ -573,6 +575,8 @@ package tb_lbist_pkg;
   int quiesce_flip_req_low_edge;
   int quiesce_flip_busy_low_edge;
   int quiesce_flip_alarm_edge;
+  int quiesce_flip_req_high_edges;
+  int quiesce_flip_scan_en_edges;
 
   // Final compare flag of the sequencer, forced high by the forced-fault module
   bit compare_force_request;

@@ -2112,6 +2112,76 @@ package tb_lbist_tests_pkg;
       check_alarm_visible();
     endtask
 
+    // Flip one of the sequencer's run flags while no run is in progress
+    task flip_idle_flag(input upset_e kind);
+      upset_done = 1'b0;
+      upset_request = kind;
+      while (!upset_done) @(posedge vif.clk);
+      upset_request = UPSET_NONE;
+      $display(
+          "%s: %s at cycle %0d: busy low at edge %0d, o_quiesce_req high after %0d edges, o_scan_en after %0d, alarm at edge %0d",
+          test_name, kind.name(), quiesce_flip_cycle, quiesce_flip_busy_low_edge,
+          quiesce_flip_req_high_edges, quiesce_flip_scan_en_edges, quiesce_flip_alarm_edge);
+      if (quiesce_flip_alarm_edge != QUIESCE_FLIP_ALARM_EDGE)
+        $fatal(
+            1,
+            "%s: alarm first at edge %0d after the flip, expected %0d",
+            test_name,
+            quiesce_flip_alarm_edge,
+            QUIESCE_FLIP_ALARM_EDGE
+        );
+      if (quiesce_flip_scan_en_edges != 0)
+        $fatal(1, "%s: o_scan_en high after the flip", test_name);
+    endtask
+
+    // The sequencer's busy flag and path request flipped while no run is in
+    // progress. Busy must clear at the next edge, the request may raise
+    // o_quiesce_req for one cycle at most and never scan enable, and the
+    // alarm must report each flip. A run after a core reset then passes.
+    task test_fdm_idle_flags();
+      logic [31:0] status;
+      cycles(4);
+      flip_idle_flag(UPSET_IDLE_BUSY);
+      if (quiesce_flip_busy_low_edge != 1 || quiesce_flip_req_high_edges != 0)
+        $fatal(1, "%s: flipped busy flag not cleared at the next edge, or a request", test_name);
+      apb_read(LB_STATUS, status);
+      if (status[STATUS_BUSY] || !status[STATUS_ALARM])
+        $fatal(1, "%s: STATUS %h after the flipped busy flag", test_name, status);
+      check_alarm_visible();
+
+      start_test();
+      alarm_injected = 1'b0;
+      cycles(4);
+      pins.intervals = 0;
+      flip_idle_flag(UPSET_IDLE_REQUEST);
+      if (quiesce_flip_req_high_edges > 1 || quiesce_flip_req_low_edge == 0)
+        $fatal(
+            1,
+            "%s: o_quiesce_req high after %0d edges of the flipped request",
+            test_name,
+            quiesce_flip_req_high_edges
+        );
+      apb_read(LB_STATUS, status);
+      if (status[STATUS_BUSY] || !status[STATUS_ALARM] || vif.quiesce_req !== 1'b0)
+        $fatal(
+            1,
+            "%s: STATUS %h, o_quiesce_req %b after the flipped request",
+            test_name,
+            status,
+            vif.quiesce_req
+        );
+      check_alarm_visible();
+
+      start_test();
+      alarm_injected = 1'b0;
+      ctrl_bits = CTRL_IRQ_EN;
+      setup_three(10, 10, 10, 1'b1);
+      start_by_ctrl();
+      wait_run_end();
+      expected_session = 2;
+      check_end();
+    endtask
+
     // Raise the sequencer's final compare flag in the load of pattern p of
     // plan entry e, after the given number of its shifts
     task force_final_compare(input int e, input int p, input int shifts);
@@ -3911,6 +3981,7 @@ package tb_lbist_tests_pkg;
         "fdm_capture_start": test_fdm_capture_start();
         "fdm_capture_pending": test_fdm_capture_pending();
         "fdm_quiesce_request": test_fdm_quiesce_request();
+        "fdm_idle_flags": test_fdm_idle_flags();
         "stale_final_compare": test_stale_final_compare();
         "refused": test_refused();
         "ate_en_during_run": test_ate_en_during_run();
