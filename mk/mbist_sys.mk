@@ -10,15 +10,19 @@ MBIST_SYS_SRC := $(MBIST_LINT_DEPS) $(shell cat $(MBIST_RTL_F)) rtl/sc_apb_fe.sv
 	formal/sc_mbist_select_sva.sv $(MBIST_SYS_TB_F) $(MBIST_RTL_F)
 MBIST_TEST_TIMEOUT ?= 600
 
+# Single-fault detection, one test per memory, so make -j runs them side by side
+MBIST_DETECTION_TESTS := detection_m0 detection_m1 detection_m2 detection_m3
+MBIST_DETECTION_TIMEOUT ?= 1800
+
 MBIST_TESTS := fault_free keyon_repair overflow_fail lw5_fuse_row faulty_spare fuse_blank \
 	fuse_corrupt wake_overflow wake_fails wake_verify quiesce_timeout refused core_reset \
 	staged_write user_algorithm all_reads_fail alarm stop random_maps watchdog ack_lost wake_quiesce \
-	start_fuse_load detection
+	start_fuse_load $(MBIST_DETECTION_TESTS)
 
 MBIST_TARGETS := $(addprefix mbist-,$(MBIST_TESTS))
 TEST_TARGETS += $(MBIST_TARGETS)
 
-.PHONY: mbist mbist-build mbist-syn $(MBIST_TARGETS)
+.PHONY: mbist mbist-build mbist-syn mbist-detection $(MBIST_TARGETS)
 
 $(eval $(call CODECOV_SHARED,mbist,mbist/sim,$(MBIST_TARGETS)))
 
@@ -38,6 +42,12 @@ $(MBIST_TARGETS): mbist-%: mbist-build
 		> $(MBIST_SYS_DIR)/$*.log 2>&1 && status=0 || status=$$?; cat $(MBIST_SYS_DIR)/$*.log; \
 		[ $$status -eq 0 ] && grep -q "TEST PASSED" $(MBIST_SYS_DIR)/$*.log || \
 		{ echo "mbist: $* FAILED (exit $$status)"; exit 1; }
+
+# A 4,096-word memory takes minutes, far longer than the other tests
+$(addprefix mbist-,$(MBIST_DETECTION_TESTS)): MBIST_TEST_TIMEOUT = $(MBIST_DETECTION_TIMEOUT)
+
+mbist-detection: $(addprefix mbist-,$(MBIST_DETECTION_TESTS))
+	@echo "mbist-detection: the four memories agree with the model"
 
 # Run every test, then list the failures
 mbist: mbist-build

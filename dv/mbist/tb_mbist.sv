@@ -1168,23 +1168,37 @@ module tb_mbist;
     check(!occ_held, "path handed back");
   endtask
 
-  // Single faults of every class under every built-in algorithm, memory 3
-  localparam int DETECT_MEM = 3;
+  // Single faults of every class under every built-in algorithm, one memory per test
   localparam int DETECT_CLASSES = 11;
   localparam int DETECT_PER_CLASS = 12;
   localparam int DETECT_ALGORITHMS = 4;
   localparam longint DETECT_SEED = 64'h5eed_0de7;
 
-  // The checkerboard reads a cell 256 + RETENTION cycles after its write; no
-  // other algorithm leaves a cell unwritten for more than its 22 x 256 cycles
-  // on this memory. The hold sits well clear of both gaps, so the few cycles
-  // by which the RTL reaches a pause later than the model cannot matter.
-  localparam int DETECT_RETENTION = 6000;
-  localparam longint DETECT_HOLD = 5900;
+  // No march leaves a cell unwritten for longer than a whole March SS run,
+  // and the checkerboard reads a cell one pass plus the pause after its write.
+  // The retention faults hold a little longer than the first gap, and the
+  // pause is set so that the second gap is a little longer than the hold,
+  // with margins far above the few cycles by which the RTL reaches a pause
+  // later than the model. The other classes do not depend on time, so their
+  // runs use a short pause to keep the big memories fast.
+  localparam longint DETECT_HOLD_MARGIN = 268;
+  localparam longint DETECT_PAUSE_MARGIN = 356;
+  localparam int DETECT_SHORT_RETENTION = 16;
 
   // The staged repair brings spare row 0 and spare IO 0 into use
   localparam int DETECT_SPARE_ROW_TARGET = 37;
   localparam int DETECT_SPARE_IO_TARGET = 21;
+
+  int detect_mem = 3;
+
+  function automatic longint detect_hold(input int mem);
+    return longint'(sc_mbist_algorithm_ops_per_word(ALG_MARCH_SS)) * sc_mbist_words(mem) +
+        DETECT_HOLD_MARGIN;
+  endfunction
+
+  function automatic int detect_retention(input int mem);
+    return int'(detect_hold(mem) + DETECT_PAUSE_MARGIN - sc_mbist_words(mem));
+  endfunction
 
   typedef struct {
     int kind;
@@ -1244,8 +1258,8 @@ module tb_mbist;
 
   // A cell is live when the run reaches it: not a replaced row or bit, not an unused spare
   function automatic bit detect_live(input int row, input int bit_index);
-    int rows = sc_mbist_rows(DETECT_MEM);
-    int width = sc_mbist_width(DETECT_MEM);
+    int rows = sc_mbist_rows(detect_mem);
+    int width = sc_mbist_width(detect_mem);
     if (row == DETECT_SPARE_ROW_TARGET || row == rows + 1) return 0;
     if (bit_index == DETECT_SPARE_IO_TARGET || bit_index == width + 1) return 0;
     return row <= rows && bit_index <= width;
@@ -1255,9 +1269,9 @@ module tb_mbist;
   function automatic detect_fault_t detect_draw(inout longint unsigned state, input int cls,
                                                 input int place);
     detect_fault_t f;
-    int rows = sc_mbist_rows(DETECT_MEM);
-    int wpr = 1 << sc_mbist_col_bits(DETECT_MEM);
-    int width = sc_mbist_width(DETECT_MEM);
+    int rows = sc_mbist_rows(detect_mem);
+    int wpr = 1 << sc_mbist_col_bits(detect_mem);
+    int width = sc_mbist_width(detect_mem);
     f = '{default: 0};
     f.kind = cls;
     f.place = place;
@@ -1274,7 +1288,7 @@ module tb_mbist;
     if (place == PLACE_SPARE_IO) f.bit_index = width;
     f.value = detect_below(state, 2);
     f.aggressor_value = detect_below(state, 2);
-    if (cls == FAULT_RETENTION) f.hold = DETECT_HOLD;
+    if (cls == FAULT_RETENTION) f.hold = detect_hold(detect_mem);
 
     // Pick another live word, or a live physical neighbour
     if (cls == FAULT_ADDRESS_ALIAS || cls == FAULT_ADDRESS_MULTI) begin
@@ -1289,7 +1303,7 @@ module tb_mbist;
       int found;
       do begin
         found = sc_mbist_neighbour(
-            DETECT_MEM,
+            detect_mem,
             f.row,
             f.col,
             f.bit_index,
@@ -1352,7 +1366,7 @@ module tb_mbist;
 
   // Load the same contents and the fault into the memory behind the collar and the reference
   function automatic void detect_load(input detect_fault_t f, input longint contents);
-    int handles[2] = '{u_collars.model(DETECT_MEM), ref_handle[DETECT_MEM]};
+    int handles[2] = '{u_collars.model(detect_mem), ref_handle[detect_mem]};
     foreach (handles[k]) begin
       sc_mbist_mem_reset(handles[k]);
       sc_mbist_mem_randomize(handles[k], contents);
@@ -1377,8 +1391,8 @@ module tb_mbist;
                                         input apb_data_t first, input apb_data_t first_lo,
                                         input apb_data_t first_hi);
     int problems = 0;
-    int rtl_detected = count_run[DETECT_MEM] != 0;
-    int model_detected = exp_count[DETECT_MEM] != 0;
+    int rtl_detected = count_run[detect_mem] != 0;
+    int model_detected = exp_count[detect_mem] != 0;
     string what = $sformatf("%0s, %0s", detect_describe(f), detect_algorithm_names[alg]);
     if (rtl_detected != model_detected) begin
       $display("MISMATCH %0s: expected %0s, seen %0s", what,
@@ -1386,9 +1400,9 @@ module tb_mbist;
                rtl_detected ? "detected" : "not detected");
       problems++;
     end
-    if (int'(count_run[DETECT_MEM]) != exp_count[DETECT_MEM]) begin
-      $display("MISMATCH %0s: expected %0d failing reads, seen %0d", what, exp_count[DETECT_MEM],
-               count_run[DETECT_MEM]);
+    if (int'(count_run[detect_mem]) != exp_count[detect_mem]) begin
+      $display("MISMATCH %0s: expected %0d failing reads, seen %0d", what, exp_count[detect_mem],
+               count_run[detect_mem]);
       problems++;
     end
     if (rtl_fails.size() != exp_fails.size()) begin
@@ -1422,21 +1436,22 @@ module tb_mbist;
         problems++;
       end
     end
-    if (result[DETECT_MEM] != exp_result[DETECT_MEM] || fault != any_fault_result()) begin
+    if (result[detect_mem] != exp_result[detect_mem] || fault != any_fault_result()) begin
       $display("MISMATCH %0s: expected result %0s, seen %0s with fault line %0d", what,
-               exp_result[DETECT_MEM].name(), result[DETECT_MEM].name(), fault);
+               exp_result[detect_mem].name(), result[detect_mem].name(), fault);
       problems++;
     end
     errors += problems;
     return problems;
   endfunction
 
-  task automatic test_detection();
+  task automatic test_detection(input int mem);
     longint unsigned state = longint'(DETECT_SEED);
     longint repair_word;
     longint initial_repair[NUM_MEMS] = '{default: 0};
     int rtl_count[DETECT_ALGORITHMS][DETECT_CLASSES];
     int model_count[DETECT_ALGORITHMS][DETECT_CLASSES];
+    int agree_count[DETECT_ALGORITHMS][DETECT_CLASSES];
     int agree = 0;
     int compared = 0;
     int cases = 0;
@@ -1446,12 +1461,17 @@ module tb_mbist;
     apb_data_t first_lo;
     apb_data_t first_hi;
     string line;
+    detect_mem = mem;
     if ($value$plusargs("seed=%d", status)) state = longint'(status);
-    $display("%0s: memory %0d, seed %0h, %0d faults per class, retention %0d, hold %0d", test_name,
-             DETECT_MEM, state, DETECT_PER_CLASS, DETECT_RETENTION, DETECT_HOLD);
+    $display("%0s: memory %0d (%0d x %0d, %0d words per row), seed %0h, %0d faults per class",
+             test_name, mem, sc_mbist_words(mem), sc_mbist_width(mem), 1 << sc_mbist_col_bits(mem),
+             state, DETECT_PER_CLASS);
+    $display("%0s: retention pause %0d for the retention class, %0d otherwise, hold %0d",
+             test_name, detect_retention(mem), DETECT_SHORT_RETENTION, detect_hold(mem));
     foreach (rtl_count[a, c]) begin
       rtl_count[a][c]   = 0;
       model_count[a][c] = 0;
+      agree_count[a][c] = 0;
     end
     power_on();
     started = cycle;
@@ -1459,13 +1479,14 @@ module tb_mbist;
     // Apply the repair that brings the spares into use
     repair_word =
         sc_mbist_repair_make(1, DETECT_SPARE_ROW_TARGET, 0, 0, 1, DETECT_SPARE_IO_TARGET, 0, 0);
-    initial_repair[DETECT_MEM] = repair_word;
-    stage_repair(DETECT_MEM, repair_word);
-    mem_select = NUM_MEMS'(1 << DETECT_MEM);
+    initial_repair[mem] = repair_word;
+    stage_repair(mem, repair_word);
+    mem_select = NUM_MEMS'(1 << mem);
     repair_en  = 1'b0;
-    retention  = retention_t'(DETECT_RETENTION);
 
     for (int cls = 0; cls < DETECT_CLASSES; cls++) begin
+      retention =
+          retention_t'(cls == FAULT_RETENTION ? detect_retention(mem) : DETECT_SHORT_RETENTION);
       for (int i = 0; i < DETECT_PER_CLASS; i++) begin
         detect_fault_t f;
         int place = PLACE_MAIN;
@@ -1488,7 +1509,7 @@ module tb_mbist;
           row_fast   = 1'(f.row_fast);
           addr_down  = 1'(f.addr_down);
           detect_load(f, contents);
-          model_expect(1 << DETECT_MEM, initial_repair);
+          model_expect(1 << mem, initial_repair);
           pulse_ctrl(MB_CTRL_CLEAR);
           start_run();
           wait_done();
@@ -1500,24 +1521,28 @@ module tb_mbist;
             return;
           end
           read_status();
-          check(longint'(repair[DETECT_MEM]) == repair_word, "repair word in use");
+          check(longint'(repair[mem]) == repair_word, "repair word in use");
           check(!verify && !aborted, "run 1 alone, not aborted");
           reg_read(MB_FIRST_FAIL, first);
           reg_read(MB_FIRST_FAIL_MASK_LO, first_lo);
           reg_read(MB_FIRST_FAIL_MASK_HI, first_hi);
           problems = detect_compare(f, alg, first, first_lo, first_hi);
           compared++;
-          if (problems == 0) agree++;
-          else cases++;
-          rtl_count[alg][cls] += count_run[DETECT_MEM] != 0;
-          model_count[alg][cls] += exp_count[DETECT_MEM] != 0;
+          if (problems == 0) begin
+            agree++;
+            agree_count[alg][cls]++;
+          end else begin
+            cases++;
+          end
+          rtl_count[alg][cls] += count_run[mem] != 0;
+          model_count[alg][cls] += exp_count[mem] != 0;
         end
       end
       $display("[%0d] %0s: %0s done", cycle, test_name, detect_class_names[cls]);
     end
 
-    // Print the table, RTL beside model
-    $display("%0s: detected / injected per class, RTL | model", test_name);
+    // Print the detection table, RTL beside model, then the agreeing runs
+    $display("%0s: memory %0d, detected / injected per class, RTL | model", test_name, mem);
     line = $sformatf("  %-20s", "class");
     for (int a = 0; a < DETECT_ALGORITHMS; a++)
       line = {line, $sformatf(" %15s", detect_algorithm_names[a])};
@@ -1538,6 +1563,14 @@ module tb_mbist;
       end
       $display("%0s", line);
     end
+    $display("%0s: memory %0d, runs agreeing with the model / runs per class", test_name, mem);
+    for (int c = 0; c < DETECT_CLASSES; c++) begin
+      line = $sformatf("  %-20s", detect_class_names[c]);
+      for (int a = 0; a < DETECT_ALGORITHMS; a++) begin
+        line = {line, $sformatf(" %9d/%2d", agree_count[a][c], DETECT_PER_CLASS)};
+      end
+      $display("%0s", line);
+    end
 
     // List the classes March SS misses; every static class must be detected
     line = "";
@@ -1552,7 +1585,7 @@ module tb_mbist;
               ));
       end
     end
-    $display("%0s: March SS misses:%0s", test_name, line == "" ? " none" : line);
+    $display("%0s: memory %0d, March SS misses:%0s", test_name, mem, line == "" ? " none" : line);
 
     // The hold lies between the gaps: only the pauses expose a retention fault
     check(rtl_count[ALG_CHECKERBOARD][FAULT_RETENTION] == DETECT_PER_CLASS,
@@ -1562,8 +1595,9 @@ module tb_mbist;
             "%0s sees a retention fault without a pause", detect_algorithm_names[a]));
     end
 
-    $display("%0s: %0d of %0d runs agree with the model, %0d mismatching cases, %0d cycles",
-             test_name, agree, compared, cases, cycle - started);
+    $display(
+        "%0s: memory %0d, %0d of %0d runs agree with the model, %0d mismatching cases, %0d cycles",
+        test_name, mem, agree, compared, cases, cycle - started);
     check(compared == DETECT_ALGORITHMS * DETECT_CLASSES * DETECT_PER_CLASS, "every run compared");
   endtask
 
@@ -1596,7 +1630,10 @@ module tb_mbist;
       "ack_lost": test_ack_lost();
       "wake_quiesce": test_wake_quiesce();
       "start_fuse_load": test_start_fuse_load();
-      "detection": test_detection();
+      "detection_m0": test_detection(0);
+      "detection_m1": test_detection(1);
+      "detection_m2": test_detection(2);
+      "detection_m3": test_detection(3);
       default: begin
         $display("ERROR unknown test %0s", test_name);
         errors++;
