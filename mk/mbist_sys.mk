@@ -10,8 +10,11 @@ MBIST_SYS_SRC := $(MBIST_LINT_DEPS) $(shell cat $(MBIST_RTL_F)) rtl/sc_apb_fe.sv
 	formal/sc_mbist_select_sva.sv $(MBIST_SYS_TB_F) $(MBIST_RTL_F)
 MBIST_TEST_TIMEOUT ?= 600
 
-# Single-fault detection, one test per memory, so make -j runs them side by side
-MBIST_DETECTION_TESTS := detection_m0 detection_m1 detection_m2 detection_m3
+# Single-fault detection, three tests per memory, each on a part of the
+# fault classes, so make -j runs them side by side
+MBIST_DETECTION_MEMS := 0 1 2 3
+MBIST_DETECTION_PARTS := 1 2 3
+MBIST_DETECTION_TESTS := $(foreach m,$(MBIST_DETECTION_MEMS),$(addprefix detection_m$(m)_,$(MBIST_DETECTION_PARTS)))
 MBIST_DETECTION_TIMEOUT ?= 1800
 
 MBIST_TESTS := fault_free keyon_repair overflow_fail lw5_fuse_row faulty_spare fuse_blank \
@@ -43,11 +46,23 @@ $(MBIST_TARGETS): mbist-%: mbist-build
 		[ $$status -eq 0 ] && grep -q "TEST PASSED" $(MBIST_SYS_DIR)/$*.log || \
 		{ echo "mbist: $* FAILED (exit $$status)"; exit 1; }
 
-# A 4,096-word memory takes minutes, far longer than the other tests
+# A part on a 4,096-word memory takes minutes, far longer than the other tests
 $(addprefix mbist-,$(MBIST_DETECTION_TESTS)): MBIST_TEST_TIMEOUT = $(MBIST_DETECTION_TIMEOUT)
 
-mbist-detection: $(addprefix mbist-,$(MBIST_DETECTION_TESTS))
-	@echo "mbist-detection: the four memories agree with the model"
+# Sum the parts of one memory, then the four memories
+MBIST_DETECTION_MEM_TARGETS := $(addprefix mbist-detection_m,$(MBIST_DETECTION_MEMS))
+
+.PHONY: $(MBIST_DETECTION_MEM_TARGETS)
+
+$(MBIST_DETECTION_MEM_TARGETS): mbist-detection_m%: $(addprefix mbist-detection_m%_,$(MBIST_DETECTION_PARTS))
+	@cat $(foreach p,$(MBIST_DETECTION_PARTS),$(MBIST_SYS_DIR)/detection_m$*_$(p).log) | \
+		awk '/runs agree with the model/ { agree += $$4; runs += $$6 } \
+		/March SS misses:/ { sub(/.*misses: */, ""); if ($$0 != "none") missed = missed " " $$0 } \
+		END { printf "mbist-detection_m$*: %d of %d runs agree with the model, March SS misses:%s\n", \
+		agree, runs, missed == "" ? " none" : missed; exit agree != runs || runs == 0 }'
+
+mbist-detection: $(MBIST_DETECTION_MEM_TARGETS)
+	@echo "mbist-detection: every part of the four memories passed"
 
 # Run every test, then list the failures
 mbist: mbist-build

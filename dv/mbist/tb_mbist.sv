@@ -1168,11 +1168,15 @@ module tb_mbist;
     check(!occ_held, "path handed back");
   endtask
 
-  // Single faults of every class under every built-in algorithm, one memory per test
+  // Single faults of every class under every built-in algorithm, one memory
+  // and one part of the classes per test
   localparam int DETECT_CLASSES = 11;
   localparam int DETECT_PER_CLASS = 12;
   localparam int DETECT_ALGORITHMS = 4;
   localparam longint DETECT_SEED = 64'h5eed_0de7;
+  localparam int DETECT_PARTS = 3;
+  localparam int DETECT_PART_FIRST[DETECT_PARTS] = '{0, 4, 8};
+  localparam int DETECT_PART_LAST[DETECT_PARTS] = '{3, 7, 10};
 
   // No march leaves a cell unwritten for longer than a whole March SS run,
   // and the checkerboard reads a cell one pass plus the pause after its write.
@@ -1220,6 +1224,13 @@ module tb_mbist;
   localparam int PLACE_MAIN = 0;
   localparam int PLACE_SPARE_ROW = 1;
   localparam int PLACE_SPARE_IO = 2;
+
+  // Coupling pairs: same bit of neighbouring words in a row, neighbouring bits
+  // where the row wraps from the last word to the next bit, neighbouring rows
+  localparam int PAIR_NONE = 0;
+  localparam int PAIR_ROW_WORDS = 1;
+  localparam int PAIR_ROW_BITS = 2;
+  localparam int PAIR_COLUMN = 3;
 
   string detect_class_names[DETECT_CLASSES] = '{
       "stuck-at",
@@ -1319,6 +1330,21 @@ module tb_mbist;
       ));
     end
     return f;
+  endfunction
+
+  // Classify a coupling pair on the package geometry, independently of the model
+  function automatic int detect_pair_kind(input detect_fault_t f);
+    int wpr = 1 << GEOMETRY[detect_mem].col_bits;
+    int victim_column = f.bit_index * wpr + f.col;
+    int aggressor_column = f.aggressor_bit * wpr + f.aggressor_col;
+    int step = aggressor_column - victim_column;
+    if (f.row == f.aggressor_row && (step == 1 || step == -1)) begin
+      return f.bit_index == f.aggressor_bit ? PAIR_ROW_WORDS : PAIR_ROW_BITS;
+    end
+    if (step == 0 && (f.aggressor_row - f.row == 1 || f.row - f.aggressor_row == 1)) begin
+      return PAIR_COLUMN;
+    end
+    return PAIR_NONE;
   endfunction
 
   function automatic string detect_describe(input detect_fault_t f);
@@ -1445,13 +1471,15 @@ module tb_mbist;
     return problems;
   endfunction
 
-  task automatic test_detection(input int mem);
+  task automatic test_detection(input int mem, input int part);
     longint unsigned state = longint'(DETECT_SEED);
     longint repair_word;
     longint initial_repair[NUM_MEMS] = '{default: 0};
     int rtl_count[DETECT_ALGORITHMS][DETECT_CLASSES];
     int model_count[DETECT_ALGORITHMS][DETECT_CLASSES];
     int agree_count[DETECT_ALGORITHMS][DETECT_CLASSES];
+    int pairs[4] = '{default: 0};
+    bit same_geometry;
     int agree = 0;
     int compared = 0;
     int cases = 0;
@@ -1461,11 +1489,19 @@ module tb_mbist;
     apb_data_t first_lo;
     apb_data_t first_hi;
     string line;
+    int first_class = DETECT_PART_FIRST[part-1];
+    int last_class = DETECT_PART_LAST[part-1];
     detect_mem = mem;
+    same_geometry = sc_mbist_words(mem) == int'(GEOMETRY[mem].words);
+    same_geometry &= sc_mbist_width(mem) == int'(GEOMETRY[mem].width);
+    same_geometry &= sc_mbist_col_bits(mem) == int'(GEOMETRY[mem].col_bits);
+    check(same_geometry, "model geometry equals the package");
     if ($value$plusargs("seed=%d", status)) state = longint'(status);
     $display("%0s: memory %0d (%0d x %0d, %0d words per row), seed %0h, %0d faults per class",
              test_name, mem, sc_mbist_words(mem), sc_mbist_width(mem), 1 << sc_mbist_col_bits(mem),
              state, DETECT_PER_CLASS);
+    $display("%0s: part %0d of %0d, classes %0s to %0s", test_name, part, DETECT_PARTS,
+             detect_class_names[first_class], detect_class_names[last_class]);
     $display("%0s: retention pause %0d for the retention class, %0d otherwise, hold %0d",
              test_name, detect_retention(mem), DETECT_SHORT_RETENTION, detect_hold(mem));
     foreach (rtl_count[a, c]) begin
@@ -1484,7 +1520,9 @@ module tb_mbist;
     mem_select = NUM_MEMS'(1 << mem);
     repair_en  = 1'b0;
 
+    // Draw the faults of every class, so that each part sees those of a whole run
     for (int cls = 0; cls < DETECT_CLASSES; cls++) begin
+      bit in_part = cls >= first_class && cls <= last_class;
       retention =
           retention_t'(cls == FAULT_RETENTION ? detect_retention(mem) : DETECT_SHORT_RETENTION);
       for (int i = 0; i < DETECT_PER_CLASS; i++) begin
@@ -1501,6 +1539,12 @@ module tb_mbist;
         f.background = i % 4;
         f.row_fast = (i / 4) % 2;
         f.addr_down = (i / 8) % 2;
+        if (!in_part) continue;
+        if (cls >= FAULT_INVERSION && cls <= FAULT_STATE) begin
+          int kind = detect_pair_kind(f);
+          pairs[kind]++;
+          check(kind != PAIR_NONE, $sformatf("not a physical neighbour: %0s", detect_describe(f)));
+        end
 
         for (int alg = 0; alg < DETECT_ALGORITHMS; alg++) begin
           int problems;
@@ -1514,7 +1558,7 @@ module tb_mbist;
           start_run();
           wait_done();
 
-          // Stop at a run that never ends, so that a hang costs one run limit, not 528
+          // Stop at a run that never ends, so that a hang costs one run limit, not one per run
           if (!done) begin
             check(0, $sformatf(
                   "run did not end: %0s, %0s", detect_describe(f), detect_algorithm_names[alg]));
@@ -1538,7 +1582,7 @@ module tb_mbist;
           model_count[alg][cls] += exp_count[mem] != 0;
         end
       end
-      $display("[%0d] %0s: %0s done", cycle, test_name, detect_class_names[cls]);
+      if (in_part) $display("[%0d] %0s: %0s done", cycle, test_name, detect_class_names[cls]);
     end
 
     // Print the detection table, RTL beside model, then the agreeing runs
@@ -1547,7 +1591,7 @@ module tb_mbist;
     for (int a = 0; a < DETECT_ALGORITHMS; a++)
       line = {line, $sformatf(" %15s", detect_algorithm_names[a])};
     $display("%0s", line);
-    for (int c = 0; c < DETECT_CLASSES; c++) begin
+    for (int c = first_class; c <= last_class; c++) begin
       line = $sformatf("  %-20s", detect_class_names[c]);
       for (int a = 0; a < DETECT_ALGORITHMS; a++) begin
         line = {
@@ -1564,7 +1608,7 @@ module tb_mbist;
       $display("%0s", line);
     end
     $display("%0s: memory %0d, runs agreeing with the model / runs per class", test_name, mem);
-    for (int c = 0; c < DETECT_CLASSES; c++) begin
+    for (int c = first_class; c <= last_class; c++) begin
       line = $sformatf("  %-20s", detect_class_names[c]);
       for (int a = 0; a < DETECT_ALGORITHMS; a++) begin
         line = {line, $sformatf(" %9d/%2d", agree_count[a][c], DETECT_PER_CLASS)};
@@ -1574,7 +1618,7 @@ module tb_mbist;
 
     // List the classes March SS misses; every static class must be detected
     line = "";
-    for (int c = 0; c < DETECT_CLASSES; c++) begin
+    for (int c = first_class; c <= last_class; c++) begin
       if (rtl_count[ALG_MARCH_SS][c] < DETECT_PER_CLASS) line = {line, " ", detect_class_names[c]};
       if (c != FAULT_RETENTION) begin
         check(rtl_count[ALG_MARCH_SS][c] == DETECT_PER_CLASS, $sformatf(
@@ -1587,18 +1631,27 @@ module tb_mbist;
     end
     $display("%0s: memory %0d, March SS misses:%0s", test_name, mem, line == "" ? " none" : line);
 
+    if (first_class <= FAULT_STATE && last_class >= FAULT_INVERSION) begin
+      $display(
+          "%0s: memory %0d, coupling pairs: %0d in a row across words, %0d across bits, %0d across rows",
+          test_name, mem, pairs[PAIR_ROW_WORDS], pairs[PAIR_ROW_BITS], pairs[PAIR_COLUMN]);
+    end
+
     // The hold lies between the gaps: only the pauses expose a retention fault
-    check(rtl_count[ALG_CHECKERBOARD][FAULT_RETENTION] == DETECT_PER_CLASS,
-          "checkerboard misses a retention fault");
-    for (int a = 0; a < ALG_CHECKERBOARD; a++) begin
-      check(model_count[a][FAULT_RETENTION] == 0, $sformatf(
-            "%0s sees a retention fault without a pause", detect_algorithm_names[a]));
+    if (last_class >= FAULT_RETENTION) begin
+      check(rtl_count[ALG_CHECKERBOARD][FAULT_RETENTION] == DETECT_PER_CLASS,
+            "checkerboard misses a retention fault");
+      for (int a = 0; a < ALG_CHECKERBOARD; a++) begin
+        check(model_count[a][FAULT_RETENTION] == 0, $sformatf(
+              "%0s sees a retention fault without a pause", detect_algorithm_names[a]));
+      end
     end
 
     $display(
         "%0s: memory %0d, %0d of %0d runs agree with the model, %0d mismatching cases, %0d cycles",
         test_name, mem, agree, compared, cases, cycle - started);
-    check(compared == DETECT_ALGORITHMS * DETECT_CLASSES * DETECT_PER_CLASS, "every run compared");
+    check(compared == DETECT_ALGORITHMS * (last_class - first_class + 1) * DETECT_PER_CLASS,
+          "every run compared");
   endtask
 
   initial begin
@@ -1630,10 +1683,18 @@ module tb_mbist;
       "ack_lost": test_ack_lost();
       "wake_quiesce": test_wake_quiesce();
       "start_fuse_load": test_start_fuse_load();
-      "detection_m0": test_detection(0);
-      "detection_m1": test_detection(1);
-      "detection_m2": test_detection(2);
-      "detection_m3": test_detection(3);
+      "detection_m0_1": test_detection(0, 1);
+      "detection_m0_2": test_detection(0, 2);
+      "detection_m0_3": test_detection(0, 3);
+      "detection_m1_1": test_detection(1, 1);
+      "detection_m1_2": test_detection(1, 2);
+      "detection_m1_3": test_detection(1, 3);
+      "detection_m2_1": test_detection(2, 1);
+      "detection_m2_2": test_detection(2, 2);
+      "detection_m2_3": test_detection(2, 3);
+      "detection_m3_1": test_detection(3, 1);
+      "detection_m3_2": test_detection(3, 2);
+      "detection_m3_3": test_detection(3, 3);
       default: begin
         $display("ERROR unknown test %0s", test_name);
         errors++;
