@@ -1350,7 +1350,8 @@ module tb_mbist;
   function automatic string detect_describe(input detect_fault_t f);
     string text;
     text = $sformatf(
-        "%0s at (%0d, %0d, %0d) value %0d, %0s",
+        "memory %0d, %0s at (%0d, %0d, %0d) value %0d, %0s",
+        detect_mem,
         detect_class_names[f.kind],
         f.row,
         f.col,
@@ -1497,6 +1498,9 @@ module tb_mbist;
     same_geometry &= sc_mbist_col_bits(mem) == int'(GEOMETRY[mem].col_bits);
     check(same_geometry, "model geometry equals the package");
     if ($value$plusargs("seed=%d", status)) state = longint'(status);
+
+    // Offset the seed by the memory, so memories 0 and 1 draw different faults
+    state += longint'(mem);
     $display("%0s: memory %0d (%0d x %0d, %0d words per row), seed %0h, %0d faults per class",
              test_name, mem, sc_mbist_words(mem), sc_mbist_width(mem), 1 << sc_mbist_col_bits(mem),
              state, DETECT_PER_CLASS);
