@@ -299,9 +299,10 @@ Limits and weaknesses
        repairable fails at the abort.
    * - Retention faults and March SS
      - March SS has no pause, so it detects none of the data retention faults
-       of the model (0 of 24 in ``make model-mbist``, 0 of 12 on the RTL in
-       ``make mbist-detection``). Only the checkerboard algorithm with its
-       retention pause detects them (12 of 12 in ``make mbist-detection``).
+       of the model (0 of 24 in ``make model-mbist``, 0 of 12 on the RTL on
+       each of the four memories in ``make mbist-detection``). Only the
+       checkerboard algorithm with its retention pause detects them (12 of 12
+       on each memory in ``make mbist-detection``).
    * - Fuse box of the memory BIST testbenches
      - An address past the 11-word record reads all ones in the top-level
        testbench, where an assertion also stops the test, and 0 in the
@@ -323,11 +324,6 @@ Limits and weaknesses
        the RTL runs run 1, the soft repair and the verify run on 46 maps
        (``make mbist-random_maps``). The verify run over all maps is not
        measured on the RTL.
-   * - Detection target on one geometry
-     - ``make mbist-detection`` measures the detection of single faults on
-       the 256 x 64 memory only. The other three geometries are covered by
-       the request-by-request stream check of ``make unit-mbist_seq`` and the
-       fault-free and repair tests, not by a fault-by-fault comparison.
    * - Two start pins in one cycle
      - The specification orders requests that reach the clock controller in
        one cycle (tester, memory BIST, LBIST) and says that at key-on the

@@ -179,14 +179,15 @@ The user algorithm uses the same element encoding in an 18-bit word.
      - Pause before the element
 
 The algorithms differ in the fault classes of the memory model that they
-detect. Over 12 single faults of each class in the 256 x 64 memory (``make
-mbist-detection``), March SS detects every fault of the ten static classes
-and March C- every fault but the deceptive read destructive ones, while none
-of the three marches detects a retention fault. Only the checkerboard with its
-pause detects those (12 of 12), so a run that must find retention faults
-selects it. The RTL detects exactly the faults that the model's own run of
-each algorithm detects, in all 528 runs. The counts per class are given in
-*Verification*, section "Detection".
+detect. Over 12 single faults of each class on each of the four memories
+(``make mbist-detection``), March SS detects every fault of the ten static
+classes and March C- every fault but the deceptive read destructive ones,
+while none of the three marches detects a retention fault. Only the
+checkerboard with its pause detects those (12 of 12 on each memory), so a run
+that must find retention faults selects it. The RTL detects exactly the
+faults that the model's own run of each algorithm detects, in all 528 runs of
+each memory. The counts per class are given in *Verification*, section
+"Detection".
 
 Address order and data
 ----------------------

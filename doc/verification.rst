@@ -915,10 +915,11 @@ code in the testbench written from the register map and the TDR format.
    * - ``mbist-<test>``
      - ``sc_mbist``, four collars, four model memories with faults and spares
        (dv/mbist/tb_mbist_collars.sv), the fuse box and a stub of the clock
-       controller; 24 tests from a fault-free run to repairs, overflows,
+       controller; 23 tests from a fault-free run to repairs, overflows,
        faulty spares, fuse records, wake requests, timeouts, refusals, the
-       alarm, 46 random fail maps and the detection of single faults, each
-       compared with the model's fail words, counts, repair words and results
+       alarm and 46 random fail maps, and 12 tests of the detection of single
+       faults, each compared with the model's fail words, counts, repair words
+       and results
 
 The subsystem testbench is built once (``make mbist-build``) and run once per
 test with ``+test=<name>``. ``make mbist`` runs all of them. The fault-free
@@ -929,40 +930,101 @@ Detection
 ~~~~~~~~~
 
 ``make mbist-detection`` measures the detection target of the architecture on
-the RTL. It injects one fault at a time into the 256 x 64 memory (memory 3)
-and runs every built-in algorithm on it with repair disabled, so only run 1
-takes place. The faults are drawn from a fixed seed (``5eed0de7``, or
-``+seed=<n>``): 12 per class of the model, 132 in all, at random cells, with
-random values and, for coupling faults, a random physical neighbour as the
-aggressor. A repair word is staged before the first run (spare row 0 for row
-37, spare IO 0 for bit 21), and 2 faults of each class sit in a spare in use,
-where the run reaches them through the repair: one in spare row 0 and one in
-spare IO 0, or both in spare row 0 for the address faults, which name whole
-words. Cells that the repair hides are never chosen. The background cycles
-through all four and the address order through column-fast, row-fast and
-descending with the fault, and the memory starts each run from the same random
-contents as its reference.
+the RTL, on each of the four memories. Coupling between physical neighbours
+and the row and column backgrounds depend on the words per row, so every
+geometry is measured on its own. The test injects one fault at a time into
+the memory under test and runs every built-in algorithm on it with repair
+disabled, so only run 1 takes place. The faults are drawn from a fixed seed
+(``5eed0de7`` plus the memory index, or ``+seed=<n>`` plus the index): 12 per
+class of the model, 132 per memory, at random cells, with random values and,
+for coupling faults, a random physical neighbour as the aggressor. The
+neighbour is taken from the model's geometry table for the memory under test
+(``sc_mbist_neighbour``). The test classifies every pair again on the
+geometry of ``sc_mbist_pkg`` and fails on a pair that is not adjacent there.
+
+A repair word is staged before the first run (spare row 0 for row 37, spare
+IO 0 for bit 21), and 2 faults of each class sit in a spare in use, where the
+run reaches them through the repair: one in spare row 0 and one in spare IO 0,
+or both in spare row 0 for the address faults, which name whole words. Cells
+that the repair hides are never chosen. The background cycles through all four
+and the address order through column-fast, row-fast and descending with the
+fault, and the memory starts each run from the same random contents as its
+reference.
 
 Each run is compared with the model's run of the same algorithm on a
 reference memory that holds the same fault: detected or not, the fail count of
 run 1, every fail word into the analyzer, the first-fail record with its mask,
 the memory's result and the fault line. Any difference fails the test and is
-printed as a case with the fault, the algorithm, the expected and the seen
-value, and a run that does not end within the run limit stops the test. The
-test also requires March SS to detect every fault but the retention
-faults, and the checkerboard to detect every retention fault, and no other
-algorithm to detect one.
+printed as a case with the memory, the fault and its background and order, the
+algorithm, the expected and the seen value. A run that does not end within
+the run limit stops the test. The test also requires March SS to detect every
+fault but the retention faults, the checkerboard to detect every retention
+fault, and no other algorithm to detect one.
 
-The retention pause is 6,000 cycles and the retention faults hold for 5,900
-cycles. The checkerboard reads a cell 6,256 cycles after its write, while no
-other algorithm leaves a cell unwritten for longer than the 5,632 cycles of a
-whole March SS run on this memory. The hold so lies 268 cycles above the one
-gap and 356 cycles below the other, far more than the few cycles by which the
-RTL reaches a pause later than the model, so that difference cannot change a
-result.
+A retention fault holds for 22 cycles per word plus 268, which is one whole
+March SS run (the longest that a march can leave a cell unwritten) and a
+margin. The retention class runs with a pause of the hold plus 356 cycles less
+one pass over the memory, so that the checkerboard reads each cell 356 cycles
+after its hold has run out. Both margins are far more than the few cycles by
+which the RTL reaches a pause later than the model, so that difference
+cannot change a result. The other classes do not depend on time, and their
+runs use a pause of 16 cycles, which keeps the 4,096-word memories fast.
 
-All 528 runs agree with the model, with identical fail words, in 3,057,528
-cycles (33 s of simulation). The detected faults, RTL and model alike, are:
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Words per row
+     - Hold (cycles)
+     - Retention pause (cycles)
+   * - 0 and 1
+     - 4,096 x 32
+     - 8
+     - 90,380
+     - 86,640
+   * - 2
+     - 2,048 x 24
+     - 4
+     - 45,324
+     - 43,632
+   * - 3
+     - 256 x 64
+     - 2
+     - 5,900
+     - 6,000
+
+The test is split into twelve targets, three per memory, so that ``make -j``
+runs them side by side and no single target runs for long.
+``mbist-detection_m<memory>_<part>`` runs one part of the classes on one
+memory. Each part draws the faults of every class from the seed and runs only
+its own, so the three parts of a memory run exactly the faults of one whole
+run. ``mbist-detection_m<memory>`` runs the three parts of a memory and sums
+their runs, and ``mbist-detection`` runs all twelve (for example ``make -j8
+mbist-detection``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Classes
+     - Runs per memory
+   * - 1
+     - stuck-at, transition, address with no access, address alias
+     - 192
+   * - 2
+     - address with multiple access, inversion, idempotent and state coupling
+     - 192
+   * - 3
+     - read destructive, deceptive read destructive, retention
+     - 144
+
+All 528 runs of each memory agree with the model, 12 of 12 in every class and
+algorithm, with identical fail words (``make mbist-detection``, and ``make
+mbist-detection_m0`` to ``mbist-detection_m3`` for one memory each). March SS
+detects every fault of the ten static classes on every memory and misses only
+the retention class, because it has no pause (listed in *Known issues*). The
+faults detected, RTL and model alike, are given as memory 0 / 1 / 2 / 3:
 
 .. list-table::
    :header-rows: 1
@@ -973,66 +1035,113 @@ cycles (33 s of simulation). The detected faults, RTL and model alike, are:
      - March SS
      - Checkerboard
    * - stuck-at
-     - 12/12
-     - 12/12
-     - 12/12
-     - 12/12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
    * - transition
-     - 8/12
-     - 12/12
-     - 12/12
-     - 8/12
+     - 9 / 8 / 6 / 10
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 10 / 9 / 9 / 8
    * - address, no access
-     - 12/12
-     - 12/12
-     - 12/12
-     - 12/12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
    * - address, alias
-     - 12/12
-     - 12/12
-     - 12/12
-     - 8/12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 8 / 5 / 8 / 6
    * - address, multiple access
-     - 12/12
-     - 12/12
-     - 12/12
-     - 7/12
+     - 9 / 12 / 11 / 12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 9 / 11 / 6 / 6
    * - inversion coupling
-     - 10/12
-     - 12/12
-     - 12/12
-     - 3/12
+     - 10 / 6 / 9 / 9
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 8 / 2 / 7 / 4
    * - idempotent coupling
-     - 7/12
-     - 12/12
-     - 12/12
-     - 3/12
+     - 9 / 3 / 9 / 5
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 3 / 2 / 0 / 1
    * - state coupling
-     - 9/12
-     - 12/12
-     - 12/12
-     - 10/12
+     - 11 / 12 / 11 / 7
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 8 / 11 / 7 / 11
    * - read destructive
-     - 12/12
-     - 12/12
-     - 12/12
-     - 12/12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
+     - 12 / 12 / 12 / 12
    * - deceptive read destructive
-     - 0/12
-     - 0/12
-     - 12/12
-     - 0/12
+     - 0 / 0 / 0 / 0
+     - 0 / 0 / 0 / 0
+     - 12 / 12 / 12 / 12
+     - 0 / 0 / 0 / 0
    * - retention
-     - 0/12
-     - 0/12
-     - 0/12
-     - 12/12
+     - 0 / 0 / 0 / 0
+     - 0 / 0 / 0 / 0
+     - 0 / 0 / 0 / 0
+     - 12 / 12 / 12 / 12
 
-March SS detects every fault of the ten static classes and misses only the
-retention class, because it has no pause (listed in *Known issues*). The test
-uses one geometry. The operation stream of the other three memories, with
-every background and order, is checked request by request in
-``unit-mbist_seq``.
+
+The coupling pairs follow the geometry. Of the 36 coupling faults of each
+memory, the pairs are placed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Same bit, neighbouring words of a row
+     - Neighbouring bits, where a row passes to the next bit
+     - Neighbouring rows
+   * - 0
+     - 14
+     - 6
+     - 16
+   * - 1
+     - 19
+     - 2
+     - 15
+   * - 2
+     - 18
+     - 4
+     - 14
+   * - 3
+     - 8
+     - 15
+     - 13
+
+The twelve parts ran side by side in 963 s (``make -j8 mbist-detection`` on a
+machine loaded by other jobs). Each part's simulated cycles and Verilator CPU
+time are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Cycles of parts 1, 2, 3
+     - CPU time of parts 1, 2, 3
+   * - 0
+     - 8,094,486, 8,094,486, 8,149,842
+     - 247 s, 247 s, 249 s
+   * - 1
+     - 8,094,486, 8,094,486, 8,149,842
+     - 247 s, 247 s, 250 s
+   * - 2
+     - 4,064,022, 4,064,022, 4,094,802
+     - 127 s, 125 s, 125 s
+   * - 3
+     - 537,366, 537,366, 546,642
+     - 16 s, 18 s, 18 s
+
+Coverage (``make coverage``) runs the three parts of memory 3 only.
 
 The analyzers are also proved: ``formal-sc_mbist_bira-invariant`` (k-induction
 with bitwuzla, unbounded, at 4 rows of 4-bit words) shows an invariant of the
@@ -1298,7 +1407,7 @@ Each item of the memory BIST test plan is covered at the pins of
      - ``mbist-alarm`` (alarm input driven)
 
 The targets of the memory BIST are measured as follows. The detection
-target is measured by ``make mbist-detection`` on the 256 x 64 memory only.
+target is measured by ``make mbist-detection`` on each of the four memories.
 The BIRA's decision over 10,000 random fail maps per geometry is measured by
 ``make unit-mbist_bira``; that every repaired memory of those maps passes the
 verify run is measured in the model (``make model-mbist``), while the RTL

@@ -27,7 +27,11 @@ TEST_TARGETS += $(MBIST_TARGETS)
 
 .PHONY: mbist mbist-build mbist-syn mbist-detection $(MBIST_TARGETS)
 
-$(eval $(call CODECOV_SHARED,mbist,mbist/sim,$(MBIST_TARGETS)))
+# Coverage runs the detection parts of memory 3 only, because those of the
+# larger memories take minutes each
+MBIST_CODECOV_TARGETS := $(filter-out $(foreach m,0 1 2,mbist-detection_m$(m)_%),$(MBIST_TARGETS))
+
+$(eval $(call CODECOV_SHARED,mbist,mbist/sim,$(MBIST_CODECOV_TARGETS)))
 
 mbist-build: $(MBIST_SYS_DIR)/sim
 

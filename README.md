@@ -153,6 +153,7 @@ make -j8 formal mutants coverage test lint elab
 | `make encoder-full` | the encoder target on 500 patterns per density |
 | `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
 | `make mbist` | the memory BIST subsystem tests, one build, a list of the failures at the end |
+| `make mbist-detection` | single faults of every class under every built-in algorithm on each of the four memories, RTL against the model, in twelve targets `mbist-detection_m<memory>_<part>` (three parts of the classes per memory) to run side by side under `make -j`; `mbist-detection_m<memory>` sums the parts of one memory; part of `make test` |
 | `make top-mbist` | the memory BIST tests through `sc_top` in the short build of the top-level testbench, with collars, model memories and a fuse box on its ports, also part of `make top` and `make test` |
 | `make mbist-syn` | Yosys synthesis of `sc_mbist` alone for IHP SG13G2 and OpenSTA timing at the slow corner against syn/sc_mbist.sdc |
 | `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME and an LBIST session, against the reference model |
@@ -199,7 +200,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 24 s, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
 | Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
 | Repaired memories passing the verify run, model over the same 40,000 maps, and RTL subsystem over 46 random maps | every repaired memory passes | every repaired map passes in the model; 46 of 46 subsystem maps with results and repair words equal to the model | `make model-mbist`, `make mbist` |
-| Single faults of the memory model in the 256 x 64 memory (11 classes, 12 faults each) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue), the checkerboard 12 of 12 retention faults | `make mbist-detection` |
+| Single faults of the memory model in each of the four memories (11 classes, 12 faults each per memory) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree on each memory, 12 of 12 in every class and algorithm; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue) on each memory, the checkerboard 12 of 12 retention faults | `make mbist-detection` (`make mbist-detection_m0` to `mbist-detection_m3` per memory) |
 | `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 58,412 cells (2,863 flops), 662,198 um2, worst setup slack +0.215 ns | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +1.992 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); hold -0.48 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
