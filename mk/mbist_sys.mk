@@ -10,17 +10,28 @@ MBIST_SYS_SRC := $(MBIST_LINT_DEPS) $(shell cat $(MBIST_RTL_F)) rtl/sc_apb_fe.sv
 	formal/sc_mbist_select_sva.sv $(MBIST_SYS_TB_F) $(MBIST_RTL_F)
 MBIST_TEST_TIMEOUT ?= 600
 
+# Single-fault detection, three tests per memory, each on a part of the
+# fault classes, so make -j runs them side by side
+MBIST_DETECTION_MEMS := 0 1 2 3
+MBIST_DETECTION_PARTS := 1 2 3
+MBIST_DETECTION_TESTS := $(foreach m,$(MBIST_DETECTION_MEMS),$(addprefix detection_m$(m)_,$(MBIST_DETECTION_PARTS)))
+MBIST_DETECTION_TIMEOUT ?= 1800
+
 MBIST_TESTS := fault_free keyon_repair overflow_fail lw5_fuse_row faulty_spare fuse_blank \
 	fuse_corrupt wake_overflow wake_fails wake_verify quiesce_timeout refused core_reset \
 	staged_write user_algorithm all_reads_fail alarm stop random_maps watchdog ack_lost wake_quiesce \
-	start_fuse_load detection
+	start_fuse_load $(MBIST_DETECTION_TESTS)
 
 MBIST_TARGETS := $(addprefix mbist-,$(MBIST_TESTS))
 TEST_TARGETS += $(MBIST_TARGETS)
 
-.PHONY: mbist mbist-build mbist-syn $(MBIST_TARGETS)
+.PHONY: mbist mbist-build mbist-syn mbist-detection $(MBIST_TARGETS)
 
-$(eval $(call CODECOV_SHARED,mbist,mbist/sim,$(MBIST_TARGETS)))
+# Coverage runs the detection parts of memory 3 only, because those of the
+# larger memories take minutes each
+MBIST_CODECOV_TARGETS := $(filter-out $(foreach m,0 1 2,mbist-detection_m$(m)_%),$(MBIST_TARGETS))
+
+$(eval $(call CODECOV_SHARED,mbist,mbist/sim,$(MBIST_CODECOV_TARGETS)))
 
 mbist-build: $(MBIST_SYS_DIR)/sim
 
@@ -38,6 +49,24 @@ $(MBIST_TARGETS): mbist-%: mbist-build
 		> $(MBIST_SYS_DIR)/$*.log 2>&1 && status=0 || status=$$?; cat $(MBIST_SYS_DIR)/$*.log; \
 		[ $$status -eq 0 ] && grep -q "TEST PASSED" $(MBIST_SYS_DIR)/$*.log || \
 		{ echo "mbist: $* FAILED (exit $$status)"; exit 1; }
+
+# A part on a 4,096-word memory takes minutes, far longer than the other tests
+$(addprefix mbist-,$(MBIST_DETECTION_TESTS)): MBIST_TEST_TIMEOUT = $(MBIST_DETECTION_TIMEOUT)
+
+# Sum the parts of one memory, then the four memories
+MBIST_DETECTION_MEM_TARGETS := $(addprefix mbist-detection_m,$(MBIST_DETECTION_MEMS))
+
+.PHONY: $(MBIST_DETECTION_MEM_TARGETS)
+
+$(MBIST_DETECTION_MEM_TARGETS): mbist-detection_m%: $(addprefix mbist-detection_m%_,$(MBIST_DETECTION_PARTS))
+	@cat $(foreach p,$(MBIST_DETECTION_PARTS),$(MBIST_SYS_DIR)/detection_m$*_$(p).log) | \
+		awk '/runs agree with the model/ { agree += $$4; runs += $$6 } \
+		/March SS misses:/ { sub(/.*misses: */, ""); if ($$0 != "none") missed = missed " " $$0 } \
+		END { printf "mbist-detection_m$*: %d of %d runs agree with the model, March SS misses:%s\n", \
+		agree, runs, missed == "" ? " none" : missed; exit agree != runs || runs == 0 }'
+
+mbist-detection: $(MBIST_DETECTION_MEM_TARGETS)
+	@echo "mbist-detection: every part of the four memories passed"
 
 # Run every test, then list the failures
 mbist: mbist-build

@@ -1168,23 +1168,41 @@ module tb_mbist;
     check(!occ_held, "path handed back");
   endtask
 
-  // Single faults of every class under every built-in algorithm, memory 3
-  localparam int DETECT_MEM = 3;
+  // Single faults of every class under every built-in algorithm, one memory
+  // and one part of the classes per test
   localparam int DETECT_CLASSES = 11;
   localparam int DETECT_PER_CLASS = 12;
   localparam int DETECT_ALGORITHMS = 4;
   localparam longint DETECT_SEED = 64'h5eed_0de7;
+  localparam int DETECT_PARTS = 3;
+  localparam int DETECT_PART_FIRST[DETECT_PARTS] = '{0, 4, 8};
+  localparam int DETECT_PART_LAST[DETECT_PARTS] = '{3, 7, 10};
 
-  // The checkerboard reads a cell 256 + RETENTION cycles after its write; no
-  // other algorithm leaves a cell unwritten for more than its 22 x 256 cycles
-  // on this memory. The hold sits well clear of both gaps, so the few cycles
-  // by which the RTL reaches a pause later than the model cannot matter.
-  localparam int DETECT_RETENTION = 6000;
-  localparam longint DETECT_HOLD = 5900;
+  // No march leaves a cell unwritten for longer than a whole March SS run,
+  // and the checkerboard reads a cell one pass plus the pause after its write.
+  // The retention faults hold a little longer than the first gap, and the
+  // pause is set so that the second gap is a little longer than the hold,
+  // with margins far above the few cycles by which the RTL reaches a pause
+  // later than the model. The other classes do not depend on time, so their
+  // runs use a short pause to keep the big memories fast.
+  localparam longint DETECT_HOLD_MARGIN = 268;
+  localparam longint DETECT_PAUSE_MARGIN = 356;
+  localparam int DETECT_SHORT_RETENTION = 16;
 
   // The staged repair brings spare row 0 and spare IO 0 into use
   localparam int DETECT_SPARE_ROW_TARGET = 37;
   localparam int DETECT_SPARE_IO_TARGET = 21;
+
+  int detect_mem = 3;
+
+  function automatic longint detect_hold(input int mem);
+    return longint'(sc_mbist_algorithm_ops_per_word(ALG_MARCH_SS)) * sc_mbist_words(mem) +
+        DETECT_HOLD_MARGIN;
+  endfunction
+
+  function automatic int detect_retention(input int mem);
+    return int'(detect_hold(mem) + DETECT_PAUSE_MARGIN - sc_mbist_words(mem));
+  endfunction
 
   typedef struct {
     int kind;
@@ -1206,6 +1224,13 @@ module tb_mbist;
   localparam int PLACE_MAIN = 0;
   localparam int PLACE_SPARE_ROW = 1;
   localparam int PLACE_SPARE_IO = 2;
+
+  // Coupling pairs: same bit of neighbouring words in a row, neighbouring bits
+  // where the row wraps from the last word to the next bit, neighbouring rows
+  localparam int PAIR_NONE = 0;
+  localparam int PAIR_ROW_WORDS = 1;
+  localparam int PAIR_ROW_BITS = 2;
+  localparam int PAIR_COLUMN = 3;
 
   string detect_class_names[DETECT_CLASSES] = '{
       "stuck-at",
@@ -1244,8 +1269,8 @@ module tb_mbist;
 
   // A cell is live when the run reaches it: not a replaced row or bit, not an unused spare
   function automatic bit detect_live(input int row, input int bit_index);
-    int rows = sc_mbist_rows(DETECT_MEM);
-    int width = sc_mbist_width(DETECT_MEM);
+    int rows = sc_mbist_rows(detect_mem);
+    int width = sc_mbist_width(detect_mem);
     if (row == DETECT_SPARE_ROW_TARGET || row == rows + 1) return 0;
     if (bit_index == DETECT_SPARE_IO_TARGET || bit_index == width + 1) return 0;
     return row <= rows && bit_index <= width;
@@ -1255,9 +1280,9 @@ module tb_mbist;
   function automatic detect_fault_t detect_draw(inout longint unsigned state, input int cls,
                                                 input int place);
     detect_fault_t f;
-    int rows = sc_mbist_rows(DETECT_MEM);
-    int wpr = 1 << sc_mbist_col_bits(DETECT_MEM);
-    int width = sc_mbist_width(DETECT_MEM);
+    int rows = sc_mbist_rows(detect_mem);
+    int wpr = 1 << sc_mbist_col_bits(detect_mem);
+    int width = sc_mbist_width(detect_mem);
     f = '{default: 0};
     f.kind = cls;
     f.place = place;
@@ -1274,7 +1299,7 @@ module tb_mbist;
     if (place == PLACE_SPARE_IO) f.bit_index = width;
     f.value = detect_below(state, 2);
     f.aggressor_value = detect_below(state, 2);
-    if (cls == FAULT_RETENTION) f.hold = DETECT_HOLD;
+    if (cls == FAULT_RETENTION) f.hold = detect_hold(detect_mem);
 
     // Pick another live word, or a live physical neighbour
     if (cls == FAULT_ADDRESS_ALIAS || cls == FAULT_ADDRESS_MULTI) begin
@@ -1289,7 +1314,7 @@ module tb_mbist;
       int found;
       do begin
         found = sc_mbist_neighbour(
-            DETECT_MEM,
+            detect_mem,
             f.row,
             f.col,
             f.bit_index,
@@ -1307,10 +1332,26 @@ module tb_mbist;
     return f;
   endfunction
 
+  // Classify a coupling pair on the package geometry, independently of the model
+  function automatic int detect_pair_kind(input detect_fault_t f);
+    int wpr = 1 << GEOMETRY[detect_mem].col_bits;
+    int victim_column = f.bit_index * wpr + f.col;
+    int aggressor_column = f.aggressor_bit * wpr + f.aggressor_col;
+    int step = aggressor_column - victim_column;
+    if (f.row == f.aggressor_row && (step == 1 || step == -1)) begin
+      return f.bit_index == f.aggressor_bit ? PAIR_ROW_WORDS : PAIR_ROW_BITS;
+    end
+    if (step == 0 && (f.aggressor_row - f.row == 1 || f.row - f.aggressor_row == 1)) begin
+      return PAIR_COLUMN;
+    end
+    return PAIR_NONE;
+  endfunction
+
   function automatic string detect_describe(input detect_fault_t f);
     string text;
     text = $sformatf(
-        "%0s at (%0d, %0d, %0d) value %0d, %0s",
+        "memory %0d, %0s at (%0d, %0d, %0d) value %0d, %0s",
+        detect_mem,
         detect_class_names[f.kind],
         f.row,
         f.col,
@@ -1352,7 +1393,7 @@ module tb_mbist;
 
   // Load the same contents and the fault into the memory behind the collar and the reference
   function automatic void detect_load(input detect_fault_t f, input longint contents);
-    int handles[2] = '{u_collars.model(DETECT_MEM), ref_handle[DETECT_MEM]};
+    int handles[2] = '{u_collars.model(detect_mem), ref_handle[detect_mem]};
     foreach (handles[k]) begin
       sc_mbist_mem_reset(handles[k]);
       sc_mbist_mem_randomize(handles[k], contents);
@@ -1377,8 +1418,8 @@ module tb_mbist;
                                         input apb_data_t first, input apb_data_t first_lo,
                                         input apb_data_t first_hi);
     int problems = 0;
-    int rtl_detected = count_run[DETECT_MEM] != 0;
-    int model_detected = exp_count[DETECT_MEM] != 0;
+    int rtl_detected = count_run[detect_mem] != 0;
+    int model_detected = exp_count[detect_mem] != 0;
     string what = $sformatf("%0s, %0s", detect_describe(f), detect_algorithm_names[alg]);
     if (rtl_detected != model_detected) begin
       $display("MISMATCH %0s: expected %0s, seen %0s", what,
@@ -1386,9 +1427,9 @@ module tb_mbist;
                rtl_detected ? "detected" : "not detected");
       problems++;
     end
-    if (int'(count_run[DETECT_MEM]) != exp_count[DETECT_MEM]) begin
-      $display("MISMATCH %0s: expected %0d failing reads, seen %0d", what, exp_count[DETECT_MEM],
-               count_run[DETECT_MEM]);
+    if (int'(count_run[detect_mem]) != exp_count[detect_mem]) begin
+      $display("MISMATCH %0s: expected %0d failing reads, seen %0d", what, exp_count[detect_mem],
+               count_run[detect_mem]);
       problems++;
     end
     if (rtl_fails.size() != exp_fails.size()) begin
@@ -1422,21 +1463,24 @@ module tb_mbist;
         problems++;
       end
     end
-    if (result[DETECT_MEM] != exp_result[DETECT_MEM] || fault != any_fault_result()) begin
+    if (result[detect_mem] != exp_result[detect_mem] || fault != any_fault_result()) begin
       $display("MISMATCH %0s: expected result %0s, seen %0s with fault line %0d", what,
-               exp_result[DETECT_MEM].name(), result[DETECT_MEM].name(), fault);
+               exp_result[detect_mem].name(), result[detect_mem].name(), fault);
       problems++;
     end
     errors += problems;
     return problems;
   endfunction
 
-  task automatic test_detection();
+  task automatic test_detection(input int mem, input int part);
     longint unsigned state = longint'(DETECT_SEED);
     longint repair_word;
     longint initial_repair[NUM_MEMS] = '{default: 0};
     int rtl_count[DETECT_ALGORITHMS][DETECT_CLASSES];
     int model_count[DETECT_ALGORITHMS][DETECT_CLASSES];
+    int agree_count[DETECT_ALGORITHMS][DETECT_CLASSES];
+    int pairs[4] = '{default: 0};
+    bit same_geometry;
     int agree = 0;
     int compared = 0;
     int cases = 0;
@@ -1446,12 +1490,28 @@ module tb_mbist;
     apb_data_t first_lo;
     apb_data_t first_hi;
     string line;
+    int first_class = DETECT_PART_FIRST[part-1];
+    int last_class = DETECT_PART_LAST[part-1];
+    detect_mem = mem;
+    same_geometry = sc_mbist_words(mem) == int'(GEOMETRY[mem].words);
+    same_geometry &= sc_mbist_width(mem) == int'(GEOMETRY[mem].width);
+    same_geometry &= sc_mbist_col_bits(mem) == int'(GEOMETRY[mem].col_bits);
+    check(same_geometry, "model geometry equals the package");
     if ($value$plusargs("seed=%d", status)) state = longint'(status);
-    $display("%0s: memory %0d, seed %0h, %0d faults per class, retention %0d, hold %0d", test_name,
-             DETECT_MEM, state, DETECT_PER_CLASS, DETECT_RETENTION, DETECT_HOLD);
+
+    // Offset the seed by the memory, so memories 0 and 1 draw different faults
+    state += longint'(mem);
+    $display("%0s: memory %0d (%0d x %0d, %0d words per row), seed %0h, %0d faults per class",
+             test_name, mem, sc_mbist_words(mem), sc_mbist_width(mem), 1 << sc_mbist_col_bits(mem),
+             state, DETECT_PER_CLASS);
+    $display("%0s: part %0d of %0d, classes %0s to %0s", test_name, part, DETECT_PARTS,
+             detect_class_names[first_class], detect_class_names[last_class]);
+    $display("%0s: retention pause %0d for the retention class, %0d otherwise, hold %0d",
+             test_name, detect_retention(mem), DETECT_SHORT_RETENTION, detect_hold(mem));
     foreach (rtl_count[a, c]) begin
       rtl_count[a][c]   = 0;
       model_count[a][c] = 0;
+      agree_count[a][c] = 0;
     end
     power_on();
     started = cycle;
@@ -1459,13 +1519,16 @@ module tb_mbist;
     // Apply the repair that brings the spares into use
     repair_word =
         sc_mbist_repair_make(1, DETECT_SPARE_ROW_TARGET, 0, 0, 1, DETECT_SPARE_IO_TARGET, 0, 0);
-    initial_repair[DETECT_MEM] = repair_word;
-    stage_repair(DETECT_MEM, repair_word);
-    mem_select = NUM_MEMS'(1 << DETECT_MEM);
+    initial_repair[mem] = repair_word;
+    stage_repair(mem, repair_word);
+    mem_select = NUM_MEMS'(1 << mem);
     repair_en  = 1'b0;
-    retention  = retention_t'(DETECT_RETENTION);
 
+    // Draw the faults of every class, so that each part sees those of a whole run
     for (int cls = 0; cls < DETECT_CLASSES; cls++) begin
+      bit in_part = cls >= first_class && cls <= last_class;
+      retention =
+          retention_t'(cls == FAULT_RETENTION ? detect_retention(mem) : DETECT_SHORT_RETENTION);
       for (int i = 0; i < DETECT_PER_CLASS; i++) begin
         detect_fault_t f;
         int place = PLACE_MAIN;
@@ -1480,6 +1543,12 @@ module tb_mbist;
         f.background = i % 4;
         f.row_fast = (i / 4) % 2;
         f.addr_down = (i / 8) % 2;
+        if (!in_part) continue;
+        if (cls >= FAULT_INVERSION && cls <= FAULT_STATE) begin
+          int kind = detect_pair_kind(f);
+          pairs[kind]++;
+          check(kind != PAIR_NONE, $sformatf("not a physical neighbour: %0s", detect_describe(f)));
+        end
 
         for (int alg = 0; alg < DETECT_ALGORITHMS; alg++) begin
           int problems;
@@ -1488,41 +1557,45 @@ module tb_mbist;
           row_fast   = 1'(f.row_fast);
           addr_down  = 1'(f.addr_down);
           detect_load(f, contents);
-          model_expect(1 << DETECT_MEM, initial_repair);
+          model_expect(1 << mem, initial_repair);
           pulse_ctrl(MB_CTRL_CLEAR);
           start_run();
           wait_done();
 
-          // Stop at a run that never ends, so that a hang costs one run limit, not 528
+          // Stop at a run that never ends, so that a hang costs one run limit, not one per run
           if (!done) begin
             check(0, $sformatf(
                   "run did not end: %0s, %0s", detect_describe(f), detect_algorithm_names[alg]));
             return;
           end
           read_status();
-          check(longint'(repair[DETECT_MEM]) == repair_word, "repair word in use");
+          check(longint'(repair[mem]) == repair_word, "repair word in use");
           check(!verify && !aborted, "run 1 alone, not aborted");
           reg_read(MB_FIRST_FAIL, first);
           reg_read(MB_FIRST_FAIL_MASK_LO, first_lo);
           reg_read(MB_FIRST_FAIL_MASK_HI, first_hi);
           problems = detect_compare(f, alg, first, first_lo, first_hi);
           compared++;
-          if (problems == 0) agree++;
-          else cases++;
-          rtl_count[alg][cls] += count_run[DETECT_MEM] != 0;
-          model_count[alg][cls] += exp_count[DETECT_MEM] != 0;
+          if (problems == 0) begin
+            agree++;
+            agree_count[alg][cls]++;
+          end else begin
+            cases++;
+          end
+          rtl_count[alg][cls] += count_run[mem] != 0;
+          model_count[alg][cls] += exp_count[mem] != 0;
         end
       end
-      $display("[%0d] %0s: %0s done", cycle, test_name, detect_class_names[cls]);
+      if (in_part) $display("[%0d] %0s: %0s done", cycle, test_name, detect_class_names[cls]);
     end
 
-    // Print the table, RTL beside model
-    $display("%0s: detected / injected per class, RTL | model", test_name);
+    // Print the detection table, RTL beside model, then the agreeing runs
+    $display("%0s: memory %0d, detected / injected per class, RTL | model", test_name, mem);
     line = $sformatf("  %-20s", "class");
     for (int a = 0; a < DETECT_ALGORITHMS; a++)
       line = {line, $sformatf(" %15s", detect_algorithm_names[a])};
     $display("%0s", line);
-    for (int c = 0; c < DETECT_CLASSES; c++) begin
+    for (int c = first_class; c <= last_class; c++) begin
       line = $sformatf("  %-20s", detect_class_names[c]);
       for (int a = 0; a < DETECT_ALGORITHMS; a++) begin
         line = {
@@ -1538,10 +1611,18 @@ module tb_mbist;
       end
       $display("%0s", line);
     end
+    $display("%0s: memory %0d, runs agreeing with the model / runs per class", test_name, mem);
+    for (int c = first_class; c <= last_class; c++) begin
+      line = $sformatf("  %-20s", detect_class_names[c]);
+      for (int a = 0; a < DETECT_ALGORITHMS; a++) begin
+        line = {line, $sformatf(" %9d/%2d", agree_count[a][c], DETECT_PER_CLASS)};
+      end
+      $display("%0s", line);
+    end
 
     // List the classes March SS misses; every static class must be detected
     line = "";
-    for (int c = 0; c < DETECT_CLASSES; c++) begin
+    for (int c = first_class; c <= last_class; c++) begin
       if (rtl_count[ALG_MARCH_SS][c] < DETECT_PER_CLASS) line = {line, " ", detect_class_names[c]};
       if (c != FAULT_RETENTION) begin
         check(rtl_count[ALG_MARCH_SS][c] == DETECT_PER_CLASS, $sformatf(
@@ -1552,19 +1633,29 @@ module tb_mbist;
               ));
       end
     end
-    $display("%0s: March SS misses:%0s", test_name, line == "" ? " none" : line);
+    $display("%0s: memory %0d, March SS misses:%0s", test_name, mem, line == "" ? " none" : line);
 
-    // The hold lies between the gaps: only the pauses expose a retention fault
-    check(rtl_count[ALG_CHECKERBOARD][FAULT_RETENTION] == DETECT_PER_CLASS,
-          "checkerboard misses a retention fault");
-    for (int a = 0; a < ALG_CHECKERBOARD; a++) begin
-      check(model_count[a][FAULT_RETENTION] == 0, $sformatf(
-            "%0s sees a retention fault without a pause", detect_algorithm_names[a]));
+    if (first_class <= FAULT_STATE && last_class >= FAULT_INVERSION) begin
+      $display(
+          "%0s: memory %0d, coupling pairs: %0d in a row across words, %0d across bits, %0d across rows",
+          test_name, mem, pairs[PAIR_ROW_WORDS], pairs[PAIR_ROW_BITS], pairs[PAIR_COLUMN]);
     end
 
-    $display("%0s: %0d of %0d runs agree with the model, %0d mismatching cases, %0d cycles",
-             test_name, agree, compared, cases, cycle - started);
-    check(compared == DETECT_ALGORITHMS * DETECT_CLASSES * DETECT_PER_CLASS, "every run compared");
+    // The hold lies between the gaps: only the pauses expose a retention fault
+    if (last_class >= FAULT_RETENTION) begin
+      check(rtl_count[ALG_CHECKERBOARD][FAULT_RETENTION] == DETECT_PER_CLASS,
+            "checkerboard misses a retention fault");
+      for (int a = 0; a < ALG_CHECKERBOARD; a++) begin
+        check(model_count[a][FAULT_RETENTION] == 0, $sformatf(
+              "%0s sees a retention fault without a pause", detect_algorithm_names[a]));
+      end
+    end
+
+    $display(
+        "%0s: memory %0d, %0d of %0d runs agree with the model, %0d mismatching cases, %0d cycles",
+        test_name, mem, agree, compared, cases, cycle - started);
+    check(compared == DETECT_ALGORITHMS * (last_class - first_class + 1) * DETECT_PER_CLASS,
+          "every run compared");
   endtask
 
   initial begin
@@ -1596,7 +1687,18 @@ module tb_mbist;
       "ack_lost": test_ack_lost();
       "wake_quiesce": test_wake_quiesce();
       "start_fuse_load": test_start_fuse_load();
-      "detection": test_detection();
+      "detection_m0_1": test_detection(0, 1);
+      "detection_m0_2": test_detection(0, 2);
+      "detection_m0_3": test_detection(0, 3);
+      "detection_m1_1": test_detection(1, 1);
+      "detection_m1_2": test_detection(1, 2);
+      "detection_m1_3": test_detection(1, 3);
+      "detection_m2_1": test_detection(2, 1);
+      "detection_m2_2": test_detection(2, 2);
+      "detection_m2_3": test_detection(2, 3);
+      "detection_m3_1": test_detection(3, 1);
+      "detection_m3_2": test_detection(3, 2);
+      "detection_m3_3": test_detection(3, 3);
       default: begin
         $display("ERROR unknown test %0s", test_name);
         errors++;
