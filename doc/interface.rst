@@ -2122,7 +2122,7 @@ of the configuration registers, of the 12 dictionary entries, of the mask
 register and of the 33 parity-protected registers of the LBIST register file
 (CTRL, TIMING, QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the seven stored words
 of each session descriptor), and the parity of the SIB update cells of the
-instrument network. Of the memory BIST it watches the 24 check bits of
+instrument network. Of the memory BIST it watches the 26 check bits of
 ``o_parity_error`` of ``sc_mbist`` (``MB_CHECK_BITS`` in
 ``sc_mbist_regs_pkg``).
 
@@ -2146,14 +2146,22 @@ instrument network. Of the memory BIST it watches the 24 check bits of
    * - 20
      - The stage pulse of the register file against its second copy
    * - 21
-     - Parity of the initial repair of each memory's analyzer, taken when the
-       analyzer is cleared at the start of run 1
+     - Parity of the initial repair that the analyzer holds for the memory
+       under analysis, taken when the analyzer moves to the memory
    * - 22
      - Parity of the verify selection, taken when it is written
    * - 23
      - The sequencer's check error: parity of its flop groups, and range and
        consistency checks of its indices, addresses and flags (*Memory BIST
        units*, section "Sequencer checks")
+   * - 24
+     - Parity of the result register of each memory, taken when the register
+       is written
+   * - 25
+     - The analysis check: a fail word or memory-end marker of another memory
+       than the one under analysis, the end of run 1 with a memory still under
+       analysis, or a parity mismatch of the analyzer's control flops
+       (*Memory BIST units*, section "Shared analyzer")
 
 Every parity bit is written only together with the flops it covers, so a flip
 of a covered flop keeps disagreeing with it until the next write. The unit

@@ -23,7 +23,8 @@ domain. Their types and tables are in ``sc_mbist_pkg``.
      - Expected-data pipeline, per-bit compare, fail words, fail counts and
        the first-fail record
    * - ``sc_mbist_bira``
-     - Redundancy analysis of one memory for 2 spare rows and 2 spare IOs
+     - Redundancy analysis for 2 spare rows and 2 spare IOs, one analyzer
+       that serves the memories in turn, and a result register per memory
    * - ``sc_mbist_fuse``
      - Fuse record read after the power-on reset, repair words, staged and
        soft repair, and the record for the tester
@@ -37,7 +38,7 @@ domain. Their types and tables are in ``sc_mbist_pkg``.
      - Run control: path request, run 1, soft repair, verify run, results,
        aborts, interrupt and fault line
    * - ``sc_mbist_core``, ``sc_mbist``
-     - The units above wired together, with one analyzer per memory
+     - The units above wired together
 
 ``sc_mbist`` sits in ``sc_top``, which registers its collar ports and
 connects it to the clock controller, the instrument network, the APB4
@@ -277,6 +278,12 @@ failing-bit mask (read data XOR expected data, limited to the memory width),
 the element and the operation. Fail counts count failing reads per memory and
 saturate at 65,535. A fail on every read still gives one fail word per cycle.
 
+The last operation of each memory carries a memory-end marker with the
+memory index. The marker travels down the compare pipeline beside the
+expected words and leaves the compare stage together with the fail word of
+that operation, or alone when the operation is a write or its read passes.
+An operation that is dropped because the path is lost drops its marker too.
+
 Redundancy analysis
 -------------------
 
@@ -302,6 +309,84 @@ The memory is unrepairable as soon as all six sub-analyzers have overflowed.
 Otherwise the repair is that of the first sub-analyzer, in the order above,
 that has not overflowed. This decision equals an exhaustive search for new
 rows and IOs that cover every failing cell under the same rules.
+
+Shared analyzer
+~~~~~~~~~~~~~~~
+
+The memories are tested one after another, so one analyzer, 64 bits wide,
+serves them in turn during run 1. It follows the compare pipeline rather
+than the sequencer, because a memory's last fail words reach it several
+cycles after the sequencer has started the next memory.
+
+- At the start of run 1 the analyzer takes the lowest selected memory and
+  that memory's current repair word, and every memory's result register is
+  loaded with that memory's current repair word, with the overflow and
+  new-spares flags clear.
+- A fail word is analyzed in the cycle in which it leaves the compare stage.
+- In the cycle in which the marker of the memory under analysis leaves the
+  compare stage, the analyzer still takes that cycle's fail word for the
+  memory. At the end of the cycle it moves to the next selected memory in
+  ascending index order, starts from that memory's current repair word with
+  every sub-analyzer empty, and can take the next memory's first fail word in
+  the next cycle. There is no gap between memories.
+- In the cycle after the marker, the finished memory's merged repair word,
+  its overflow flag and its new-spares flag are written into its result
+  register. The merged repair word is the one of the repair word table with
+  the new spares of the chosen sub-analyzer in its free slots, or the
+  unchanged repair word when every sub-analyzer has overflowed.
+- After the marker of the last selected memory no memory is under analysis.
+
+The result registers are only written at the marker. The soft repair is
+applied from them after run 1, and the run control reads their flags for
+the per-memory decision. The verify run does not use the analyzer.
+
+.. list-table:: Result register of memory ``m``
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - At the start of run 1
+     - At the marker of memory ``m``
+   * - ``repair``
+     - 34
+     - Current repair word of memory ``m``
+     - Merged repair word
+   * - ``overflow``
+     - 1
+     - 0
+     - Every sub-analyzer overflowed
+   * - ``new_spares``
+     - 1
+     - 0
+     - The chosen sub-analyzer took at least one new spare
+   * - ``parity``
+     - 1
+     - Parity of the three fields above
+     - Parity of the three fields above
+
+A memory that run 1 does not reach because of an abort keeps the values of
+the start of run 1. So does the memory under analysis at the abort: its
+partial analysis stays in the analyzer and is never copied, and no soft
+repair follows an abort. The result registers are reset by the core reset.
+
+The analyzer checks itself in run 1, and any of the following raises the
+analysis check of the fault detection (*Interface specification*, section
+"Fault detection"):
+
+- a fail word whose memory index is not the memory under analysis, or that
+  arrives when no memory is under analysis;
+- a marker whose memory index is not the memory under analysis, or that
+  arrives when no memory is under analysis;
+- the end of run 1 without an abort while a memory is still under analysis;
+- a parity mismatch of the analyzer's own control flops (the memory under
+  analysis, its valid flag, the restart flag and the pending result write),
+  whose parity flop is loaded with the parity of their next values.
+
+A fail word of another memory is analyzed by no memory. It is never
+dropped silently, because the check raises the alarm, which aborts the run.
+The result registers carry the result check, one parity bit per memory that
+is written with the register. The initial repair that the analyzer holds for
+the memory under analysis keeps its own parity bit.
 
 Fuse record
 -----------
@@ -349,17 +434,28 @@ A run starts with a START write or a rising edge of ``i_mbist_start`` and asks
 the clock controller for the scan path. The run begins once the clock
 controller grants the path and the functional side has acknowledged the
 quiesce request, and no sooner than the end of the fuse read. The staged
-repair words are applied, and each memory's analyzer starts from the repair
-words now in use.
+repair words are applied, and the analysis of each memory starts from the
+repair word now in use.
 
-Run 1 tests the selected memories one after another. When it ends, and repair
-is enabled, and every memory with fails is repairable, the memories that
-received new spares form the verify selection. Their new repair words are
-applied at once (soft repair) and run 2 repeats the test on them. The repair
-words of the other memories keep their values. Otherwise no repair word
-changes. The path is then
-released and the interrupt is raised once the clock controller has taken it
-back.
+Run 1 tests the selected memories one after another. The repair decision
+is then taken for each memory on its own, from its result register:
+
+- A memory without a fail reports PASS.
+- A memory whose sub-analyzers have all overflowed reports FAIL and keeps
+  its repair word.
+- A memory with fails and new spares is repairable. When repair is enabled,
+  its merged repair word is applied at once (soft repair) and the memory
+  joins the verify selection, whatever the results of the other memories.
+  When repair is disabled, it reports FAIL and keeps its repair word.
+
+If the verify selection is not empty, run 2 repeats the test on those
+memories alone. A memory of the verify selection reports REPAIRED when its
+verify run passes and FAIL at the first fail of its verify run. The repair
+words of the memories outside the verify selection keep their values. The
+path is then released and the interrupt is raised once the clock controller
+has taken it back. The fuse record for the tester is always built from the
+repair words in use, so after a run it holds the soft repair of every
+repaired memory and the unchanged word of every other memory.
 
 .. list-table::
    :header-rows: 1
@@ -371,24 +467,49 @@ back.
    * - REPAIRED
      - The memory got new spares and passed the verify run
    * - FAIL
-     - The memory is unrepairable, or its verify run failed
+     - The memory is unrepairable, or its fails were not repaired because
+       repair is disabled, or its verify run failed
    * - ABORTED
      - The run stopped before the memory was tested completely, with no fail
        seen
    * - ABORTED WITH FAILS
      - The run stopped after fails that no verified repair covers
 
-FAIL is set as soon as every sub-analyzer of a memory has overflowed, or at
-the first fail of its verify run, and an abort never changes it. So a wake
-request after an overflow in run 1 leaves that memory at FAIL, and a memory
-with repairable fails at the abort reports ABORTED WITH FAILS. After an abort
-during the verify run the soft repair words stay applied.
+FAIL is set as soon as every sub-analyzer has overflowed for the memory under
+analysis, or at the first fail of its verify run, and an abort never changes
+it. A memory found unrepairable at the end of run 1 is set to FAIL at the
+repair decision, so an abort of the verify run leaves it at FAIL too. So a
+wake request after an overflow in run 1 leaves that memory at FAIL, and a
+memory with repairable fails at the abort reports ABORTED WITH FAILS.
+
+An abort during run 1 gives each selected memory the following result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory at the abort
+     - Result
+   * - Every sub-analyzer overflowed
+     - FAIL
+   * - Tested completely, no fail
+     - PASS
+   * - Fails seen, not all sub-analyzers overflowed (finished or under
+       analysis)
+     - ABORTED WITH FAILS
+   * - Under analysis or not reached, no fail seen
+     - ABORTED
+
+An abort during the verify run leaves the soft repair words applied. A
+memory of the verify selection then reports REPAIRED if its verify run ended
+without a fail, FAIL if its verify run failed, and ABORTED WITH FAILS
+otherwise. The other memories keep the result of run 1 (PASS or FAIL).
 
 A STOP write, a wake request, the quiesce timeout, the watchdog, the alarm of
 the fault detection unit and the loss of the grant or acknowledge abort the
 run before its next operation. The watchdog counts cycles without an operation
 and allows for the retention pause. Under the alarm no memory reports PASS or
-REPAIRED.
+REPAIRED: a memory that would report PASS reports ABORTED, and one that would
+report REPAIRED reports ABORTED WITH FAILS.
 
 FAIL, ABORTED WITH FAILS, a CRC error of the fuse record and the alarm drive
 the fault line.
