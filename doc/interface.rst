@@ -2352,22 +2352,22 @@ Partitions
      - 6
      - 7
    * - MB_BIRA_ROWS
-     - ``sc_mbist_bira``, each memory
+     - ``sc_mbist_bira``
      - ``initial_r.row_valid`` (2), then of sub-analyzer 0 ``overflow_r``, ``io_new_r`` (2), ``row_new_r`` (2)
      - 7
      - 38
    * - MB_BIRA_IOS
-     - ``sc_mbist_bira``, each memory
+     - ``sc_mbist_bira``
      - ``initial_r.io_valid`` (2), then the same of sub-analyzer 5
      - 7
      - 40
    * - MB_BIRA_SUB43
-     - ``sc_mbist_bira``, each memory
+     - ``sc_mbist_bira``
      - the same of sub-analyzer 4, then of sub-analyzer 3
      - 10
      - 155
    * - MB_BIRA_SUB21
-     - ``sc_mbist_bira``, each memory
+     - ``sc_mbist_bira``
      - the same of sub-analyzers 2 and 1
      - 10
      - 155
@@ -2389,10 +2389,13 @@ Each unit shows its partitions on an output port ``o_fdm_state``, and
 ``sc_mbist`` gathers those of its units into its own. A memory BIST partition
 may take its fields from several groups of that port, and its flops are listed
 in the order of the partition value. Each MB_CTL_MEM partition holds the run
-flags and the result of one memory. The four analyzer partitions are checked
-in each of the four analyzers against the same lists, because
-``sc_mbist_bira`` has no parameter and reaches the same values in every
-memory. The 34 partitions thus make 46 checks, which hold 416 flops. A RESULT
+flags and the result of one memory. The four analyzer partitions take the
+flags of the sub-analyzers as the analysis of the memory under analysis sees
+them, which is empty in the cycle after a memory-end marker, while the flops
+still hold the finished memory for its result register. The analyzer's own
+control flops (the memory under analysis, its valid flag, the restart flag
+and the pending result write) and its result registers carry parity checks
+instead of partitions. The 34 partitions hold 314 flops. A RESULT
 partition holds the codes of two sessions, the higher session first. The
 register file stores a report whose RESULT code is not one of the five codes
 as FAIL, so the stored codes keep their distance whatever the sequencer sends.

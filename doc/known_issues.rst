@@ -80,13 +80,6 @@ Limits and weaknesses
        random words, which then goes out as a register access. ``make
        unit-mbist_tdr`` runs 900 such scans and checks each against its own
        CRC. Use TRST to abandon a long scan through the open TDR.
-   * - Old TDR positions in the register package
-     - ``sc_mbist_regs_pkg`` still holds ``MB_TDR_WIDTH = 40`` and the other
-       ``MB_TDR_`` positions of the former 40-bit TDR, which no file uses any
-       more, and the slang waivers of ``make lint`` hold their unused-parameter
-       warnings. The TDR format is in ``sc_mbist_tdr_pkg``. Removing them, and
-       the two waivers with them, changes a file that the reachable-value
-       table hashes, so it waits for the next rebuild of that table.
    * - APB4 requesters of the campaign testbenches
      - The two fault-injection campaign testbenches (dv/campaign and
        dv/campaign_mbist) keep their own APB4 requester. They sample 1 ns

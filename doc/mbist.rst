@@ -338,7 +338,12 @@ cycles after the sequencer has started the next memory.
 
 The result registers are only written at the marker. The soft repair is
 applied from them after run 1, and the run control reads their flags for
-the per-memory decision. The verify run does not use the analyzer.
+the per-memory decision. Until a memory's result register is written, its
+outputs show the analysis in progress, so the run control sees an overflow
+in the cycle after the fail word that causes it. The decision is taken in the
+cycle in which the last marker leaves the compare stage, or in the next cycle
+when that operation's read fails, so the marker adds no cycle to the run.
+The verify run does not use the analyzer.
 
 .. list-table:: Result register of memory ``m``
    :header-rows: 1

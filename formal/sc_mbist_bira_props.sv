@@ -46,6 +46,8 @@ module sc_mbist_bira_props
 
   io_set_t initial_io_mask;
   row_set_t initial_rows;
+  logic restart_r = 1'b0;
+  sc_mbist_bira_pkg::bira_sub_state_t [ANALYZERS-1:0] state;
   logic [ANALYZERS-1:0] overflow;
   logic [ANALYZERS-1:0][SPARE_ROWS-1:0] row_new;
   logic [ANALYZERS-1:0][SPARE_ROWS-1:0][ROW_BITS-1:0] row;
@@ -53,6 +55,12 @@ module sc_mbist_bira_props
   logic [ANALYZERS-1:0][SPARE_IOS-1:0][IO_BITS-1:0] io;
   logic repairable;
   logic [ANALYZERS-1:0] covers;
+
+  // Start the sub-analyzers from empty in the cycle after a clear, as the
+  // analyzer does after it loads a memory's initial repair
+  always_ff @(posedge i_clk) begin
+    restart_r <= i_rst_n && i_clear;
+  end
 
   // Pick the set of new rows at the start and hold it
   always_ff @(posedge i_clk) begin
@@ -105,7 +113,7 @@ module sc_mbist_bira_props
     ) u_sub (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
-        .i_clear            (i_clear),
+        .i_restart          (restart_r),
         .i_initial_row_valid(initial_row_valid_r),
         .i_initial_row      (initial_row_r),
         .i_initial_io_valid (initial_io_valid_r),
@@ -113,13 +121,18 @@ module sc_mbist_bira_props
         .i_fail_valid       (i_fail_valid),
         .i_fail_row         (i_fail_row),
         .i_fail_mask        (i_fail_mask),
-        .o_overflow         (overflow[a]),
-        .o_row_new          (row_new[a]),
+        .o_overflow         (),
+        .o_row_new          (),
         .o_row              (row[a]),
-        .o_io_new           (io_new[a]),
+        .o_io_new           (),
         .o_io               (io[a]),
-        .o_state            ()
+        .o_state            (state[a])
     );
+
+    // Take the spares as the analysis sees them, empty in the restart cycle
+    assign overflow[a] = state[a].overflow;
+    assign row_new[a]  = state[a].row_new;
+    assign io_new[a]   = state[a].io_new;
   end
 
   // Search every set of new rows and IOs that the free spares allow

@@ -60,23 +60,21 @@ module sc_fdm
   localparam int unsigned MB_BIRA_ROWS_BITS = SPARE_ROWS + MB_SUB_BITS;
   localparam int unsigned MB_BIRA_IOS_BITS = SPARE_IOS + MB_SUB_BITS;
   localparam int unsigned MB_BIRA_PAIR_BITS = 2 * MB_SUB_BITS;
-  localparam int unsigned MB_BIRA_PARTS = 4;
 
-  logic [    NUM_PARTITIONS-1:0]                        legal;
-  logic [    NUM_PARTITIONS-1:0]                        illegal_r;
-  logic                                                 parity_error_r;
-  logic                                                 alarm_r;
+  logic [    NUM_PARTITIONS-1:0]                      legal;
+  logic [    NUM_PARTITIONS-1:0]                      illegal_r;
+  logic                                               parity_error_r;
+  logic                                               alarm_r;
 
-  logic [          NUM_MEMS-1:0][  MB_CTL_MEM_BITS-1:0] mb_ctl_mem;
-  logic [   MB_SEQ_RUN_BITS-1:0]                        mb_seq_run;
-  logic [  MB_SEQ_STEP_BITS-1:0]                        mb_seq_step;
-  logic [MB_SEQ_SELECT_BITS-1:0]                        mb_seq_select;
-  logic [          NUM_MEMS-1:0][MB_BIRA_ROWS_BITS-1:0] mb_bira_rows;
-  logic [          NUM_MEMS-1:0][ MB_BIRA_IOS_BITS-1:0] mb_bira_ios;
-  logic [          NUM_MEMS-1:0][MB_BIRA_PAIR_BITS-1:0] mb_bira_sub43;
-  logic [          NUM_MEMS-1:0][MB_BIRA_PAIR_BITS-1:0] mb_bira_sub21;
-  logic [     MB_BIRA_PARTS-1:0][         NUM_MEMS-1:0] mb_bira_legal;
-  logic                                                 unused_mbist;
+  logic [          NUM_MEMS-1:0][MB_CTL_MEM_BITS-1:0] mb_ctl_mem;
+  logic [   MB_SEQ_RUN_BITS-1:0]                      mb_seq_run;
+  logic [  MB_SEQ_STEP_BITS-1:0]                      mb_seq_step;
+  logic [MB_SEQ_SELECT_BITS-1:0]                      mb_seq_select;
+  logic [ MB_BIRA_ROWS_BITS-1:0]                      mb_bira_rows;
+  logic [  MB_BIRA_IOS_BITS-1:0]                      mb_bira_ios;
+  logic [ MB_BIRA_PAIR_BITS-1:0]                      mb_bira_sub43;
+  logic [ MB_BIRA_PAIR_BITS-1:0]                      mb_bira_sub21;
+  logic                                               unused_mbist;
 
   // Check every partition against its reachable values
   sc_fdm_part #(
@@ -375,63 +373,49 @@ module sc_fdm
       .o_legal(legal[PART_MB_SEQ_SELECT])
   );
 
-  // Check every analyzer against the lists of one analyzer, which has no
-  // parameter and so reaches the same values in every memory
-  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mb_bira
-    assign mb_bira_rows[m] = {
-      i_mbist_state.core.bira[m].initial_row_valid, i_mbist_state.core.bira[m].sub[0]
-    };
-    assign mb_bira_ios[m] = {
-      i_mbist_state.core.bira[m].initial_io_valid, i_mbist_state.core.bira[m].sub[5]
-    };
-    assign mb_bira_sub43[m] = {
-      i_mbist_state.core.bira[m].sub[4], i_mbist_state.core.bira[m].sub[3]
-    };
-    assign mb_bira_sub21[m] = {
-      i_mbist_state.core.bira[m].sub[2], i_mbist_state.core.bira[m].sub[1]
-    };
+  // Check the analyzer. The sub-analyzers are seen as the analysis of the
+  // memory under analysis sees them, so the partitions pair them with that
+  // memory's initial repair.
+  assign mb_bira_rows = {i_mbist_state.core.bira.initial_row_valid, i_mbist_state.core.bira.sub[0]};
+  assign mb_bira_ios = {i_mbist_state.core.bira.initial_io_valid, i_mbist_state.core.bira.sub[5]};
+  assign mb_bira_sub43 = {i_mbist_state.core.bira.sub[4], i_mbist_state.core.bira.sub[3]};
+  assign mb_bira_sub21 = {i_mbist_state.core.bira.sub[2], i_mbist_state.core.bira.sub[1]};
 
-    sc_fdm_part #(
-        .WIDTH(MB_BIRA_ROWS_WIDTH),
-        .COUNT(MB_BIRA_ROWS_COUNT),
-        .LEGAL(MB_BIRA_ROWS_LEGAL)
-    ) u_mb_bira_rows (
-        .i_value(mb_bira_rows[m]),
-        .o_legal(mb_bira_legal[0][m])
-    );
+  sc_fdm_part #(
+      .WIDTH(MB_BIRA_ROWS_WIDTH),
+      .COUNT(MB_BIRA_ROWS_COUNT),
+      .LEGAL(MB_BIRA_ROWS_LEGAL)
+  ) u_mb_bira_rows (
+      .i_value(mb_bira_rows),
+      .o_legal(legal[PART_MB_BIRA_ROWS])
+  );
 
-    sc_fdm_part #(
-        .WIDTH(MB_BIRA_IOS_WIDTH),
-        .COUNT(MB_BIRA_IOS_COUNT),
-        .LEGAL(MB_BIRA_IOS_LEGAL)
-    ) u_mb_bira_ios (
-        .i_value(mb_bira_ios[m]),
-        .o_legal(mb_bira_legal[1][m])
-    );
+  sc_fdm_part #(
+      .WIDTH(MB_BIRA_IOS_WIDTH),
+      .COUNT(MB_BIRA_IOS_COUNT),
+      .LEGAL(MB_BIRA_IOS_LEGAL)
+  ) u_mb_bira_ios (
+      .i_value(mb_bira_ios),
+      .o_legal(legal[PART_MB_BIRA_IOS])
+  );
 
-    sc_fdm_part #(
-        .WIDTH(MB_BIRA_SUB43_WIDTH),
-        .COUNT(MB_BIRA_SUB43_COUNT),
-        .LEGAL(MB_BIRA_SUB43_LEGAL)
-    ) u_mb_bira_sub43 (
-        .i_value(mb_bira_sub43[m]),
-        .o_legal(mb_bira_legal[2][m])
-    );
+  sc_fdm_part #(
+      .WIDTH(MB_BIRA_SUB43_WIDTH),
+      .COUNT(MB_BIRA_SUB43_COUNT),
+      .LEGAL(MB_BIRA_SUB43_LEGAL)
+  ) u_mb_bira_sub43 (
+      .i_value(mb_bira_sub43),
+      .o_legal(legal[PART_MB_BIRA_SUB43])
+  );
 
-    sc_fdm_part #(
-        .WIDTH(MB_BIRA_SUB21_WIDTH),
-        .COUNT(MB_BIRA_SUB21_COUNT),
-        .LEGAL(MB_BIRA_SUB21_LEGAL)
-    ) u_mb_bira_sub21 (
-        .i_value(mb_bira_sub21[m]),
-        .o_legal(mb_bira_legal[3][m])
-    );
-  end
-
-  assign legal[PART_MB_BIRA_ROWS]  = &mb_bira_legal[0];
-  assign legal[PART_MB_BIRA_IOS]   = &mb_bira_legal[1];
-  assign legal[PART_MB_BIRA_SUB43] = &mb_bira_legal[2];
-  assign legal[PART_MB_BIRA_SUB21] = &mb_bira_legal[3];
+  sc_fdm_part #(
+      .WIDTH(MB_BIRA_SUB21_WIDTH),
+      .COUNT(MB_BIRA_SUB21_COUNT),
+      .LEGAL(MB_BIRA_SUB21_LEGAL)
+  ) u_mb_bira_sub21 (
+      .i_value(mb_bira_sub21),
+      .o_legal(legal[PART_MB_BIRA_SUB21])
+  );
 
   // Check the fuse read sequence, which only the power-on reset resets
   sc_fdm_part #(

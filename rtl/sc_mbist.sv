@@ -103,6 +103,8 @@ module sc_mbist
   logic                                stage_error;
   logic                                staged_error;
   logic                                initial_error;
+  logic                                result_error;
+  logic                                analysis_error;
   logic                                verify_select_error;
   logic                                seq_check_error;
   repair_t                             repair              [  NUM_MEMS];
@@ -184,7 +186,7 @@ module sc_mbist
       .o_fdm_state          (o_fdm_state.regs)
   );
 
-  // Run control, sequencer, comparator, analyzers and fuse
+  // Run control, sequencer, comparator, analyzer and fuse
   sc_mbist_core u_core (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -245,6 +247,8 @@ module sc_mbist
       .o_parity_error       (repair_parity_error),
       .o_staged_error       (staged_error),
       .o_initial_error      (initial_error),
+      .o_result_error       (result_error),
+      .o_analysis_error     (analysis_error),
       .o_verify_select_error(verify_select_error),
       .o_seq_check_error    (seq_check_error),
       .o_fdm_state          (o_fdm_state.core)
@@ -277,6 +281,8 @@ module sc_mbist
     o_parity_error[MB_CHECK_INITIAL]       = initial_error;
     o_parity_error[MB_CHECK_VERIFY_SELECT] = verify_select_error;
     o_parity_error[MB_CHECK_SEQ]           = seq_check_error;
+    o_parity_error[MB_CHECK_RESULT]        = result_error;
+    o_parity_error[MB_CHECK_ANALYSIS]      = analysis_error;
   end
 
 endmodule

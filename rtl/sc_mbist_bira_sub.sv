@@ -11,9 +11,11 @@ module sc_mbist_bira_sub
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_clear,
 
-    // Initial repair, held from the clear on
+    // The flops hold a finished memory: start the next one from empty
+    input logic i_restart,
+
+    // Initial repair, held from the restart on
     input logic [SPARE_ROWS-1:0]               i_initial_row_valid,
     input logic [SPARE_ROWS-1:0][ROW_BITS-1:0] i_initial_row,
     input logic [ SPARE_IOS-1:0]               i_initial_io_valid,
@@ -95,6 +97,9 @@ module sc_mbist_bira_sub
   logic   [ SPARE_IOS-1:0][ IO_BITS-1:0] io_r;
   logic   [ SPARE_IOS-1:0][ IO_BITS-1:0] io_nxt;
 
+  logic                                  overflow_now;
+  logic   [SPARE_ROWS-1:0]               row_new_now;
+  logic   [ SPARE_IOS-1:0]               io_new_now;
   logic   [SPARE_ROWS-1:0]               row_taken;
   logic   [ SPARE_IOS-1:0]               io_taken;
   count_t                                used_rows;
@@ -122,9 +127,15 @@ module sc_mbist_bira_sub
   logic                                  step_overflow;
   logic                                  accept;
 
+  // Read the flops as empty in the cycle after a memory ends. The finished
+  // memory's spares stay in the flops for that cycle, for its result.
+  assign overflow_now = overflow_r & ~i_restart;
+  assign row_new_now = row_new_r & ~{SPARE_ROWS{i_restart}};
+  assign io_new_now = io_new_r & ~{SPARE_IOS{i_restart}};
+
   // Count the occupied slots, which give the used positions of the order
-  assign row_taken = i_initial_row_valid | row_new_r;
-  assign io_taken = i_initial_io_valid | io_new_r;
+  assign row_taken = i_initial_row_valid | row_new_now;
+  assign io_taken = i_initial_io_valid | io_new_now;
   assign used_rows = count_t'($countones(row_taken));
   assign used_ios = count_t'($countones(io_taken));
   assign next = next_positions(used_rows, used_ios);
@@ -134,7 +145,7 @@ module sc_mbist_bira_sub
     row_covered = 1'b0;
     row_initial = 1'b0;
     for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
-      row_covered |= row_new_r[k] && (row_r[k] == i_fail_row);
+      row_covered |= row_new_now[k] && (row_r[k] == i_fail_row);
       row_initial |= i_initial_row_valid[k] && (i_initial_row[k] == i_fail_row);
     end
   end
@@ -143,7 +154,7 @@ module sc_mbist_bira_sub
   always_comb begin
     io_covered = '0;
     for (int unsigned k = 0; k < SPARE_IOS; k++) begin
-      if (io_new_r[k]) begin
+      if (io_new_now[k]) begin
         io_covered[io_r[k]] = 1'b1;
       end
     end
@@ -217,20 +228,16 @@ module sc_mbist_bira_sub
     end
   end
 
-  assign accept = i_fail_valid && !overflow_r;
+  assign accept = i_fail_valid && !overflow_now;
 
   // Fill the lowest free slots; an overflowing step keeps no spare
   always_comb begin
-    overflow_nxt = overflow_r;
-    row_new_nxt  = row_new_r;
+    overflow_nxt = overflow_now;
+    row_new_nxt  = row_new_now;
     row_nxt      = row_r;
-    io_new_nxt   = io_new_r;
+    io_new_nxt   = io_new_now;
     io_nxt       = io_r;
-    if (i_clear) begin
-      overflow_nxt = 1'b0;
-      row_new_nxt  = '0;
-      io_new_nxt   = '0;
-    end else if (accept && step_overflow) begin
+    if (accept && step_overflow) begin
       overflow_nxt = 1'b1;
     end else if (accept) begin
       if (take_row) begin
@@ -279,11 +286,12 @@ module sc_mbist_bira_sub
   assign o_row = row_r;
   assign o_io_new = io_new_r;
   assign o_io = io_r;
-  assign o_state = '{overflow: overflow_r, io_new: io_new_r, row_new: row_new_r};
+  assign o_state = '{overflow: overflow_now, io_new: io_new_now, row_new: row_new_now};
 
 `ifndef SYNTHESIS
   logic  [  ROW_BITS-1:0] fail_row_q;
   mask_t                  fail_mask_q;
+  mask_t                  io_covered_q;
   logic                   word_covered_q;
   logic  [SPARE_ROWS-1:0] row_new_initial;
 
@@ -293,8 +301,18 @@ module sc_mbist_bira_sub
     fail_mask_q <= i_fail_mask;
   end
 
+  // Take the spares that the last step left, restart or not
   always_comb begin
-    word_covered_q = (fail_mask_q & ~io_covered) == '0;
+    io_covered_q = '0;
+    for (int unsigned k = 0; k < SPARE_IOS; k++) begin
+      if (io_new_r[k]) begin
+        io_covered_q[io_r[k]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    word_covered_q = (fail_mask_q & ~io_covered_q) == '0;
     for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
       word_covered_q |= row_new_r[k] && (row_r[k] == fail_row_q);
     end
@@ -305,16 +323,15 @@ module sc_mbist_bira_sub
     row_new_initial = '0;
     for (int unsigned k = 0; k < SPARE_ROWS; k++) begin
       for (int unsigned j = 0; j < SPARE_ROWS; j++) begin
-        row_new_initial[k] |= row_new_r[k] && i_initial_row_valid[j] &&
+        row_new_initial[k] |= row_new_now[k] && i_initial_row_valid[j] &&
             (i_initial_row[j] == row_r[k]);
       end
     end
   end
 
-  // An overflowed sub-analyzer keeps its spares until the clear
+  // An overflowed sub-analyzer keeps its spares until the restart
   a_overflow_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      overflow_r && !i_clear |=> overflow_r && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow_now |=> overflow_r && $stable(
       row_new_r
   ) && $stable(
       row_r
@@ -328,7 +345,7 @@ module sc_mbist_bira_sub
   // A new spare sits in a slot that the initial repair leaves free
   a_slots_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (row_new_r & i_initial_row_valid) == '0 && (io_new_r & i_initial_io_valid) == '0)
+      (row_new_now & i_initial_row_valid) == '0 && (io_new_now & i_initial_io_valid) == '0)
   else $error("new spare in a slot of the initial repair");
 
   // New rows and IOs are never those of the initial repair
@@ -339,7 +356,7 @@ module sc_mbist_bira_sub
   for (genvar k = 0; k < SPARE_IOS; k++) begin : g_io_check
     a_io_not_initial :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        io_new_r[k] |-> !i_initial_io_mask[io_r[k]] && (32'(io_r[k]) < DATA_WIDTH))
+        io_new_now[k] |-> !i_initial_io_mask[io_r[k]] && (32'(io_r[k]) < DATA_WIDTH))
     else $error("new spare IO %0d is an IO of the initial repair", k);
   end
 
@@ -349,7 +366,7 @@ module sc_mbist_bira_sub
       used_rows <= count_t'(SPARE_ROWS) && used_ios <= count_t'(SPARE_IOS))
   else $error("more spares used than the memory has");
 
-  // The initial repair holds from the clear on
+  // The initial repair changes only with a restart
   a_initial_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
       i_initial_row_valid
@@ -359,12 +376,10 @@ module sc_mbist_bira_sub
       i_initial_io_valid
   ) || !$stable(
       i_initial_io_mask
-  ) |-> $past(
-      i_clear
-  ) || !$past(
+  ) |-> i_restart || !$past(
       i_rst_n
   ))
-  else $error("initial repair changed without a clear");
+  else $error("initial repair changed without a restart");
 
   // Two new IOs in one step only where the initial repair has no IO
   a_two_ios_free :
@@ -381,7 +396,7 @@ module sc_mbist_bira_sub
   // Every accepted step covers its word or overflows
   a_step_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && !i_clear && !step_overflow |=> word_covered_q)
+      accept && !step_overflow |=> word_covered_q)
   else $error("accepted fail word left uncovered");
 `endif
 

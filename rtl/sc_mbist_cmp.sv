@@ -10,12 +10,16 @@ module sc_mbist_cmp
 
     input logic i_clear,
 
-    input logic                     i_expect_valid,
-    input expect_t                  i_expect,
-    input mem_data_t [NUM_MEMS-1:0] i_rdata,
+    input logic                      i_expect_valid,
+    input expect_t                   i_expect,
+    input logic                      i_end_valid,
+    input mem_index_t                i_end_mem,
+    input mem_data_t  [NUM_MEMS-1:0] i_rdata,
 
     output logic                       o_fail_valid,
     output fail_word_t                 o_fail,
+    output logic                       o_end_valid,
+    output mem_index_t                 o_end_mem,
     output fail_count_t [NUM_MEMS-1:0] o_fail_count,
     output logic                       o_first_fail_valid,
     output fail_word_t                 o_first_fail,
@@ -38,6 +42,13 @@ module sc_mbist_cmp
   logic        [ LATENCY-1:0] valid_nxt;
   expect_t     [ LATENCY-1:0] expect_r;
   expect_t     [ LATENCY-1:0] expect_nxt;
+  logic        [ LATENCY-1:0] end_r;
+  logic        [ LATENCY-1:0] end_nxt;
+  mem_index_t  [ LATENCY-1:0] end_mem_r;
+  mem_index_t  [ LATENCY-1:0] end_mem_nxt;
+  logic                       end_out_r;
+  mem_index_t                 end_out_mem_r;
+  mem_index_t                 end_out_mem_nxt;
   logic                       fail_valid_r;
   logic                       fail_valid_nxt;
   fail_word_t                 fail_r;
@@ -60,13 +71,17 @@ module sc_mbist_cmp
     assign width_masks[m] = width_mask(mem_index_t'(m));
   end
 
-  // Delay the expected word to its read data
+  // Delay the expected word and the memory-end marker to the read data
   always_comb begin
-    valid_nxt[0]  = i_expect_valid;
-    expect_nxt[0] = i_expect;
+    valid_nxt[0]   = i_expect_valid;
+    expect_nxt[0]  = i_expect;
+    end_nxt[0]     = i_end_valid;
+    end_mem_nxt[0] = i_end_mem;
     for (int unsigned stage = 1; stage < LATENCY; stage++) begin
-      valid_nxt[stage]  = valid_r[stage-1];
-      expect_nxt[stage] = expect_r[stage-1];
+      valid_nxt[stage]   = valid_r[stage-1];
+      expect_nxt[stage]  = expect_r[stage-1];
+      end_nxt[stage]     = end_r[stage-1];
+      end_mem_nxt[stage] = end_mem_r[stage-1];
     end
   end
 
@@ -84,9 +99,10 @@ module sc_mbist_cmp
           op: compare_expect.op
       };
 
-  // Register the fail word
+  // Register the fail word, and the marker beside it
   assign fail_valid_nxt = compare_fail;
   assign fail_nxt = compare_fail ? compare_word : fail_r;
+  assign end_out_mem_nxt = end_r[LATENCY-1] ? end_mem_r[LATENCY-1] : end_out_mem_r;
 
   // Count failing reads and keep the first since the clear. A clear in the
   // cycle of a compare wins, so that word belongs to the run before it.
@@ -112,6 +128,9 @@ module sc_mbist_cmp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r       <= '0;
+      end_r         <= '0;
+      end_out_r     <= 1'b0;
+      end_out_mem_r <= '0;
       fail_valid_r  <= 1'b0;
       fail_r        <= '0;
       count_r       <= '0;
@@ -119,6 +138,9 @@ module sc_mbist_cmp
       first_r       <= '0;
     end else begin
       valid_r       <= valid_nxt;
+      end_r         <= end_nxt;
+      end_out_r     <= end_r[LATENCY-1];
+      end_out_mem_r <= end_out_mem_nxt;
       fail_valid_r  <= fail_valid_nxt;
       fail_r        <= fail_nxt;
       count_r       <= count_nxt;
@@ -127,9 +149,10 @@ module sc_mbist_cmp
     end
   end
 
-  // Expected words are data, qualified by their valid bits
+  // Expected words and marker memories are data, qualified by their valid bits
   always_ff @(posedge i_clk) begin
-    expect_r <= expect_nxt;
+    expect_r  <= expect_nxt;
+    end_mem_r <= end_mem_nxt;
   end
 
   assign o_fail_valid = fail_valid_r;
@@ -137,7 +160,10 @@ module sc_mbist_cmp
   assign o_fail_count = count_r;
   assign o_first_fail_valid = first_valid_r;
   assign o_first_fail = first_r;
-  assign o_idle = (valid_r == '0) && !fail_valid_r;
+  assign o_end_valid = end_out_r;
+  assign o_end_mem = end_out_mem_r;
+  // A marker at the output is taken in this cycle, so it does not hold off idle
+  assign o_idle = (valid_r == '0) && !fail_valid_r && (end_r == '0);
 
 `ifndef SYNTHESIS
   initial begin
@@ -156,6 +182,12 @@ module sc_mbist_cmp
       i_expect_valid, LATENCY
   ))
   else $error("compare without an expected read");
+
+  // A marker leaves with the fail word of its own memory
+  a_end_with_fail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_out_r && fail_valid_r |-> fail_r.mem == end_out_mem_r)
+  else $error("memory-end marker beside a fail word of another memory");
 
   // The first fail holds until the clear
   a_first_held :

@@ -1,4 +1,4 @@
-// Memory BIST core: run control, sequencer, comparator, analyzers and fuse
+// Memory BIST core: run control, sequencer, comparator, analyzer and fuse
 
 module sc_mbist_core
   import sc_mbist_pkg::*;
@@ -80,6 +80,8 @@ module sc_mbist_core
     output logic            o_parity_error,
     output logic            o_staged_error,
     output logic            o_initial_error,
+    output logic            o_result_error,
+    output logic            o_analysis_error,
     output logic            o_verify_select_error,
     output logic            o_seq_check_error,
     output fdm_mbist_core_t o_fdm_state
@@ -104,8 +106,11 @@ module sc_mbist_core
   fail_word_t                 fail_word;
   fail_count_t [NUM_MEMS-1:0] fail_count;
   fail_count_t                fail_count_list  [NUM_MEMS];
+  logic                       end_valid;
+  mem_index_t                 end_mem;
   logic                       bira_clear;
   logic                       bira_enable;
+  logic                       bira_run_end;
   logic        [NUM_MEMS-1:0] bira_overflow;
   logic        [NUM_MEMS-1:0] bira_new_spares;
   repair_t                    bira_repair      [NUM_MEMS];
@@ -114,7 +119,6 @@ module sc_mbist_core
   logic                       apply_staged;
   logic                       soft_write;
   logic        [NUM_MEMS-1:0] soft_select;
-  logic        [NUM_MEMS-1:0] initial_error;
   logic                       verify_run;
   repair_t                    repair           [NUM_MEMS];
   repair_t                    staged           [NUM_MEMS];
@@ -171,6 +175,7 @@ module sc_mbist_core
       .i_fail_count         (fail_count_list),
       .o_bira_clear         (bira_clear),
       .o_bira_enable        (bira_enable),
+      .o_bira_run_end       (bira_run_end),
       .i_bira_overflow      (bira_overflow),
       .i_bira_new_spares    (bira_new_spares),
       .o_hold_path          (hold_path),
@@ -218,32 +223,44 @@ module sc_mbist_core
       .i_clear           (cmp_clear),
       .i_expect_valid    (expect_valid & hold_path),
       .i_expect          (expect_word),
+      .i_end_valid       (seq_mem_end & hold_path),
+      .i_end_mem         (seq_mem),
       .i_rdata           (i_test_rdata),
       .o_fail_valid      (fail_valid),
       .o_fail            (fail_word),
+      .o_end_valid       (end_valid),
+      .o_end_mem         (end_mem),
       .o_fail_count      (fail_count),
       .o_first_fail_valid(o_first_fail_valid),
       .o_first_fail      (o_first_fail),
       .o_idle            (cmp_idle)
   );
 
-  // Redundancy analysis, one analyzer per memory
-  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_bira
-    sc_mbist_bira u_bira (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_clear        (bira_clear),
-        .i_initial      (repair[m]),
-        .i_fail_valid   (bira_enable & fail_valid & (fail_word.mem == mem_index_t'(m))),
-        .i_fail_row     (fail_word.row),
-        .i_fail_mask    (fail_word.mask),
-        .o_overflow     (bira_overflow[m]),
-        .o_repair       (bira_repair[m]),
-        .o_new_spares   (bira_new_spares[m]),
-        .o_initial_error(initial_error[m]),
-        .o_fdm_state    (o_fdm_state.bira[m])
-    );
+  // Redundancy analysis, one analyzer for the memories in turn
+  sc_mbist_bira u_bira (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (bira_clear),
+      .i_enable        (bira_enable),
+      .i_select        (seq_mem_select),
+      .i_run_end       (bira_run_end),
+      .i_repair        (repair),
+      .i_fail_valid    (fail_valid),
+      .i_fail_mem      (fail_word.mem),
+      .i_fail_row      (fail_word.row),
+      .i_fail_mask     (fail_word.mask),
+      .i_end_valid     (end_valid),
+      .i_end_mem       (end_mem),
+      .o_result_repair (bira_repair),
+      .o_overflow      (bira_overflow),
+      .o_new_spares    (bira_new_spares),
+      .o_initial_error (o_initial_error),
+      .o_result_error  (o_result_error),
+      .o_analysis_error(o_analysis_error),
+      .o_fdm_state     (o_fdm_state.bira)
+  );
 
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_count
     assign fail_count_list[m] = fail_count[m];
   end
 
@@ -289,7 +306,6 @@ module sc_mbist_core
   end
 
   assign o_test_req = test_req;
-  assign o_initial_error = |initial_error;
   assign o_repair = repair;
   assign o_mem = seq_mem;
   assign o_first_fail_verify = verify_run;

@@ -61,9 +61,10 @@ module sc_mbist_ctl
     input  mem_index_t  i_fail_mem,
     input  fail_count_t i_fail_count[NUM_MEMS],
 
-    // Redundancy analyzers
+    // Redundancy analyzer and its result registers
     output logic                o_bira_clear,
     output logic                o_bira_enable,
+    output logic                o_bira_run_end,
     input  logic [NUM_MEMS-1:0] i_bira_overflow,
     input  logic [NUM_MEMS-1:0] i_bira_new_spares,
 
@@ -185,13 +186,12 @@ module sc_mbist_ctl
   assign abort_event = abortable & ~aborting_r &
       (i_alarm | i_wake_req | i_stop | quiesce_timeout | watchdog_hit | path_lost);
 
-  // Decide the soft repair after run 1, only when every memory that failed
-  // can be repaired. The analyzers are one cycle ahead of the latched
-  // overflow.
+  // Decide the soft repair after run 1 for each memory on its own, from its
+  // result register. The analyzer is one cycle ahead of the latched overflow.
   assign overflow_now = overflow_r | i_bira_overflow;
   assign unrepairable = selected_r & failed_r & (overflow_now | ~i_bira_new_spares);
   assign need_repair = selected_r & failed_r & i_bira_new_spares & ~overflow_now;
-  assign go_soft = i_repair_en & (need_repair != '0) & (unrepairable == '0);
+  assign go_soft = i_repair_en & (need_repair != '0);
 
   // Give each memory its result at the end of the run. A FAIL is kept.
   always_comb begin
@@ -251,8 +251,8 @@ module sc_mbist_ctl
     end
 
     // Latch FAIL at once: every sub-analyzer overflowed in run 1, or the
-    // verify run failed. The analyzers still show the last run in the cycle
-    // of their clear.
+    // verify run failed. The result registers still show the last run in the
+    // cycle of the analyzer's clear.
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
       if (state_r == CTL_RUN && !start_pulse_r && selected_r[m] && i_bira_overflow[m]) begin
         overflow_nxt[m] = 1'b1;
@@ -347,11 +347,16 @@ module sc_mbist_ctl
             state_nxt   = CTL_REPORT;
             request_nxt = 1'b0;
           end else if (go_soft) begin
+            // An unrepairable memory is FAIL from here, so an abort of the
+            // verify run cannot turn it into ABORTED WITH FAILS
             state_nxt           = CTL_SOFT;
             verify_select_nxt   = need_repair;
             verify_select_write = 1'b1;
             for (int unsigned m = 0; m < NUM_MEMS; m++) begin
               count_run_nxt[m] = i_fail_count[m];
+              if (unrepairable[m]) begin
+                result_nxt[m] = MEM_FAIL;
+              end
             end
           end else begin
             state_nxt   = CTL_REPORT;
@@ -494,6 +499,7 @@ module sc_mbist_ctl
   assign o_cmp_clear = (start_pulse_r & in_test) | ((state_r == CTL_IDLE) & i_clear);
   assign o_bira_clear = start_pulse_r & (state_r == CTL_RUN);
   assign o_bira_enable = state_r == CTL_RUN;
+  assign o_bira_run_end = (state_r == CTL_RUN) & run_drained & ~aborting_r & ~abort_event;
 
   // Test selects only while the path is held with the acknowledge
   assign o_select = i_seq_select & {NUM_MEMS{hold}};

@@ -64,10 +64,10 @@ package sc_mbist_ctl_pkg;
 
   // Control flops of the memory BIST core and of the whole block
   typedef struct packed {
-    fdm_mbist_ctl_t                                    ctl;
-    sc_mbist_seq_pkg::fdm_mbist_seq_t                  seq;
-    sc_mbist_bira_pkg::bira_fdm_state_t [NUM_MEMS-1:0] bira;
-    sc_mbist_fuse_pkg::fdm_fuse_t                      fuse;
+    fdm_mbist_ctl_t                     ctl;
+    sc_mbist_seq_pkg::fdm_mbist_seq_t   seq;
+    sc_mbist_bira_pkg::bira_fdm_state_t bira;
+    sc_mbist_fuse_pkg::fdm_fuse_t       fuse;
   } fdm_mbist_core_t;
 
   typedef struct packed {

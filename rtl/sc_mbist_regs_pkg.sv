@@ -140,7 +140,9 @@ package sc_mbist_regs_pkg;
   localparam int unsigned MB_CHECK_INITIAL = MB_PARITY_BITS + 3;
   localparam int unsigned MB_CHECK_VERIFY_SELECT = MB_PARITY_BITS + 4;
   localparam int unsigned MB_CHECK_SEQ = MB_PARITY_BITS + 5;
-  localparam int unsigned MB_CHECK_BITS = MB_PARITY_BITS + 6;
+  localparam int unsigned MB_CHECK_RESULT = MB_PARITY_BITS + 6;
+  localparam int unsigned MB_CHECK_ANALYSIS = MB_PARITY_BITS + 7;
+  localparam int unsigned MB_CHECK_BITS = MB_PARITY_BITS + 8;
 
   // Per-memory report of the run control
   typedef struct packed {
@@ -160,16 +162,6 @@ package sc_mbist_regs_pkg;
     logic     error;
     mb_data_t rdata;
   } mb_access_rsp_t;
-
-  // Register-access TDR: shifted-in and captured fields
-  localparam int unsigned MB_TDR_WIDTH = 40;
-  localparam int unsigned MB_TDR_WORD = MB_DATA_WIDTH;
-  localparam int unsigned MB_TDR_WRITE = MB_TDR_WORD + MB_WORD_WIDTH;
-  localparam int unsigned MB_TDR_TAG = MB_TDR_WRITE + 1;
-  localparam int unsigned MB_TDR_DONE = 32;
-  localparam int unsigned MB_TDR_ERROR = 33;
-  localparam int unsigned MB_TDR_READY = 34;
-  localparam int unsigned MB_TDR_DROPPED = 35;
 
   // Control flops of the register file for fault detection
   typedef struct packed {

@@ -151,15 +151,19 @@ PARTITIONS = [
     Partition("MB_SEQ_SELECT", "sc_mbist_seq", (".run.select", ".run.busy", ".run.done"), 6,
               "select_r[3:0] busy_r done_r"),
     Partition("MB_BIRA_ROWS", "sc_mbist_bira", (".initial_row_valid", ".sub[0]"), 7,
-              "initial_r.row_valid[1:0], then overflow_r io_new_r[1:0] row_new_r[1:0] of "
-              "sub-analyzer 0, which takes the rows first"),
+              "initial_r.row_valid[1:0] of the memory under analysis, then overflow_r "
+              "io_new_r[1:0] row_new_r[1:0] of sub-analyzer 0, which takes the rows first, "
+              "each read as 0 while restart_r is set"),
     Partition("MB_BIRA_IOS", "sc_mbist_bira", (".initial_io_valid", ".sub[5]"), 7,
-              "initial_r.io_valid[1:0], then overflow_r io_new_r[1:0] row_new_r[1:0] of "
-              "sub-analyzer 5, which takes the IOs first"),
+              "initial_r.io_valid[1:0] of the memory under analysis, then overflow_r "
+              "io_new_r[1:0] row_new_r[1:0] of sub-analyzer 5, which takes the IOs first, "
+              "each read as 0 while restart_r is set"),
     Partition("MB_BIRA_SUB43", "sc_mbist_bira", (".sub[4]", ".sub[3]"), 10,
-              "overflow_r io_new_r[1:0] row_new_r[1:0] of sub-analyzers 4 and 3"),
+              "overflow_r io_new_r[1:0] row_new_r[1:0] of sub-analyzers 4 and 3, "
+              "each read as 0 while restart_r is set"),
     Partition("MB_BIRA_SUB21", "sc_mbist_bira", (".sub[2]", ".sub[1]"), 10,
-              "overflow_r io_new_r[1:0] row_new_r[1:0] of sub-analyzers 2 and 1"),
+              "overflow_r io_new_r[1:0] row_new_r[1:0] of sub-analyzers 2 and 1, "
+              "each read as 0 while restart_r is set"),
     Partition("MB_FUSE_READ", "sc_mbist_fuse", ".read", 14,
               "fetch_state_r[1:0] request_r addr_r[3:0] word_valid_r word_addr_r[3:0] status_r[1:0]"),
     Partition("MB_REGS", "sc_mbist_regs", "", 9,

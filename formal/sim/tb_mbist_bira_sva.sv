@@ -25,6 +25,8 @@ module tb_mbist_bira_sva;
   logic fail_valid = 1'b0;
   logic [ROW_BITS-1:0] fail_row = '0;
   logic [DATA_WIDTH-1:0] fail_mask = '0;
+  logic restart_r = 1'b0;
+  sc_mbist_bira_pkg::bira_sub_state_t [ANALYZERS-1:0] state;
   logic [ANALYZERS-1:0] overflow;
   logic [ANALYZERS-1:0][SPARE_ROWS-1:0] row_new;
   logic [ANALYZERS-1:0][SPARE_ROWS-1:0][ROW_BITS-1:0] row;
@@ -34,6 +36,12 @@ module tb_mbist_bira_sva;
   int unsigned overflow_ends = 0;
 
   initial forever #6.25 clk = ~clk;
+
+  // Start the sub-analyzers from empty in the cycle after a clear, as the
+  // analyzer does after it loads a memory's initial repair
+  always @(posedge clk) begin
+    restart_r <= rst_n && clear;
+  end
 
   // Hold the initial repair from the clear on, as the analyzer does
   always @(posedge clk) begin
@@ -65,7 +73,7 @@ module tb_mbist_bira_sva;
     ) u_sub (
         .i_clk              (clk),
         .i_rst_n            (rst_n),
-        .i_clear            (clear),
+        .i_restart          (restart_r),
         .i_initial_row_valid(held_row_valid),
         .i_initial_row      (held_row),
         .i_initial_io_valid (held_io_valid),
@@ -73,13 +81,18 @@ module tb_mbist_bira_sva;
         .i_fail_valid       (fail_valid),
         .i_fail_row         (fail_row),
         .i_fail_mask        (fail_mask),
-        .o_overflow         (overflow[a]),
-        .o_row_new          (row_new[a]),
+        .o_overflow         (),
+        .o_row_new          (),
         .o_row              (row[a]),
-        .o_io_new           (io_new[a]),
+        .o_io_new           (),
         .o_io               (io[a]),
-        .o_state            ()
+        .o_state            (state[a])
     );
+
+    // Take the spares as the analysis sees them, empty in the restart cycle
+    assign overflow[a] = state[a].overflow;
+    assign row_new[a]  = state[a].row_new;
+    assign io_new[a]   = state[a].io_new;
   end
 
   sc_mbist_bira_sva #(

@@ -21,10 +21,8 @@ module tb_fdm;
   localparam int unsigned MBIST_PARITY_FIRST = IJTAG_INPUT + 1;
   localparam int unsigned PARITY_INPUTS = MBIST_PARITY_FIRST + MB_CHECK_BITS;
 
-  // One check per table partition, and one more per further memory for each
-  // analyzer partition, whose table serves every memory
-  localparam int unsigned BIRA_PARTS = 4;
-  localparam int unsigned NUM_CHECKS = NUM_PARTITIONS + BIRA_PARTS * (NUM_MEMS - 1);
+  // One check per table partition
+  localparam int unsigned NUM_CHECKS = NUM_PARTITIONS;
 
   logic                             clk = 1'b0;
   logic                             rst_n;
@@ -222,8 +220,7 @@ module tb_fdm;
   // Memory BIST fields of a partition value, in the order of the generator's partition list
   task automatic set_mbist(int unsigned part, int unsigned mem, logic [15:0] value);
     unique case (part)
-      PART_MB_CTL_RUN:
-      mbist_state.core.ctl.run = fdm_mbist_ctl_run_t'(value[MB_CTL_RUN_WIDTH-1:0]);
+      PART_MB_CTL_RUN: mbist_state.core.ctl.run = fdm_mbist_ctl_run_t'(value[MB_CTL_RUN_WIDTH-1:0]);
       PART_MB_CTL_MEM0, PART_MB_CTL_MEM1, PART_MB_CTL_MEM2, PART_MB_CTL_MEM3: begin
         mem = part - PART_MB_CTL_MEM0;
         mbist_state.core.ctl.mem.selected[mem] = value[7];
@@ -248,19 +245,19 @@ module tb_fdm;
          mbist_state.core.seq.run.done} = value[MB_SEQ_SELECT_WIDTH-1:0];
       end
       PART_MB_BIRA_ROWS: begin
-        {mbist_state.core.bira[mem].initial_row_valid, mbist_state.core.bira[mem].sub[0]} =
+        {mbist_state.core.bira.initial_row_valid, mbist_state.core.bira.sub[0]} =
             value[MB_BIRA_ROWS_WIDTH-1:0];
       end
       PART_MB_BIRA_IOS: begin
-        {mbist_state.core.bira[mem].initial_io_valid, mbist_state.core.bira[mem].sub[5]} =
+        {mbist_state.core.bira.initial_io_valid, mbist_state.core.bira.sub[5]} =
             value[MB_BIRA_IOS_WIDTH-1:0];
       end
       PART_MB_BIRA_SUB43: begin
-        {mbist_state.core.bira[mem].sub[4], mbist_state.core.bira[mem].sub[3]} =
+        {mbist_state.core.bira.sub[4], mbist_state.core.bira.sub[3]} =
             value[MB_BIRA_SUB43_WIDTH-1:0];
       end
       PART_MB_BIRA_SUB21: begin
-        {mbist_state.core.bira[mem].sub[2], mbist_state.core.bira[mem].sub[1]} =
+        {mbist_state.core.bira.sub[2], mbist_state.core.bira.sub[1]} =
             value[MB_BIRA_SUB21_WIDTH-1:0];
       end
       PART_MB_FUSE_READ:
@@ -305,13 +302,11 @@ module tb_fdm;
 
   // Map a check to its table partition and memory
   function automatic int unsigned check_part(int unsigned check);
-    if (check < NUM_PARTITIONS) return check;
-    return PART_MB_BIRA_ROWS + (check - NUM_PARTITIONS) % BIRA_PARTS;
+    return check;
   endfunction
 
   function automatic int unsigned check_mem(int unsigned check);
-    if (check < NUM_PARTITIONS) return 0;
-    return 1 + (check - NUM_PARTITIONS) / BIRA_PARTS;
+    return 0;
   endfunction
 
   task automatic set_check(int unsigned check, logic [15:0] value);
@@ -340,8 +335,7 @@ module tb_fdm;
     if (input_index < 6) cfg_parity_error[input_index] = value;
     else if (input_index < 6 + DICT_ENTRIES) dict_parity_error[input_index-6] = value;
     else if (input_index < LBIST_PARITY_FIRST) mask_parity_error = value;
-    else if (input_index < TIMER_INPUT)
-      lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
+    else if (input_index < TIMER_INPUT) lbist_parity_error[input_index-LBIST_PARITY_FIRST] = value;
     else if (input_index == TIMER_INPUT) timer_error = value;
     else if (input_index == IJTAG_INPUT) ijtag_parity_error = value;
     else if (input_index < PARITY_INPUTS)
@@ -427,7 +421,7 @@ module tb_fdm;
     repeat (3) cycle();
     if (alarm !== 1'b0) fail("alarm on a listed value");
 
-    // Three unlisted values in each partition, and in each memory's copy of the analyzer ones
+    // Three unlisted values in each partition
     checked = 0;
     for (int unsigned check = 0; check < NUM_CHECKS; check++) begin
       for (int trial = 0; trial < 3; trial++) begin
@@ -435,10 +429,11 @@ module tb_fdm;
           fail($sformatf("partition %0d has no unlisted value", check_part(check)));
           break;
         end
-        $display("partition %0d, memory %0d: unlisted value %0h", check_part(check),
-                 check_mem(check), bad);
-        check_fault($sformatf("partition %0d memory %0d value %0h", check_part(check),
-                              check_mem(check), bad), check, bad, -1);
+        $display("partition %0d, memory %0d: unlisted value %0h", check_part(check), check_mem(
+                 check), bad);
+        check_fault($sformatf(
+                    "partition %0d memory %0d value %0h", check_part(check), check_mem(check), bad),
+                    check, bad, -1);
         checked++;
       end
     end

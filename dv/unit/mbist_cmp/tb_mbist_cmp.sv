@@ -14,9 +14,13 @@ module tb_mbist_cmp;
   logic                       clear = 1'b0;
   logic                       expect_valid = 1'b0;
   expect_t                    expect_word = '0;
+  logic                       end_valid = 1'b0;
+  mem_index_t                 end_mem = '0;
   mem_data_t   [NUM_MEMS-1:0] rdata = '0;
   logic                       fail_valid;
   fail_word_t                 fail;
+  logic                       end_out_valid;
+  mem_index_t                 end_out_mem;
   fail_count_t [NUM_MEMS-1:0] fail_count;
   logic                       first_fail_valid;
   fail_word_t                 first_fail;
@@ -30,9 +34,13 @@ module tb_mbist_cmp;
       .i_clear           (clear),
       .i_expect_valid    (expect_valid),
       .i_expect          (expect_word),
+      .i_end_valid       (end_valid),
+      .i_end_mem         (end_mem),
       .i_rdata           (rdata),
       .o_fail_valid      (fail_valid),
       .o_fail            (fail),
+      .o_end_valid       (end_out_valid),
+      .o_end_mem         (end_out_mem),
       .o_fail_count      (fail_count),
       .o_first_fail_valid(first_fail_valid),
       .o_first_fail      (first_fail),
@@ -51,30 +59,35 @@ module tb_mbist_cmp;
   endfunction
 
   // Expected outputs, by the cycle in which they show
-  fail_word_t                 due_fail          [longint];
-  mem_data_t                  due_data          [longint];
-  mem_index_t                 due_mem           [longint];
+  fail_word_t                 due_fail                 [longint];
+  mem_data_t                  due_data                 [longint];
+  mem_index_t                 due_mem                  [longint];
+  mem_index_t                 due_end                  [longint];
   fail_count_t [NUM_MEMS-1:0] model_count = '0;
   logic                       model_first_valid = 1'b0;
   fail_word_t                 model_first = '0;
   longint                     cycle = 0;
   longint                     last_read = -100;
+  longint                     last_end = -100;
+  longint                     markers = 0;
   bit                         cleared = 1'b0;
   bit                         in_reset = 1'b1;
   int unsigned                errors = 0;
   longint                     fail_words = 0;
   longint                     reads = 0;
   longint                     idle_cycles = 0;
-  fail_word_t                 dut_fails         [$];
+  fail_word_t                 dut_fails                [$];
 
   task automatic error(string text);
     errors++;
     if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, text);
   endtask
 
-  // One cycle: check what the last edge left, then drive this cycle
+  // One cycle: check what the last edge left, then drive this cycle. A
+  // memory-end marker leaves the compare stage with the fail word of its
+  // operation.
   task automatic step(bit read, expect_t word, mem_data_t flip, bit clear_now = 1'b0,
-                      bit reset_now = 1'b0);
+                      bit reset_now = 1'b0, bit end_now = 1'b0, mem_index_t end_index = '0);
     mem_data_t mask;
     @(negedge clk);
     cycle++;
@@ -82,6 +95,8 @@ module tb_mbist_cmp;
     // Account for the edge that just passed
     if (in_reset) begin
       due_fail.delete();
+      due_end.delete();
+      last_end = -100;
       model_count = '0;
       model_first_valid = 1'b0;
       model_first = '0;
@@ -106,19 +121,38 @@ module tb_mbist_cmp;
     end else if (fail_valid) begin
       fail_words++;
       dut_fails.push_back(fail);
-      if (fail !== due_fail[cycle]) error($sformatf("fail word %h, expected %h", fail,
-                                                    due_fail[cycle]));
+      if (fail !== due_fail[cycle])
+        error($sformatf("fail word %h, expected %h", fail, due_fail[cycle]));
     end
-    if (fail_count !== model_count) error($sformatf("fail counts %h, expected %h", fail_count,
-                                                   model_count));
-    if (first_fail_valid !== model_first_valid ||
-        (model_first_valid && first_fail !== model_first))
-      error($sformatf("first fail %0b %h, expected %0b %h", first_fail_valid, first_fail,
-                      model_first_valid, model_first));
-    if (idle !== (last_read < cycle - LATENCY_CYCLES && !due_fail.exists(cycle)))
-      error($sformatf("idle %0b with the last read in cycle %0d", idle, last_read));
+    if (fail_count !== model_count)
+      error($sformatf("fail counts %h, expected %h", fail_count, model_count));
+    if (first_fail_valid !== model_first_valid || (model_first_valid && first_fail !== model_first))
+      error($sformatf(
+            "first fail %0b %h, expected %0b %h",
+            first_fail_valid,
+            first_fail,
+            model_first_valid,
+            model_first
+            ));
+    if (end_out_valid !== due_end.exists(cycle)) begin
+      error($sformatf("marker %0b, expected %0b", end_out_valid, due_end.exists(cycle)));
+    end else if (end_out_valid) begin
+      markers++;
+      if (end_out_mem !== due_end[cycle])
+        error($sformatf("marker of memory %0d, expected %0d", end_out_mem, due_end[cycle]));
+    end
+    if (idle !== (last_read < cycle - LATENCY_CYCLES && !due_fail.exists(
+            cycle
+        ) && last_end < cycle - LATENCY_CYCLES))
+      error($sformatf(
+            "idle %0b with the last read in cycle %0d and the last marker in %0d",
+            idle,
+            last_read,
+            last_end
+            ));
     idle_cycles += longint'(idle);
     due_fail.delete(cycle);
+    due_end.delete(cycle);
 
     // Drive this cycle
     in_reset = reset_now;
@@ -127,14 +161,20 @@ module tb_mbist_cmp;
     clear = clear_now;
     expect_valid = read;
     expect_word = read ? word : expect_t'({rand64(), rand64()});
+    end_valid = end_now;
+    end_mem = end_now ? end_index : mem_index_t'(rand64());
+    if (end_now && !reset_now) begin
+      last_end = cycle;
+      due_end[cycle+LATENCY_CYCLES+1] = end_index;
+    end
     if (read && !reset_now) begin
       reads++;
       last_read = cycle;
-      due_mem[cycle + LATENCY_CYCLES] = word.mem;
-      due_data[cycle + LATENCY_CYCLES] = word.data ^ flip;
+      due_mem[cycle+LATENCY_CYCLES] = word.mem;
+      due_data[cycle+LATENCY_CYCLES] = word.data ^ flip;
       mask = flip & mem_data_t'(sc_mbist_data_mask(int'(word.mem)));
       if (mask != '0)
-        due_fail[cycle + LATENCY_CYCLES + 1] = '{
+        due_fail[cycle+LATENCY_CYCLES+1] = '{
             mem: word.mem,
             row: word.row,
             col: word.col,
@@ -152,7 +192,7 @@ module tb_mbist_cmp;
   endtask
 
   // Next operation of the model's stream as an expected read
-  function automatic bit next_op(output expect_t word, output bit write);
+  function automatic bit next_op(output expect_t word, output bit write, output bit last);
     int mem;
     int addr;
     int row;
@@ -164,8 +204,9 @@ module tb_mbist_cmp;
     int pause_before;
     int mem_first;
     int mem_last;
-    if (sc_mbist_stream_step(mem, addr, row, col, is_write, data, element, op, pause_before,
-                             mem_first, mem_last) == 0)
+    if (sc_mbist_stream_step(
+            mem, addr, row, col, is_write, data, element, op, pause_before, mem_first, mem_last
+        ) == 0)
       return 1'b0;
     word = '{
         mem: mem_index_t'(mem),
@@ -176,11 +217,13 @@ module tb_mbist_cmp;
         op: op_index_t'(op)
     };
     write = is_write != 0;
+    last = mem_last != 0;
     return 1'b1;
   endfunction
 
   task automatic drain();
-    while (last_read >= cycle - LATENCY_CYCLES - 1 || due_fail.size() != 0) step(1'b0, '0, '0);
+    while (last_read >= cycle - LATENCY_CYCLES - 1 || due_fail.size() != 0 || due_end.size() != 0)
+      step(1'b0, '0, '0);
     step(1'b0, '0, '0);
     if (!idle) error("not idle after the drain");
   endtask
@@ -190,15 +233,18 @@ module tb_mbist_cmp;
   task automatic random_reads();
     expect_t word;
     bit write;
+    bit last;
     mem_data_t flip;
     longint ops = 0;
     $display("random: March C- stream of every memory, random flips");
     sc_mbist_stream_begin(ALL_MEMS, ALG_MARCH_C, BG_CHECKERBOARD, 0, 0);
-    while (next_op(word, write)) begin
+    while (next_op(
+        word, write, last
+    )) begin
       flip = '0;
       if (rand64() % 6 == 0) flip = mem_data_t'(rand64()) & (mem_data_t'(1) << (rand64() % 64));
       if (rand64() % 11 == 0) flip = mem_data_t'(rand64());
-      step(!write || rand64() % 4 == 0, word, flip, rand64() % 7919 == 0);
+      step(!write || rand64() % 4 == 0, word, flip, rand64() % 7919 == 0, 1'b0, last, word.mem);
       ops++;
       if (ops % 25000 == 0) $display("random: %0d operations, %0d fail words", ops, fail_words);
     end
@@ -210,18 +256,24 @@ module tb_mbist_cmp;
   task automatic every_read_fails();
     expect_t word;
     bit write;
+    bit last;
     longint start_words;
     $display("every read fails: back-to-back reads, each with a fail");
     step(1'b0, '0, '0, 1'b1);
     start_words = fail_words;
     for (int pass = 0; pass < 2; pass++) begin
       sc_mbist_stream_begin(1, ALG_MARCH_C, BG_SOLID, pass, pass);
-      while (next_op(word, write)) begin
-        step(1'b1, word, mem_data_t'(rand64()) | 64'h1);
+      while (next_op(
+          word, write, last
+      )) begin
+        step(1'b1, word, mem_data_t'(rand64()) | 64'h1, 1'b0, 1'b0, last, word.mem);
       end
     end
     sc_mbist_stream_begin(ALL_MEMS & ~1, ALG_MATS_PLUS, BG_ROW_STRIPE, 0, 1);
-    while (next_op(word, write)) step(1'b1, word, mem_data_t'(rand64()) | 64'h1);
+    while (next_op(
+        word, write, last
+    ))
+      step(1'b1, word, mem_data_t'(rand64()) | 64'h1, 1'b0, 1'b0, last, word.mem);
     drain();
     $display("every read fails: %0d fail words in %0d reads, counts %0d %0d %0d %0d",
              fail_words - start_words, reads, fail_count[0], fail_count[1], fail_count[2],
@@ -233,21 +285,26 @@ module tb_mbist_cmp;
   task automatic reset_mid_traffic();
     expect_t word;
     bit write;
+    bit last;
+    longint markers_before;
     $display("reset: in mid-traffic, then a read in the first cycle after it");
+    markers_before = markers;
     sc_mbist_stream_begin(8, ALG_MATS_PLUS, BG_SOLID, 0, 0);
     for (int i = 0; i < 40; i++) begin
-      void'(next_op(word, write));
+      void'(next_op(word, write, last));
       step(1'b1, word, mem_data_t'(rand64()));
     end
-    void'(next_op(word, write));
-    step(1'b1, word, 64'h4, 1'b0, 1'b1);
-    void'(next_op(word, write));
+    void'(next_op(word, write, last));
+    step(1'b1, word, 64'h4, 1'b0, 1'b1, 1'b1, 2'd3);
+    void'(next_op(word, write, last));
     step(1'b1, word, 64'h8, 1'b0, 1'b1);
-    void'(next_op(word, write));
-    step(1'b1, word, 64'h10);
+    void'(next_op(word, write, last));
+    step(1'b1, word, 64'h10, 1'b0, 1'b0, 1'b1, 2'd3);
     drain();
     if (fail_count[3] != 1 || !first_fail_valid || first_fail.mask != 64'h10)
       error("read after the reset not logged as the only fail");
+    if (markers_before + 1 != markers)
+      error("marker in the reset not dropped, or the one after it lost");
   endtask
 
   // A March run on memory models with faults: the fail words of the model's
@@ -274,11 +331,11 @@ module tb_mbist_cmp;
     $display("march: March C- on memories 2 and 3 with injected faults");
     for (int m = 0; m < int'(NUM_MEMS); m++) begin
       run_handles[m] = -1;
-      tb_handles[m] = -1;
+      tb_handles[m]  = -1;
     end
     for (int m = 2; m < 4; m++) begin
       run_handles[m] = sc_mbist_mem_create(m);
-      tb_handles[m] = sc_mbist_mem_create(m);
+      tb_handles[m]  = sc_mbist_mem_create(m);
       for (int copy = 0; copy < 2; copy++) begin
         int h;
         h = copy == 0 ? run_handles[m] : tb_handles[m];
@@ -299,12 +356,13 @@ module tb_mbist_cmp;
     end
     run_cycle = 0;
     sc_mbist_stream_begin(12, ALG_MARCH_C, BG_SOLID, 0, 0);
-    while (sc_mbist_stream_step(mem, addr, row, col, is_write, data, element, op, pause_before,
-                                mem_first, mem_last) != 0) begin
+    while (sc_mbist_stream_step(
+        mem, addr, row, col, is_write, data, element, op, pause_before, mem_first, mem_last
+    ) != 0) begin
       longint read_data;
       if (pause_before != 0) run_cycle++;
-      sc_mbist_mem_idle(tb_handles[mem], base[mem] + run_cycle - sc_mbist_mem_time(
-                        tb_handles[mem]));
+      sc_mbist_mem_idle(tb_handles[mem], base[mem] + run_cycle - sc_mbist_mem_time(tb_handles[mem]
+                        ));
       run_cycle++;
       word = '{
           mem: mem_index_t'(mem),
@@ -316,34 +374,39 @@ module tb_mbist_cmp;
       };
       if (is_write != 0) begin
         sc_mbist_mem_write(tb_handles[mem], addr, data);
-        step(1'b0, word, '0);
+        step(1'b0, word, '0, 1'b0, 1'b0, mem_last != 0, mem_index_t'(mem));
       end else begin
         read_data = sc_mbist_mem_read(tb_handles[mem], addr);
-        step(1'b1, word, mem_data_t'(read_data ^ data));
+        step(1'b1, word, mem_data_t'(read_data ^ data), 1'b0, 1'b0, mem_last != 0,
+             mem_index_t'(mem));
       end
     end
     drain();
 
     if (longint'(dut_fails.size()) - first_index != model_words)
-      error($sformatf("%0d fail words, model run %0d", longint'(dut_fails.size()) - first_index,
-                      model_words));
+      error($sformatf(
+            "%0d fail words, model run %0d", longint'(dut_fails.size()) - first_index, model_words
+            ));
     for (longint i = 0; i < model_words && first_index + i < dut_fails.size(); i++) begin
       longint mask;
       void'(sc_mbist_run_fail(i, mem, row, col, mask, element, op));
-      if (dut_fails[first_index+i] !== '{
+      if (dut_fails[first_index+i] !==
+          '{
               mem: mem_index_t'(mem),
               row: row_t'(row),
               col: col_t'(col),
               mask: mem_data_t'(mask),
               element: element_index_t'(element),
               op: op_index_t'(op)
-          })
+          }
+          )
         error($sformatf("fail word %0d differs from the model run", i));
     end
     for (int m = 0; m < int'(NUM_MEMS); m++) begin
       if (int'(fail_count[m]) != sc_mbist_run_fail_count(m))
-        error($sformatf("memory %0d: count %0d, model run %0d", m, fail_count[m],
-                        sc_mbist_run_fail_count(m)));
+        error($sformatf(
+              "memory %0d: count %0d, model run %0d", m, fail_count[m], sc_mbist_run_fail_count(m)
+              ));
     end
     $display("march: %0d fail words, counts %0d %0d, model %0d %0d", model_words, fail_count[2],
              fail_count[3], sc_mbist_run_fail_count(2), sc_mbist_run_fail_count(3));
@@ -359,7 +422,9 @@ module tb_mbist_cmp;
     reset_mid_traffic();
     march_run();
 
-    $display("%0d reads, %0d fail words, %0d idle cycles", reads, fail_words, idle_cycles);
+    $display("%0d reads, %0d fail words, %0d memory-end markers, %0d idle cycles", reads,
+             fail_words, markers, idle_cycles);
+    if (markers == 0) error("no memory-end marker seen");
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
