@@ -331,9 +331,9 @@ cycles after the sequencer has started the next memory.
   the next cycle. There is no gap between memories.
 - In the cycle after the marker, the finished memory's merged repair word,
   its overflow flag and its new-spares flag are written into its result
-  register. The merged repair word is the one of the repair word table with
-  the new spares of the chosen sub-analyzer in its free slots, or the
-  unchanged repair word when every sub-analyzer has overflowed.
+  register. The merged repair word is the memory's repair word with the new
+  spares of the chosen sub-analyzer in its free slots, or the unchanged
+  repair word when every sub-analyzer has overflowed.
 - After the marker of the last selected memory no memory is under analysis.
 
 The result registers are only written at the marker. The soft repair is

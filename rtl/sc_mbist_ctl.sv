@@ -499,7 +499,9 @@ module sc_mbist_ctl
   assign o_cmp_clear = (start_pulse_r & in_test) | ((state_r == CTL_IDLE) & i_clear);
   assign o_bira_clear = start_pulse_r & (state_r == CTL_RUN);
   assign o_bira_enable = state_r == CTL_RUN;
-  assign o_bira_run_end = (state_r == CTL_RUN) & run_drained & ~aborting_r & ~abort_event;
+  // Every marker of a run 1 that drained without an abort has reached the
+  // analyzer, whatever aborts in this cycle
+  assign o_bira_run_end = (state_r == CTL_RUN) & run_drained & ~aborting_r;
 
   // Test selects only while the path is held with the acknowledge
   assign o_select = i_seq_select & {NUM_MEMS{hold}};
