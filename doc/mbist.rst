@@ -389,6 +389,9 @@ analysis check of the fault detection (*Interface specification*, section
 
 A fail word of another memory is analyzed by no memory. It is never
 dropped silently, because the check raises the alarm, which aborts the run.
+A flipped marker flop of the compare pipeline, which adds or removes a
+marker, raises the check at the next fail word or marker of the memory, or at
+the end of run 1 at the latest.
 The result registers carry the result check, one parity bit per memory that
 is written with the register. The initial repair that the analyzer holds for
 the memory under analysis keeps its own parity bit.
