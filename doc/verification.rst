@@ -884,15 +884,22 @@ code in the testbench written from the register map and the TDR format.
        its next value without an error, and no check error in the 8,044,640
        cycles without a flip
    * - ``unit-mbist_cmp``
-     - fail words, counts, first fail and idle every cycle against the
-       model, including a fail on every read with saturated counts
+     - fail words, memory-end markers, counts, first fail and idle every
+       cycle against the model, including a fail on every read with
+       saturated counts and a marker dropped by a reset
    * - ``unit-mbist_bira``
      - 10,000 random fail maps per geometry from the model's March runs
        (cells, rows, IOs and mixed, a third from a fuse repair and a third
-       with faults in used spares): the repairable decision against the
-       model's exhaustive search, and the repair word and every
-       sub-analyzer's overflow against the model's sub-analyzers after every
-       fail word; hand cases for LW-5 and for one word taking several spares
+       with faults in used spares), one map of each memory per run of the
+       shared analyzer, with each memory's marker on its last fail word or
+       after it and the next memory's first fail word in the next cycle: the
+       repairable decision against the model's exhaustive search, the repair
+       word and every sub-analyzer's overflow against the model's
+       sub-analyzers after every fail word, and every result register at the
+       end of the run; hand cases for LW-5, for one word taking several
+       spares, for back-to-back memories and for fail words and markers of
+       another memory, and every bit of the result registers, the initial
+       repair and the analysis control flipped against its check
    * - ``unit-mbist_fuse``
      - blank, programmed, corrupt and CRC-damaged records with random wait
        cycles, against the model's record build and parse; core resets in
