@@ -12,7 +12,7 @@ module sc_mbist_bira_sub
     input logic i_clk,
     input logic i_rst_n,
 
-    // The flops hold a finished memory: start the next one from empty
+    // Start from empty while the flops still hold a finished memory
     input logic i_restart,
 
     // Initial repair, held from the restart on

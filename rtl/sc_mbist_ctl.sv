@@ -594,6 +594,11 @@ module sc_mbist_ctl
   assert property (o_soft_write |-> o_soft_select != '0 && (o_soft_select & ~selected_r) == '0)
   else $error("soft repair without a selected memory to verify");
 
+  // The soft repair writes only memories with new spares and no overflow
+  a_soft_repairable :
+  assert property (o_soft_write |-> (o_soft_select & (overflow_r | ~i_bira_new_spares)) == '0)
+  else $error("soft repair of a memory without a repair");
+
   a_done_idle :
   assert property (done_r |-> !busy_r)
   else $error("done while a run is in progress");
