@@ -61,9 +61,9 @@ the network.
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
 | APB4 completer front end that registers the request and page decode in the setup phase, in front of the LBIST register page | built |
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
-| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout and fault-injection campaign are listed in the known issues |
+| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers in one analyzer shared by the memories, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with a per-memory soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout and fault-injection campaign are listed in the known issues |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
-| Fault detection over 34 partitions (46 checks) of 416 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers, of the repair words and staged repair words, of the analyzers' initial repairs and of the verify selection, the memory BIST sequencer's own checks, a second copy of the repair stage pulse, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
+| Fault detection over 34 partitions of 314 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers, of the repair words and staged repair words, of the analyzer's initial repair, result registers and analysis control and of the verify selection, the memory BIST sequencer's own checks, a second copy of the repair stage pulse, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
 ## Contents
 
@@ -100,7 +100,7 @@ are listed below.
 | `sc_ram_1p`, `sc_clkgate` | rtl/sc_ram_1p.sv, rtl/sc_clkgate.sv, syn/sc_ram_1p_sg13g2.sv, syn/sc_clkgate_sg13g2.sv | RAM and clock-gate wrappers, simulation models and SG13G2 mappings |
 | `sc_mbist`, `sc_mbist_core`, `sc_mbist_ctl` | rtl/sc_mbist.sv, rtl/sc_mbist_core.sv, rtl/sc_mbist_ctl.sv | memory BIST top, its units wired together, run control |
 | `sc_mbist_collar`, `sc_mbist_seq`, `sc_mbist_cmp` | rtl/sc_mbist_collar.sv, rtl/sc_mbist_seq.sv, rtl/sc_mbist_cmp.sv | collar placed at each memory, March sequencer, expected-data pipeline and compare |
-| `sc_mbist_bira`, `sc_mbist_bira_sub` | rtl/sc_mbist_bira.sv, rtl/sc_mbist_bira_sub.sv | redundancy analysis of one memory, one sub-analyzer per order of the spares |
+| `sc_mbist_bira`, `sc_mbist_bira_sub` | rtl/sc_mbist_bira.sv, rtl/sc_mbist_bira_sub.sv | redundancy analysis shared by the memories, one sub-analyzer per order of the spares, a result register per memory |
 | `sc_mbist_fuse`, `sc_mbist_regs`, `sc_mbist_tdr` | rtl/sc_mbist_fuse.sv, rtl/sc_mbist_regs.sv, rtl/sc_mbist_tdr.sv | fuse record and repair words, register file, register-access TDR |
 | packages | rtl/sc_pkg.sv, rtl/sc_lbist_pkg.sv, rtl/sc_apb_pkg.sv, rtl/sc_fdm_pkg.sv, rtl/sc_mbist_*pkg.sv | shared types and encodings |
 | generated tables | rtl/sc_tables_pkg.sv, rtl/sc_fdm_table_pkg.sv, rtl/sc_ijtag_pkg.sv | ring, phase shifter and compactor constants (scripts/gen_tables.py), reachable values of the fault detection partitions (scripts/fdm_reach.py), topology of the instrument network (scripts/gen_ijtag.py) |
@@ -197,10 +197,10 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
 | Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 5 cycles after the first cycle with the quiesce request and acknowledge high, `o_irq` 10 cycles after the last operation, in both runs | `make top-short-mbist_rate` |
 | SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 24 s, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
-| Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
+| Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, four memories to a run of the shared analyzer, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
 | Repaired memories passing the verify run, model over the same 40,000 maps, and RTL subsystem over 46 random maps | every repaired memory passes | every repaired map passes in the model; 46 of 46 subsystem maps with results and repair words equal to the model | `make model-mbist`, `make mbist` |
 | Single faults of the memory model in the 256 x 64 memory (11 classes, 12 faults each) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue), the checkerboard 12 of 12 retention faults | `make mbist-detection` |
-| `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 58,412 cells (2,863 flops), 662,198 um2, worst setup slack +0.215 ns | `make mbist-syn` |
+| `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 26,865 cells (2,347 flops), 356,225 um2, worst setup slack +0.859 ns (APB4 request to response port budget), +3.979 ns between flops | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +1.992 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); hold -0.48 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.249 ns | `make synth` |
