@@ -9,8 +9,7 @@ covers it. The protocol models of the retry exchange found further cases,
 which are listed in their own document with their tests. A code review of the
 LBIST manager, the results of the fault-injection campaign and the layout
 found the cases from DR-17 on. The memory BIST was reviewed before its design
-work, and its findings are LW-1 to LW-5. LW-7 comes from the review of its
-revision to one shared analyzer.
+work, and its findings are LW-1 to LW-5.
 
 .. list-table::
    :header-rows: 1
@@ -378,23 +377,3 @@ revision to one shared analyzer.
        ``make unit-mbist_bira``, ``make model-mbist``,
        ``make top-short-mbist_fuse_row``, ``make top-short-mbist_fuse_status``,
        ``make top-short-mbist_faulty_spare``
-   * - LW-7
-     - A retention fail in the last read element of memory 0 reaches the
-       shared analyzer about six cycles after its read. Memory 1 starts in the
-       next cycle and the analyzer is already cleared, so memory 0 loses the
-       fail (its verify run fails, FAIL on a repairable memory) and memory 1
-       gets a phantom fail that wastes a spare or overflows.
-     - high
-     - A memory-end marker travels down the compare pipeline with the last
-       operation of each memory. The analyzer takes that cycle's fail word for
-       the memory, writes its result register and moves to the next memory
-       when the marker leaves the compare stage, with no gap between
-       memories. Every fail word carries its memory index, and a fail word or
-       marker of another memory than the one under analysis raises the
-       analysis check of the fault detection.
-     - ``make unit-mbist_bira`` (40,000 maps analyzed four memories to a run,
-       the next memory's first fail word in the cycle after the marker, a
-       back-to-back case, fail words and markers of another memory),
-       ``make unit-mbist_cmp`` (markers through the compare pipeline and a
-       reset), ``make formal-sc_mbist_bira-invariant`` (sub-analyzers
-       restarted in the cycle after a clear)
