@@ -2171,8 +2171,8 @@ also counts the CUT clock pulses of every capture window, as the section
 An unlisted value, a parity error or a wrong capture pulse count sets the
 alarm. The alarm is set at the second rising edge of ``i_clk`` after the edge
 that loads the unlisted value or the corrupted register, and at the third edge
-for a dictionary entry or a repair word, whose parity checks have a register
-of their own. Once set, the alarm holds until the core reset. CTRL.CLEAR and a
+for a dictionary entry, a repair word and the memory BIST analysis check,
+whose checks have a register of their own. Once set, the alarm holds until the core reset. CTRL.CLEAR and a
 TAP reset do not clear it. A repair word and its parity bit keep their values
 through a core reset, so a repair word that disagrees with its parity bit sets
 the alarm again at the second edge after the core reset ends, and does so

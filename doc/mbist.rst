@@ -374,9 +374,10 @@ the start of run 1. So does the memory under analysis at the abort: its
 partial analysis stays in the analyzer and is never copied, and no soft
 repair follows an abort. The result registers are reset by the core reset.
 
-The analyzer checks itself in run 1, and any of the following raises the
+The analyzer checks itself in run 1. Any of the following raises the
 analysis check of the fault detection (*Interface specification*, section
-"Fault detection"):
+"Fault detection") in the next cycle, because the check has a register of its
+own:
 
 - a fail word whose memory index is not the memory under analysis, or that
   arrives when no memory is under analysis;

@@ -84,6 +84,8 @@ module sc_mbist_bira
   logic                                                           fail_foreign;
   logic                                                           end_foreign;
   logic                                                           control_mismatch;
+  logic                                                           analysis_error_r;
+  logic                                                           analysis_error_nxt;
   logic                                                           held_valid;
   mem_index_t                                                     held_mem;
 
@@ -279,12 +281,23 @@ module sc_mbist_bira
     end
   end
 
-  // Check the fail words and markers against the memory under analysis
+  // Check the fail words and markers against the memory under analysis, and
+  // register the error so that the fault detection takes it from a flop
   assign fail_foreign = i_enable & i_fail_valid & (~active_r | (i_fail_mem != mem_r));
   assign end_foreign = i_enable & i_end_valid & (~active_r | (i_end_mem != mem_r));
-  assign o_analysis_error = fail_foreign | end_foreign | (i_run_end & active_nxt) |
+  assign analysis_error_nxt = fail_foreign | end_foreign | (i_run_end & active_nxt) |
       control_mismatch;
   assign o_result_error = |result_mismatch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      analysis_error_r <= 1'b0;
+    end else begin
+      analysis_error_r <= analysis_error_nxt;
+    end
+  end
+
+  assign o_analysis_error = analysis_error_r;
 
   // Show the analysis that the sub-analyzers hold in place of its result
   // register: the memory under analysis, or the memory that has just ended,
@@ -354,6 +367,11 @@ module sc_mbist_bira
   a_result_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_r || i_clear |=> !o_result_error)
   else $error("result register taken out of step with its parity");
+
+  // A wrong fail word or marker shows on the check in the next cycle
+  a_analysis_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_foreign || end_foreign |=> o_analysis_error)
+  else $error("fail word or marker of another memory not flagged");
 
   // The analysis control is checked clean after every load
   a_control_clean :
