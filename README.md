@@ -200,7 +200,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, four memories to a run of the shared analyzer, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
 | Repaired memories passing the verify run, model over the same 40,000 maps, and RTL subsystem over 46 random maps | every repaired memory passes | every repaired map passes in the model; 46 of 46 subsystem maps with results and repair words equal to the model | `make model-mbist`, `make mbist` |
 | Single faults of the memory model in the 256 x 64 memory (11 classes, 12 faults each) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue), the checkerboard 12 of 12 retention faults | `make mbist-detection` |
-| `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 26,865 cells (2,347 flops), 356,225 um2, worst setup slack +0.859 ns (APB4 request to response port budget), +3.979 ns between flops | `make mbist-syn` |
+| `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 26,911 cells (2,348 flops), 356,103 um2, worst setup slack +0.585 ns (APB4 request to response port budget), +4.029 ns between flops | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +1.992 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); hold -0.48 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.249 ns | `make synth` |
