@@ -2146,7 +2146,7 @@ of the configuration registers, of the 12 dictionary entries, of the mask
 register and of the 33 parity-protected registers of the LBIST register file
 (CTRL, TIMING, QUIESCE_TIMEOUT, WATCHDOG, TABLE_TAG and the seven stored words
 of each session descriptor), and the parity of the SIB update cells of the
-instrument network. Of the memory BIST it watches the 24 check bits of
+instrument network. Of the memory BIST it watches the 26 check bits of
 ``o_parity_error`` of ``sc_mbist`` (``MB_CHECK_BITS`` in
 ``sc_mbist_regs_pkg``).
 
@@ -2170,14 +2170,22 @@ instrument network. Of the memory BIST it watches the 24 check bits of
    * - 20
      - The stage pulse of the register file against its second copy
    * - 21
-     - Parity of the initial repair of each memory's analyzer, taken when the
-       analyzer is cleared at the start of run 1
+     - Parity of the initial repair that the analyzer holds for the memory
+       under analysis, taken when the analyzer moves to the memory
    * - 22
      - Parity of the verify selection, taken when it is written
    * - 23
      - The sequencer's check error: parity of its flop groups, and range and
        consistency checks of its indices, addresses and flags (*Memory BIST
        units*, section "Sequencer checks")
+   * - 24
+     - Parity of the result register of each memory, taken when the register
+       is written
+   * - 25
+     - The analysis check: a fail word or memory-end marker of another memory
+       than the one under analysis, the end of run 1 with a memory still under
+       analysis, or a parity mismatch of the analyzer's control flops
+       (*Memory BIST units*, section "Shared analyzer")
 
 Every parity bit is written only together with the flops it covers, so a flip
 of a covered flop keeps disagreeing with it until the next write. The unit
@@ -2187,8 +2195,8 @@ also counts the CUT clock pulses of every capture window, as the section
 An unlisted value, a parity error or a wrong capture pulse count sets the
 alarm. The alarm is set at the second rising edge of ``i_clk`` after the edge
 that loads the unlisted value or the corrupted register, and at the third edge
-for a dictionary entry or a repair word, whose parity checks have a register
-of their own. Once set, the alarm holds until the core reset. CTRL.CLEAR and a
+for a dictionary entry, a repair word and the memory BIST analysis check,
+whose checks have a register of their own. Once set, the alarm holds until the core reset. CTRL.CLEAR and a
 TAP reset do not clear it. A repair word and its parity bit keep their values
 through a core reset, so a repair word that disagrees with its parity bit sets
 the alarm again at the second edge after the core reset ends, and does so
@@ -2368,22 +2376,22 @@ Partitions
      - 6
      - 7
    * - MB_BIRA_ROWS
-     - ``sc_mbist_bira``, each memory
+     - ``sc_mbist_bira``
      - ``initial_r.row_valid`` (2), then of sub-analyzer 0 ``overflow_r``, ``io_new_r`` (2), ``row_new_r`` (2)
      - 7
      - 38
    * - MB_BIRA_IOS
-     - ``sc_mbist_bira``, each memory
+     - ``sc_mbist_bira``
      - ``initial_r.io_valid`` (2), then the same of sub-analyzer 5
      - 7
      - 40
    * - MB_BIRA_SUB43
-     - ``sc_mbist_bira``, each memory
+     - ``sc_mbist_bira``
      - the same of sub-analyzer 4, then of sub-analyzer 3
      - 10
      - 155
    * - MB_BIRA_SUB21
-     - ``sc_mbist_bira``, each memory
+     - ``sc_mbist_bira``
      - the same of sub-analyzers 2 and 1
      - 10
      - 155
@@ -2405,10 +2413,13 @@ Each unit shows its partitions on an output port ``o_fdm_state``, and
 ``sc_mbist`` gathers those of its units into its own. A memory BIST partition
 may take its fields from several groups of that port, and its flops are listed
 in the order of the partition value. Each MB_CTL_MEM partition holds the run
-flags and the result of one memory. The four analyzer partitions are checked
-in each of the four analyzers against the same lists, because
-``sc_mbist_bira`` has no parameter and reaches the same values in every
-memory. The 34 partitions thus make 46 checks, which hold 416 flops. A RESULT
+flags and the result of one memory. The four analyzer partitions take the
+flags of the sub-analyzers as the analysis of the memory under analysis sees
+them, which is empty in the cycle after a memory-end marker, while the flops
+still hold the finished memory for its result register. The analyzer's own
+control flops (the memory under analysis, its valid flag, the restart flag
+and the pending result write) and its result registers carry parity checks
+instead of partitions. The 34 partitions hold 314 flops. A RESULT
 partition holds the codes of two sessions, the higher session first. The
 register file stores a report whose RESULT code is not one of the five codes
 as FAIL, so the stored codes keep their distance whatever the sequencer sends.
