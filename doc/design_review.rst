@@ -7,7 +7,7 @@ Each finding below was shown with a concrete failing case. The table gives the
 fix now in the design, or the reason there is none, and the test or run that
 covers it. The protocol models of the retry exchange found further cases,
 which are listed in their own document with their tests. A code review of the
-LBIST manager, the results of the fault-injection campaign and the layout
+LBIST manager, the results of the fault-injection campaign and the layouts
 found the cases from DR-17 on. The memory BIST was reviewed before its design
 work, and its findings are LW-1 to LW-5.
 
@@ -293,6 +293,19 @@ work, and its findings are LW-1 to LW-5.
        would catch only the quiesce case.
      - ``make lbist-fdm_capture_pending``, ``make fault-campaign``
        (replay of flips 71, 8113 and 1417)
+   * - DR-29
+     - In the layout with the memory BIST the routed core clock misses its
+       setup target at ``o_prdata`` (-0.569 ns after global routing at the
+       slow corner). The APB4 read data leave the block in the cycle of the
+       access, through the read multiplexer of a page and the page merge.
+     - high
+     - The completer answers every read with exactly one wait state and
+       drives ``o_prdata``, ``o_pready`` and ``o_pslverr`` from flops. Writes
+       keep no wait state, so their verdict is taken in the setup phase,
+       where a start event counts as a run in progress. TABLE_DATA reads fit
+       the same wait state, because the entry is read ahead.
+     - ``make top-short-apb_waits``, ``make unit-lbist_regs``,
+       ``make unit-mbist_regs``, ``make synth``
    * - LW-1
      - The memories are clocked from ``o_cut_clk``. During an LBIST shift only
        every second pulse reaches them, so half the March operations are lost

@@ -288,8 +288,8 @@ Top-level ports
      - out
      - 1, 32, 1
      - ``i_clk``
-     - APB4 completer signals. ``o_pready`` is low only in the wait state of
-       a TABLE_DATA read (section "Register file").
+     - APB4 completer signals, driven from flops. ``o_pready`` is low only
+       in the wait state of a read (section "APB4 completer").
    * - ``o_fault``
      - out
      - 1
@@ -1514,14 +1514,14 @@ split.
 APB4 completer
 --------------
 
-The APB4 completer decodes each transfer in its setup phase and hands a
-registered request to one of its register pages. At the edge that ends the
-setup phase (``i_psel`` high, ``i_penable`` low) it takes ``i_paddr``,
-``i_pwrite``, ``i_pstrb``, ``i_pwdata`` and the page that ``i_paddr`` selects.
-The page executes the request in the first access cycle, in which
-``i_penable`` only qualifies it. The access phase must keep the address, the
-controls and the write data of the setup phase, as APB4 requires.
-``i_pprot`` is ignored.
+The APB4 completer decodes each transfer in its setup phase, has the
+register page check it there, and hands the registered request with that
+verdict to the page. At the edge that ends the setup phase (``i_psel`` high,
+``i_penable`` low) it takes ``i_paddr``, ``i_pwrite``, ``i_pstrb``,
+``i_pwdata``, the page that ``i_paddr`` selects and the page's verdict. The
+page executes the request in the first access cycle, in which ``i_penable``
+only qualifies it. The access phase must keep the address, the controls and
+the write data of the setup phase, as APB4 requires. ``i_pprot`` is ignored.
 
 .. list-table::
    :header-rows: 1
@@ -1548,20 +1548,66 @@ controls and the write data of the setup phase, as APB4 requires.
    * - 2 to 15
      - none
 
-A read returns the value that the register holds in the first cycle of the
-access phase, and a write takes effect at the edge that ends that cycle.
-Every transfer takes no wait state, except a read of TABLE_DATA on page 0,
-which takes exactly one (section "Register file"). ``o_prdata`` and
-``o_pslverr`` are valid in the cycle in which ``o_pready`` is high, and
-``o_prdata`` is zero for a write or a refused transfer.
+``o_pready``, ``o_prdata`` and ``o_pslverr`` leave flops, so no port path
+passes a page's read multiplexer. A read takes the value that the register
+holds in the first cycle of the access phase into the completer's read
+register, with ``o_pready`` low, and ends in the second access cycle. A write
+takes effect at the edge that ends the first access cycle and ends in that
+cycle. The number of wait states therefore depends only on the direction of
+the transfer and on the core reset, never on the page, the word or the
+register state:
 
-A transfer to a page without a register file, or with ``i_paddr[1:0]`` not
-zero, is refused in its first access cycle with no wait state and has no
-effect. While the core is in reset, every transfer ends in its first access
-cycle, is refused and has no effect, so a TABLE_DATA read waits only when the
-core is out of reset in that cycle. The completer takes the setup phase in
-every cycle, in reset too, so a transfer whose first access cycle is the
-first cycle after a core reset is an ordinary transfer.
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Page 0 (LBIST)
+     - Page 1 (memory BIST)
+     - Pages 2 to 15, or ``i_paddr[1:0]`` not zero
+   * - read, core out of reset in the first access cycle
+     - 1 wait state
+     - 1 wait state
+     - 1 wait state, refused
+   * - write, core out of reset in the first access cycle
+     - none
+     - none
+     - none, refused
+   * - any transfer with the core in reset in its first access cycle
+     - none, refused
+     - none, refused
+     - none, refused
+   * - any transfer with the core entering reset in its second access cycle
+     - none further, refused in that cycle
+     - none further, refused in that cycle
+     - none further, refused in that cycle
+
+``o_prdata`` and ``o_pslverr`` are valid in the cycle in which ``o_pready``
+is high, and ``o_prdata`` is zero for a write or a refused transfer.
+``o_pready`` is high in every cycle outside the first access cycle of a read,
+and a new setup phase may follow in the cycle after ``o_pready`` was high.
+
+The verdict is taken in the setup phase against the rules of the page
+(sections "Register file" and "Memory BIST"). Where a rule depends on a run
+in progress, the page checks it against the run state that the access phase
+will have: STATUS.BUSY in the setup-phase cycle, or a start event in that
+cycle (a START pulse on its way to the run control or a rising edge of
+``i_lbist_start`` or ``i_mbist_start``), counts as busy. A guarded write
+whose setup phase meets a start event is therefore refused although the run
+begins only at the edge that starts its access phase, and a guarded write is
+never executed while a run is in progress. A guarded write whose setup phase
+sees BUSY is refused even when the run ends at that edge. A transfer to a
+page without a register file, or with ``i_paddr[1:0]`` not zero, is refused
+and has no effect.
+
+While the core is in reset, every transfer ends at once with ``o_pready``
+and ``o_pslverr`` high, is refused and has no effect. This holds from the
+cycle in which ``i_rst_n`` falls, also when the reset falls between the
+setup phase and the access phase of a transfer, or in the wait state of a
+read. The completer takes the setup phase in every cycle, in reset too, and
+the page checks it against the register state of that cycle, which is the
+reset state. A transfer whose first access cycle is the first cycle after a
+core reset (the cycle after edge 1 in section "Clocks and resets") is
+therefore an ordinary transfer with the wait states of the table above.
 
 LBIST manager
 -------------
@@ -1779,10 +1825,9 @@ The register file has 64 words of 32 bits. It is page 0 of the APB4
 completer, so APB4 reaches word ``a`` at byte address ``4a``, and the LBIST
 instruction reaches it at register address ``a``.
 
-An APB read of TABLE_DATA_LO or TABLE_DATA_HI, at byte address ``12'h020``
-or ``12'h024``, takes exactly one wait state. ``o_pready`` is low in the first
-cycle of its access phase and high in the second. ``o_pready`` is high in every
-other cycle.
+An APB transfer to the page takes the wait states of section "APB4
+completer": one for every read, TABLE_DATA_LO and TABLE_DATA_HI included,
+and none for a write.
 
 An access is refused (``o_pslverr`` high on APB, the error bit on the TAP) and
 has no effect when:
@@ -1793,19 +1838,24 @@ has no effect when:
   ``4'hf``;
 - it writes a session descriptor, TIMING, QUIESCE_TIMEOUT, WATCHDOG,
   TABLE_TAG, TABLE_INDEX, TABLE_DATA_LO or TABLE_DATA_HI while STATUS.BUSY is
-  set, or writes CTRL with START or CLEAR set while BUSY is set;
+  set, or writes CTRL with START or CLEAR set while BUSY is set (an APB
+  write is checked in its setup phase, where a start event also counts as
+  busy, section "APB4 completer");
+- it writes CTRL with START set in the cycle after an accepted START, while
+  that START's pulse is on its way to the sequencer (for APB, a TAP START
+  executed in the setup phase of the write);
 - a field value is out of range;
 - the core is in reset (APB only; the TAP reports the core as not ready).
 
 The register file executes one access per cycle. An APB transfer reaches it
-only in its access phase: the first access cycle executes the APB access, and
-the wait cycle of a TABLE_DATA read executes no access. A TAP access is
-executed in the cycle in which it arrives unless that cycle belongs to the
-access phase of a transfer to page 0. It then waits and is executed in the
-cycle after that access phase. A transfer that the completer refuses (another
-page or a misaligned address) does not hold the TAP access. For an APB
-transfer and a TAP access that reach the same register, the order depends on
-the cycle in which the TAP access arrives:
+only in its first access cycle, which executes the APB access with the
+verdict of its setup phase. The second access cycle of a read executes no
+APB access, because the completer answers from its own read register. A TAP
+access is executed in the cycle in which it arrives unless that cycle is the
+first access cycle of a transfer to page 0. It then waits one cycle. A
+transfer that the completer refuses for its page or alignment does not hold
+the TAP access. For an APB transfer and a TAP access that reach the same
+register, the order depends on the cycle in which the TAP access arrives:
 
 .. list-table::
    :header-rows: 1
@@ -1819,19 +1869,21 @@ the cycle in which the TAP access arrives:
        write overwrites it. A TAP write of TABLE_INDEX or TABLE_DATA_HI
        changes the entry that a TABLE_DATA read of this transfer returns.
    * - the first access cycle
-     - APB access, then the TAP access in the cycle after the access phase
+     - APB access, then the TAP access in the next cycle
      - A TAP read returns the value that the APB write left, and a TAP write
-       overwrites it. The TAP access waits one cycle, or two cycles when the
-       transfer is a TABLE_DATA read.
-   * - the wait cycle of a TABLE_DATA read
-     - APB access, then the TAP access in the cycle after the wait cycle
-     - A TAP write of TABLE_INDEX or TABLE_DATA_HI does not change the entry
-       that the read returns.
+       overwrites it. The TAP access waits one cycle.
+   * - the second access cycle of a read
+     - APB access, then the TAP access in the same cycle
+     - The read returns the value of its first access cycle. A TAP write of
+       TABLE_INDEX or TABLE_DATA_HI does not change the entry that the read
+       returns.
 
 The entry that a TABLE_DATA read returns is the one that TABLE_INDEX names
-in the first access cycle. Because no access runs in the wait cycle, it is
-also the one named when ``o_pready`` rises. A write in the cycle of a start
-(by CTRL.START or ``i_lbist_start``) is accepted and used by the run.
+in the first access cycle, taken from the checkpoint table RAM without an
+extra wait state, because the register file reads the entry that TABLE_INDEX
+names ahead of any read. A write whose first access cycle is the cycle of a
+start (a START pulse or a rising edge of ``i_lbist_start``) is accepted and
+used by the run.
 
 .. list-table::
    :header-rows: 1
@@ -2097,9 +2149,12 @@ the scan path as a third owner (section "Scan-path ownership") and shares
 owners. A wake request and the fault detection alarm abort it.
 
 The register file is page 1 of the APB4 completer, so APB4 reaches word
-``a`` at byte address ``12'h100 + 4a``. Every transfer to the page takes no
-wait state. The register-access TDR reaches the same words through the
-instrument network.
+``a`` at byte address ``12'h100 + 4a``. A transfer to the page takes the
+wait states of section "APB4 completer", one for a read and none for a write,
+and a write is checked in its setup phase, where a start event counts as a
+run in progress. The register-access TDR reaches the same words through the
+instrument network. A TDR access that arrives in the first access cycle of an
+APB transfer to the page runs in the next cycle.
 
 ``o_fault`` is also high while a memory reports FAIL or ABORTED WITH FAILS
 and after a CRC error of the fuse record, and ``o_irq`` is also high while
@@ -2284,10 +2339,9 @@ Partitions
      - 48
    * - LB_TAP
      - ``sc_lbist_regs``
-     - ``tap_pending_r``, ``tap_rsp_valid_r``, ``tap_late_r``, ``tap_late_high_r``,
-       ``table_answer_r``
-     - 5
-     - 18
+     - ``tap_pending_r``, ``tap_rsp_valid_r``, ``tap_late_r``, ``tap_late_high_r``
+     - 4
+     - LBTAPCOUNT
    * - LB_PREFETCH
      - ``sc_lbist_regs``
      - ``current_valid_r``, ``next_valid_r``, ``read_current_r``, ``read_next_r``, ``post_valid_r``
@@ -2691,15 +2745,27 @@ Concurrent requests
      - the new access is dropped and flagged
    * - TAP reset and core reset at once
      - each side resets, and both realign when both indications are released
-   * - the access phase of an APB transfer to page 0 and a TAP access to the
-       LBIST register file in one cycle
-     - the APB access first, the TAP access in the cycle after the access
-       phase ends
+   * - the first access cycle of an APB transfer to page 0 and a TAP access
+       to the LBIST register file in one cycle
+     - the APB access first, the TAP access in the next cycle
+   * - the second access cycle of an APB read of page 0 and a TAP access to
+       the LBIST register file in one cycle
+     - the TAP access runs, and the read returns the value of its first
+       access cycle
    * - the setup phase of an APB transfer and a TAP access to the LBIST
        register file in one cycle
-     - the TAP access first, the APB access in the first access cycle
-   * - a write to a session descriptor in the cycle of a start
+     - the TAP access first, the APB access in the first access cycle. The
+       APB verdict is taken before the TAP access, and an APB START is
+       refused beside a TAP START.
+   * - a write to a session descriptor whose first access cycle is the cycle
+       of a start
      - accepted, and used by the run
+   * - the setup phase of a guarded APB write and a start event (a START
+       pulse, or a rising edge of ``i_lbist_start`` or ``i_mbist_start``)
+     - the write is refused, and the run starts at the next edge
+   * - a core reset that falls between the setup phase and the access phase
+       of an APB transfer, or in the wait state of a read
+     - the transfer ends in that cycle, refused, with no effect
    * - wake request, watchdog or stop between launch and capture
      - the pair completes, then the run is aborted
    * - wake request, stop or alarm and the first ``i_quiesce_ack`` sampled at

@@ -44,13 +44,13 @@ Failing tests and missed targets
        that of run 7 after global routing: a worst setup slack of -0.569 ns
        at the slow corner (``o_prdata[4]``, TNS -2.6 ns over 17 endpoints),
        no hold violation after the repair and no routing overflow. The
-       APB4 read data leave the block in the cycle of the access, through
+       APB4 read data left the block in the cycle of the access, through
        the read multiplexer of a page, the page merge and the output
        buffers, after a core clock latency of up to 2.5 ns on the 2,030 um
-       die, against 5.0 ns of external delay. A registered read path (one
-       wait state for every read) or a floorplan that keeps the register
-       files near the APB pins would close it. Run 7 was made on the RTL
-       before the memory BIST's fault checks and the TDR check field, and it
+       die, against 5.0 ns of external delay. The completer now answers
+       every read after one wait state from flops (DR-29 of *Design
+       review*), which no layout run has timed yet. Run 7 was made on the
+       RTL before the memory BIST's fault checks and the TDR check field, and it
        was stopped in the antenna repair of global routing, so it has no
        detailed route, DRC or final electrical rule figures.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
@@ -156,21 +156,24 @@ Limits and weaknesses
        holds the path) is listed, so a fault that produces it goes
        undetected.
    * - Flops in no partition
-     - The flops of the capture pulse check, the request flops of the APB4
-       completer and the second CUT reset timer are in no partition. A flip
-       of the timer is caught by the timer comparison. The completer loads
-       its request flops in every setup phase, so a flip outside an access
-       phase is overwritten before it is used, and a flip of the page flag
-       there at most holds a TAP access for a cycle. In an access phase the
-       page flag, the unmapped flag and the ``write`` and ``word`` fields
-       decide whether the transfer reaches the register file, whether it is
-       refused, which register it reads and whether it writes. A flip there
-       drops or refuses the transfer, turns a read into a refused write or
-       reads another register (a STATUS poll whose word bit 3 flips reads
-       TABLE_DATA_HI with a wait state). These flops are control state, and
-       the fault-injection campaign flips all of them and the ``strobe``
-       field, but not the write data. Six of its 278 flips of these flops
-       changed the outcome, each by corrupting one STATUS poll.
+     - The flops of the capture pulse check, the request and answer flops of
+       the APB4 completer and the second CUT reset timer are in no partition.
+       A flip of the timer is caught by the timer comparison. The completer
+       loads its request flops in every setup phase and its answer flops in
+       every cycle, so a flip outside a transfer is overwritten before it is
+       used, and a flip of the page flag there at most holds a TAP access for
+       a cycle. In a transfer the page flag, the verdict, the read flag and
+       the ``write`` and ``word`` fields decide whether the transfer reaches
+       the register file, whether it is refused, which register it reads and
+       whether it writes, and the ready and error flags end a transfer early
+       or late or refuse it. A flip there drops or refuses the transfer,
+       turns a read into a refused write, reads another register or changes
+       the wait states of one transfer. These flops are control state, and
+       the fault-injection campaign flips all of them and the ``strobe`` and
+       ``word_select`` fields, but not the write data or the read data. The
+       counts of the last full campaign (six of its 278 flips of the request
+       flops changed the outcome, each by corrupting one STATUS poll) were
+       taken before the answer flops were added.
 
        Of the memory BIST, these flops are in no partition:
 

@@ -198,8 +198,11 @@ TAP-level testbench, which also builds ``sc_top``, was built with coverage in
        misaligned address, the checkpoint table from both ports,
        TABLE_DATA reads in the first cycle after each kind of index or entry
        change (a TAP change in the setup phase of an APB read among them) and
-       during runs while the sequencer reads the table, the wait state of
-       every TABLE_DATA read with TAP changes held through it,
+       during runs while the sequencer reads the table, one wait state for
+       every read and none for a write, the verdict of the setup phase
+       against BUSY and the start event, TAP changes held behind the first
+       access cycle of a TABLE_DATA read, runs that start in the cycle after
+       a table write,
        run ends against IRQ clears, CLEAR and starts in the same cycle,
        parity errors, and 400,000 cycles of random APB, TAP and sequencer
        traffic
@@ -328,7 +331,7 @@ The requester fails the test on a time-out and on an unknown ``PREADY``,
 ``PSLVERR`` or read value of an accepted read. The number of wait states is
 checked by each testbench against its own rule. The top-level and LBIST
 testbenches take it from the register model in the first access cycle, and the
-CUT session testbench from the address. Verilator cannot write a string of an
+CUT session testbench from the direction of the transfer. Verilator cannot write a string of an
 interface through a virtual interface, so set ``apb_name`` in the module that
 holds the instance ``tb_if``.
 
@@ -460,6 +463,17 @@ sc_top`_.
        of the patterns, each followed by one to three LINEAR or CODEWORD
        frames that the receiver drops, then RESUME and a resend. The final
        signature equals the model's error-free run.
+   * - ``top-short-apb_waits``
+     - the APB4 timing of section "APB4 completer" of the interface
+       specification, counted at the pins by a monitor of its own: one wait
+       state for every read and none for a write on page 0, on page 1 and on
+       unmapped pages (refused with ``PSLVERR``), transfers back to back with
+       each setup phase in the cycle after ``PREADY``, read data equal to the
+       values the test wrote and to the LBIST register model (table entries
+       included), a core reset asserted between the setup phase and the
+       access phase of a write and refusing the next read at once, and a
+       write, a memory BIST read and a TABLE_DATA read each in the first
+       cycle after a core reset
    * - ``top-short-resume_trst``
      - TRST during a RESUME frame sent through CWDATA, once outside resume
        wait and once in resume wait after a load error. Each is a frame error
@@ -2218,7 +2232,7 @@ the alarm, and a core reset must clear it.
    * - Targets
      - Registers
    * - every flop of the 21 fault detection partitions of ``sc_fdm_pkg``
-     - 141 registers of ``sc_lpct_rx``, ``sc_lpct_seq``, ``sc_lpct_ctl``,
+     - 140 registers of ``sc_lpct_rx``, ``sc_lpct_seq``, ``sc_lpct_ctl``,
        ``sc_lpct_regs``, ``sc_lpct_src``, ``sc_lpct_slice``, ``sc_occ``,
        ``sc_cwdec``, ``sc_lbist_seq`` and ``sc_lbist_regs``. Of the RESULT
        registers only the 4-bit result codes, which form the partitions
@@ -2234,9 +2248,10 @@ the alarm, and a core reset must clear it.
        ``sc_occ`` (3 registers)
    * - the request that the APB4 completer registers in the setup phase,
        which no check watches
-     - ``valid_r`` (page flag) and ``unmapped_r`` of ``sc_apb_fe`` and the
-       ``write``, ``word`` and ``strobe`` fields of its ``req_r``. The write
-       data is not flipped (5 registers)
+     - ``valid_r`` (page flag), ``refused_r`` (verdict), ``read_r``,
+       ``ready_r`` and ``error_r`` of ``sc_apb_fe`` and the ``write``,
+       ``word``, ``word_select`` and ``strobe`` fields of its ``access_r``.
+       The write data and the read data are not flipped (9 registers)
 
 Outcomes
 ~~~~~~~~

@@ -161,6 +161,12 @@
 #define SC_CTL_DICT_WRITE     0x5u
 #define SC_CTL_CRC            0x6u
 
+/* APB4 timing, the same on every page and for an address without a
+   register file: a read takes exactly one wait state and a write none, and
+   a transfer in core reset ends at once with PSLVERR. A write to a register
+   that a run guards is checked in its setup phase, where a start event
+   already counts as a run in progress. */
+
 /* LBIST register file: word addresses for the LBIST instruction of the TAP,
    byte offsets for APB */
 #define SC_LB_CTRL                    0x00u

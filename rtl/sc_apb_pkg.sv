@@ -25,21 +25,30 @@ package sc_apb_pkg;
   typedef logic [APB_WORD_WIDTH-1:0] apb_word_t;
   typedef logic [APB_DATA_WIDTH-1:0] apb_data_t;
 
-  // Request registered in the setup phase. The word comes twice: as a
-  // number for the write decode and one-hot for the read data, so that the
-  // read data of the access phase passes no address decoder.
+  // Transfer of a setup phase. The word comes twice: as a number for the
+  // write decode and one-hot for the read data, so that the read data of the
+  // access phase passes no address decoder.
   typedef struct packed {
     logic                      write;
     apb_word_t                 word;
     logic [APB_WORDS-1:0]      word_select;
     logic [APB_STRB_WIDTH-1:0] strobe;
     apb_data_t                 wdata;
+  } apb_fields_t;
+
+  // Request to a register page: the transfer of the current setup phase,
+  // which the page checks against its rules, and the transfer registered at
+  // the end of the last setup phase with the verdict taken there
+  typedef struct packed {
+    apb_fields_t         setup;
+    apb_fields_t access;
+    logic                refused;
   } apb_req_t;
 
-  // Answer of a register page: zero unless it answers its own request
+  // Answer of a register page: its verdict on the setup phase, and the read
+  // data of the access phase, zero unless it answers its own read
   typedef struct packed {
-    logic      wait_state;
-    logic      error;
+    logic      refused;
     apb_data_t rdata;
   } apb_rsp_t;
 

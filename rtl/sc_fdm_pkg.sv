@@ -237,7 +237,6 @@ package sc_fdm_pkg;
     logic tap_rsp_valid;
     logic tap_late;
     logic tap_late_high;
-    logic table_answer;
   } fdm_lb_tap_t;
 
   // LBIST register file, checkpoint table prefetch

@@ -87,6 +87,7 @@ module sc_lbist
   // Sequencer to register file
   logic                                  busy;
   logic                                  started;
+  logic                                  start_event;
   logic                                  done;
   logic                                  report_write;
   session_index_t                        report_session;
@@ -130,6 +131,7 @@ module sc_lbist
       .o_table_valid      (table_valid),
       .o_table_session    (table_session),
       .i_busy             (busy),
+      .i_start_event      (start_event),
       .i_started          (started),
       .i_done             (done),
       .i_report_write     (report_write),
@@ -168,6 +170,7 @@ module sc_lbist
       .i_table_session       (table_session),
       .o_busy                (busy),
       .o_started             (started),
+      .o_start_event         (start_event),
       .o_done                (done),
       .o_report_write        (report_write),
       .o_report_session      (report_session),

@@ -33,6 +33,7 @@ module sc_lbist_regs
 
     // From the sequencer
     input logic                               i_busy,
+    input logic                               i_start_event,
     input logic                               i_started,
     input logic                               i_done,
     input logic                               i_report_write,
@@ -139,6 +140,10 @@ module sc_lbist_regs
     return word == LB_TABLE_DATA_LO || word == LB_TABLE_DATA_HI;
   endfunction
 
+  function automatic logic is_start(word_t word, logic write, data_t wdata);
+    return write && word == LB_CTRL && wdata[LB_CTRL_START];
+  endfunction
+
   // Refuse an unlisted word and a write that breaks a register rule
   function automatic logic is_refused(word_t word, logic write, data_t wdata, logic busy);
     return !is_listed(word) || (write && (is_read_only(word) || is_out_of_range(word, wdata) ||
@@ -193,7 +198,8 @@ module sc_lbist_regs
   logic                                apb_slot;
   word_t                               apb_word;
   logic                                apb_refused;
-  logic                                apb_wait;
+  logic                                apb_read;
+  logic                                setup_refused;
 
   // TAP requests and responses
   logic                                tap_pending_r;
@@ -231,7 +237,7 @@ module sc_lbist_regs
   data_t                                          apb_read_data;
   logic        [LB_DATA_WIDTH-1:0][REG_WORDS-1:0] apb_read_column;
 
-  // Checkpoint table and the wait state of an APB TABLE_DATA read
+  // Checkpoint table
   window_t                                        table_index;
   logic                                           current_ready;
   entry_t                                         current_value;
@@ -239,36 +245,48 @@ module sc_lbist_regs
   logic                                           table_index_commit;
   logic                                           table_lo_commit;
   logic                                           table_read_soon;
-  data_t                                          table_rdata_r;
-  data_t                                          table_rdata_nxt;
-  logic                                           table_answer_r;
-  logic                                           table_answer_nxt;
 
   reg_target_e                                    unused_target;
 
   assign unused_target = tap_req.target;
 
-  // Decode the APB request registered in its setup phase
-  assign apb_slot = i_rst_n & i_req_valid;
-  assign apb_word = word_t'(i_req.word);
-  assign apb_refused = is_refused(
-      apb_word, i_req.write, i_req.wdata, i_busy
-  ) | (i_req.write & (i_req.strobe != FULL_STROBE));
+  // Check the transfer of the setup phase against BUSY of the access phase.
+  // A start event of this cycle counts as busy, because the session starts
+  // at the edge that begins the access phase. A START is refused beside a
+  // TAP START of this cycle.
+  assign setup_refused = is_refused(
+      word_t'(i_req.setup.word), i_req.setup.write, i_req.setup.wdata, i_busy | i_start_event
+  ) | (i_req.setup.write & (i_req.setup.strobe != FULL_STROBE)) | (start_nxt & is_start(
+      word_t'(i_req.setup.word), i_req.setup.write, i_req.setup.wdata
+  ));
 
-  // Pick the access of this cycle. The APB request goes first and holds the
-  // TAP through both cycles of a TABLE_DATA read. PENABLE only qualifies the
-  // APB access, so the selection and the decode never wait for it.
+  // Decode the APB request registered in its setup phase, with its verdict
+  assign apb_slot = i_rst_n & i_req_valid;
+  assign apb_word = word_t'(i_req.access.word);
+  assign apb_refused = i_req.refused;
+  assign apb_read = apb_slot & ~i_req.access.write;
+
+  // Pick the access of this cycle. The APB request goes first, and a TAP
+  // request of its cycle waits one cycle. PENABLE only qualifies the APB
+  // access, so the selection and the decode never wait for it.
   assign tap_active = tap_pending_r | i_tap_req_valid;
   assign tap_req = tap_pending_r ? tap_req_r : i_tap_req;
-  assign tap_exec = i_rst_n & tap_active & ~apb_slot & ~table_answer_r;
+  assign tap_exec = i_rst_n & tap_active & ~apb_slot;
   assign tap_held = i_rst_n & tap_active & ~tap_exec;
-  assign tap_refuse = is_refused(tap_req.addr, tap_req.write, tap_req.wdata, i_busy);
+
+  // Refuse a START while the pulse of the last one is on its way, so that a
+  // run gets exactly one pulse
+  assign tap_refuse = is_refused(
+      tap_req.addr, tap_req.write, tap_req.wdata, i_busy
+  ) | (start_r & is_start(
+      tap_req.addr, tap_req.write, tap_req.wdata
+  ));
 
   assign access_valid = apb_slot | tap_exec;
   assign access_enable = ~apb_slot | i_req_enable;
-  assign access_write = apb_slot ? i_req.write : tap_req.write;
+  assign access_write = apb_slot ? i_req.access.write : tap_req.write;
   assign access_word = apb_slot ? apb_word : tap_req.addr;
-  assign access_wdata = apb_slot ? i_req.wdata : tap_req.wdata;
+  assign access_wdata = apb_slot ? i_req.access.wdata : tap_req.wdata;
   assign access_refused = apb_slot ? apb_refused : tap_refuse;
   assign access_commit = access_valid & access_write & ~access_refused;
   assign ctrl_commit = access_commit & (access_word == LB_CTRL);
@@ -498,14 +516,17 @@ module sc_lbist_regs
 
   // Select the APB read data by the one-hot word. Each bit is one OR
   // reduction, which synthesis builds as a balanced tree; an OR accumulated
-  // over the words maps to a chain as long as the word count.
+  // over the words maps to a chain as long as the word count. The table
+  // entry joins as two more words.
   always_comb begin
     for (int unsigned b = 0; b < LB_DATA_WIDTH; b++) begin
       apb_read_column[b] = '0;
       for (int unsigned w = 0; w < REG_WORDS; w++) begin
-        apb_read_column[b][w] = word_data[w][b] & i_req.word_select[w];
+        apb_read_column[b][w] = word_data[w][b] & i_req.access.word_select[w];
       end
-      apb_read_data[b] = |apb_read_column[b];
+      apb_read_data[b] = |apb_read_column[b] |
+          (current_value[b] & i_req.access.word_select[LB_TABLE_DATA_LO]) |
+          (current_value[HALF_WIDTH+b] & i_req.access.word_select[LB_TABLE_DATA_HI]);
     end
   end
 
@@ -517,31 +538,9 @@ module sc_lbist_regs
     end
   end
 
-  // Hold a TABLE_DATA read for one wait state: the first access cycle takes
-  // the word into table_rdata_r and the second answers from it. The RAM
-  // output cannot meet the output delay of o_prdata in the same cycle.
-  assign apb_wait = apb_slot & ~i_req.write & is_table_data(apb_word);
-  assign table_rdata_nxt = apb_wait ? entry_half(current_value, apb_word) : table_rdata_r;
-  assign table_answer_nxt = apb_wait & i_req_enable;
-
-  always_ff @(posedge i_clk) begin
-    table_rdata_r <= table_rdata_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      table_answer_r <= 1'b0;
-    end else begin
-      table_answer_r <= table_answer_nxt;
-    end
-  end
-
-  // Answer the APB request, and stay silent in every other cycle
-  assign o_rsp = '{
-          wait_state: apb_wait,
-          error: apb_slot & apb_refused,
-          rdata: table_answer_r ? table_rdata_r : (apb_slot & ~i_req.write) ? apb_read_data : '0
-      };
+  // Answer the APB read in its first access cycle, and give the verdict on
+  // every setup phase. The front end registers both.
+  assign o_rsp = '{refused: setup_refused, rdata: apb_read ? apb_read_data : '0};
 
   // Answer the TAP access in the next cycle, or one cycle later when the
   // entry it reads is still coming from the RAM
@@ -614,8 +613,7 @@ module sc_lbist_regs
           tap_pending: tap_pending_r,
           tap_rsp_valid: tap_rsp_valid_r,
           tap_late: tap_late_r,
-          tap_late_high: tap_late_high_r,
-          table_answer: table_answer_r
+          tap_late_high: tap_late_high_r
       };
   for (genvar s = 0; s < sc_fdm_pkg::RESULT_PAIR; s++) begin : g_result_state
     assign o_fdm_state.results_lo.result[s] = result_r[s].result;
@@ -626,26 +624,17 @@ module sc_lbist_regs
   default clocking @(posedge i_clk);
   endclocking
 
-  // Check the wait state: one cycle, with the entry ready where
-  // table_rdata_r takes it
-  a_wait_answered :
-  assert property (disable iff (!i_rst_n) o_rsp.wait_state && i_req_enable |=> table_answer_r &&
-      !o_rsp.wait_state);
+  // BUSY in an access phase was foreseen in its setup phase
+  a_busy_foreseen :
+  assert property (disable iff (!i_rst_n) apb_slot && i_busy |-> $past(i_busy | i_start_event));
 
+  // A TABLE_DATA read finds the entry that TABLE_INDEX names ready
   a_table_read_ready :
-  assert property (disable iff (!i_rst_n) apb_wait |-> current_ready);
+  assert property (disable iff (!i_rst_n) apb_read && is_table_data(apb_word) |-> current_ready);
 
-  // The answer is still the entry that TABLE_INDEX names when o_pready rises
-  a_table_answer_current :
-  assert property (disable iff (!i_rst_n) table_answer_r |-> $stable(
-      table_index
-  ) && current_ready && table_rdata_r == entry_half(
-      current_value, apb_word
-  ));
-
-  // A TAP access never runs in a cycle of an APB access
+  // A TAP access never runs in the cycle of an APB access
   a_tap_apart :
-  assert property (tap_exec |-> !apb_slot && !table_answer_r);
+  assert property (tap_exec |-> !apb_slot);
 
   // An APB request without PENABLE writes nothing
   a_request_qualified :
@@ -653,22 +642,18 @@ module sc_lbist_regs
       !start_nxt && !stop_nxt && report_chosen == report_step[STEP_IDLE]);
 
   // Check the TAP handshake: one request at a time, answered exactly once
-  // within two cycles, or three when it arrives in the wait state of an APB
-  // read and waits through both access cycles
+  // within two cycles
   logic tap_outstanding_r;
   logic [1:0] tap_age_r;
-  logic [1:0] tap_limit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tap_outstanding_r <= 1'b0;
       tap_age_r         <= '0;
-      tap_limit_r       <= 2'd1;
     end else begin
       if (i_tap_req_valid) begin
         tap_outstanding_r <= 1'b1;
         tap_age_r         <= '0;
-        tap_limit_r       <= apb_wait ? 2'd2 : 2'd1;
       end else if (tap_outstanding_r) begin
         tap_age_r <= tap_age_r + 1'b1;
       end
@@ -685,7 +670,7 @@ module sc_lbist_regs
   assert property (disable iff (!i_rst_n) o_tap_rsp_valid |-> tap_outstanding_r);
 
   a_tap_response_in_time :
-  assert property (disable iff (!i_rst_n) tap_outstanding_r && tap_age_r == tap_limit_r |->
+  assert property (disable iff (!i_rst_n) tap_outstanding_r && tap_age_r == 2'd1 |->
       o_tap_rsp_valid);
 
   // A refused access changes no register, starts and stops nothing and
@@ -728,8 +713,20 @@ module sc_lbist_regs
 
   // The one-hot APB word reads the same data as the word number
   a_apb_read_word :
-  assert property (disable iff (!i_rst_n) apb_slot && !i_req.write && !table_answer_r |->
-      o_rsp.rdata == word_data[apb_word]);
+  assert property (disable iff (!i_rst_n) apb_read && !is_table_data(
+      apb_word
+  ) |-> o_rsp.rdata == word_data[apb_word]);
+
+  a_apb_read_entry :
+  assert property (disable iff (!i_rst_n) apb_read && is_table_data(
+      apb_word
+  ) |-> o_rsp.rdata == entry_half(
+      current_value, apb_word
+  ));
+
+  // The answer is silent without an APB read
+  a_apb_silent :
+  assert property (!apb_read |-> o_rsp.rdata == '0);
 
   // Pulses last one cycle
   a_start_pulse :

@@ -19,6 +19,7 @@ module sc_lbist_seq
     input  session_index_t                      i_table_session,
     output logic                                o_busy,
     output logic                                o_started,
+    output logic                                o_start_event,
     output logic                                o_done,
     output logic                                o_report_write,
     output session_index_t                      o_report_session,
@@ -540,6 +541,7 @@ module sc_lbist_seq
   // also needs the idle state, so that a flipped done flop reports no end.
   assign o_busy = busy_r | done_r;
   assign o_started = started_r;
+  assign o_start_event = start_event;
   assign o_done = done_r & (state_r == LB_ST_IDLE);
   assign o_report_write = report_write_r;
   assign o_report_session = report_session_r;

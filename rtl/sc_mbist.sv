@@ -81,6 +81,7 @@ module sc_mbist
   // Core to the register file
   logic                                busy;
   logic                                started;
+  logic                                start_event;
   logic                                done;
   logic                                fail;
   logic                                aborted;
@@ -159,6 +160,7 @@ module sc_mbist
       .o_stage_mem          (stage_mem),
       .o_stage_repair       (stage_repair),
       .i_busy               (busy),
+      .i_start_event        (start_event),
       .i_started            (started),
       .i_done               (done),
       .i_aborted            (aborted),
@@ -208,6 +210,7 @@ module sc_mbist
       .o_staged_valid       (staged_valid),
       .o_busy               (busy),
       .o_started            (started),
+      .o_start_event        (start_event),
       .o_done               (done),
       .o_fail               (fail),
       .o_aborted            (aborted),

@@ -33,6 +33,7 @@ module sc_mbist_core
     // Register file: status and results
     output logic                        o_busy,
     output logic                        o_started,
+    output logic                        o_start_event,
     output logic                        o_done,
     output logic                        o_fail,
     output logic                        o_aborted,
@@ -136,6 +137,7 @@ module sc_mbist_core
       .i_quiesce_timeout    (i_quiesce_timeout),
       .o_busy               (o_busy),
       .o_started            (o_started),
+      .o_start_event        (o_start_event),
       .o_done               (o_done),
       .o_fail               (o_fail),
       .o_aborted            (o_aborted),

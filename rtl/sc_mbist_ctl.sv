@@ -19,6 +19,7 @@ module sc_mbist_ctl
     input  logic        [  TIMEOUT_WIDTH-1:0] i_quiesce_timeout,
     output logic                              o_busy,
     output logic                              o_started,
+    output logic                              o_start_event,
     output logic                              o_done,
     output logic                              o_fail,
     output logic                              o_aborted,
@@ -501,6 +502,7 @@ module sc_mbist_ctl
   // Drive the status
   assign o_busy = busy_r;
   assign o_started = started_r;
+  assign o_start_event = start_event;
   assign o_done = done_r;
   assign o_fail = any_fail_result;
   assign o_aborted = aborting_r;

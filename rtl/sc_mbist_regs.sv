@@ -38,6 +38,7 @@ module sc_mbist_regs
 
     // From the run control
     input logic                          i_busy,
+    input logic                          i_start_event,
     input logic                          i_started,
     input logic                          i_done,
     input logic                          i_aborted,
@@ -211,6 +212,7 @@ module sc_mbist_regs
   logic                                     apb_slot;
   mb_word_t                                 apb_word;
   logic                                     apb_refused;
+  logic                                     setup_refused;
   mb_data_t                                 apb_read_data;
 
   // TDR requests and responses
@@ -242,7 +244,7 @@ module sc_mbist_regs
 
   // Decode the APB request registered in its setup phase
   assign apb_slot = i_rst_n & i_req_valid;
-  assign apb_word = mb_word_t'(i_req.word);
+  assign apb_word = mb_word_t'(i_req.access.word);
 
   // A START on its way to the run control counts as busy, so that nothing
   // guarded changes between the pulse and the rise of i_busy
@@ -255,18 +257,23 @@ module sc_mbist_regs
   assign tdr_req = tdr_pending_r ? tdr_req_r : i_tdr_req;
   assign tdr_exec = i_rst_n & tdr_active & ~apb_slot;
 
-  // Check both requests against the register rules
-  always_comb begin
-    apb_refused = is_refused(apb_word, i_req.write, i_req.wdata, run_guard) |
-        (i_req.write & (i_req.strobe != FULL_STROBE));
-    tdr_refuse = is_refused(tdr_req.word, tdr_req.write, tdr_req.wdata, run_guard);
-  end
+  // Check both requests against the register rules. An APB transfer is
+  // checked in its setup phase against the run guard of its access phase,
+  // which a start event or a TDR START of this cycle raises.
+  assign setup_refused = is_refused(
+      mb_word_t'(i_req.setup.word),
+      i_req.setup.write,
+      i_req.setup.wdata,
+      run_guard | i_start_event | start_nxt
+  ) | (i_req.setup.write & (i_req.setup.strobe != FULL_STROBE));
+  assign apb_refused = i_req.refused;
+  assign tdr_refuse = is_refused(tdr_req.word, tdr_req.write, tdr_req.wdata, run_guard);
 
   assign access_valid = apb_slot | tdr_exec;
   assign access_enable = ~apb_slot | i_req_enable;
-  assign access_write = apb_slot ? i_req.write : tdr_req.write;
+  assign access_write = apb_slot ? i_req.access.write : tdr_req.write;
   assign access_word = apb_slot ? apb_word : tdr_req.word;
-  assign access_wdata = apb_slot ? i_req.wdata : tdr_req.wdata;
+  assign access_wdata = apb_slot ? i_req.access.wdata : tdr_req.wdata;
   assign access_refused = apb_slot ? apb_refused : tdr_refuse;
   assign access_commit = access_valid & access_write & ~access_refused;
   assign write_commit = access_commit & access_enable;
@@ -541,17 +548,17 @@ module sc_mbist_regs
     for (int unsigned b = 0; b < MB_DATA_WIDTH; b++) begin
       apb_read_column[b] = '0;
       for (int unsigned w = 0; w < REG_WORDS; w++) begin
-        apb_read_column[b][w] = word_data[w][b] & i_req.word_select[w];
+        apb_read_column[b][w] = word_data[w][b] & i_req.access.word_select[w];
       end
       apb_read_data[b] = |apb_read_column[b];
     end
   end
 
-  // Answer the APB request, and stay silent in every other cycle
+  // Give the verdict on every setup phase, and answer an APB read in its
+  // first access cycle
   assign o_rsp = '{
-          wait_state: 1'b0,
-          error: apb_slot & apb_refused,
-          rdata: (apb_slot & ~i_req.write) ? apb_read_data : '0
+          refused: setup_refused,
+          rdata: (apb_slot & ~i_req.access.write) ? apb_read_data : '0
       };
 
   // Hold a TDR request that meets an APB access, and answer every TDR
@@ -639,10 +646,13 @@ module sc_mbist_regs
       {stored_user, parity_r}
   ) && !start_r && !stop_r && !clear_r && !stage_write_r);
 
-  // Check that a refused APB access reports the error and a TDR access its flag
-  a_apb_refused_flag :
-  assert property (disable iff (!i_rst_n) apb_slot |-> o_rsp.error == apb_refused);
+  // The run guard of an access phase was foreseen in its setup phase
+  a_guard_foreseen :
+  assert property (disable iff (!i_rst_n) apb_slot && run_guard |-> $past(
+      run_guard | i_start_event | start_nxt
+  ));
 
+  // Check that a refused TDR access reports its flag
   a_tdr_refused_flag :
   assert property (disable iff (!i_rst_n) tdr_exec |=> o_tdr_rsp.error == $past(tdr_refuse));
 
@@ -724,10 +734,10 @@ module sc_mbist_regs
   // The APB answer is silent without a request, and a read gives the data of
   // its word number
   a_apb_silent :
-  assert property (!apb_slot |-> o_rsp == '0);
+  assert property (!apb_slot |-> o_rsp.rdata == '0);
 
   a_apb_read_word :
-  assert property (disable iff (!i_rst_n) apb_slot && !i_req.write |->
+  assert property (disable iff (!i_rst_n) apb_slot && !i_req.access.write |->
       o_rsp.rdata == word_data[apb_word]);
 `endif
 

@@ -59,8 +59,9 @@ class LbistCampaign(core.Campaign):
             "pulse check and CUT_RESET_TIMER the second CUT reset timer of the clock controller, "
             "whose disagreement with the first sets the alarm. LB_APB holds the request that the "
             "APB front end registers in the setup phase of a transfer (the page flag, the "
-            "unmapped flag and the write, word and strobe fields), which no check watches. The "
-            "other rows are the fault detection partitions."))
+            "verdict, the read flag and the write, word and strobe fields) and its answer flags "
+            "(ready and error), which no check watches. The other rows are the fault detection "
+            "partitions."))
         lines.append("")
         lines.append(core.table(["Partition", "Flips"] + OUTCOME_HEADERS,
                                 core.counts_by(self, rows, "partition", PARTITIONS)))

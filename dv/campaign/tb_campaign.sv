@@ -20,8 +20,6 @@ module tb_campaign
   localparam int STATUS_BUSY = 0;
   localparam int STATUS_ALARM = 4;
   localparam int unsigned READY_LIMIT = 16;
-  localparam logic [REG_ADDR_WIDTH-1:0] WORD_TABLE_DATA_LO = 6'h08;
-  localparam logic [REG_ADDR_WIDTH-1:0] WORD_TABLE_DATA_HI = 6'h09;
 
   // Unequal short chains, the longest three at 12 cells
   typedef len_t lengths_t[NUM_CHAINS];
@@ -95,8 +93,8 @@ module tb_campaign
   endtask
 
   // One transfer from just after an edge to just after the edge that ends it.
-  // Transfers run only with the core out of reset, where a TABLE_DATA read
-  // takes one wait state and every other transfer none.
+  // Transfers run only with the core out of reset, where a read takes one
+  // wait state and a write none.
   task automatic apb_transfer(input bit write, input logic [REG_ADDR_WIDTH-1:0] word,
                               input logic [31:0] wdata, output logic [31:0] rdata,
                               output bit error);
@@ -116,7 +114,7 @@ module tb_campaign
     // already visible, as it is to a requester at the next rising edge
     @(negedge clk);
     #1ns;
-    expected_waits = (!write && (word == WORD_TABLE_DATA_LO || word == WORD_TABLE_DATA_HI)) ? 1 : 0;
+    expected_waits = write ? 0 : 1;
     waits = 0;
     while (tb_if.pready !== 1'b1) begin
       if (waits == READY_LIMIT)

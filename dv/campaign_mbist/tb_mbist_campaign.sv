@@ -109,10 +109,11 @@ module tb_mbist_campaign
   endtask
 
   // One transfer from just after an edge to just after the edge that ends
-  // it. Every transfer of the memory BIST page takes no wait state.
+  // it. A read takes one wait state and a write none.
   task automatic apb_transfer(input bit write, input mb_word_t word, input logic [31:0] wdata,
                               output logic [31:0] rdata, output bit error);
     int unsigned waits;
+    int unsigned expected_waits;
     tb_if.psel    = 1'b1;
     tb_if.penable = 1'b0;
     tb_if.pwrite  = write;
@@ -127,6 +128,7 @@ module tb_mbist_campaign
     // already visible, as it is to a requester at the next rising edge
     @(negedge clk);
     #1ns;
+    expected_waits = write ? 0 : 1;
     waits = 0;
     while (tb_if.pready !== 1'b1) begin
       if (waits == READY_LIMIT)
@@ -135,8 +137,11 @@ module tb_mbist_campaign
       @(negedge clk);
       #1ns;
     end
-    if (waits != 0) begin
-      if (!flipped) $fatal(1, "campaign: %0d wait states at word %h", waits, word);
+    if (waits != expected_waits) begin
+      if (!flipped)
+        $fatal(
+            1, "campaign: %0d wait states at word %h, expected %0d", waits, word, expected_waits
+        );
       wrong_waits = 1'b1;
     end
     rdata = tb_if.prdata;

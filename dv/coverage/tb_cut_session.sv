@@ -27,8 +27,6 @@ module tb_cut_session
   localparam logic [5:0] WORD_SIGNATURE_HI = 6'h0d;
   localparam logic [5:0] WORD_PROGRESS = 6'h0e;
   localparam logic [5:0] WORD_VERSION = 6'h0f;
-  localparam logic [5:0] WORD_TABLE_DATA_LO = 6'h08;
-  localparam logic [5:0] WORD_TABLE_DATA_HI = 6'h09;
   localparam logic [5:0] WORD_SEED_LO = 6'h10;
   localparam logic [5:0] WORD_SEED_HI = 6'h11;
   localparam logic [5:0] WORD_PATTERNS = 6'h12;
@@ -198,13 +196,13 @@ module tb_cut_session
   end
 
   // APB transfer starting just after a rising edge. With the core out of
-  // reset a TABLE_DATA read takes one wait state and every other transfer none.
+  // reset a read takes one wait state and a write none.
   task automatic apb_transfer(input bit write, input logic [5:0] word, input logic [31:0] wdata,
                               output logic [31:0] rdata);
     logic        refused;
     int unsigned waits;
     int unsigned expected_waits;
-    expected_waits = (!write && (word == WORD_TABLE_DATA_LO || word == WORD_TABLE_DATA_HI)) ? 1 : 0;
+    expected_waits = write ? 0 : 1;
     tb_if.apb_transfer(write, {4'h0, word, 2'b00}, wdata, 4'hf, rdata, refused, waits);
     if (waits != expected_waits)
       error($sformatf("%0d wait states at word %h, expected %0d", waits, word, expected_waits));

@@ -153,7 +153,7 @@ module tb_mbist;
   );
 
   for (genvar p = 1; p < APB_PAGES; p++) begin : g_empty_page
-    assign page_rsp[p] = '{wait_state: 1'b0, error: page_valid[p], rdata: '0};
+    assign page_rsp[p] = '{refused: 1'b1, rdata: '0};
   end
 
   sc_mbist u_dut (

@@ -272,11 +272,12 @@ package sc_tb_lbist_regs_pkg;
     endfunction
 
     // Wait states of an APB4 transfer, known in its first access cycle: one
-    // for a TABLE_DATA read with the core out of reset, none for the others
+    // for every read with the core out of reset, whatever its page, none for
+    // a write
     function int unsigned apb_waits(input bit write, input logic [11:0] address, input logic rst_n);
-      if (write || core_in_reset(rst_n) || address[1:0] != 2'b00 || address[11:8] != 4'h0) return 0;
-      return (int'(address[7:2]) == WORD_TABLE_DATA_LO || int'(address[7:2]) == WORD_TABLE_DATA_HI) ?
-          1 : 0;
+      logic [11:0] unused_address;
+      unused_address = address;
+      return (write || core_in_reset(rst_n)) ? 0 : 1;
     endfunction
 
     // APB4 access phase that ends in this cycle

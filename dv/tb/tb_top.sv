@@ -9,6 +9,7 @@ module tb_top
   import sc_tb_rx_tests_pkg::*;
   import sc_tb_cw_tests_pkg::*;
   import sc_tb_mbist_tests_pkg::*;
+  import sc_tb_apb_tests_pkg::*;
 #(
     parameter bit LONG_CHAINS = 1'b0
 );
@@ -163,7 +164,7 @@ module tb_top
 
   // Build the testbench objects and run the selected test
   initial begin
-    mbist_test test;
+    apb_test test;
     tap_bfm tap;
     string name;
     int lengths[NUM_CHAINS];

@@ -164,7 +164,6 @@ module tb_jtag_fdm (
         tb_jtag.dut.u_lbist.u_regs.tap_rsp_valid_r = lbist.regs.tap.tap_rsp_valid;
         tb_jtag.dut.u_lbist.u_regs.tap_late_r = lbist.regs.tap.tap_late;
         tb_jtag.dut.u_lbist.u_regs.tap_late_high_r = lbist.regs.tap.tap_late_high;
-        tb_jtag.dut.u_lbist.u_regs.table_answer_r = lbist.regs.tap.table_answer;
       end
       PART_LB_PREFETCH: begin
         tb_jtag.dut.u_lbist.u_regs.u_table.current_valid_r = lbist.regs.prefetch.current_valid;

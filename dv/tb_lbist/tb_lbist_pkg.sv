@@ -454,9 +454,6 @@ package tb_lbist_pkg;
   // start at the current time and end just after the edge that completes
   // their access phase.
   class apb_requester;
-    localparam logic [11:0] TABLE_DATA_LO_ADDRESS = 12'h020;
-    localparam logic [11:0] TABLE_DATA_HI_ADDRESS = 12'h024;
-
     virtual sc_top_if vif;
     int unsigned      high_edges;
 
@@ -484,11 +481,10 @@ package tb_lbist_pkg;
       return vif.rst_n !== 1'b1 || high_edges < 2;
     endfunction
 
-    // A TABLE_DATA read takes one wait state when the core is out of reset
-    // in its first access cycle, every other transfer none
-    function automatic int unsigned expected_waits(bit write, logic [11:0] addr);
-      if (write || core_in_reset()) return 0;
-      return (addr == TABLE_DATA_LO_ADDRESS || addr == TABLE_DATA_HI_ADDRESS) ? 1 : 0;
+    // A read takes one wait state when the core is out of reset in its first
+    // access cycle, whatever its address, and a write none
+    function automatic int unsigned expected_waits(bit write);
+      return (write || core_in_reset()) ? 0 : 1;
     endfunction
 
     // Reads carry changing PWDATA and every transfer a changing PPROT, which
@@ -499,7 +495,7 @@ package tb_lbist_pkg;
       int unsigned expected;
       vif.apb_start(write, addr, write ? wdata : 32'(vif.apb_transfers * 32'h9e37_79b9), strb,
                     3'(vif.apb_transfers));
-      expected = expected_waits(write, addr);
+      expected = expected_waits(write);
       vif.apb_wait_ready(waits);
       if (waits != expected)
         $fatal(

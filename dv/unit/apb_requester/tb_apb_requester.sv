@@ -26,9 +26,12 @@ module tb_apb_requester;
     return address[11];
   endfunction
 
-  assign tb_if.pready  = tb_if.psel && tb_if.penable && held == waits_of(tb_if.paddr);
-  assign tb_if.pslverr = tb_if.pready && refused_of(tb_if.paddr);
-  assign tb_if.prdata  = tb_if.pready && !refused_of(tb_if.paddr) ? memory[tb_if.paddr[7:2]] : '0;
+  // PREADY is high outside the access phase too, as in sc_apb_fe, so a requester
+  // that looked at it before the access phase would end a transfer early
+  assign tb_if.pready  = !(tb_if.psel && tb_if.penable) || held == waits_of(tb_if.paddr);
+  assign tb_if.pslverr = tb_if.psel && tb_if.penable && tb_if.pready && refused_of(tb_if.paddr);
+  assign tb_if.prdata  = tb_if.psel && tb_if.penable && tb_if.pready && !refused_of(tb_if.paddr) ?
+      memory[tb_if.paddr[7:2]] : '0;
 
   task automatic error(string message);
     errors++;

@@ -80,6 +80,7 @@ module tb_lbist_regs;
   session_index_t                      table_session;
   logic                                busy;
   logic                                started;
+  logic                                start_event;
   logic                                done;
   logic                                report_write;
   session_index_t                      report_session;
@@ -137,7 +138,7 @@ module tb_lbist_regs;
   // The other pages refuse every transfer, as an address without a page does
   for (genvar p = 0; p < sc_apb_pkg::APB_PAGES; p++) begin : g_empty_page
     if (p != sc_apb_pkg::APB_PAGE_LBIST) begin : g_empty
-      assign page_rsp[p] = '{wait_state: 1'b0, error: page_valid[p], rdata: '0};
+      assign page_rsp[p] = '{refused: 1'b1, rdata: '0};
     end
   end
 
@@ -162,6 +163,7 @@ module tb_lbist_regs;
       .o_table_valid      (table_valid),
       .o_table_session    (table_session),
       .i_busy             (busy),
+      .i_start_event      (start_event),
       .i_started          (started),
       .i_done             (done),
       .i_report_write     (report_write),
@@ -309,6 +311,11 @@ module tb_lbist_regs;
   // An access is refused on an unlisted or misaligned address, a write to a
   // read-only word, a partial strobe, a run-guarded write while busy, or a
   // field out of range after the unlisted bits are dropped
+  // A CTRL write with START set
+  function automatic bit is_start_write(word_t word, bit write, data_t data);
+    return write && word == W_CTRL && data[0];
+  endfunction
+
   function automatic bit model_refused(logic [11:0] addr, bit from_apb, bit write, data_t data,
                                        logic [3:0] strobe, bit run);
     word_t word;
@@ -514,6 +521,8 @@ module tb_lbist_regs;
   bit            apb_completed;
   data_t         apb_table_data;
   bit            apb_table_known;
+  bit            apb_verdict;
+  bit            apb_verdict_busy;
   bit            apb_random;
   bit            apb_back_to_back;
   word_t         last_change_word;
@@ -551,6 +560,7 @@ module tb_lbist_regs;
   int            seq_start_delay;
   int            seq_run_left;
   bit            seq_done_next;
+  bit            seq_start_next;
   int unsigned   alarm_left;
   bit            parity_injected;
   int unsigned   cycle;
@@ -597,17 +607,18 @@ module tb_lbist_regs;
     bit apb_access;
     bit page_access;
     bit apb_wait;
+    bit start_now;
     bit tap_now;
     reg_req_t tap_exec_req;
 
+    start_now = m_start_pulse;
     m_start_pulse = 1'b0;
     m_stop_pulse = 1'b0;
     apb_access = psel && penable;
 
-    // Expect one wait state in the first access cycle of a TABLE_DATA read
-    // outside reset, and PREADY high in every other cycle
-    apb_wait = apb_access && apb.access_cycle == 0 && rst_n && !pwrite &&
-        (paddr == A_DATA_LO || paddr == A_DATA_HI);
+    // Expect one wait state in the first access cycle of every read outside
+    // reset, and PREADY high in every other cycle
+    apb_wait = apb_access && apb.access_cycle == 0 && rst_n && !pwrite;
     if (pready !== !apb_wait) begin
       fail_test($sformatf(
                 "PREADY %b, expected %b (PSEL %b PENABLE %b PWRITE %b PADDR %h, access cycle %0d)",
@@ -636,6 +647,12 @@ module tb_lbist_regs;
       if (run_table_cycles > run_table_cycles_max) run_table_cycles_max = run_table_cycles;
     end
 
+    // A setup phase in reset is checked against the reset state
+    if (psel && !penable && !rst_n) begin
+      apb_verdict = model_refused(paddr, 1'b1, pwrite, pwdata, pstrb, 1'b0);
+      apb_verdict_busy = 1'b0;
+    end
+
     if (!rst_n) begin
       if (apb_completed && pslverr !== 1'b1) fail_test("access in reset not refused");
       model_reset();
@@ -643,68 +660,65 @@ module tb_lbist_regs;
       return;
     end
 
-    // The wait state takes the entry that TABLE_INDEX names in it
-    if (apb_wait) begin
+    // The first access cycle runs the access with the verdict of the setup
+    // phase, and a read takes the value of this cycle, the table entry that
+    // TABLE_INDEX names included
+    page_access = apb_access && apb.access_cycle == 0 && paddr[11:8] == 0 && paddr[1:0] == 0;
+    if (apb_access && apb.access_cycle == 0 && !pwrite && !apb_verdict) begin
       apb_table_data = model_read(paddr[7:2], apb_table_known);
-      table_read_waits++;
-      table_reads++;
-      if (!apb_table_known) table_reads_unknown++;
-      if (cycle - last_change_cycle <= 2) table_read_after_change++;
-      if (cycle - last_change_cycle == 1) table_reads_next_cycle++;
-      if (busy && seq_ram_en) table_reads_seq_reading++;
-      if (busy && busy_age < REGS_TABLE_CYCLES) run_start_table_reads++;
-      if (cycle == reset_done_cycle) first_cycle_table_reads++;
+      if (paddr inside {A_DATA_LO, A_DATA_HI}) begin
+        table_read_waits++;
+        table_reads++;
+        if (!apb_table_known) table_reads_unknown++;
+        if (cycle - last_change_cycle <= 2) table_read_after_change++;
+        if (cycle - last_change_cycle == 1) table_reads_next_cycle++;
+        if (busy && seq_ram_en) table_reads_seq_reading++;
+        if (busy && busy_age < REGS_TABLE_CYCLES) run_start_table_reads++;
+        if (cycle == reset_done_cycle) first_cycle_table_reads++;
+      end
     end
-
-    // APB access phase, checked in the cycle that ends it
-    if (apb_completed) begin
-      bit refused;
-      bit known;
-      data_t expected;
+    if (page_access && pwrite && !apb_verdict) begin
       word_t word;
       word = paddr[7:2];
-      refused = model_refused(paddr, 1'b1, pwrite, pwdata, pstrb, busy);
-      if (pslverr !== refused) begin
+      apb_writes++;
+      if (word == W_DATA_HI) table_writes++;
+      if (word inside {W_INDEX, W_DATA_HI}) last_change_cycle = cycle;
+      model_write(word, pwdata);
+    end
+
+    // APB answer, checked in the cycle that ends the access phase
+    if (apb_completed) begin
+      if (pslverr !== apb_verdict) begin
         fail_test($sformatf(
-                  "PSLVERR %b for %s of %h data %h strobe %h busy %b",
+                  "PSLVERR %b for %s of %h data %h strobe %h, expected %b",
                   pslverr,
                   pwrite ? "write" : "read",
                   paddr,
                   pwdata,
                   pstrb,
-                  busy
+                  apb_verdict
                   ));
       end
-      if (refused) apb_refusals++;
-      if (refused && !model_refused(paddr, 1'b1, pwrite, pwdata, pstrb, 1'b0)) busy_refusals++;
-      if (cycle == reset_done_cycle) first_cycle_accesses++;
-      if (!pwrite && !refused) begin
-        if (apb.access_cycle == 0) begin
-          expected = model_read(word, known);
-        end else begin
-          expected = apb_table_data;
-          known    = apb_table_known;
-        end
+      if (apb_verdict) apb_refusals++;
+      if (apb_verdict_busy) busy_refusals++;
+      if (cycle == reset_done_cycle || cycle == reset_done_cycle + 1) first_cycle_accesses++;
+      if (!pwrite && !apb_verdict) begin
+        word_t word;
+        word = paddr[7:2];
         apb_reads++;
         if (is_session_word(word) && offset_of(word) == 7 && alarm) alarm_reads++;
-        if (known && prdata !== expected) begin
-          fail_test($sformatf("APB read of word %h gives %h, expected %h", word, prdata, expected));
+        if (apb_table_known && prdata !== apb_table_data) begin
+          fail_test($sformatf("APB read of word %h gives %h, expected %h", word, prdata,
+                              apb_table_data));
         end
         last_read = prdata;
       end
-      if (pwrite && !refused) begin
-        apb_writes++;
-        if (word == W_DATA_HI) table_writes++;
-        if (word inside {W_INDEX, W_DATA_HI}) last_change_cycle = cycle;
-        model_write(word, pwdata);
-      end
+      if ((pwrite || apb_verdict) && prdata !== '0) fail_test("PRDATA not zero");
     end
 
-    // TAP access: a request that meets the access phase of a transfer to the
-    // LBIST page waits until the access phase has ended, through both cycles
-    // of a TABLE_DATA read. Transfers that the front end refuses for their
-    // page or alignment never reach the register file.
-    page_access = apb_access && paddr[11:8] == 0 && paddr[1:0] == 0;
+    // TAP access: a request that meets the first access cycle of a transfer
+    // to the LBIST page waits one cycle. Transfers that the front end
+    // refuses for their page or alignment never reach the register file.
     tap_now = 1'b0;
     if (tap_held && !page_access) begin
       tap_now      = 1'b1;
@@ -719,7 +733,7 @@ module tb_lbist_regs;
         tap_held_cycles = 1;
         tap_held_req    = tap_req;
         tap_meetings++;
-        if (apb_wait) tap_waits_through_read++;
+        if (apb_wait && paddr inside {A_DATA_LO, A_DATA_HI}) tap_waits_through_read++;
       end else begin
         tap_now         = 1'b1;
         tap_held_cycles = 0;
@@ -731,7 +745,8 @@ module tb_lbist_regs;
       tap_accesses++;
       tap_expect_write = tap_exec_req.write;
       tap_expect_error = model_refused(12'(tap_exec_req.addr), 1'b0, tap_exec_req.write,
-                                       tap_exec_req.wdata, 4'hf, busy);
+                                       tap_exec_req.wdata, 4'hf, busy) ||
+          (start_now && is_start_write(tap_exec_req.addr, tap_exec_req.write, tap_exec_req.wdata));
       tap_expect_data = model_read(tap_exec_req.addr, known);
       tap_expect_known = known;
       tap_executed = 1'b1;
@@ -754,6 +769,16 @@ module tb_lbist_regs;
         if (tap_exec_req.addr inside {W_INDEX, W_DATA_HI}) last_change_cycle = cycle;
         model_write(tap_exec_req.addr, tap_exec_req.wdata);
       end
+    end
+
+    // Check a setup phase against BUSY of its access phase: a start event of
+    // this cycle counts as busy, and a START meets the pulse of a TAP START
+    // of this cycle
+    if (psel && !penable) begin
+      apb_verdict = model_refused(paddr, 1'b1, pwrite, pwdata, pstrb, busy || start_event) ||
+          (m_start_pulse && is_start_write(paddr[7:2], pwrite, pwdata) && paddr[11:8] == 0 &&
+           paddr[1:0] == 0);
+      apb_verdict_busy = apb_verdict && !model_refused(paddr, 1'b1, pwrite, pwdata, pstrb, 1'b0);
     end
 
     // Sequencer reports: a start clears before a report of the same cycle,
@@ -936,6 +961,7 @@ module tb_lbist_regs;
   // Sequencer: runs started by o_start or the start pin, reports, live status
   task automatic drive_sequencer();
     started      = 1'b0;
+    start_event  = 1'b0;
     done         = 1'b0;
     report_write = 1'b0;
     seq_ram_en   = 1'b0;
@@ -944,6 +970,7 @@ module tb_lbist_regs;
     if (!rst_n) begin
       busy            = 1'b0;
       seq_start_delay = -1;
+      seq_start_next  = 1'b0;
       seq_done_next   = 1'b0;
       return;
     end
@@ -951,15 +978,21 @@ module tb_lbist_regs;
       busy          = 1'b0;
       seq_done_next = 1'b0;
     end
-    if (!busy && seq_start_delay < 0 && (start || (seq_random && chance(3)))) begin
+    if (!busy && seq_start_delay < 0 && !seq_start_next &&
+        (start || (seq_random && chance(3)))) begin
       seq_start_delay = pick(0, 2);
     end
-    if (!busy && seq_start_delay == 0) begin
+    // A run starts in the cycle after its start event, as in sc_lbist_seq
+    if (seq_start_next) begin
       busy            = 1'b1;
       started         = 1'b1;
-      seq_start_delay = -1;
+      seq_start_next  = 1'b0;
       seq_run_left    = (seq_random && chance(100)) ? 0 : pick(2, 40);
       runs++;
+    end else if (!busy && seq_start_delay == 0) begin
+      start_event     = 1'b1;
+      seq_start_next  = 1'b1;
+      seq_start_delay = -1;
     end else if (seq_start_delay > 0) begin
       seq_start_delay--;
     end else if (busy) begin
@@ -1144,6 +1177,7 @@ module tb_lbist_regs;
     seq_start_delay = -1;
     seq_run_left = 0;
     seq_done_next = 1'b0;
+    seq_start_next = 1'b0;
     tap_outstanding = 1'b0;
     tap_executed = 1'b0;
     tap_held = 1'b0;
@@ -1221,7 +1255,7 @@ module tb_lbist_regs;
     $display(
         "tb_lbist_regs: %0d sequencer table reads, %0d table reads in the first cycle after a reset",
         seq_reads, first_cycle_table_reads);
-    $display("tb_lbist_regs: %0d APB wait states, %0d TAP accesses held through both access cycles",
+    $display("tb_lbist_regs: %0d APB TABLE_DATA reads, %0d TAP accesses held behind one",
              table_read_waits, tap_waits_through_read);
     if (apb_reads < 10000 || apb_writes < 5000 || apb_refusals < 2000)
       fail_test("too few APB accesses");
@@ -1246,7 +1280,7 @@ module tb_lbist_regs;
       fail_test("too few sequencer reads or table reads after a reset");
     end
     if (table_read_waits < 3000 || tap_waits_through_read < 300) begin
-      fail_test("too few APB wait states or TAP accesses held through them");
+      fail_test("too few APB TABLE_DATA reads or TAP accesses held behind them");
     end
   endtask
 
@@ -1540,8 +1574,10 @@ module tb_lbist_regs;
   // both ports in the first cycles of the run
   task automatic table_writes_then_run();
     int unsigned run_left;
+    bit          start_next;
     seq_manual = 1'b1;
     run_left   = 0;
+    start_next = 1'b0;
     for (int unsigned n = 0; n < 20000; n++) begin
       if (apb.queue.size() == 0) begin
         if (chance(200)) apb_write(W_INDEX, 32'(pick(0, 255)));
@@ -1552,15 +1588,23 @@ module tb_lbist_regs;
       if (tap_queue.size() == 0 && !tap_outstanding) begin
         tap_access(chance(500) ? W_DATA_HI : W_DATA_LO, chance(500), rand32(), chance(700));
       end
+      // A run starts in the cycle after its start event, here often in the
+      // cycle right after a table change
       if (busy) begin
         run_left--;
         if (run_left == 0) busy = 1'b0;
-      end else if (last_change_cycle + 1 == cycle && chance(500)) begin
-        busy     = 1'b1;
-        started  = 1'b1;
-        run_left = pick(2, 12);
-        early_runs++;
+      end else if (start_next) begin
+        busy       = 1'b1;
+        started    = 1'b1;
+        start_next = 1'b0;
+        run_left   = pick(2, 12);
+        if (last_change_cycle + 1 == cycle) early_runs++;
         runs++;
+      end else if ((apb.phase == APB_ACCESS && apb.access_cycle == 0 && apb.current.write &&
+                    apb.current.addr[7:2] inside {W_INDEX, W_DATA_HI} && chance(500)) ||
+                   chance(50)) begin
+        start_event = 1'b1;
+        start_next  = 1'b1;
       end
       step();
     end
@@ -1570,8 +1614,9 @@ module tb_lbist_regs;
   endtask
 
   // Read TABLE_DATA from both ports as early as each port can after a change
-  // of TABLE_INDEX or of an entry, with a TAP change held through the wait
-  // state of an APB read, and in runs while the sequencer reads the table
+  // of TABLE_INDEX or of an entry, with a TAP change held behind the first
+  // access cycle of an APB read, and in runs while the sequencer reads the
+  // table
   task automatic table_reads_after_changes();
     int unsigned next_cycle_start;
     int unsigned setup_start;
@@ -1621,8 +1666,8 @@ module tb_lbist_regs;
           apb_read(word);
           apb_read(word == W_DATA_LO ? W_DATA_HI : W_DATA_LO);
         end
-        // TAP change in the wait state of an APB read, run in the setup
-        // phase of the next read
+        // TAP change in the first access cycle of an APB read, run in its
+        // second and seen by the next read
         4: begin
           if (change == W_DATA_HI && chance(500)) tap_access(W_DATA_LO, 1'b1, rand32(), 1'b0);
           drain();
@@ -1657,14 +1702,14 @@ module tb_lbist_regs;
         "tb_lbist_regs: %0d table reads in the cycle after a change, %0d TAP changes in the setup phase of a table read, %0d table reads while the sequencer reads",
         table_reads_next_cycle - next_cycle_start, tap_changes_in_setup - setup_start,
         table_reads_seq_reading - seq_reading_start);
-    $display("tb_lbist_regs: %0d TAP accesses held through the wait state of an APB read",
+    $display("tb_lbist_regs: %0d TAP accesses held behind the first access cycle of a read",
              tap_waits_through_read - held_start);
     if (table_reads_next_cycle - next_cycle_start < 200 || tap_changes_in_setup - setup_start < 80 ||
         table_reads_seq_reading - seq_reading_start < 50) begin
       fail_test("too few table reads right after changes or during sequencer reads");
     end
     if (tap_waits_through_read - held_start < 100) begin
-      fail_test("too few TAP accesses held through the wait state");
+      fail_test("too few TAP accesses held behind a read");
     end
   endtask
 

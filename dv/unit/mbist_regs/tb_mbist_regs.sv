@@ -74,6 +74,7 @@ module tb_mbist_regs;
   repair_t                             stage_repair;
   logic                                busy;
   logic                                started;
+  logic                                start_event;
   logic                                done;
   logic                                aborted;
   logic                                verify;
@@ -124,7 +125,7 @@ module tb_mbist_regs;
   );
 
   for (genvar p = 1; p < APB_PAGES; p++) begin : g_empty_page
-    assign page_rsp[p] = '{wait_state: 1'b0, error: page_valid[p], rdata: '0};
+    assign page_rsp[p] = '{refused: 1'b1, rdata: '0};
   end
 
   sc_mbist_regs u_dut (
@@ -151,6 +152,7 @@ module tb_mbist_regs;
       .o_stage_mem          (stage_mem),
       .o_stage_repair       (stage_repair),
       .i_busy               (busy),
+      .i_start_event        (start_event),
       .i_started            (started),
       .i_done               (done),
       .i_aborted            (aborted),
@@ -435,6 +437,10 @@ module tb_mbist_regs;
   bit          apb_random;
   data_t       last_read;
   bit          last_error;
+  bit          apb_completed;
+  bit          apb_verdict;
+  data_t       apb_read_value;
+  int unsigned apb_read_waits;
 
   // TDR requester: a request goes in any cycle or waits for an APB access phase
   typedef struct {
@@ -513,11 +519,24 @@ module tb_mbist_regs;
     bit w1c;
 
     apb_access = psel && penable;
-    if (pready !== 1'b1) fail_test("PREADY low");
+
+    // Expect PREADY low only in the first access cycle of a read outside
+    // reset, so a read takes one wait state and a write none
+    if (pready !== !(apb_access && rst_n && !pwrite && apb.access_cycle == 0)) begin
+      fail_test($sformatf("PREADY %b in access cycle %0d of a %s", pready, apb.access_cycle,
+                          pwrite ? "write" : "read"));
+    end
+    if (apb_access && rst_n && !pwrite && apb.access_cycle == 0) apb_read_waits++;
+    apb_completed = apb_access && pready;
     if (!rst_n) begin
       if (apb_access && pslverr !== 1'b1) fail_test("access in reset not refused");
       model_reset();
       tdr_held = 1'b0;
+      // A setup phase in reset is checked against the reset state
+      if (psel && !penable) begin
+        apb_verdict = paddr[11:8] != 0 || paddr[1:0] != 0 ||
+            model_refused(paddr[7:2], 1'b1, pwrite, pwdata, pstrb, 1'b0);
+      end
       return;
     end
 
@@ -529,47 +548,44 @@ module tb_mbist_regs;
     m_stage_next = 1'b0;
     w1c = 1'b0;
 
-    // APB access phase
-    page_access = apb_access && paddr[11:8] == 0 && paddr[1:0] == 0;
-    if (apb_access) begin
-      bit expect_error;
-      word_t word;
-      word = paddr[7:2];
-      expect_error = !page_access || model_refused(word, 1'b1, pwrite, pwdata, pstrb, guard);
-      if (pslverr !== expect_error) begin
+    // APB access phase: the page runs the access in the first access cycle
+    // with the verdict of the setup phase, and the answer comes with PREADY
+    page_access = apb_access && apb.access_cycle == 0 && paddr[11:8] == 0 && paddr[1:0] == 0;
+    if (apb_completed) begin
+      if (pslverr !== apb_verdict) begin
         fail_test($sformatf(
-                  "PSLVERR %b for %s of %h data %h strobe %h busy %b start %b",
+                  "PSLVERR %b for %s of %h data %h strobe %h, expected %b",
                   pslverr,
                   pwrite ? "write" : "read",
                   paddr,
                   pwdata,
                   pstrb,
-                  busy,
-                  m_start_now
+                  apb_verdict
                   ));
       end
       last_error = pslverr;
-      if (expect_error) apb_refusals++;
-      if (page_access && expect_error && !model_refused(
-              word, 1'b1, pwrite, pwdata, pstrb, 1'b0
-          )) begin
-        busy_refusals++;
-      end
-      if (page_access && !pwrite && !expect_error) begin
-        data_t expected;
-        expected = model_read(word);
-        if (prdata !== expected) begin
-          fail_test($sformatf("APB read of word %h gives %h, expected %h", word, prdata, expected));
+      if (apb_verdict) apb_refusals++;
+      if (!pwrite && !apb_verdict) begin
+        if (prdata !== apb_read_value) begin
+          fail_test($sformatf("APB read of %h gives %h, expected %h", paddr, prdata,
+                              apb_read_value));
         end
         apb_reads++;
-        words_read_apb[word]++;
+        words_read_apb[paddr[7:2]]++;
         last_read = prdata;
       end
-      if (page_access && pwrite && !expect_error) begin
+      if (!pwrite && apb_verdict && prdata !== '0) fail_test("refused read with data");
+    end
+    if (page_access && !apb_verdict) begin
+      word_t word;
+      word = paddr[7:2];
+      if (pwrite) begin
         apb_writes++;
         words_written_apb[word]++;
         if (word == W_IRQ && pwdata[0]) w1c = 1'b1;
         model_write(word, pwdata);
+      end else begin
+        apb_read_value = model_read(word);
       end
     end
 
@@ -614,6 +630,20 @@ module tb_mbist_regs;
       end
     end
     if (w1c) irq_clears++;
+
+    // Setup phase: the page checks the transfer against the run guard of
+    // the access phase, which a start event or a START written by the TDR
+    // in this cycle raises
+    if (psel && !penable) begin
+      word_t word;
+      word = paddr[7:2];
+      apb_verdict = paddr[11:8] != 0 || paddr[1:0] != 0 ||
+          model_refused(word, 1'b1, pwrite, pwdata, pstrb, guard || m_start_next || start_event);
+      if (paddr[11:8] == 0 && paddr[1:0] == 0 && apb_verdict &&
+          !model_refused(word, 1'b1, pwrite, pwdata, pstrb, 1'b0)) begin
+        busy_refusals++;
+      end
+    end
 
     // Run control reports: a run end wins over CLEAR and over the W1C
     if (started || m_clear_next) m_done = 1'b0;
@@ -705,8 +735,8 @@ module tb_mbist_regs;
 
   // Drive the bus inputs of the next cycle, right after the edge
   task automatic drive_next();
-    // The completer inserts no wait states
-    if (!apb.advance(1'b1)) begin
+    // Hold the access phase until PREADY
+    if (!apb.advance(apb_completed)) begin
       if (apb_random && apb.queue.size() == 0 && chance(500)) apb.queue.push_back(random_apb());
       if (apb.phase == APB_ACCESS) apb.gap = chance(500) ? 0 : pick(1, 3);
       apb.next(reset_left == 0);
@@ -751,6 +781,7 @@ module tb_mbist_regs;
   task automatic drive_run_control();
     started = 1'b0;
     done    = 1'b0;
+    start_event = 1'b0;
     if (!rst_n) begin
       busy = 1'b0;
       done_next_low = 1'b0;
@@ -762,7 +793,9 @@ module tb_mbist_regs;
         busy = 1'b0;
         done_next_low = 1'b0;
       end
-      if (!busy && ((start_seen && !chance(100)) || (run_random && chance(2)))) begin
+      // The start event is a START pulse or a pin edge, and a run it starts
+      // begins in the next cycle, as in sc_mbist_ctl
+      if (!busy && start_seen) begin
         busy     = 1'b1;
         started  = 1'b1;
         run_left = (run_random && chance(100)) ? 0 : pick(1, 60);
@@ -776,7 +809,11 @@ module tb_mbist_regs;
         done_next_low = 1'b1;
       end
     end
-    start_seen = start;
+    start_seen = 1'b0;
+    if (!run_manual) begin
+      start_event = start || (run_random && chance(2));
+      start_seen  = start_event && !busy && (!start || !chance(100));
+    end
     if (run_random || run_manual) begin
       if (chance(30)) aborted = chance(300);
       if (chance(30)) verify = chance(300);
@@ -1005,6 +1042,8 @@ module tb_mbist_regs;
     $display(
         "tb_mbist_regs: %0d refusals while busy, %0d stages, %0d runs, %0d IRQ clears, %0d resets",
         busy_refusals, stages, runs, irq_clears, resets);
+    $display("tb_mbist_regs: %0d APB read wait states", apb_read_waits);
+    if (apb_read_waits < apb_reads) fail_test("a read ended without its wait state");
     // 43 listed words, 23 of them writable
     if (apb_read_words != 43 || tdr_read_words != 43) fail_test("a listed word was never read");
     if (apb_written_words != 23 || tdr_written_words != 23) begin

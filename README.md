@@ -59,7 +59,7 @@ the network.
 | Codeword decoder (reloadable dictionary with parity, literal, run-length and control codewords, one codeword per cycle) | built |
 | CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
-| APB4 completer front end that registers the request and page decode in the setup phase, in front of the LBIST register page | built |
+| APB4 completer front end that registers the request, page decode and the page's verdict in the setup phase, in front of the LBIST and memory BIST register pages, and answers from flops: one wait state for every read, none for a write | built |
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
 | Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout and fault-injection campaign are listed in the known issues |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
@@ -92,7 +92,7 @@ are listed below.
 | `sc_cmp` | rtl/sc_cmp.sv | XOR compactor, 128 chains to 8 outputs |
 | `sc_misr` | rtl/sc_misr.sv | 64-bit MISR with on-chip compare |
 | `sc_occ` | rtl/sc_occ.sv | clock controller, quiesce handshake, scan-path ownership, CUT reset timers |
-| `sc_apb_fe` | rtl/sc_apb_fe.sv | APB4 completer front end, request registered in the setup phase, register pages |
+| `sc_apb_fe` | rtl/sc_apb_fe.sv | APB4 completer front end, request and verdict registered in the setup phase, registered answer |
 | `sc_lbist`, `sc_lbist_seq`, `sc_lbist_regs` | rtl/sc_lbist.sv, rtl/sc_lbist_seq.sv, rtl/sc_lbist_regs.sv | LBIST manager, session sequencer, APB and TAP register file |
 | `sc_lbist_config`, `sc_lbist_table` | rtl/sc_lbist_config.sv, rtl/sc_lbist_table.sv | configuration registers and session descriptors with parity, checkpoint table port |
 | `sc_lbist_seq_abort`, `sc_lbist_seq_load` | rtl/sc_lbist_seq_abort.sv, rtl/sc_lbist_seq_load.sv | start and abort detection of the sequencer, its load, capture, checkpoint and compare side |
