@@ -1581,8 +1581,10 @@ register state:
      - none further, refused in that cycle
      - none further, refused in that cycle
 
-``o_prdata`` and ``o_pslverr`` are valid in the cycle in which ``o_pready``
-is high, and ``o_prdata`` is zero for a write or a refused transfer.
+A page executes a transfer exactly once, in its first access cycle, and
+does nothing for it in the second access cycle of a read. ``o_prdata`` and
+``o_pslverr`` are valid in the cycle in which ``o_pready`` is high, and
+``o_prdata`` is zero for a write or a refused transfer.
 ``o_pready`` is high in every cycle outside the first access cycle of a read,
 and a new setup phase may follow in the cycle after ``o_pready`` was high.
 
@@ -2341,7 +2343,7 @@ Partitions
      - ``sc_lbist_regs``
      - ``tap_pending_r``, ``tap_rsp_valid_r``, ``tap_late_r``, ``tap_late_high_r``
      - 4
-     - LBTAPCOUNT
+     - 12
    * - LB_PREFETCH
      - ``sc_lbist_regs``
      - ``current_valid_r``, ``next_valid_r``, ``read_current_r``, ``read_next_r``, ``post_valid_r``

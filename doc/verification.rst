@@ -208,7 +208,8 @@ TAP-level testbench, which also builds ``sc_top``, was built with coverage in
        traffic
    * - ``unit-apb_requester``
      - the APB4 requester of ``sc_top_if`` (section `APB4 requester`_) against
-       a completer in the testbench that inserts 0 to 3 wait states by address
+       a completer in the testbench that inserts 0 to 3 wait states by address,
+       holds ``PREADY`` high outside the access phase as ``sc_apb_fe`` does,
        and refuses the upper half of the address space: 400 random transfers
        with strobes, back to back or 1 ns after an edge, the request held from
        the setup phase to the end of the access phase, ``PSTRB`` 0 in reads,
@@ -913,8 +914,10 @@ code in the testbench written from the register map and the TDR format.
        use, forced repair bits for the parity check, staged and soft writes
    * - ``unit-mbist_regs``
      - every register over APB4 and over the TDR port against a register
-       model in the testbench, the refusal rules, APB4 and TDR on one word in
-       one cycle, repair staging, IRQ and a forced parity error per register
+       model in the testbench, the refusal rules, one wait state for every
+       read and none for a write, the verdict of the setup phase against the
+       run guard and the start event, APB4 and TDR on one word in one cycle,
+       repair staging, IRQ and a forced parity error per register
    * - ``unit-mbist_tdr``
      - scans through the TDR with three unrelated pairs of TCK and core
        clock: accesses, scans with the same tag that issue nothing, dropped

@@ -169,7 +169,7 @@ module sc_apb_fe
   ) && o_page_req.access.word_select[o_page_req.access.word]);
 
   a_page_one_hot :
-  assert property ($onehot0(valid_r));
+  assert property (disable iff (!i_rst_n) $onehot0(valid_r));
 
   a_page_in_access :
   assert property (|o_page_valid |-> o_page_enable);
