@@ -2153,8 +2153,8 @@ owners. A wake request and the fault detection alarm abort it.
 The register file is page 1 of the APB4 completer, so APB4 reaches word
 ``a`` at byte address ``12'h100 + 4a``. A transfer to the page takes the
 wait states of section "APB4 completer", one for a read and none for a write,
-and a write is checked in its setup phase, where a start event counts as a
-run in progress. The register-access TDR reaches the same words through the
+and a write is checked in its setup phase, where a start event, or a START
+that the TDR writes in that cycle, counts as a run in progress. The register-access TDR reaches the same words through the
 instrument network. A TDR access that arrives in the first access cycle of an
 APB transfer to the page runs in the next cycle.
 
