@@ -183,7 +183,6 @@ module sc_occ
     state_nxt         = state_r;
     phase_nxt         = phase_r;
     holder_nxt        = holder_r;
-    quiesce_req_nxt   = quiesce_req_r;
     scan_en_nxt       = scan_en_r;
     shift_pulse_nxt   = 1'b0;
     capture_pulse_nxt = 1'b0;
@@ -195,28 +194,31 @@ module sc_occ
     refused_nxt       = ate_conflict | lbist_conflict | mbist_conflict;
 
     unique case (state_r)
-      // Take the path for the tester, the memory BIST or LBIST, in this order
+      // Take the path for the tester, the memory BIST or LBIST, in this order.
+      // The holder, scan enable and the release flag are cleared here, so
+      // that a flip of any of them while the path is free is undone at the
+      // next edge.
       ST_IDLE: begin
+        holder_nxt  = OWNER_NONE;
+        scan_en_nxt = 1'b0;
+        release_nxt = 1'b0;
         if (cut_released && ate_want) begin
-          state_nxt       = ST_QUIESCE;
-          holder_nxt      = OWNER_ATE;
-          quiesce_req_nxt = 1'b1;
+          state_nxt  = ST_QUIESCE;
+          holder_nxt = OWNER_ATE;
         end else if (cut_released && mbist_want) begin
-          state_nxt       = ST_MBIST;
-          holder_nxt      = OWNER_MBIST;
-          quiesce_req_nxt = 1'b1;
+          state_nxt  = ST_MBIST;
+          holder_nxt = OWNER_MBIST;
         end else if (cut_released && lbist_want) begin
-          state_nxt       = ST_QUIESCE;
-          holder_nxt      = OWNER_LBIST;
-          quiesce_req_nxt = 1'b1;
+          state_nxt  = ST_QUIESCE;
+          holder_nxt = OWNER_LBIST;
         end
       end
 
       ST_QUIESCE: begin
+        scan_en_nxt = 1'b0;
         if (!holder_req) begin
-          state_nxt       = ST_IDLE;
-          holder_nxt      = OWNER_NONE;
-          quiesce_req_nxt = 1'b0;
+          state_nxt  = ST_IDLE;
+          holder_nxt = OWNER_NONE;
         end else if (i_quiesce_ack) begin
           state_nxt   = ST_RISE;
           scan_en_nxt = 1'b1;
@@ -228,10 +230,10 @@ module sc_occ
       // OWNER_MBIST is one bit away from the other owners, so a holder bit
       // flipped in another owner's state must never give a reachable value.
       ST_MBIST: begin
+        scan_en_nxt = 1'b0;
         if (owner_r != OWNER_MBIST && !holder_req) begin
-          state_nxt       = ST_IDLE;
-          holder_nxt      = OWNER_NONE;
-          quiesce_req_nxt = 1'b0;
+          state_nxt  = ST_IDLE;
+          holder_nxt = OWNER_NONE;
         end else if (owner_r == OWNER_MBIST && leaving) begin
           state_nxt   = ST_MBIST_END;
           refused_nxt = refused_nxt | ~i_quiesce_ack;
@@ -241,9 +243,9 @@ module sc_occ
       // Scan enable stayed low and the CUT was clocked functionally, so the
       // release needs neither a settle wait nor a CUT reset
       ST_MBIST_END: begin
-        state_nxt       = ST_IDLE;
-        holder_nxt      = OWNER_NONE;
-        quiesce_req_nxt = 1'b0;
+        scan_en_nxt = 1'b0;
+        state_nxt   = ST_IDLE;
+        holder_nxt  = OWNER_NONE;
       end
 
       ST_RISE: begin
@@ -332,31 +334,39 @@ module sc_occ
       // Scan enable always rose before a release, so an LBIST release
       // resets the CUT before the functional side gets it back
       ST_RELEASE: begin
+        scan_en_nxt = 1'b0;
         release_nxt = 1'b0;
         decided_nxt = 1'b0;
         if (fall_settled && holder_r == OWNER_LBIST) begin
           state_nxt = ST_RESET;
         end else if (fall_settled) begin
-          state_nxt       = ST_IDLE;
-          holder_nxt      = OWNER_NONE;
-          quiesce_req_nxt = 1'b0;
+          state_nxt  = ST_IDLE;
+          holder_nxt = OWNER_NONE;
         end
       end
 
       // Hand the path back one cycle after the CUT reset is released
       ST_RESET: begin
+        scan_en_nxt = 1'b0;
         if (cut_released) begin
-          state_nxt       = ST_IDLE;
-          holder_nxt      = OWNER_NONE;
-          quiesce_req_nxt = 1'b0;
+          state_nxt  = ST_IDLE;
+          holder_nxt = OWNER_NONE;
         end
       end
 
+      // Leave an illegal state through the release while a holder is named,
+      // so that scan enable settles low and an LBIST holder gets its CUT
+      // reset before the request drops
       default: begin
-        state_nxt = ST_IDLE;
+        state_nxt   = (holder_r == OWNER_NONE) ? ST_IDLE : ST_RELEASE;
+        scan_en_nxt = 1'b0;
       end
     endcase
   end
+
+  // Derive the quiesce request from the next state, high in every state but
+  // idle, so that a flipped request lasts one cycle at most
+  assign quiesce_req_nxt = state_nxt != ST_IDLE;
 
   // Derive the registered outputs
   // The owner is reported only while it may use the path, so the receiver
@@ -613,6 +623,15 @@ module sc_occ
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_RESET && !cut_released |=> quiesce_req_r)
   else $error("quiesce request dropped while the CUT is in reset");
+
+  a_quiesce_req_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiesce_req_r == (state_r != ST_IDLE))
+  else $error("quiesce request out of step with the clock controller state");
+
+  a_idle_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_IDLE |-> holder_r == OWNER_NONE && !scan_en_r && !release_r)
+  else $error("holder, scan enable or release flag set while the path is free");
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {ST_IDLE, ST_QUIESCE,
