@@ -202,10 +202,10 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Single faults of the memory model in the 256 x 64 memory (11 classes, 12 faults each) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue), the checkerboard 12 of 12 retention faults | `make mbist-detection` |
 | `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 58,412 cells (2,863 flops), 662,198 um2, worst setup slack +0.215 ns | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.341 ns (`i_quiesce_ack` to `load_pattern_r[15]` of the LBIST load sequencer); the APB4 outputs leave flops, worst +4.980 ns at `o_prdata[0]` from the core reset synchronizer through its buffer tree; hold -0.522 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.404 ns | `make synth` |
-| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.521 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 100,159 (9,655), 1,431,503 um2 (39,639 cells, 6,512 flops, 761,343 um2 without the memory BIST, measured before the registered APB4 answer) | `make synth` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.170 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); the APB4 outputs leave flops, worst +5.094 ns at `o_pready` from the core reset synchronizer through its buffer tree; hold -0.468 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.502 ns | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.110 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 99,627 (9,655), 1,429,220 um2 (39,639 cells, 6,512 flops, 761,343 um2 without the memory BIST, measured before the registered APB4 answer) | `make synth` |
 | Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group (1.0); with the memory BIST, -0.569 ns at `o_prdata[4]` after global routing (run 7), missed, and no run reached the end of the flow (known issue) | `make pnr` |
 | Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.419 ns, CUT clock +5.026 ns, TCK +3.496 ns, crossings +9.371 ns, reset recovery +6.650 ns; TNS 0 in every group (1.0) | `make pnr` |
 | Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 (1.0) | `make pnr` |
