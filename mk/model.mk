@@ -98,7 +98,7 @@ model-ijtag: $(MODEL_BUILD)/test_ijtag_model
 
 # Memory BIST model: streams, detection table, BIRA against the exhaustive search, fuse record
 MBIST_MODEL_SRCS := $(MODEL_DIR)/sc_mbist_model.c $(MODEL_DIR)/sc_mbist_mem.c \
-	$(MODEL_DIR)/sc_mbist_bira.c
+	$(MODEL_DIR)/sc_mbist_bira.c $(MODEL_DIR)/sc_mbist_run.c
 MBIST_MODEL_DEPS := $(MBIST_MODEL_SRCS) $(MODEL_DIR)/sc_mbist_model.h \
 	$(MODEL_DIR)/sc_mbist_internal.h $(MODEL_DIR)/sc_test_check.h
 

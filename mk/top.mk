@@ -8,7 +8,7 @@ TOP_DIR := $(BUILD)/top
 TOP_TB_F := dv/tb/files.f
 TOP_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
 	dv/model/sc_compress.c dv/model/sc_rate_check.c dv/model/sc_lbist_model.c \
-	dv/model/sc_mbist_model.c dv/model/sc_mbist_mem.c dv/model/sc_mbist_bira.c \
+	dv/model/sc_mbist_model.c dv/model/sc_mbist_mem.c dv/model/sc_mbist_bira.c dv/model/sc_mbist_run.c \
 	dv/model/sc_ijtag_model.c dv/model/sc_ijtag_retarget.c dv/model/sc_tap_model.c
 TOP_TB_SRC := $(shell cat $(TOP_TB_F)) $(TOP_TB_F) $(TB_TOP_HEADERS)
 # Bind modules added to every build of sc_top, empty except in coverage builds

@@ -399,13 +399,14 @@ long long sc_mbist_stream_ops(int mem_select, int algorithm, int background, int
   return sc_mbist_stream_length(&config);
 }
 
-/* March run on memory models */
-int sc_mbist_march(const int *handles, const struct sc_mbist_config *config,
-                   struct sc_mbist_result *result) {
+/* March run on memory models, stopped after limit operations unless limit is negative */
+int sc_mbist_march_limit(const int *handles, const struct sc_mbist_config *config,
+                         long long limit, struct sc_mbist_result *result) {
   struct sc_mbist_stream stream;
   struct sc_mbist_op op;
   long long base[SC_MBIST_NUM_MEMS];
   long long cycle = 0;
+  long long issued = 0;
   uint64_t mask_of[SC_MBIST_NUM_MEMS];
 
   /* Check every selected memory has a model */
@@ -423,8 +424,9 @@ int sc_mbist_march(const int *handles, const struct sc_mbist_config *config,
   memset(result->fail_count, 0, sizeof(result->fail_count));
 
   sc_mbist_stream_init(&stream, config);
-  while (sc_mbist_stream_next(&stream, &op)) {
+  while ((limit < 0 || issued < limit) && sc_mbist_stream_next(&stream, &op)) {
     int handle = handles[op.mem];
+    issued++;
 
     /* Each access advances its memory one cycle, so only a new memory or a pause idles */
     if (op.pause_before) cycle += config->retention;
@@ -455,6 +457,11 @@ int sc_mbist_march(const int *handles, const struct sc_mbist_config *config,
     if ((config->mem_select >> m) & 1)
       sc_mbist_mem_idle(handles[m], base[m] + cycle - sc_mbist_mem_time(handles[m]));
   return 0;
+}
+
+int sc_mbist_march(const int *handles, const struct sc_mbist_config *config,
+                   struct sc_mbist_result *result) {
+  return sc_mbist_march_limit(handles, config, -1, result);
 }
 
 /* March run for testbenches: every fail word is kept */

@@ -93,6 +93,16 @@ enum {
   SC_MBIST_FAULT_KINDS = 11
 };
 
+/* mem_result_e */
+enum {
+  SC_MBIST_RESULT_NOT_RUN = 0,
+  SC_MBIST_RESULT_PASS = 1,
+  SC_MBIST_RESULT_REPAIRED = 2,
+  SC_MBIST_RESULT_FAIL = 3,
+  SC_MBIST_RESULT_ABORTED = 4,
+  SC_MBIST_RESULT_ABORTED_FAILS = 5
+};
+
 /* Fail-map kinds of the generator */
 enum {
   SC_MBIST_MAP_CELLS = 0,
@@ -228,6 +238,30 @@ struct sc_mbist_bira {
   int new_io_count[SC_MBIST_ANALYZERS];
 };
 
+/*
+ * Outcome of a run: run 1, the repair decision of each memory, the soft
+ * repair and the verify run. Counts and flags are those of the RESULT and
+ * FAIL_COUNT registers, repair the words in use after the run, fuse the
+ * record built from them.
+ */
+struct sc_mbist_outcome {
+  int aborted;
+  int verify_select;
+  long long run_ops;
+  long long verify_ops;
+  int result[SC_MBIST_NUM_MEMS];
+  int fail_count[SC_MBIST_NUM_MEMS];
+  int verify_count[SC_MBIST_NUM_MEMS];
+  int overflow[SC_MBIST_NUM_MEMS];
+  int new_repair[SC_MBIST_NUM_MEMS];
+  uint64_t repair[SC_MBIST_NUM_MEMS];
+  int fault;
+  int first_fail_valid;
+  int first_fail_verify;
+  struct sc_mbist_fail first_fail;
+  int fuse[SC_MBIST_FUSE_WORDS];
+};
+
 /* Random fail map: initial (fuse) repair and the defects of one memory */
 #define SC_MBIST_MAP_MAX_FAULTS 32
 struct sc_mbist_failmap {
@@ -300,6 +334,8 @@ int sc_mbist_mem_cell(int handle, int row, int col, int bit);
 /* March run on memory models, handles[m] for memory m (-1 where not selected) */
 int sc_mbist_march(const int *handles, const struct sc_mbist_config *config,
                    struct sc_mbist_result *result);
+int sc_mbist_march_limit(const int *handles, const struct sc_mbist_config *config,
+                         long long limit, struct sc_mbist_result *result);
 long long sc_mbist_run(const int *handles, int mem_select, int algorithm, int background,
                        int row_fast, int addr_down, long long retention);
 int sc_mbist_run_fail(long long index, int *mem, int *row, int *col, long long *mask,
@@ -334,6 +370,39 @@ long long sc_mbist_failmap_generate(int mem, int kind, int fuse, int faulty_spar
                                     int algorithm);
 long long sc_mbist_failmap_initial(void);
 long long sc_mbist_failmap_verify(long long repair, int algorithm);
+
+/*
+ * Run control. The decision takes the run 1 fail counts and the analysis of
+ * each memory. A session runs the whole sequence on memory models from the
+ * initial repair words; abort_after is the number of operations issued
+ * before an abort, or -1 for none.
+ */
+void sc_mbist_decide(int mem_select, int repair_enable, const int *fail_count,
+                     const struct sc_mbist_bira *bira, struct sc_mbist_outcome *outcome);
+int sc_mbist_session_run(const int *handles, const struct sc_mbist_config *config,
+                         int repair_enable, const uint64_t *initial, long long abort_after,
+                         struct sc_mbist_outcome *outcome);
+
+/* Run control, one session for testbenches */
+int sc_mbist_session(const int *handles, int mem_select, int algorithm, int background,
+                     int row_fast, int addr_down, long long retention, int repair_enable,
+                     const long long *initial, long long abort_after);
+int sc_mbist_session_result(int mem);
+int sc_mbist_session_fail_count(int mem);
+int sc_mbist_session_verify_count(int mem);
+int sc_mbist_session_overflow(int mem);
+int sc_mbist_session_new_repair(int mem);
+long long sc_mbist_session_repair(int mem);
+int sc_mbist_session_verify_select(void);
+int sc_mbist_session_aborted(void);
+int sc_mbist_session_fault(void);
+long long sc_mbist_session_ops(int verify);
+int sc_mbist_session_first_fail(int *verify, int *mem, int *row, int *col, long long *mask,
+                                int *element, int *op);
+long long sc_mbist_session_fail_words(void);
+int sc_mbist_session_fail(long long index, int *mem, int *row, int *col, long long *mask,
+                          int *element, int *op);
+void sc_mbist_session_fuse(int *words);
 
 /* Fuse record and CRC */
 int sc_mbist_crc16_word(int crc, int word);

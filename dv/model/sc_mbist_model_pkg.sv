@@ -220,6 +220,58 @@ package sc_mbist_model_pkg;
     input int algorithm
   );
 
+  // Result codes of mem_result_e
+  localparam int RESULT_NOT_RUN = 0;
+  localparam int RESULT_PASS = 1;
+  localparam int RESULT_REPAIRED = 2;
+  localparam int RESULT_FAIL = 3;
+  localparam int RESULT_ABORTED = 4;
+  localparam int RESULT_ABORTED_FAILS = 5;
+
+  // Run control: run 1, repair decision per memory, soft repair, verify run
+  import "DPI-C" function int sc_mbist_session(
+    input int handles[MBIST_NUM_MEMS],
+    input int mem_select,
+    input int algorithm,
+    input int background,
+    input int row_fast,
+    input int addr_down,
+    input longint retention,
+    input int repair_enable,
+    input longint initial_repair[MBIST_NUM_MEMS],
+    input longint abort_after
+  );
+  import "DPI-C" function int sc_mbist_session_result(input int mem);
+  import "DPI-C" function int sc_mbist_session_fail_count(input int mem);
+  import "DPI-C" function int sc_mbist_session_verify_count(input int mem);
+  import "DPI-C" function int sc_mbist_session_overflow(input int mem);
+  import "DPI-C" function int sc_mbist_session_new_repair(input int mem);
+  import "DPI-C" function longint sc_mbist_session_repair(input int mem);
+  import "DPI-C" function int sc_mbist_session_verify_select();
+  import "DPI-C" function int sc_mbist_session_aborted();
+  import "DPI-C" function int sc_mbist_session_fault();
+  import "DPI-C" function longint sc_mbist_session_ops(input int verify);
+  import "DPI-C" function int sc_mbist_session_first_fail(
+    output int verify,
+    output int mem,
+    output int row,
+    output int col,
+    output longint mask,
+    output int element,
+    output int op
+  );
+  import "DPI-C" function longint sc_mbist_session_fail_words();
+  import "DPI-C" function int sc_mbist_session_fail(
+    input longint index,
+    output int mem,
+    output int row,
+    output int col,
+    output longint mask,
+    output int element,
+    output int op
+  );
+  import "DPI-C" function void sc_mbist_session_fuse(output int words[MBIST_FUSE_WORDS]);
+
   // Fuse record
   import "DPI-C" function int sc_mbist_crc16_word(
     input int crc,

@@ -786,6 +786,163 @@ static void test_flat_entries(void) {
          "%lld fail words of a run that fails every read kept\n", fails, every);
 }
 
+/* Run control: faults for one memory of each result, from a fuse repair on memory 2 */
+static void load_each_result(const int *handles) {
+  for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) sc_mbist_mem_reset(handles[m]);
+  sc_mbist_mem_inject_fault(handles[1], SC_MBIST_FAULT_STUCK_AT, 100, 3, 5, 1, 0, 0, 0, 0, 0);
+  sc_mbist_mem_inject_fault(handles[2], SC_MBIST_FAULT_STUCK_AT, -1, -1, 3, 1, 0, 0, 0, 0, 0);
+  sc_mbist_mem_inject_fault(handles[2], SC_MBIST_FAULT_STUCK_AT, -1, -1, 7, 0, 0, 0, 0, 0, 0);
+  sc_mbist_mem_inject_fault(handles[2], SC_MBIST_FAULT_STUCK_AT, -1, -1, 11, 1, 0, 0, 0, 0, 0);
+  sc_mbist_mem_inject_fault(handles[3], SC_MBIST_FAULT_STUCK_AT, 10, 1, 0, 1, 0, 0, 0, 0, 0);
+  sc_mbist_mem_inject_fault(handles[3], SC_MBIST_FAULT_STUCK_AT, sc_mbist_rows(3), -1, 9, 1, 0, 0,
+                            0, 0, 0);
+}
+
+static void check_results(const struct sc_mbist_outcome *outcome, int r0, int r1, int r2, int r3) {
+  const int expected[SC_MBIST_NUM_MEMS] = {r0, r1, r2, r3};
+  for (int m = 0; m < SC_MBIST_NUM_MEMS; m++)
+    CHECK(outcome->result[m] == expected[m], "memory %d result %d, expected %d", m,
+          outcome->result[m], expected[m]);
+}
+
+static void test_run_control(void) {
+  int handles[SC_MBIST_NUM_MEMS];
+  uint64_t initial[SC_MBIST_NUM_MEMS] = {0, 0, 0, 0};
+  long long flat_initial[SC_MBIST_NUM_MEMS];
+  long long repairs[SC_MBIST_NUM_MEMS];
+  int words[SC_MBIST_FUSE_WORDS];
+  struct sc_mbist_config config;
+  struct sc_mbist_outcome outcome;
+  const uint64_t fuse_row = (uint64_t)sc_mbist_repair_make(1, 5, 0, 0, 0, 0, 0, 0);
+  const uint64_t repair_1 = (uint64_t)sc_mbist_repair_make(1, 100, 0, 0, 0, 0, 0, 0);
+  const uint64_t repair_3 = (uint64_t)sc_mbist_repair_make(1, 10, 0, 0, 0, 0, 0, 0);
+  const long long mem_ops = 10 * 4096;
+
+  for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) handles[m] = sc_mbist_mem_create(m);
+  initial[2] = fuse_row;
+  config_for(&config, 0xf, SC_MBIST_ALG_MARCH_C, SC_MBIST_BG_SOLID, 0, 0, 1);
+
+  /* Each memory decides alone: PASS, REPAIRED, FAIL by overflow, FAIL in the verify run */
+  load_each_result(handles);
+  CHECK_EQ(sc_mbist_session_run(handles, &config, 1, initial, -1, &outcome), 0);
+  check_results(&outcome, SC_MBIST_RESULT_PASS, SC_MBIST_RESULT_REPAIRED, SC_MBIST_RESULT_FAIL,
+                SC_MBIST_RESULT_FAIL);
+  CHECK_EQ(outcome.verify_select, 0xa);
+  CHECK_EQ(outcome.aborted, 0);
+  CHECK_EQ(outcome.fault, 1);
+  CHECK_EQ(outcome.repair[0], 0);
+  CHECK_EQ(outcome.repair[1], repair_1);
+  CHECK_EQ(outcome.repair[2], fuse_row);
+  CHECK_EQ(outcome.repair[3], repair_3);
+  CHECK_EQ(outcome.fail_count[1], 3);
+  CHECK_EQ(outcome.fail_count[2], 5 * 2048);
+  CHECK_EQ(outcome.fail_count[3], 3);
+  CHECK_EQ(outcome.verify_count[1], 0);
+  CHECK_EQ(outcome.verify_count[3], 6);
+  CHECK_EQ(outcome.overflow[2], 1);
+  CHECK_EQ(outcome.overflow[3], 0);
+  CHECK(outcome.new_repair[0] == 0 && outcome.new_repair[1] == 1 && outcome.new_repair[2] == 0 &&
+            outcome.new_repair[3] == 1,
+        "new repair flags");
+  CHECK_EQ(outcome.run_ops, 10 * (4096 + 4096 + 2048 + 256));
+  CHECK_EQ(outcome.verify_ops, 10 * (4096 + 256));
+  CHECK(outcome.first_fail_valid && outcome.first_fail_verify && outcome.first_fail.mem == 3 &&
+            outcome.first_fail.row == 10 && outcome.first_fail.col == 0 &&
+            outcome.first_fail.mask == 1ull << 9 && outcome.first_fail.element == 1,
+        "first fail of the verify run");
+  for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) repairs[m] = (long long)outcome.repair[m];
+  sc_mbist_fuse_build(repairs, words);
+  for (int k = 0; k < SC_MBIST_FUSE_WORDS; k++) CHECK_EQ(outcome.fuse[k], words[k]);
+
+  /* The same through the testbench entry */
+  load_each_result(handles);
+  for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) flat_initial[m] = (long long)initial[m];
+  CHECK_EQ(sc_mbist_session(handles, 0xf, SC_MBIST_ALG_MARCH_C, SC_MBIST_BG_SOLID, 0, 0, 1, 1,
+                            flat_initial, -1),
+           0);
+  for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) {
+    CHECK_EQ(sc_mbist_session_result(m), outcome.result[m]);
+    CHECK_EQ(sc_mbist_session_repair(m), (long long)outcome.repair[m]);
+    CHECK_EQ(sc_mbist_session_fail_count(m), outcome.fail_count[m]);
+    CHECK_EQ(sc_mbist_session_verify_count(m), outcome.verify_count[m]);
+  }
+  CHECK_EQ(sc_mbist_session_verify_select(), 0xa);
+  CHECK_EQ(sc_mbist_session_fail_words(), 3 + 5 * 2048 + 3);
+  sc_mbist_session_fuse(words);
+  CHECK_EQ(words[SC_MBIST_FUSE_WORDS - 1], outcome.fuse[SC_MBIST_FUSE_WORDS - 1]);
+
+  /* Repair disabled: every memory with fails reports FAIL, no word changes */
+  load_each_result(handles);
+  CHECK_EQ(sc_mbist_session_run(handles, &config, 0, initial, -1, &outcome), 0);
+  check_results(&outcome, SC_MBIST_RESULT_PASS, SC_MBIST_RESULT_FAIL, SC_MBIST_RESULT_FAIL,
+                SC_MBIST_RESULT_FAIL);
+  CHECK_EQ(outcome.verify_select, 0);
+  for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) CHECK_EQ(outcome.repair[m], initial[m]);
+  CHECK(outcome.first_fail_valid && !outcome.first_fail_verify && outcome.first_fail.mem == 1 &&
+            outcome.first_fail.row == 100 && outcome.first_fail.col == 3,
+        "first fail of run 1");
+
+  /* Aborts in run 1: a fail of memory 0 read at operation 4,178 */
+  static const struct {
+    long long after;
+    int count;
+    int result0;
+    int result1;
+  } run_aborts[] = {
+      {0, 0, SC_MBIST_RESULT_ABORTED, SC_MBIST_RESULT_ABORTED},
+      {4178, 0, SC_MBIST_RESULT_ABORTED, SC_MBIST_RESULT_ABORTED},
+      {4179, 1, SC_MBIST_RESULT_ABORTED_FAILS, SC_MBIST_RESULT_ABORTED},
+      {mem_ops, 3, SC_MBIST_RESULT_ABORTED_FAILS, SC_MBIST_RESULT_ABORTED},
+      {mem_ops + 1, 3, SC_MBIST_RESULT_ABORTED_FAILS, SC_MBIST_RESULT_ABORTED},
+  };
+  config.mem_select = 0x3;
+  for (size_t i = 0; i < sizeof(run_aborts) / sizeof(run_aborts[0]); i++) {
+    for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) sc_mbist_mem_reset(handles[m]);
+    sc_mbist_mem_inject_fault(handles[0], SC_MBIST_FAULT_STUCK_AT, 5, 1, 2, 1, 0, 0, 0, 0, 0);
+    CHECK_EQ(sc_mbist_session_run(handles, &config, 1, initial, run_aborts[i].after, &outcome), 0);
+    CHECK_EQ(outcome.aborted, 1);
+    CHECK_EQ(outcome.run_ops, run_aborts[i].after);
+    CHECK_EQ(outcome.fail_count[0], run_aborts[i].count);
+    check_results(&outcome, run_aborts[i].result0, run_aborts[i].result1,
+                  SC_MBIST_RESULT_NOT_RUN, SC_MBIST_RESULT_NOT_RUN);
+    CHECK_EQ(outcome.fault, run_aborts[i].count != 0);
+    CHECK_EQ(outcome.verify_select, 0);
+    CHECK_EQ(outcome.repair[0], 0);
+  }
+
+  /* Aborts around the end of memory 0, in the verify run and at its end */
+  static const struct {
+    long long after;
+    int result0;
+    int result1;
+    int new_repair;
+  } verify_aborts[] = {
+      {mem_ops - 1, SC_MBIST_RESULT_ABORTED, SC_MBIST_RESULT_ABORTED, 0},
+      {mem_ops, SC_MBIST_RESULT_PASS, SC_MBIST_RESULT_ABORTED, 0},
+      {2 * mem_ops, SC_MBIST_RESULT_PASS, SC_MBIST_RESULT_ABORTED_FAILS, 0},
+      {2 * mem_ops + 100, SC_MBIST_RESULT_PASS, SC_MBIST_RESULT_ABORTED_FAILS, 1},
+      {3 * mem_ops - 1, SC_MBIST_RESULT_PASS, SC_MBIST_RESULT_ABORTED_FAILS, 1},
+      {3 * mem_ops, SC_MBIST_RESULT_PASS, SC_MBIST_RESULT_REPAIRED, 1},
+      {-1, SC_MBIST_RESULT_PASS, SC_MBIST_RESULT_REPAIRED, 1},
+  };
+  for (size_t i = 0; i < sizeof(verify_aborts) / sizeof(verify_aborts[0]); i++) {
+    for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) sc_mbist_mem_reset(handles[m]);
+    sc_mbist_mem_inject_fault(handles[1], SC_MBIST_FAULT_STUCK_AT, 100, 3, 5, 1, 0, 0, 0, 0, 0);
+    CHECK_EQ(sc_mbist_session_run(handles, &config, 1, initial, verify_aborts[i].after, &outcome),
+             0);
+    check_results(&outcome, verify_aborts[i].result0, verify_aborts[i].result1,
+                  SC_MBIST_RESULT_NOT_RUN, SC_MBIST_RESULT_NOT_RUN);
+    CHECK_EQ(outcome.aborted, verify_aborts[i].after >= 0 && verify_aborts[i].after < 3 * mem_ops);
+    CHECK_EQ(outcome.new_repair[1], verify_aborts[i].new_repair);
+    CHECK_EQ(outcome.repair[1], verify_aborts[i].new_repair ? repair_1 : 0);
+    CHECK_EQ(outcome.fault, verify_aborts[i].result1 == SC_MBIST_RESULT_ABORTED_FAILS);
+  }
+  for (int m = 0; m < SC_MBIST_NUM_MEMS; m++) sc_mbist_mem_destroy(handles[m]);
+  printf("run control: per-memory decision, verify selection, repair disabled, %d aborts checked\n",
+         (int)(sizeof(run_aborts) / sizeof(run_aborts[0]) +
+               sizeof(verify_aborts) / sizeof(verify_aborts[0])));
+}
+
 int main(void) {
   setvbuf(stdout, NULL, _IOLBF, 0);
   test_layouts();
@@ -795,6 +952,7 @@ int main(void) {
   test_bira_cases();
   test_fuse();
   test_flat_entries();
+  test_run_control();
   test_detection();
   test_repair_maps();
   printf("%d checks\nTEST PASSED\n", checks);
