@@ -9,7 +9,8 @@ covers it. The protocol models of the retry exchange found further cases,
 which are listed in their own document with their tests. A code review of the
 LBIST manager, the results of the fault-injection campaign and the layout
 found the cases from DR-17 on. The memory BIST was reviewed before its design
-work, and its findings are LW-1 to LW-5.
+work, and its findings are LW-1 to LW-5. The review of its revision with one
+shared analyzer found LW-7.
 
 .. list-table::
    :header-rows: 1
@@ -377,3 +378,26 @@ work, and its findings are LW-1 to LW-5.
        ``make unit-mbist_bira``, ``make model-mbist``,
        ``make top-short-mbist_fuse_row``, ``make top-short-mbist_fuse_status``,
        ``make top-short-mbist_faulty_spare``
+   * - LW-7
+     - One analyzer serves the memories in turn. A retention fail in the last
+       read element of memory 0 reaches the analyzer about six cycles after
+       its read, when memory 1 has already started and the analyzer has been
+       cleared. Memory 0 loses the fail, so its verify run fails a repairable
+       memory, and memory 1 gets a phantom fail that wastes a spare or
+       overflows.
+     - high
+     - A memory-end marker travels down the compare pipeline with the last
+       operation of each memory. The result register of the memory is written
+       and the analyzer is loaded with the next memory's repair word when the
+       marker leaves the compare stage, with no gap between memories. Every
+       fail word carries its memory index, and a fail word or marker of
+       another memory raises the analysis check of the fault detection.
+     - ``make mbist-switch_fails`` (a fail in the last read of each memory
+       and in the first read of the next, for every pair of consecutive
+       memories that a selection can give, with March C- and with a read-only
+       element in both address orders); ``make mbist-switch_abort`` (a wake
+       request in each cycle from 8 before to 8 after the last read of
+       memories 0, 1 and 2); ``make mbist-verify_split``,
+       ``make top-short-mbist_unrepairable``,
+       ``make top-short-mbist_each_result`` (repair decision of each memory
+       with the shared analyzer); ``make model-mbist``

@@ -12,10 +12,11 @@ expected values from it.
 
 The model lives in dv/model (``sc_mbist_model.c`` for geometry, algorithms,
 stream, March run and fuse record, ``sc_mbist_mem.c`` for the memory,
-``sc_mbist_bira.c`` for the analysis and the fail maps). You can link it into
-a C program (include ``sc_mbist_model.h``) or call it from SystemVerilog over
-DPI-C (import ``sc_mbist_model_pkg`` and add the three C files to the
-Verilator command line). Every function that a testbench calls takes ``int``
+``sc_mbist_bira.c`` for the analysis and the fail maps, ``sc_mbist_run.c``
+for the run control). You can link it into a C program (include
+``sc_mbist_model.h``) or call it from SystemVerilog over DPI-C (import
+``sc_mbist_model_pkg`` and add the four C files to the Verilator command
+line). Every function that a testbench calls takes ``int``
 and ``long long`` arguments, output arguments and fixed-size arrays only.
 Repair words, data and masks travel as ``longint`` with the packed layout of
 ``sc_mbist_pkg``. The C files also compile as C++, as Verilator builds them.
@@ -185,6 +186,73 @@ IOs among the failing bits, none of them an IO of the initial repair, and
 gives every row with a failing bit outside that set a new row. The memory is
 repairable when one set needs no more rows than are free and none of them is
 a row of the initial repair.
+
+Run control
+-----------
+
+``sc_mbist_session`` runs what the run control of a memory BIST run does, on
+the memory models of a handle array: run 1 over the selection from the
+initial repair words, the analysis of each memory, the repair decision, the
+soft repair and the verify run. ``sc_mbist_session_run`` is the same for C
+programs, with the outcome in a ``struct sc_mbist_outcome``. The decision is
+taken for each memory on its own, as *Memory BIST units*, section "Run",
+gives it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory after run 1
+     - Result
+     - Repair word
+   * - No fail
+     - PASS
+     - kept
+   * - Every sub-analyzer overflowed
+     - FAIL
+     - kept
+   * - Fails and new spares, repair disabled
+     - FAIL
+     - kept
+   * - Fails and new spares, repair enabled
+     - REPAIRED if the verify run passes, otherwise FAIL
+     - the analysis's repair (soft repair)
+
+The memories with a soft repair form the verify selection, whatever the
+results of the other memories, and the verify run tests them alone. The
+fault flag is set when any memory reports FAIL or ABORTED WITH FAILS. The
+fuse record (``sc_mbist_session_fuse``) is built from the repair words in
+use after the run. The first-fail record is that of run 1, or that of the
+verify run when one took place. Getters give the result, the fail counts of
+both runs, the overflow and new-repair flags of the RESULT register, the
+repair word and the operation counts of each run, and
+``sc_mbist_session_fail`` gives the fail words of run 1 in order.
+
+``abort_after`` places an abort after that number of issued operations,
+counted over run 1 and then the verify run, or -1 for none. Every issued
+read is still compared and analyzed. A memory is tested completely when all
+its operations were issued. An abort with every operation of run 1 issued
+but none of the verify run counts as an abort of run 1, so no soft repair
+follows it. The results follow *Memory BIST units*, section "Run":
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory at an abort in run 1
+     - Result
+   * - Every sub-analyzer overflowed
+     - FAIL
+   * - Fails seen
+     - ABORTED WITH FAILS
+   * - Tested completely, no fail
+     - PASS
+   * - Not tested completely, no fail
+     - ABORTED
+
+After an abort in the verify run the soft repair stays applied. A memory of
+the verify selection reports FAIL after a fail in its verify run, REPAIRED
+when its verify run was complete, and ABORTED WITH FAILS otherwise. The
+other memories keep their result of run 1. The alarm of the fault detection
+is not modelled.
 
 Random fail maps
 ----------------
@@ -395,3 +463,13 @@ fuse-repaired row, which takes a spare IO, a fail in a fuse-repaired IO,
 which takes a spare row, three stuck IOs, a sequence that only IRRI and IIRR
 survive, a word that takes several spares in one step, the fuse record round
 trip, single-bit CRC errors, a blank box and a bad marker.
+
+The run control is checked on hand-worked runs. One run over the four
+memories gives one memory of each result (PASS, REPAIRED, FAIL by overflow
+from a fuse repair, FAIL in the verify run through a stuck IO of a spare
+row), with the verify selection of memories 1 and 3, the fail counts, the
+repair words, the first fail of the verify run and the fuse record. The same
+faults with repair disabled give FAIL for every memory with fails and no
+change of a repair word. Twelve aborts place the abort before and after the
+first failing read, at the end of memory 0, at the end of run 1, inside the
+verify run and at its end.

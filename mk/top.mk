@@ -28,7 +28,7 @@ TOP_MBIST_TESTS := mbist_pass mbist_repair mbist_unrepairable mbist_keyon mbist_
 	mbist_refused mbist_core_reset mbist_staged mbist_abort_overflow mbist_abort_fails \
 	mbist_fuse_row mbist_fuse_status mbist_ijtag mbist_faulty_spare mbist_wake_overflow \
 	mbist_quiesce_timeout mbist_start_tie mbist_user_algorithm mbist_all_reads_fail mbist_alarm \
-	mbist_rate mbist_ijtag_record
+	mbist_rate mbist_ijtag_record mbist_each_result
 TOP_MBIST_TARGETS := $(addprefix top-short-,$(TOP_MBIST_TESTS))
 
 TOP_TARGETS := $(addprefix top-short-,$(TOP_SHORT_TESTS)) $(addprefix top-long-,$(TOP_LONG_TESTS)) \

@@ -336,78 +336,45 @@ module tb_mbist;
     sc_mbist_fuse_build(repairs, fuse_words);
   endfunction
 
-  // Run the model on the reference memories and feed its analyzers
-  function automatic void model_run(input int select, input longint initial_repair[NUM_MEMS],
-                                    output int counts[NUM_MEMS]);
-    longint words;
+  // Expected outcome from the model's run control: run 1, the repair decision
+  // of each memory, the soft repair and the verify run, or an abort after
+  // abort_after operations
+  int exp_verify_select;
+
+  function automatic void model_expect(input int select, input longint initial_repair[NUM_MEMS],
+                                       input longint abort_after = -1);
+    int status;
     int mem, row, col, element, op;
     longint mask;
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      sc_mbist_mem_set_repair(ref_handle[m], initial_repair[m]);
-      sc_mbist_bira_clear(m, initial_repair[m]);
-    end
-    words = sc_mbist_run(
+    status = sc_mbist_session(
         ref_handle,
         select,
         int'(algorithm),
         int'(background),
         int'(row_fast),
         int'(addr_down),
-        longint'(retention)
+        longint'(retention),
+        int'(repair_en),
+        initial_repair,
+        abort_after
     );
-    check(words >= 0, "model run");
+    check(status >= 0, "model run");
+    exp_verify_select = sc_mbist_session_verify_select();
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      exp_count[m] = sc_mbist_session_fail_count(m);
+      exp_verify_count[m] = sc_mbist_session_verify_count(m);
+      exp_overflow[m] = sc_mbist_session_overflow(m);
+      exp_new[m] = sc_mbist_session_new_repair(m);
+      exp_repair[m] = sc_mbist_session_repair(m);
+      exp_result[m] = mem_result_e'(sc_mbist_session_result(m));
+    end
     exp_fails.delete();
-    for (longint i = 0; i < words; i++) begin
-      void'(sc_mbist_run_fail(i, mem, row, col, mask, element, op));
-      sc_mbist_bira_fail(mem, row, mask);
+    for (longint i = 0; i < sc_mbist_session_fail_words(); i++) begin
+      void'(sc_mbist_session_fail(i, mem, row, col, mask, element, op));
       exp_fails.push_back('{mem: mem_index_t'(mem), row: row_t'(row), col: col_t'(col),
                           mask: mem_data_t'(mask), element: element_index_t'(element),
                           op: op_index_t'(op)});
     end
-    for (int m = 0; m < NUM_MEMS; m++) counts[m] = sc_mbist_run_fail_count(m);
-  endfunction
-
-  // Expected outcome of a complete run: run 1, soft repair and verify
-  function automatic void model_expect(input int select, input longint initial_repair[NUM_MEMS]);
-    int counts[NUM_MEMS];
-    int verify_select = 0;
-    bit any_unrepairable = 0;
-    longint next_repair[NUM_MEMS];
-    fail_word_t run_fails[$];
-    model_run(select, initial_repair, counts);
-    run_fails = exp_fails;
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      exp_count[m] = counts[m];
-      exp_verify_count[m] = 0;
-      exp_overflow[m] = sc_mbist_bira_overflow(m);
-      exp_new[m] = 0;
-      next_repair[m] = initial_repair[m];
-      if (select[m] && counts[m] != 0) begin
-        if (exp_overflow[m] != 0 || sc_mbist_bira_new_spares(m) == 0) any_unrepairable = 1;
-        else verify_select |= 1 << m;
-      end
-    end
-    if (repair_en && verify_select != 0 && !any_unrepairable) begin
-      for (int m = 0; m < NUM_MEMS; m++) begin
-        if (verify_select[m]) begin
-          next_repair[m] = sc_mbist_bira_repair(m);
-          exp_new[m] = 1;
-        end
-      end
-      model_run(verify_select, next_repair, counts);
-      for (int m = 0; m < NUM_MEMS; m++) exp_verify_count[m] = verify_select[m] ? counts[m] : 0;
-    end else begin
-      verify_select = 0;
-    end
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      exp_repair[m] = next_repair[m];
-      if (!select[m]) exp_result[m] = MEM_NOT_RUN;
-      else if (exp_overflow[m] != 0) exp_result[m] = MEM_FAIL;
-      else if (verify_select[m]) exp_result[m] = exp_verify_count[m] != 0 ? MEM_FAIL : MEM_REPAIRED;
-      else if (exp_count[m] != 0) exp_result[m] = MEM_FAIL;
-      else exp_result[m] = MEM_PASS;
-    end
-    exp_fails = run_fails;
   endfunction
 
   // One APB transfer on page 0
@@ -723,6 +690,7 @@ module tb_mbist;
     inject(0, FAULT_STUCK_AT, 5, 1, 2, 1);
     model_expect(ALL_MEMS, no_repair);
     check(exp_result[2] == MEM_FAIL && exp_overflow[2] != 0, "model expects an overflow");
+    check(exp_result[0] == MEM_REPAIRED, "model repairs memory 0 beside the unrepairable one");
     start_run();
     wait_until_fail(2);
     check(result[2] == MEM_FAIL && busy, "FAIL latched while the run was busy");
@@ -1567,6 +1535,192 @@ module tb_mbist;
     check(compared == DETECT_ALGORITHMS * DETECT_CLASSES * DETECT_PER_CLASS, "every run compared");
   endtask
 
+  // Memory ends under the shared analyzer: every memory fails in its first
+  // and its last read, so the fail words of two memories meet at each switch
+  localparam int SWITCH_SELECTS[4] = '{4'b1111, 4'b0101, 4'b1001, 4'b1010};
+  localparam int SWITCH_WINDOW = 8;
+
+  string geometry_names[NUM_MEMS] = '{"4096x32", "4096x32", "2048x24", "256x64"};
+
+  // up(r0): the first operation of a memory is a read, the last one too
+  task automatic set_read_only();
+    int elements[MBIST_MAX_ELEMENTS] = '{default: 0};
+    elements[0] = encode(0, 0, 1, 'b00);
+    set_user(1, elements);
+  endtask
+
+  // Clear a memory and its reference: contents 0, no fault
+  function automatic void clear_memory(input int mem);
+    sc_mbist_mem_reset(u_collars.model(mem));
+    sc_mbist_mem_reset(ref_handle[mem]);
+  endfunction
+
+  // Clear a memory, then place stuck cells at its first and last word
+  function automatic void load_ends(input int mem, input int first_bit, input longint last_bits);
+    int last_row = sc_mbist_rows(mem) - 1;
+    int last_col = (1 << sc_mbist_col_bits(mem)) - 1;
+    clear_memory(mem);
+    inject(mem, FAULT_STUCK_AT, 0, 0, first_bit, 1);
+    for (int b = 0; b < sc_mbist_width(mem); b++) begin
+      if (last_bits[b]) inject(mem, FAULT_STUCK_AT, last_row, last_col, b, 1);
+    end
+  endfunction
+
+  // Order of the memories in a selection, as the pairs that meet at a switch
+  function automatic string switch_pairs(input int select);
+    string text = "";
+    int previous = -1;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (!select[m]) continue;
+      if (previous >= 0)
+        text = {
+          text,
+          $sformatf(" %0d>%0d (%0s>%0s)", previous, m, geometry_names[previous], geometry_names[m])
+        };
+      previous = m;
+    end
+    return text;
+  endfunction
+
+  // A fail in the last read of each memory and one in the first read of the next
+  task automatic test_switch_fails();
+    int runs = 0;
+    power_on();
+    for (int config_index = 0; config_index < 3; config_index++) begin
+      for (int s = 0; s < 4; s++) begin
+        int select = SWITCH_SELECTS[s];
+        if (config_index == 2) begin
+          algorithm = ALG_MARCH_C;
+          addr_down = 1'b0;
+        end else begin
+          set_read_only();
+          addr_down = 1'(config_index);
+        end
+        mem_select = NUM_MEMS'(select);
+        for (int m = 0; m < NUM_MEMS; m++) begin
+          if (select[m]) load_ends(m, (3 * m + 1) % sc_mbist_width(m), longint'(64'h5) << (2 * m));
+        end
+        model_expect(select, no_repair);
+        for (int m = 0; m < NUM_MEMS; m++) begin
+          if (select[m])
+            check(exp_result[m] == MEM_REPAIRED, $sformatf("model repairs memory %0d", m));
+        end
+        $display("[%0d] %0s: %0s, %0s, switches%0s", cycle, test_name, algorithm.name(),
+                 addr_down ? "descending" : "ascending", switch_pairs(select));
+        stage_none();
+        start_run();
+        wait_done();
+        check_released();
+        check_run(1);
+        check(
+            op_count == sc_mbist_session_ops(0) + sc_mbist_session_ops(1), $sformatf(
+            "%0d operations, model %0d", op_count, sc_mbist_session_ops(0) + sc_mbist_session_ops(1)
+            ));
+        runs++;
+      end
+    end
+    $display("%0s: %0d runs, %0d fail words compared in the last", test_name, runs,
+             exp_fails.size());
+  endtask
+
+  // Return the repair words to no repair before the next run
+  task automatic stage_none();
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (repair[m] != '0) stage_repair(m, 0);
+    end
+  endtask
+
+  // A wake request in each cycle around the switch from one memory to the next
+  task automatic test_switch_abort();
+    int pairs[3][2] = '{'{0, 1}, '{1, 2}, '{2, 3}};
+    int runs = 0;
+    power_on();
+    set_read_only();
+    for (int p = 0; p < 3; p++) begin
+      int first = pairs[p][0];
+      int second = pairs[p][1];
+      int select = (1 << first) | (1 << second);
+      longint first_ops = sc_mbist_stream_ops(1 << first, int'(ALG_USER), 0, 0, 0);
+      mem_select = NUM_MEMS'(select);
+      for (int offset = -SWITCH_WINDOW; offset <= SWITCH_WINDOW; offset++) begin
+        longint target;
+        longint wake_cycle;
+        clear_memory(first);
+        inject(first, FAULT_STUCK_AT, sc_mbist_rows(first) - 1, (1 << sc_mbist_col_bits(first)) - 1,
+               7, 1);
+        clear_memory(second);
+        inject(second, FAULT_STUCK_AT, 0, 0, 5, 1);
+        stage_none();
+        start_run();
+
+        // Raise the wake request offset cycles after the last read of the first memory
+        while (op_first < 0) @(posedge clk);
+        target = op_first + first_ops - 1 + offset;
+        while (cycle <= target) @(posedge clk);
+        #1;
+        wake_req   = 1'b1;
+        wake_cycle = cycle;
+        wait_done();
+        wake_req = 1'b0;
+        check_released();
+
+        // The model runs the operations that the run issued, then the abort rule
+        model_expect(select, no_repair, op_count);
+        $display(
+            "[%0d] %0s: memories %0d>%0d, wake %0d cycles after the last read, %0d operations (%0d after the wake): %0s %0s, model %0s %0s",
+            cycle, test_name, first, second, offset, op_count, op_last - wake_cycle + 1,
+            result[first].name(), result[second].name(), exp_result[first].name(),
+            exp_result[second].name());
+        check(aborted, "aborted flag");
+        check(op_last <= wake_cycle + 2, $sformatf(
+              "%0d operations after the wake request", op_last - wake_cycle + 1));
+        check_run(1);
+        runs++;
+      end
+    end
+    $display("%0s: %0d aborts around a memory switch", test_name, runs);
+  endtask
+
+  // An unrepairable memory keeps its fuse repair while the others are repaired and verified
+  task automatic test_verify_split();
+    longint fuse_repair[NUM_MEMS] = '{default: 0};
+    longint ops;
+    fuse_repair[0] = sc_mbist_repair_make(1, 77, 0, 0, 1, 30, 0, 0);
+    program_fuse(fuse_repair);
+    power_on();
+    check(fuse_status == FUSE_LOADED, "programmed box loaded");
+    inject(0, FAULT_STUCK_AT, -1, -1, 3, 1);
+    inject(0, FAULT_STUCK_AT, -1, -1, 9, 0);
+    inject(0, FAULT_STUCK_AT, -1, -1, 20, 1);
+    inject(1, FAULT_STUCK_AT, 300, 6, 14, 0);
+    inject(3, FAULT_STUCK_AT, 90, -1, -1, 1);
+    model_expect(ALL_MEMS, fuse_repair);
+    check(exp_result[0] == MEM_FAIL && exp_overflow[0] != 0, "model expects memory 0 to overflow");
+    check(exp_repair[0] == fuse_repair[0], "model keeps the fuse repair of memory 0");
+    check(
+        exp_result[1] == MEM_REPAIRED && exp_result[2] == MEM_PASS && exp_result[3] == MEM_REPAIRED,
+        "model repairs memories 1 and 3");
+    check(exp_verify_select == 4'b1010, "model verifies memories 1 and 3");
+    start_run();
+    wait_done();
+    check_released();
+    check_run(1);
+    check(!aborted, "run ended without an abort");
+    check(longint'(repair[0]) == fuse_repair[0], "memory 0 keeps its fuse repair word");
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      ops = sc_mbist_stream_ops(1 << m, int'(algorithm), 0, 0, 0);
+      if (exp_verify_select[m]) ops *= 2;
+      check(mem_ops[m] == ops, $sformatf(
+            "memory %0d: %0d operations, model %0d with the verify run over memories %b",
+            m,
+            mem_ops[m],
+            ops,
+            exp_verify_select[3:0]
+            ));
+    end
+    check(fault, "fault line after FAIL");
+  endtask
+
   initial begin
     for (int m = 0; m < NUM_MEMS; m++) ref_handle[m] = sc_mbist_mem_create(m);
     for (int k = 0; k < FUSE_WORDS; k++) fuse_words[k] = 0;
@@ -1597,6 +1751,9 @@ module tb_mbist;
       "wake_quiesce": test_wake_quiesce();
       "start_fuse_load": test_start_fuse_load();
       "detection": test_detection();
+      "switch_fails": test_switch_fails();
+      "switch_abort": test_switch_abort();
+      "verify_split": test_verify_split();
       default: begin
         $display("ERROR unknown test %0s", test_name);
         errors++;

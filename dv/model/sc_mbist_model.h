@@ -12,6 +12,8 @@
  *   BIRA          sc_mbist_bira_clear/_fail/_overflow/_repair/_new_spares/_analyzer_overflow,
  *                 sc_mbist_exhaustive_last, sc_mbist_failmap_generate for fail-word streams
  *   fuse          sc_mbist_fuse_build, sc_mbist_fuse_parse, sc_mbist_crc16_word
+ *   run control   sc_mbist_session and its getters for the results, repair words,
+ *                 counts, verify selection and fuse record of a run
  *   collar, top   sc_mbist_mem_create/_inject_fault/_set_repair/_write/_read/_idle
  *                 (dv/mbist/tb_mbist_mem.sv wraps one memory model)
  *   any           sc_mbist_words/_width/_col_bits/_rows/_data_mask, sc_mbist_repair_make,

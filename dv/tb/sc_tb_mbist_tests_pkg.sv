@@ -177,6 +177,7 @@ package sc_tb_mbist_tests_pkg;
         "mbist_alarm": test_alarm();
         "mbist_rate": test_rate();
         "mbist_ijtag_record": test_ijtag_record();
+        "mbist_each_result": test_each_result();
         default: begin
           super.run_more(name);
           return;
@@ -308,97 +309,43 @@ package sc_tb_mbist_tests_pkg;
       foreach (fuse_words[k]) fuse_words[k] = 0;
     endfunction
 
-    // One March pass of the model on the reference memories, fed to its analyzers
-    function longint model_pass(input int select, input longint initial_repair[NUM_MEMS],
-                                output int counts[NUM_MEMS]);
-      longint words;
-      for (int m = 0; m < NUM_MEMS; m++) begin
-        sc_mbist_mem_set_repair(ref_handle[m], initial_repair[m]);
-        sc_mbist_bira_clear(m, initial_repair[m]);
-      end
-      words = sc_mbist_run(
+    // Expected outcome from the model's run control: run 1, the repair decision
+    // of each memory, the soft repair and the verify run
+    function void model_expect(input int select, input longint initial_repair[NUM_MEMS]);
+      int status;
+      int verify, mem, row, col, element, op;
+      longint mask;
+      status = sc_mbist_session(
           ref_handle,
           select,
           int'(algorithm),
           int'(background),
           int'(row_fast),
           int'(addr_down),
-          longint'(retention)
+          longint'(retention),
+          int'(repair_en),
+          initial_repair,
+          -1
       );
-      check(words >= 0, "model run");
-      for (longint i = 0; i < words; i++) begin
-        int mem, row, col, element, op;
-        longint mask;
-        void'(sc_mbist_run_fail(i, mem, row, col, mask, element, op));
-        sc_mbist_bira_fail(mem, row, mask);
-      end
-      for (int m = 0; m < NUM_MEMS; m++) counts[m] = sc_mbist_run_fail_count(m);
-      return words;
-    endfunction
-
-    // First fail word of the last model pass
-    function void model_first(input longint words, input bit in_verify);
-      int mem, row, col, element, op;
-      longint mask;
-      exp_first_valid  = words > 0;
-      exp_first_verify = in_verify;
-      exp_first        = '0;
-      if (words > 0) begin
-        void'(sc_mbist_run_fail(0, mem, row, col, mask, element, op));
-        exp_first = '{
-            mem: mem_index_t'(mem),
-            row: row_t'(row),
-            col: col_t'(col),
-            mask: mem_data_t'(mask),
-            element: element_index_t'(element),
-            op: op_index_t'(op)
-        };
-      end
-    endfunction
-
-    // Expected outcome of a complete run: run 1, soft repair and verify run
-    function void model_expect(input int select, input longint initial_repair[NUM_MEMS]);
-      int counts[NUM_MEMS];
-      longint words;
-      bit any_unrepairable;
-      longint next_repair[NUM_MEMS];
-      words = model_pass(select, initial_repair, counts);
-      model_first(words, 1'b0);
-      any_unrepairable  = 1'b0;
-      exp_verify_select = 0;
+      check(status >= 0, "model run");
+      exp_verify_select = sc_mbist_session_verify_select();
+      exp_first_valid = sc_mbist_session_first_fail(verify, mem, row, col, mask, element, op) != 0;
+      exp_first_verify = verify != 0;
+      exp_first = '{
+          mem: mem_index_t'(mem),
+          row: row_t'(row),
+          col: col_t'(col),
+          mask: mem_data_t'(mask),
+          element: element_index_t'(element),
+          op: op_index_t'(op)
+      };
       for (int m = 0; m < NUM_MEMS; m++) begin
-        exp_count[m]        = counts[m];
-        exp_verify_count[m] = 0;
-        exp_overflow[m]     = sc_mbist_bira_overflow(m);
-        exp_new[m]          = 0;
-        next_repair[m]      = initial_repair[m];
-        if (select[m] && counts[m] != 0) begin
-          if (exp_overflow[m] != 0 || sc_mbist_bira_new_spares(m) == 0) any_unrepairable = 1'b1;
-          else exp_verify_select |= 1 << m;
-        end
-      end
-      if (repair_en && exp_verify_select != 0 && !any_unrepairable) begin
-        for (int m = 0; m < NUM_MEMS; m++) begin
-          if (exp_verify_select[m]) begin
-            next_repair[m] = sc_mbist_bira_repair(m);
-            exp_new[m] = 1;
-          end
-        end
-        words = model_pass(exp_verify_select, next_repair, counts);
-        model_first(words, 1'b1);
-        for (int m = 0; m < NUM_MEMS; m++)
-        exp_verify_count[m] = exp_verify_select[m] ? counts[m] : 0;
-      end else begin
-        exp_verify_select = 0;
-      end
-      for (int m = 0; m < NUM_MEMS; m++) begin
-        exp_repair[m] = next_repair[m];
-        if (!select[m]) exp_result[m] = MEM_NOT_RUN;
-        else if (exp_overflow[m] != 0) exp_result[m] = MEM_FAIL;
-        else if (exp_verify_select[m])
-          exp_result[m] = exp_verify_count[m] != 0 ? MEM_FAIL : MEM_REPAIRED;
-        else if (exp_count[m] != 0) exp_result[m] = MEM_FAIL;
-        else exp_result[m] = MEM_PASS;
+        exp_count[m]        = sc_mbist_session_fail_count(m);
+        exp_verify_count[m] = sc_mbist_session_verify_count(m);
+        exp_overflow[m]     = sc_mbist_session_overflow(m);
+        exp_new[m]          = sc_mbist_session_new_repair(m);
+        exp_repair[m]       = sc_mbist_session_repair(m);
+        exp_result[m]       = mem_result_e'(sc_mbist_session_result(m));
         $display("%s: model memory %0d: %0s, %0d fails, %0d in the verify run, repair %09h",
                  test_name, m, exp_result[m].name(), exp_count[m], exp_verify_count[m],
                  exp_repair[m]);
@@ -805,7 +752,8 @@ package sc_tb_mbist_tests_pkg;
       check_fuse_record();
     endtask
 
-    // Three stuck IOs in memory 3: FAIL latched in the run, no soft repair anywhere
+    // Three stuck IOs in memory 3: FAIL latched in the run, while the single
+    // stuck cell of memory 2 gets its soft repair and verify run
     task test_unrepairable();
       reset_config();
       mem_select = 4'b1100;
@@ -817,7 +765,8 @@ package sc_tb_mbist_tests_pkg;
       inject(3, FAULT_STUCK_AT, -1, -1, 61, 1);
       model_expect(int'(mem_select), no_repair);
       check(exp_result[3] == MEM_FAIL && exp_overflow[3] != 0, "model expects an overflow");
-      check(exp_result[2] == MEM_FAIL, "model repairs nothing beside an unrepairable memory");
+      check(exp_result[2] == MEM_REPAIRED && exp_verify_select == 4'b0100,
+            "model repairs memory 2 beside the unrepairable memory 3");
       fault_allowed = 1'b1;
       start_run();
       wait_done();
@@ -1922,6 +1871,53 @@ package sc_tb_mbist_tests_pkg;
       check(vif.irq === 1'b0, "o_irq after the scans with the accepted tag");
       tdr_read(MB_STATUS, data);
       check(!data[MB_STATUS_BUSY], "STATUS.BUSY through the TDR");
+    endtask
+
+    // One memory of each result in one run: PASS, REPAIRED, FAIL by overflow
+    // from a fuse repair, and FAIL in the verify run through a faulty spare row
+    task test_each_result();
+      longint fuse_repair[NUM_MEMS];
+      int record[MBIST_FUSE_WORDS];
+      logic [31:0] data;
+      reset_config();
+      foreach (fuse_repair[m]) fuse_repair[m] = 0;
+      fuse_repair[2] = sc_mbist_repair_make(1, 400, 0, 0, 0, 0, 1, 12);
+      program_fuse(fuse_repair);
+      power_on();
+      check(fuse_status == FUSE_LOADED, "programmed fuse box loaded");
+      inject(1, FAULT_STUCK_AT, 321, 5, 30, 1);
+      inject(1, FAULT_STUCK_AT, 322, 0, 2, 0);
+      inject(2, FAULT_STUCK_AT, -1, -1, 1, 1);
+      inject(2, FAULT_STUCK_AT, -1, -1, 6, 0);
+      inject(2, FAULT_STUCK_AT, -1, -1, 19, 1);
+      inject(3, FAULT_STUCK_AT, 60, 1, 33, 0);
+      inject(3, FAULT_STUCK_AT, sc_mbist_rows(3), -1, 41, 1);
+      model_expect(ALL_MEMS, fuse_repair);
+      check(exp_result[0] == MEM_PASS, "model passes memory 0");
+      check(exp_result[1] == MEM_REPAIRED, "model repairs memory 1");
+      check(exp_result[2] == MEM_FAIL && exp_overflow[2] != 0 && exp_repair[2] == fuse_repair[2],
+            "model fails memory 2 by overflow with its fuse repair kept");
+      check(exp_result[3] == MEM_FAIL && exp_new[3] != 0 && exp_verify_count[3] != 0,
+            "model fails memory 3 in the verify run");
+      check(exp_verify_select == 4'b1010, "model verifies memories 1 and 3");
+      fault_allowed = 1'b1;
+      start_run();
+      wait_done();
+      check_run();
+      check(vif.fault === 1'b1, "o_fault low after FAIL");
+
+      // The record for the tester, against the model's record of its repair words
+      sc_mbist_session_fuse(record);
+      for (int k = 0; k < MB_FUSE_RECORD_WORDS; k++) begin
+        mb_read(MB_FUSE_RECORD + mb_word_t'(k), data);
+        check(int'(data[15:0]) == record[2*k], $sformatf(
+              "FUSE_RECORD word %0d %04h, model %04h", 2 * k, data[15:0], record[2*k]));
+        if (2 * k + 1 < MBIST_FUSE_WORDS)
+          check(int'(data[31:16]) == record[2*k+1], $sformatf(
+                "FUSE_RECORD word %0d %04h, model %04h", 2 * k + 1, data[31:16], record[2*k+1]));
+      end
+      $display("%s: fuse record read back over APB, CRC %04h", test_name,
+               record[MBIST_FUSE_WORDS-1]);
     endtask
 
   endclass
