@@ -96,7 +96,8 @@ model-ijtag: $(MODEL_BUILD)/test_ijtag_model
 	$(MODEL_BUILD)/test_ijtag_model $(IJTAG_CASES) | tee $(MODEL_BUILD)/test_ijtag_model.log
 	@grep -q "TEST PASSED" $(MODEL_BUILD)/test_ijtag_model.log
 
-# Memory BIST model: streams, detection table, BIRA against the exhaustive search, fuse record
+# Memory BIST model: streams, detection table, BIRA against the exhaustive search, fuse record,
+# run control
 MBIST_MODEL_SRCS := $(MODEL_DIR)/sc_mbist_model.c $(MODEL_DIR)/sc_mbist_mem.c \
 	$(MODEL_DIR)/sc_mbist_bira.c $(MODEL_DIR)/sc_mbist_run.c
 MBIST_MODEL_DEPS := $(MBIST_MODEL_SRCS) $(MODEL_DIR)/sc_mbist_model.h \

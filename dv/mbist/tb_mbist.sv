@@ -1640,22 +1640,27 @@ module tb_mbist;
       int first = pairs[p][0];
       int second = pairs[p][1];
       int select = (1 << first) | (1 << second);
+      int last_row = sc_mbist_rows(first) - 1;
+      int last_col = (1 << sc_mbist_col_bits(first)) - 1;
       longint first_ops = sc_mbist_stream_ops(1 << first, int'(ALG_USER), 0, 0, 0);
       mem_select = NUM_MEMS'(select);
-      for (int offset = -SWITCH_WINDOW; offset <= SWITCH_WINDOW; offset++) begin
+      for (int run = 0; run < 4 * SWITCH_WINDOW + 2; run++) begin
+        int offset = run / 2 - SWITCH_WINDOW;
         longint target;
         longint wake_cycle;
+
+        // Every other run the first memory has no fail, so it passes once complete
         clear_memory(first);
-        inject(first, FAULT_STUCK_AT, sc_mbist_rows(first) - 1, (1 << sc_mbist_col_bits(first)) - 1,
-               7, 1);
+        if (run % 2 == 0) inject(first, FAULT_STUCK_AT, last_row, last_col, 7, 1);
         clear_memory(second);
         inject(second, FAULT_STUCK_AT, 0, 0, 5, 1);
         stage_none();
         start_run();
 
-        // Raise the wake request offset cycles after the last read of the first memory
+        // Raise the wake request offset cycles after the last read of the first
+        // memory, which stops the run after about first_ops + offset operations
         while (op_first < 0) @(posedge clk);
-        target = op_first + first_ops - 1 + offset;
+        target = op_first + first_ops - 3 + offset;
         while (cycle <= target) @(posedge clk);
         #1;
         wake_req   = 1'b1;
@@ -1667,10 +1672,10 @@ module tb_mbist;
         // The model runs the operations that the run issued, then the abort rule
         model_expect(select, no_repair, op_count);
         $display(
-            "[%0d] %0s: memories %0d>%0d, wake %0d cycles after the last read, %0d operations (%0d after the wake): %0s %0s, model %0s %0s",
-            cycle, test_name, first, second, offset, op_count, op_last - wake_cycle + 1,
-            result[first].name(), result[second].name(), exp_result[first].name(),
-            exp_result[second].name());
+            "[%0d] %0s: memories %0d>%0d, wake %0d cycles after the last read, %0d and %0d operations (%0d after the wake): %0s %0s, model %0s %0s",
+            cycle, test_name, first, second, offset, mem_ops[first], mem_ops[second],
+            op_last - wake_cycle + 1, result[first].name(), result[second].name(),
+            exp_result[first].name(), exp_result[second].name());
         check(aborted, "aborted flag");
         check(op_last <= wake_cycle + 2, $sformatf(
               "%0d operations after the wake request", op_last - wake_cycle + 1));
