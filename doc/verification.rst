@@ -915,15 +915,57 @@ code in the testbench written from the register map and the TDR format.
    * - ``mbist-<test>``
      - ``sc_mbist``, four collars, four model memories with faults and spares
        (dv/mbist/tb_mbist_collars.sv), the fuse box and a stub of the clock
-       controller; 24 tests from a fault-free run to repairs, overflows,
+       controller; 27 tests from a fault-free run to repairs, overflows,
        faulty spares, fuse records, wake requests, timeouts, refusals, the
-       alarm, 46 random fail maps and the detection of single faults, each
-       compared with the model's fail words, counts, repair words and results
+       alarm, 46 random fail maps, the detection of single faults and the
+       switch between memories, each compared with the model's fail words,
+       counts, repair words and results
 
 The subsystem testbench is built once (``make mbist-build``) and run once per
 test with ``+test=<name>``. ``make mbist`` runs all of them. The fault-free
 run of March C- over the four memories issues 104,960 operations, ten per
 word, without a gap, as the model's stream does.
+
+Every test takes its expected results from the model's run control
+(``sc_mbist_session``), which decides the repair of each memory on its own.
+Three tests aim at the switch of the shared analyzer from one memory to the
+next, where the fail words of the memory that ends are still in the compare
+pipeline when the next memory starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``mbist-switch_fails``
+     - every memory of the selection fails in its first and in its last
+       read, so a fail of each memory's last read meets one of the next
+       memory's first read at each switch. The selections 1111, 0101, 1001
+       and 1010 give every pair of consecutive memories (0 and 1, 0 and 2,
+       0 and 3, 1 and 2, 1 and 3, 2 and 3), and so every pair of geometries
+       that can follow each other (4,096 x 32 twice, then 2,048 x 24 or
+       256 x 64, and 2,048 x 24 then 256 x 64). Memories run in ascending
+       index order and the other geometries occur once, so the other five
+       ordered pairs cannot occur. Each selection runs up(r0), where the
+       first and last operations of a memory are reads in consecutive
+       cycles, in both address orders, and March C-. Results, fail counts,
+       repair words, flags, every fail word and the operation count of both
+       runs are compared with the model
+   * - ``mbist-switch_abort``
+     - a wake request in each cycle from 8 before to 8 after the last read
+       of the first memory, for the switches from memory 0 to 1, 1 to 2 and
+       2 to 3 under up(r0), once with a fail in that last read and once
+       without, and always with a fail in the first read of the next memory
+       (102 runs). The model runs the operations that the run issued and
+       applies the abort rule of the memory BIST chapter: PASS for a memory
+       tested completely without a fail, ABORTED WITH FAILS after a fail,
+       ABORTED otherwise. At most 3 operations may follow the wake request
+   * - ``mbist-verify_split``
+     - memory 0 starts from a fuse repair and overflows, memories 1 and 3
+       are repairable and memory 2 passes: memories 1 and 3 get their soft
+       repair and are verified alone (twice the operations of run 1), memory
+       0 reports FAIL and keeps its fuse repair word, and the fault line is
+       high
 
 Detection
 ~~~~~~~~~
@@ -1079,7 +1121,7 @@ SIB_MBIST executes a PDL case of dv/tests/cases retargeted by the network
 model, which steps its TAP model on the TAP pins, and compares every scanned
 bit that the retargeter cares about.
 
-``make top-mbist`` runs the 22 tests below, which are also part of ``make
+``make top-mbist`` runs the 23 tests below, which are also part of ``make
 top`` and ``make test``. They took 43 s with ``-j2`` on a lightly loaded
 machine.
 
@@ -1124,9 +1166,9 @@ register must be clear.
        new repair words
    * - ``top-short-mbist_unrepairable``
      - three stuck IOs in memory 3 and a repairable cell in memory 2: memory
-       3 FAIL with every sub-analyzer overflowed, memory 2 FAIL because no
-       repair word changes beside an unrepairable memory, the fault line and
-       the interrupt
+       3 FAIL with every sub-analyzer overflowed and its repair word kept,
+       memory 2 REPAIRED by its own soft repair and a verify run over memory
+       2 alone, the fault line and the interrupt
    * - ``top-short-mbist_keyon``
      - key-on: both resets, a programmed fuse record loaded onto
        ``o_mem_repair``, a run from ``i_mbist_start`` with the reset
@@ -1239,6 +1281,13 @@ register must be clear.
        back), a run started through the TDR applies it and passes, and the
        readout is repeated. Scans that shift the accepted tag back start
        nothing
+   * - ``top-short-mbist_each_result``
+     - one memory of each result in one run from a programmed fuse record:
+       memory 0 PASS, memory 1 REPAIRED, memory 2 FAIL by overflow with its
+       fuse repair word kept, memory 3 FAIL in the verify run through a stuck
+       IO of the spare row that its soft repair takes. The verify run covers
+       memories 1 and 3 alone, and the six FUSE_RECORD words read over APB4
+       must equal the model's record of the repair words in use
 
 Each item of the memory BIST test plan is covered at the pins of
 ``sc_top`` and in the subsystem testbench by the tests below:
@@ -1296,6 +1345,15 @@ Each item of the memory BIST test plan is covered at the pins of
    * - fault detection alarm during a run
      - ``mbist_alarm``
      - ``mbist-alarm`` (alarm input driven)
+   * - repair decision of each memory: a repairable memory beside an
+       unrepairable one is repaired and verified alone, the unrepairable one
+       keeps its repair word
+     - ``mbist_unrepairable``, ``mbist_each_result``
+     - ``mbist-verify_split``, ``mbist-overflow_fail``
+   * - switch of the shared analyzer between memories, with fails in the
+       last and first reads and aborts around the switch
+     - none
+     - ``mbist-switch_fails``, ``mbist-switch_abort``
 
 The targets of the memory BIST are measured as follows. The detection
 target is measured by ``make mbist-detection`` on the 256 x 64 memory only.
