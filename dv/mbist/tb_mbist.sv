@@ -1612,6 +1612,7 @@ module tb_mbist;
         wait_done();
         check_released();
         check_run(1);
+        check_quiet();
         check(
             op_count == sc_mbist_session_ops(0) + sc_mbist_session_ops(1), $sformatf(
             "%0d operations, model %0d", op_count, sc_mbist_session_ops(0) + sc_mbist_session_ops(1)
@@ -1622,6 +1623,11 @@ module tb_mbist;
     $display("%0s: %0d runs, %0d fail words compared in the last", test_name, runs,
              exp_fails.size());
   endtask
+
+  // No check of the memory BIST may fire at a switch between memories
+  function automatic void check_quiet();
+    check(parity_error == '0, $sformatf("check bits %b of the memory BIST set", parity_error));
+  endfunction
 
   // Return the repair words to no repair before the next run
   task automatic stage_none();
@@ -1680,6 +1686,7 @@ module tb_mbist;
         check(op_last <= wake_cycle + 2, $sformatf(
               "%0d operations after the wake request", op_last - wake_cycle + 1));
         check_run(1);
+        check_quiet();
         runs++;
       end
     end
@@ -1711,6 +1718,7 @@ module tb_mbist;
     check_released();
     check_run(1);
     check(!aborted, "run ended without an abort");
+    check_quiet();
     check(longint'(repair[0]) == fuse_repair[0], "memory 0 keeps its fuse repair word");
     for (int m = 0; m < NUM_MEMS; m++) begin
       ops = sc_mbist_stream_ops(1 << m, int'(algorithm), 0, 0, 0);
