@@ -13,7 +13,7 @@ MBIST_TEST_TIMEOUT ?= 600
 MBIST_TESTS := fault_free keyon_repair overflow_fail lw5_fuse_row faulty_spare fuse_blank \
 	fuse_corrupt wake_overflow wake_fails wake_verify quiesce_timeout refused core_reset \
 	staged_write user_algorithm all_reads_fail alarm stop random_maps watchdog ack_lost wake_quiesce \
-	start_fuse_load detection switch_fails switch_abort verify_split
+	start_fuse_load detection switch_fails switch_abort verify_split analysis_check
 
 MBIST_TARGETS := $(addprefix mbist-,$(MBIST_TESTS))
 TEST_TARGETS += $(MBIST_TARGETS)

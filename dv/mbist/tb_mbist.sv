@@ -1693,6 +1693,38 @@ module tb_mbist;
     $display("%0s: %0d aborts around a memory switch", test_name, runs);
   endtask
 
+  // A fail word that names another memory than the one under analysis raises the analysis check
+  task automatic test_analysis_check();
+    fail_word_t word;
+    bit seen = 0;
+    power_on();
+    mem_select = 4'b0011;
+    inject(1, FAULT_STUCK_AT, 20, 2, 6, 1);
+    start_run();
+
+    // Wait for the first fail word of memory 1, then give it the index of memory 0
+    while (!(u_dut.u_core.fail_valid && u_dut.u_core.bira_enable)) @(negedge clk);
+    check_quiet();
+    word = u_dut.u_core.fail_word;
+    check(word.mem == 1, $sformatf("first fail word of memory %0d", word.mem));
+    word.mem = 0;
+    force u_dut.u_core.fail_word = word;
+    $display("[%0d] %0s: fail word of memory 1 at row %0d given the index of memory 0", cycle,
+             test_name, word.row);
+    @(negedge clk);
+    release u_dut.u_core.fail_word;
+
+    // The check must fire within a few cycles of the wrong word
+    repeat (4) begin
+      seen |= parity_error[MB_CHECK_ANALYSIS];
+      @(negedge clk);
+    end
+    check(seen, "analysis check silent after a fail word of another memory");
+    wait_done();
+    check_released();
+    $display("%0s: analysis check %0s", test_name, seen ? "raised" : "silent");
+  endtask
+
   // An unrepairable memory keeps its fuse repair while the others are repaired and verified
   task automatic test_verify_split();
     longint fuse_repair[NUM_MEMS] = '{default: 0};
@@ -1767,6 +1799,7 @@ module tb_mbist;
       "switch_fails": test_switch_fails();
       "switch_abort": test_switch_abort();
       "verify_split": test_verify_split();
+      "analysis_check": test_analysis_check();
       default: begin
         $display("ERROR unknown test %0s", test_name);
         errors++;
