@@ -397,7 +397,9 @@ shared analyzer found LW-7.
        memories that a selection can give, with March C- and with a read-only
        element in both address orders); ``make mbist-switch_abort`` (a wake
        request in each cycle from 8 before to 8 after the last read of
-       memories 0, 1 and 2); ``make mbist-verify_split``,
+       memories 0, 1 and 2); ``make mbist-analysis_check`` (a fail word
+       with the index of another memory raises the analysis check);
+       ``make mbist-verify_split``,
        ``make top-short-mbist_unrepairable``,
        ``make top-short-mbist_each_result`` (repair decision of each memory
        with the shared analyzer); ``make model-mbist``

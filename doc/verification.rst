@@ -915,7 +915,7 @@ code in the testbench written from the register map and the TDR format.
    * - ``mbist-<test>``
      - ``sc_mbist``, four collars, four model memories with faults and spares
        (dv/mbist/tb_mbist_collars.sv), the fuse box and a stub of the clock
-       controller; 27 tests from a fault-free run to repairs, overflows,
+       controller; 28 tests from a fault-free run to repairs, overflows,
        faulty spares, fuse records, wake requests, timeouts, refusals, the
        alarm, 46 random fail maps, the detection of single faults and the
        switch between memories, each compared with the model's fail words,
@@ -928,7 +928,7 @@ word, without a gap, as the model's stream does.
 
 Every test takes its expected results from the model's run control
 (``sc_mbist_session``), which decides the repair of each memory on its own.
-Three tests aim at the switch of the shared analyzer from one memory to the
+Four tests aim at the switch of the shared analyzer from one memory to the
 next, where the fail words of the memory that ends are still in the compare
 pipeline when the next memory starts.
 
@@ -966,6 +966,11 @@ pipeline when the next memory starts.
        repair and are verified alone (twice the operations of run 1), memory
        0 reports FAIL and keeps its fuse repair word, and the fault line is
        high
+   * - ``mbist-analysis_check``
+     - the first fail word of memory 1 reaches the analyzer with the index
+       of memory 0 (forced at the analyzer's input for one cycle): the
+       analysis check bit of ``o_parity_error`` must rise within 8 cycles,
+       and no check bit may be set before
 
 Detection
 ~~~~~~~~~
@@ -1353,7 +1358,8 @@ Each item of the memory BIST test plan is covered at the pins of
    * - switch of the shared analyzer between memories, with fails in the
        last and first reads and aborts around the switch
      - none
-     - ``mbist-switch_fails``, ``mbist-switch_abort``
+     - ``mbist-switch_fails``, ``mbist-switch_abort``,
+       ``mbist-analysis_check``
 
 The targets of the memory BIST are measured as follows. The detection
 target is measured by ``make mbist-detection`` on the 256 x 64 memory only.

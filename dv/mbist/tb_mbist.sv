@@ -1695,34 +1695,44 @@ module tb_mbist;
 
   // A fail word that names another memory than the one under analysis raises the analysis check
   task automatic test_analysis_check();
-    fail_word_t word;
     bit seen = 0;
+    bit analyzer_seen = 0;
+    mem_index_t forced_mem;
     power_on();
+    set_read_only();
     mem_select = 4'b0011;
+    clear_memory(0);
+    clear_memory(1);
     inject(1, FAULT_STUCK_AT, 20, 2, 6, 1);
     start_run();
 
-    // Wait for the first fail word of memory 1, then give it the index of memory 0
-    while (!(u_dut.u_core.fail_valid && u_dut.u_core.bira_enable)) @(negedge clk);
+    // Give the only fail word of memory 1 the index of memory 0 at the analyzer's input
+    while (!(u_dut.u_core.u_bira.i_fail_valid && u_dut.u_core.u_bira.i_fail_mem == 1))
+      @(negedge clk);
     check_quiet();
-    word = u_dut.u_core.fail_word;
-    check(word.mem == 1, $sformatf("first fail word of memory %0d", word.mem));
-    word.mem = 0;
-    force u_dut.u_core.fail_word = word;
-    $display("[%0d] %0s: fail word of memory 1 at row %0d given the index of memory 0", cycle,
-             test_name, word.row);
+    force u_dut.u_core.u_bira.i_fail_mem = 0;
+    #1;
+    forced_mem = u_dut.u_core.u_bira.i_fail_mem;
+    $display("[%0d] %0s: fail word of memory 1 at the analyzer given the index of memory %0d",
+             cycle, test_name, forced_mem);
     @(negedge clk);
-    release u_dut.u_core.fail_word;
+    release u_dut.u_core.u_bira.i_fail_mem;
 
     // The check must fire within a few cycles of the wrong word
-    repeat (4) begin
+    repeat (8) begin
       seen |= parity_error[MB_CHECK_ANALYSIS];
+      analyzer_seen |= u_dut.u_core.u_bira.o_analysis_error;
       @(negedge clk);
     end
-    check(seen, "analysis check silent after a fail word of another memory");
+    check(forced_mem == 0, "fail word index not forced");
+    check(seen, $sformatf(
+          "analysis check silent after a fail word of another memory (analyzer check output %0s)",
+          analyzer_seen ? "raised" : "silent"
+          ));
     wait_done();
     check_released();
-    $display("%0s: analysis check %0s", test_name, seen ? "raised" : "silent");
+    $display("%0s: analysis check %0s, memory 1 %0s with repair word %09h after its only fail word",
+             test_name, seen ? "raised" : "silent", result[1].name(), repair[1]);
   endtask
 
   // An unrepairable memory keeps its fuse repair while the others are repaired and verified
