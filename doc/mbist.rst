@@ -331,9 +331,9 @@ cycles after the sequencer has started the next memory.
   the next cycle. There is no gap between memories.
 - In the cycle after the marker, the finished memory's merged repair word,
   its overflow flag and its new-spares flag are written into its result
-  register. The merged repair word is the one of the repair word table with
-  the new spares of the chosen sub-analyzer in its free slots, or the
-  unchanged repair word when every sub-analyzer has overflowed.
+  register. The merged repair word is the memory's repair word with the new
+  spares of the chosen sub-analyzer in its free slots, or the unchanged
+  repair word when every sub-analyzer has overflowed.
 - After the marker of the last selected memory no memory is under analysis.
 
 The result registers are only written at the marker. The soft repair is
@@ -389,6 +389,9 @@ analysis check of the fault detection (*Interface specification*, section
 
 A fail word of another memory is analyzed by no memory. It is never
 dropped silently, because the check raises the alarm, which aborts the run.
+A flipped marker flop of the compare pipeline, which adds or removes a
+marker, raises the check at the next fail word or marker of the memory, or at
+the end of run 1 at the latest.
 The result registers carry the result check, one parity bit per memory that
 is written with the register. The initial repair that the analyzer holds for
 the memory under analysis keeps its own parity bit.

@@ -499,7 +499,9 @@ module sc_mbist_ctl
   assign o_cmp_clear = (start_pulse_r & in_test) | ((state_r == CTL_IDLE) & i_clear);
   assign o_bira_clear = start_pulse_r & (state_r == CTL_RUN);
   assign o_bira_enable = state_r == CTL_RUN;
-  assign o_bira_run_end = (state_r == CTL_RUN) & run_drained & ~aborting_r & ~abort_event;
+  // Every marker of a run 1 that drained without an abort has reached the
+  // analyzer, whatever aborts in this cycle
+  assign o_bira_run_end = (state_r == CTL_RUN) & run_drained & ~aborting_r;
 
   // Test selects only while the path is held with the acknowledge
   assign o_select = i_seq_select & {NUM_MEMS{hold}};
@@ -591,6 +593,11 @@ module sc_mbist_ctl
   a_soft_select_repaired :
   assert property (o_soft_write |-> o_soft_select != '0 && (o_soft_select & ~selected_r) == '0)
   else $error("soft repair without a selected memory to verify");
+
+  // The soft repair writes only memories with new spares and no overflow
+  a_soft_repairable :
+  assert property (o_soft_write |-> (o_soft_select & (overflow_r | ~i_bira_new_spares)) == '0)
+  else $error("soft repair of a memory without a repair");
 
   a_done_idle :
   assert property (done_r |-> !busy_r)
