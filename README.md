@@ -107,7 +107,7 @@ are listed below.
 
 | Verification and flow | Location |
 | --- | --- |
-| C reference model over DPI, encoder, compressor, LBIST and TAP models, instrument network model and PDL retargeter, memory BIST model (memories with spares and faults, March runs, sub-analyzers, exhaustive redundancy search, fuse record) | dv/model |
+| C reference model over DPI, encoder, compressor, LBIST and TAP models, instrument network model and PDL retargeter, memory BIST model (memories with spares and faults, March runs, sub-analyzers, exhaustive redundancy search, fuse record, run control with the repair decision of each memory) | dv/model |
 | 26 unit testbenches | dv/unit |
 | top-level, TAP-level and LBIST testbenches, shared `sc_top` pin interface and APB4 requester, PDL cases and instrument descriptions of the network tests | dv/tb, dv/tb_jtag, dv/tb_lbist, dv/common, dv/tests/cases |
 | SymbiYosys proofs | formal |
