@@ -229,7 +229,9 @@ repair word and the operation counts of each run, and
 
 ``abort_after`` places an abort after that number of issued operations,
 counted over run 1 and then the verify run, or -1 for none. Every issued
-read is still compared and analyzed. A memory is tested completely when all
+read is still compared and analyzed, as after a wake request or a STOP
+write. The loss of the path, which drops the operations in flight, is not
+modelled. A memory is tested completely when all
 its operations were issued. An abort with every operation of run 1 issued
 but none of the verify run counts as an abort of run 1, so no soft repair
 follows it. The results follow *Memory BIST units*, section "Run":
