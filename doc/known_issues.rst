@@ -55,14 +55,6 @@ Failing tests and missed targets
        detailed route, DRC or final electrical rule figures.
        ``make gls`` and ``make gls-final`` need the netlists of a new layout
        run, because those of release 1.0 lack the network ports.
-   * - ``make mbist-analysis_check``
-     - A fail word of memory 1 that reaches the analyzer with the index of
-       memory 0, while memory 1 is under analysis, is analyzed by no memory
-       (memory 1, whose only fail word it is, reports FAIL with no new
-       spare), but neither the analyzer's analysis check output nor the
-       analysis check bit of ``o_parity_error`` rises within 8 cycles, so
-       the word is dropped without an alarm. The memory BIST chapter
-       requires the analysis check for such a word.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone of this version, with

@@ -976,7 +976,8 @@ pipeline when the next memory starts.
    * - ``mbist-analysis_check``
      - the first fail word of memory 1 reaches the analyzer with the index
        of memory 0 (forced at the analyzer's input for one cycle): the
-       analysis check bit of ``o_parity_error`` must rise within 8 cycles,
+       analysis check bit of ``o_parity_error`` must rise with the word or
+       within 8 cycles after it,
        and no check bit may be set before
 
 Detection

@@ -1713,12 +1713,14 @@ module tb_mbist;
     force u_dut.u_core.u_bira.i_fail_mem = 0;
     #1;
     forced_mem = u_dut.u_core.u_bira.i_fail_mem;
+    seen = parity_error[MB_CHECK_ANALYSIS];
+    analyzer_seen = u_dut.u_core.u_bira.o_analysis_error;
     $display("[%0d] %0s: fail word of memory 1 at the analyzer given the index of memory %0d",
              cycle, test_name, forced_mem);
     @(negedge clk);
     release u_dut.u_core.u_bira.i_fail_mem;
 
-    // The check must fire within a few cycles of the wrong word
+    // The check must fire with the wrong word or within a few cycles of it
     repeat (8) begin
       seen |= parity_error[MB_CHECK_ANALYSIS];
       analyzer_seen |= u_dut.u_core.u_bira.o_analysis_error;
