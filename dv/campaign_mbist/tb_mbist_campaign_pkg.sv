@@ -328,86 +328,46 @@ package tb_mbist_campaign_pkg;
       sc_mbist_user_set(user_count, user_elements);
     endfunction
 
-    // Model run on the reference memories, feeding its analyzers
-    function void model_run(int select, longint repair[NUM_MEMS], output int counts[NUM_MEMS]);
-      longint words;
-      int mem, row, col, element, op;
-      longint mask;
-      foreach (repair[m]) begin
-        sc_mbist_mem_set_repair(reference[m], repair[m]);
-        sc_mbist_bira_clear(m, repair[m]);
-      end
-      words = sc_mbist_run(
-          reference,
-          select,
-          algorithm,
-          background,
-          int'(row_fast),
-          int'(addr_down),
-          longint'(retention)
-      );
-      if (words < 0) $fatal(1, "campaign: the model refused the run of group %0d", group);
-      for (longint i = 0; i < words; i++) begin
-        void'(sc_mbist_run_fail(i, mem, row, col, mask, element, op));
-        sc_mbist_bira_fail(mem, row, mask);
-      end
-      foreach (counts[m]) counts[m] = sc_mbist_run_fail_count(m);
-    endfunction
-
-    // Golden observation: run 1, the soft repair decision and the verify run
+    // Golden observation from the model's run control: run 1, the repair
+    // decision of each memory and the verify run
     function void predict();
-      int counts[NUM_MEMS];
-      int verify_counts[NUM_MEMS];
-      int overflow[NUM_MEMS];
-      int verify_select;
-      bit unrepairable;
-      bit any_fail;
       longint repair[NUM_MEMS];
-      longint next_repair[NUM_MEMS];
+      bit any_fail;
       mem_result_e result;
+      int verify_select;
 
       predicted = new();
       set_user();
       load(reference);
       foreach (repair[m]) repair[m] = initial_repair(m);
-      model_run(mem_select, repair, counts);
-      verify_select = 0;
-      unrepairable  = 1'b0;
-      foreach (counts[m]) begin
-        overflow[m] = sc_mbist_bira_overflow(m);
-        verify_counts[m] = 0;
-        next_repair[m] = repair[m];
-        if (mem_select[m] && counts[m] != 0) begin
-          if (overflow[m] != 0 || sc_mbist_bira_new_spares(m) == 0) unrepairable = 1'b1;
-          else verify_select |= 1 << m;
-        end
-      end
-      predicted_ops =
-          sc_mbist_stream_ops(mem_select, algorithm, background, int'(row_fast), int'(addr_down));
-      if (repair_en && verify_select != 0 && !unrepairable) begin
-        foreach (next_repair[m]) if (verify_select[m]) next_repair[m] = sc_mbist_bira_repair(m);
-        model_run(verify_select, next_repair, verify_counts);
-        predicted_ops += sc_mbist_stream_ops(
-            verify_select, algorithm, background, int'(row_fast), int'(addr_down)
-        );
-      end else begin
-        verify_select = 0;
-      end
+      if (sc_mbist_session(
+              reference,
+              mem_select,
+              algorithm,
+              background,
+              int'(row_fast),
+              int'(addr_down),
+              longint'(retention),
+              int'(repair_en),
+              repair,
+              -1
+          ) < 0)
+        $fatal(1, "campaign: the model refused the run of group %0d", group);
+      verify_select = sc_mbist_session_verify_select();
+      predicted_ops = sc_mbist_session_ops(0) + sc_mbist_session_ops(1);
 
       any_fail = 1'b0;
-      foreach (counts[m]) begin
-        if (!mem_select[m]) result = MEM_NOT_RUN;
-        else if (overflow[m] != 0) result = MEM_FAIL;
-        else if (verify_select[m]) result = verify_counts[m] != 0 ? MEM_FAIL : MEM_REPAIRED;
-        else if (counts[m] != 0) result = MEM_FAIL;
-        else result = MEM_PASS;
+      foreach (repair[m]) begin
+        result = mem_result_e'(sc_mbist_session_result(m));
         any_fail |= result == MEM_FAIL;
         predicted.result[m] = {
-          27'h0, 1'(mem_select[m] && overflow[m] != 0), 1'(verify_select[m]), 3'(result)
+          27'h0, 1'(sc_mbist_session_overflow(m)), 1'(verify_select[m]), 3'(result)
         };
-        predicted.fail_count[m] = {16'(verify_counts[m]), 16'(counts[m])};
-        predicted.repair_reg[m] = 64'(next_repair[m]);
-        predicted.repair_pin[m] = 64'(next_repair[m]);
+        predicted.fail_count[m] = {
+          16'(sc_mbist_session_verify_count(m)), 16'(sc_mbist_session_fail_count(m))
+        };
+        predicted.repair_reg[m] = 64'(sc_mbist_session_repair(m));
+        predicted.repair_pin[m] = 64'(sc_mbist_session_repair(m));
       end
       predicted.status = 32'h2 | (any_fail ? 32'h4 : 32'h0) | (32'(fuse_status()) << 8);
       predicted.fault  = any_fail;
