@@ -8,7 +8,7 @@ TOP_DIR := $(BUILD)/top
 TOP_TB_F := dv/tb/files.f
 TOP_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
 	dv/model/sc_compress.c dv/model/sc_rate_check.c dv/model/sc_lbist_model.c \
-	dv/model/sc_mbist_model.c dv/model/sc_mbist_mem.c dv/model/sc_mbist_bira.c \
+	dv/model/sc_mbist_model.c dv/model/sc_mbist_mem.c dv/model/sc_mbist_bira.c dv/model/sc_mbist_run.c \
 	dv/model/sc_ijtag_model.c dv/model/sc_ijtag_retarget.c dv/model/sc_tap_model.c
 TOP_TB_SRC := $(shell cat $(TOP_TB_F)) $(TOP_TB_F) $(TB_TOP_HEADERS)
 # Bind modules added to every build of sc_top, empty except in coverage builds
@@ -28,7 +28,7 @@ TOP_MBIST_TESTS := mbist_pass mbist_repair mbist_unrepairable mbist_keyon mbist_
 	mbist_refused mbist_core_reset mbist_staged mbist_abort_overflow mbist_abort_fails \
 	mbist_fuse_row mbist_fuse_status mbist_ijtag mbist_faulty_spare mbist_wake_overflow \
 	mbist_quiesce_timeout mbist_start_tie mbist_user_algorithm mbist_all_reads_fail mbist_alarm \
-	mbist_rate mbist_ijtag_record mbist_quiesce_flip
+	mbist_rate mbist_ijtag_record mbist_quiesce_flip mbist_each_result
 TOP_MBIST_TARGETS := $(addprefix top-short-,$(TOP_MBIST_TESTS))
 
 TOP_TARGETS := $(addprefix top-short-,$(TOP_SHORT_TESTS)) $(addprefix top-long-,$(TOP_LONG_TESTS)) \
