@@ -1910,7 +1910,6 @@ module tb_mbist;
       "detection_m3_1": test_detection(3, 1);
       "detection_m3_2": test_detection(3, 2);
       "detection_m3_3": test_detection(3, 3);
-      "detection": test_detection();
       "switch_fails": test_switch_fails();
       "switch_abort": test_switch_abort();
       "verify_split": test_verify_split();
