@@ -271,7 +271,11 @@ module sc_mbist_ctl
     end
 
     unique case (state_r)
+      // Clear busy and the path request while idle, so that a flip of either
+      // can hold neither STATUS.BUSY nor the scan path
       CTL_IDLE: begin
+        request_nxt = 1'b0;
+        busy_nxt    = 1'b0;
         if (i_clear) begin
           refused_nxt         = 1'b0;
           aborting_nxt        = 1'b0;
@@ -564,7 +568,7 @@ module sc_mbist_ctl
   else $error("repair word write without the path");
 
   a_request_busy :
-  assert property (request_r |-> busy_r)
+  assert property (request_r |-> busy_r && state_r != CTL_IDLE)
   else $error("path request while idle");
 
   a_test_owned :

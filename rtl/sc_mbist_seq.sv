@@ -377,6 +377,10 @@ module sc_mbist_seq
       end else begin
         state_nxt = SEQ_IDLE;
       end
+    end else if (state_r != SEQ_IDLE) begin
+      // Return an illegal state code to idle, so that a flipped state flop
+      // cannot hold the busy flag
+      state_nxt = SEQ_IDLE;
     end
   end
 
@@ -684,6 +688,10 @@ module sc_mbist_seq
   a_data_width :
   assert property (o_req.enable |-> (o_req.wdata & ~DATA_MASK[o_mem]) == '0)
   else $error("data beyond the memory width");
+
+  a_state_return :
+  assert property (!(state_r inside {SEQ_IDLE, SEQ_RUN, SEQ_PAUSE}) |=> state_r == SEQ_IDLE)
+  else $error("illegal sequencer state not returned to idle");
 
   a_position_range :
   assert property (state_r != SEQ_IDLE |-> row_r <= row_last_r && col_r <= col_last_r)
