@@ -306,10 +306,14 @@ work, and its findings are LW-1 to LW-5.
        every edge, and the holder and release flag are cleared while the path
        is free, so a flip of any of them while the path is free is undone at
        the next edge and the alarm reports it. An illegal state code releases
-       the path through the release state. The LBIST sequencer clears its
-       busy flag and path request while idle.
+       the path through the release state. The LBIST sequencer and the
+       memory BIST run control (``request_r``, ``busy_r``) clear their busy
+       flag and path request while idle, and the memory BIST sequencer
+       returns an illegal ``state_r`` code to idle.
      - ``make lbist-fdm_quiesce_request``, ``make lbist-fdm_idle_flags``,
-       ``make top-short-mbist_quiesce_flip``, ``make unit-occ``,
+       ``make top-short-mbist_quiesce_flip``, ``make mbist-idle_request_flip``,
+       ``make mbist-idle_busy_flip``, ``make mbist-seq_state_flip``,
+       ``make unit-occ``,
        ``make formal`` (clock controller),
        ``make fault-campaign-replay CAMPAIGN_FLIP=507``
    * - LW-1

@@ -932,6 +932,18 @@ sets STATUS.BUSY until edge 1 only, and a flip of the path request raises
 ``o_quiesce_req`` for one cycle at most, with ``o_scan_en`` low. The fault
 detection sets the alarm at edge 2 in both cases (partition LB_RUN).
 
+The memory BIST run control clears its busy flag and its path request in
+every idle cycle too, and its March sequencer returns every illegal state code
+to idle at the next edge. For a flip while no memory BIST run is in progress,
+with the same edge count, the bound is N = 1 cycle:
+
+- a flipped path request drops ``o_occ_req`` at edge 1 and a flipped busy flag
+  clears STATUS.BUSY at edge 1, and the fault detection reports either flip
+  with the alarm (partition MB_CTL_RUN);
+- a sequencer state flipped to an illegal code is idle again at edge 1, its
+  busy flag stays low, and its check error is set at edge 1, which raises the
+  alarm.
+
 Memory BIST as owner
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -235,18 +235,6 @@ Limits and weaknesses
        extra shift pulse that the capture pulse check does not see, because
        no capture window is open. All four were on a fault-free CUT, and no
        flip turned a detected defect into a pass.
-   * - Memory BIST run control flags flipped while idle
-     - The memory BIST run control keeps ``request_r`` and ``busy_r`` in its
-       idle state instead of clearing them there. A flip of ``request_r``
-       while no run is in progress raises the path request, so the clock
-       controller gives the memory BIST the path and holds ``o_quiesce_req``
-       high until a later memory BIST run ends, and LBIST runs and the
-       tester are refused until then. A flip of ``busy_r`` sets STATUS.BUSY
-       of the memory BIST for good and refuses every CTRL.START, so only
-       ``i_mbist_start`` or a core reset ends it. The alarm is set in both
-       cases (partition MB_CTL_RUN), so the fault is reported. Clearing both
-       flags in the idle state, as the LBIST sequencer does, removes the
-       hold.
    * - Capture request flag flipped between sessions
      - A flip of the LBIST sequencer's ``capture_pending_r`` while no
        capture is requested, in the quiesce state or after a session, holds

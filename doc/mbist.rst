@@ -271,6 +271,13 @@ A flip of a parity flop raises the error too. A stall of the sequencer in its
 logic rather than in a flop, such as a pause count held through its next
 value, leaves every group consistent and is left to the watchdog.
 
+An illegal code of the sequencer state, which one flipped state flop always
+gives, returns to idle at the next edge, and the run group's parity reports
+the flip. The run control clears its busy flag and its path request in every
+idle cycle, so a flip of either while no run is in progress is undone at the
+next edge. The bounds are given with the scan-path ownership in the interface
+description.
+
 Fail words
 ----------
 

@@ -20,7 +20,7 @@ MBIST_DETECTION_TIMEOUT ?= 1800
 MBIST_TESTS := fault_free keyon_repair overflow_fail lw5_fuse_row faulty_spare fuse_blank \
 	fuse_corrupt wake_overflow wake_fails wake_verify quiesce_timeout refused core_reset \
 	staged_write user_algorithm all_reads_fail alarm stop random_maps watchdog ack_lost wake_quiesce \
-	start_fuse_load $(MBIST_DETECTION_TESTS)
+	start_fuse_load idle_request_flip idle_busy_flip seq_state_flip $(MBIST_DETECTION_TESTS)
 
 MBIST_TARGETS := $(addprefix mbist-,$(MBIST_TESTS))
 TEST_TARGETS += $(MBIST_TARGETS)

@@ -1658,6 +1658,155 @@ module tb_mbist;
           "every run compared");
   endtask
 
+  // Bounds of a flop flipped while idle, in edges after the flip: the path
+  // request, STATUS.BUSY and the sequencer's busy flag are low again by the
+  // first, and the sequencer's check error is set at the first
+  localparam int FLIP_CLEAR_BOUND = 1;
+  localparam int FLIP_CHECK_EDGE = 1;
+  localparam int FLIP_WATCH_EDGES = 32;
+
+  typedef enum int {
+    FLIP_CTL_REQUEST,
+    FLIP_CTL_BUSY,
+    FLIP_SEQ_STATE
+  } idle_flip_e;
+
+  // Flip one run control or sequencer flop at a falling edge while both are
+  // idle, then watch the path request, the busy flags, the check error and
+  // the collar ports for a number of edges. A flag that is never low again
+  // in the window reads as edge 0.
+  task automatic flip_idle(input idle_flip_e target, output int request_low, output int busy_low,
+                           output int seq_busy_low, output int check_edge, output bit quiet);
+    bit request_at_flip;
+    bit busy_at_flip;
+    bit seq_busy_at_flip;
+    request_low  = 0;
+    busy_low     = 0;
+    seq_busy_low = 0;
+    check_edge   = 0;
+    quiet        = 1'b1;
+
+    // Flip the flop while every unit is idle
+    @(negedge clk);
+    check(u_dut.u_core.u_ctl.state_r == CTL_IDLE && u_dut.u_core.u_seq.state_r == SEQ_IDLE,
+          "run control and sequencer idle before the flip");
+    check(!occ_req && !occ_held && !u_dut.u_core.u_ctl.o_busy,
+          "no request and no busy flag before the flip");
+    $assertoff;
+    unique case (target)
+      FLIP_CTL_REQUEST: u_dut.u_core.u_ctl.request_r = ~u_dut.u_core.u_ctl.request_r;
+      FLIP_CTL_BUSY: u_dut.u_core.u_ctl.busy_r = ~u_dut.u_core.u_ctl.busy_r;
+      default: u_dut.u_core.u_seq.state_r = seq_state_e'(u_dut.u_core.u_seq.state_r ^ 3'b010);
+    endcase
+    #1;
+    request_at_flip  = occ_req;
+    busy_at_flip     = u_dut.u_core.u_ctl.o_busy;
+    seq_busy_at_flip = u_dut.u_core.u_seq.state_r != SEQ_IDLE;
+    $display("[%0d] %0s: %0s flipped, request %b, busy %b, sequencer state %b", cycle, test_name,
+             target.name(), request_at_flip, busy_at_flip, u_dut.u_core.u_seq.state_r);
+    check(request_at_flip || busy_at_flip || seq_busy_at_flip, "the flip reached no flag");
+
+    // Note the first edge at which each flag is low again for good
+    for (int edge_index = 1; edge_index <= FLIP_WATCH_EDGES; edge_index++) begin
+      @(posedge clk);
+      #1;
+      if (occ_req) request_low = 0;
+      else if (request_low == 0) request_low = edge_index;
+      if (u_dut.u_core.u_ctl.o_busy) busy_low = 0;
+      else if (busy_low == 0) busy_low = edge_index;
+      if (u_dut.u_core.u_seq.o_busy || u_dut.u_core.u_seq.state_r != SEQ_IDLE) seq_busy_low = 0;
+      else if (seq_busy_low == 0) seq_busy_low = edge_index;
+      if (check_edge == 0 && parity_error[MB_CHECK_SEQ]) check_edge = edge_index;
+      if (occ_grant || test_req.enable || test_select != '0 || irq) quiet = 1'b0;
+    end
+    $asserton;
+    $display("%0s: request low at edge %0d, busy low at edge %0d, sequencer idle at edge %0d",
+             test_name, request_low, busy_low, seq_busy_low);
+    $display("%0s: sequencer check error at edge %0d", test_name, check_edge);
+  endtask
+
+  // STATUS and the results read as after the reset, and a run that follows
+  // passes against the model
+  task automatic check_flip_clean();
+    read_status();
+    check(!busy && !done && !aborted && !refused && !verify, "STATUS changed by the flip");
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      check(result[m] == MEM_NOT_RUN, $sformatf("memory %0d %0s after the flip", m, result[m].name()
+            ));
+    end
+    mem_select = 4'b1000;
+    model_expect(8, no_repair);
+    start_run();
+    wait_done();
+    check_released();
+    check_run(1);
+  endtask
+
+  // The path request of the run control flipped high while idle
+  task automatic test_idle_request_flip();
+    int request_low;
+    int busy_low;
+    int seq_busy_low;
+    int check_edge;
+    bit quiet;
+    power_on();
+    wait_cycles(8);
+    flip_idle(FLIP_CTL_REQUEST, request_low, busy_low, seq_busy_low, check_edge, quiet);
+    check(request_low > 0 && request_low <= FLIP_CLEAR_BOUND, $sformatf(
+          "path request low first at edge %0d after the flip, bound %0d",
+          request_low,
+          FLIP_CLEAR_BOUND
+          ));
+    check(busy_low > 0 && busy_low <= FLIP_CLEAR_BOUND, $sformatf(
+          "busy low first at edge %0d after the flip, bound %0d", busy_low, FLIP_CLEAR_BOUND));
+    check(quiet, "grant, operation or interrupt after the flip");
+    check(!occ_held, "clock controller stub still holds the path");
+    check_flip_clean();
+  endtask
+
+  // The busy flag behind STATUS.BUSY flipped high while idle
+  task automatic test_idle_busy_flip();
+    int request_low;
+    int busy_low;
+    int seq_busy_low;
+    int check_edge;
+    bit quiet;
+    power_on();
+    wait_cycles(8);
+    flip_idle(FLIP_CTL_BUSY, request_low, busy_low, seq_busy_low, check_edge, quiet);
+    check(busy_low > 0 && busy_low <= FLIP_CLEAR_BOUND, $sformatf(
+          "busy low first at edge %0d after the flip, bound %0d", busy_low, FLIP_CLEAR_BOUND));
+    check(request_low == 1, "path request raised by the flip");
+    check(quiet, "grant, operation or interrupt after the flip");
+    check_flip_clean();
+  endtask
+
+  // The sequencer state flipped from idle to an illegal code: back to idle
+  // with the check error set, so the alarm is raised
+  task automatic test_seq_state_flip();
+    int request_low;
+    int busy_low;
+    int seq_busy_low;
+    int check_edge;
+    bit quiet;
+    power_on();
+    wait_cycles(8);
+    flip_idle(FLIP_SEQ_STATE, request_low, busy_low, seq_busy_low, check_edge, quiet);
+    check(seq_busy_low > 0 && seq_busy_low <= FLIP_CLEAR_BOUND, $sformatf(
+          "sequencer busy or out of idle until edge %0d after the flip, bound %0d",
+          seq_busy_low,
+          FLIP_CLEAR_BOUND
+          ));
+    check(check_edge == FLIP_CHECK_EDGE, $sformatf(
+          "sequencer check error first at edge %0d after the flip, expected %0d",
+          check_edge,
+          FLIP_CHECK_EDGE
+          ));
+    check(request_low == 1 && busy_low == 1, "path request or busy raised by the flip");
+    check(quiet, "grant, operation or interrupt after the flip");
+    check_flip_clean();
+  endtask
+
   initial begin
     for (int m = 0; m < NUM_MEMS; m++) ref_handle[m] = sc_mbist_mem_create(m);
     for (int k = 0; k < FUSE_WORDS; k++) fuse_words[k] = 0;
@@ -1687,6 +1836,9 @@ module tb_mbist;
       "ack_lost": test_ack_lost();
       "wake_quiesce": test_wake_quiesce();
       "start_fuse_load": test_start_fuse_load();
+      "idle_request_flip": test_idle_request_flip();
+      "idle_busy_flip": test_idle_busy_flip();
+      "seq_state_flip": test_seq_state_flip();
       "detection_m0_1": test_detection(0, 1);
       "detection_m0_2": test_detection(0, 2);
       "detection_m0_3": test_detection(0, 3);
