@@ -198,14 +198,18 @@ TAP-level testbench, which also builds ``sc_top``, was built with coverage in
        misaligned address, the checkpoint table from both ports,
        TABLE_DATA reads in the first cycle after each kind of index or entry
        change (a TAP change in the setup phase of an APB read among them) and
-       during runs while the sequencer reads the table, the wait state of
-       every TABLE_DATA read with TAP changes held through it,
+       during runs while the sequencer reads the table, one wait state for
+       every read and none for a write, the verdict of the setup phase
+       against BUSY and the start event, TAP changes held behind the first
+       access cycle of a TABLE_DATA read, runs that start in the cycle after
+       a table write,
        run ends against IRQ clears, CLEAR and starts in the same cycle,
        parity errors, and 400,000 cycles of random APB, TAP and sequencer
        traffic
    * - ``unit-apb_requester``
      - the APB4 requester of ``sc_top_if`` (section `APB4 requester`_) against
-       a completer in the testbench that inserts 0 to 3 wait states by address
+       a completer in the testbench that inserts 0 to 3 wait states by address,
+       holds ``PREADY`` high outside the access phase as ``sc_apb_fe`` does,
        and refuses the upper half of the address space: 400 random transfers
        with strobes, back to back or 1 ns after an edge, the request held from
        the setup phase to the end of the access phase, ``PSTRB`` 0 in reads,
@@ -328,7 +332,7 @@ The requester fails the test on a time-out and on an unknown ``PREADY``,
 ``PSLVERR`` or read value of an accepted read. The number of wait states is
 checked by each testbench against its own rule. The top-level and LBIST
 testbenches take it from the register model in the first access cycle, and the
-CUT session testbench from the address. Verilator cannot write a string of an
+CUT session testbench from the direction of the transfer. Verilator cannot write a string of an
 interface through a virtual interface, so set ``apb_name`` in the module that
 holds the instance ``tb_if``.
 
@@ -460,6 +464,17 @@ sc_top`_.
        of the patterns, each followed by one to three LINEAR or CODEWORD
        frames that the receiver drops, then RESUME and a resend. The final
        signature equals the model's error-free run.
+   * - ``top-short-apb_waits``
+     - the APB4 timing of section "APB4 completer" of the interface
+       specification, counted at the pins by a monitor of its own: one wait
+       state for every read and none for a write on page 0, on page 1 and on
+       unmapped pages (refused with ``PSLVERR``), transfers back to back with
+       each setup phase in the cycle after ``PREADY``, read data equal to the
+       values the test wrote and to the LBIST register model (table entries
+       included), a core reset asserted between the setup phase and the
+       access phase of a write and refusing the next read at once, and a
+       write, a memory BIST read and a TABLE_DATA read each in the first
+       cycle after a core reset
    * - ``top-short-resume_trst``
      - TRST during a RESUME frame sent through CWDATA, once outside resume
        wait and once in resume wait after a load error. Each is a frame error
@@ -922,8 +937,10 @@ code in the testbench written from the register map and the TDR format.
        use, forced repair bits for the parity check, staged and soft writes
    * - ``unit-mbist_regs``
      - every register over APB4 and over the TDR port against a register
-       model in the testbench, the refusal rules, APB4 and TDR on one word in
-       one cycle, repair staging, IRQ and a forced parity error per register
+       model in the testbench, the refusal rules, one wait state for every
+       read and none for a write, the verdict of the setup phase against the
+       run guard and the start event, APB4 and TDR on one word in one cycle,
+       repair staging, IRQ and a forced parity error per register
    * - ``unit-mbist_tdr``
      - scans through the TDR with three unrelated pairs of TCK and core
        clock: accesses, scans with the same tag that issue nothing, dropped
@@ -938,16 +955,63 @@ code in the testbench written from the register map and the TDR format.
    * - ``mbist-<test>``
      - ``sc_mbist``, four collars, four model memories with faults and spares
        (dv/mbist/tb_mbist_collars.sv), the fuse box and a stub of the clock
-       controller; 23 tests from a fault-free run to repairs, overflows,
+       controller; 27 tests from a fault-free run to repairs, overflows,
        faulty spares, fuse records, wake requests, timeouts, refusals, the
-       alarm and 46 random fail maps, and 12 tests of the detection of single
-       faults, each compared with the model's fail words, counts, repair words
-       and results
+       alarm, 46 random fail maps and the switch between memories, and 12
+       tests of the detection of single faults, each compared with the
+       model's fail words, counts, repair words and results
 
 The subsystem testbench is built once (``make mbist-build``) and run once per
 test with ``+test=<name>``. ``make mbist`` runs all of them. The fault-free
 run of March C- over the four memories issues 104,960 operations, ten per
 word, without a gap, as the model's stream does.
+
+Every test takes its expected results from the model's run control
+(``sc_mbist_session``), which decides the repair of each memory on its own.
+Four tests aim at the switch of the shared analyzer from one memory to the
+next, where the fail words of the memory that ends are still in the compare
+pipeline when the next memory starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``mbist-switch_fails``
+     - every memory of the selection fails in its first and in its last
+       read, so a fail of each memory's last read meets one of the next
+       memory's first read at each switch. The selections 1111, 0101, 1001
+       and 1010 give every pair of consecutive memories (0 and 1, 0 and 2,
+       0 and 3, 1 and 2, 1 and 3, 2 and 3), and so every pair of geometries
+       that can follow each other (4,096 x 32 twice, then 2,048 x 24 or
+       256 x 64, and 2,048 x 24 then 256 x 64). Memories run in ascending
+       index order and the other geometries occur once, so the other five
+       ordered pairs cannot occur. Each selection runs up(r0), where the
+       first and last operations of a memory are reads in consecutive
+       cycles, in both address orders, and March C-. Results, fail counts,
+       repair words, flags, every fail word and the operation count of both
+       runs are compared with the model
+   * - ``mbist-switch_abort``
+     - a wake request in each cycle from 8 before to 8 after the last read
+       of the first memory, for the switches from memory 0 to 1, 1 to 2 and
+       2 to 3 under up(r0), once with a fail in that last read and once
+       without, and always with a fail in the first read of the next memory
+       (102 runs). The model runs the operations that the run issued and
+       applies the abort rule of the memory BIST chapter: PASS for a memory
+       tested completely without a fail, ABORTED WITH FAILS after a fail,
+       ABORTED otherwise. At most 3 operations may follow the wake request
+   * - ``mbist-verify_split``
+     - memory 0 starts from a fuse repair and overflows, memories 1 and 3
+       are repairable and memory 2 passes: memories 1 and 3 get their soft
+       repair and are verified alone (twice the operations of run 1), memory
+       0 reports FAIL and keeps its fuse repair word, and the fault line is
+       high
+   * - ``mbist-analysis_check``
+     - the first fail word of memory 1 reaches the analyzer with the index
+       of memory 0 (forced at the analyzer's input for one cycle): the
+       analysis check bit of ``o_parity_error`` must rise with the word or
+       within 8 cycles after it,
+       and no check bit may be set before
 
 Detection
 ~~~~~~~~~
@@ -1211,7 +1275,7 @@ SIB_MBIST executes a PDL case of dv/tests/cases retargeted by the network
 model, which steps its TAP model on the TAP pins, and compares every scanned
 bit that the retargeter cares about.
 
-``make top-mbist`` runs the 22 tests below, which are also part of ``make
+``make top-mbist`` runs the 23 tests below, which are also part of ``make
 top`` and ``make test``. They took 43 s with ``-j2`` on a lightly loaded
 machine.
 
@@ -1256,9 +1320,9 @@ register must be clear.
        new repair words
    * - ``top-short-mbist_unrepairable``
      - three stuck IOs in memory 3 and a repairable cell in memory 2: memory
-       3 FAIL with every sub-analyzer overflowed, memory 2 FAIL because no
-       repair word changes beside an unrepairable memory, the fault line and
-       the interrupt
+       3 FAIL with every sub-analyzer overflowed and its repair word kept,
+       memory 2 REPAIRED by its own soft repair and a verify run over memory
+       2 alone, the fault line and the interrupt
    * - ``top-short-mbist_keyon``
      - key-on: both resets, a programmed fuse record loaded onto
        ``o_mem_repair``, a run from ``i_mbist_start`` with the reset
@@ -1378,6 +1442,13 @@ register must be clear.
        back), a run started through the TDR applies it and passes, and the
        readout is repeated. Scans that shift the accepted tag back start
        nothing
+   * - ``top-short-mbist_each_result``
+     - one memory of each result in one run from a programmed fuse record:
+       memory 0 PASS, memory 1 REPAIRED, memory 2 FAIL by overflow with its
+       fuse repair word kept, memory 3 FAIL in the verify run through a stuck
+       IO of the spare row that its soft repair takes. The verify run covers
+       memories 1 and 3 alone, and the six FUSE_RECORD words read over APB4
+       must equal the model's record of the repair words in use
 
 Each item of the memory BIST test plan is covered at the pins of
 ``sc_top`` and in the subsystem testbench by the tests below:
@@ -1435,6 +1506,16 @@ Each item of the memory BIST test plan is covered at the pins of
    * - fault detection alarm during a run
      - ``mbist_alarm``
      - ``mbist-alarm`` (alarm input driven)
+   * - repair decision of each memory: a repairable memory beside an
+       unrepairable one is repaired and verified alone, the unrepairable one
+       keeps its repair word
+     - ``mbist_unrepairable``, ``mbist_each_result``
+     - ``mbist-verify_split``, ``mbist-overflow_fail``
+   * - switch of the shared analyzer between memories, with fails in the
+       last and first reads and aborts around the switch
+     - none
+     - ``mbist-switch_fails``, ``mbist-switch_abort``,
+       ``mbist-analysis_check``
 
 The targets of the memory BIST are measured as follows. The detection
 target is measured by ``make mbist-detection`` on each of the four memories.
@@ -2363,7 +2444,7 @@ the alarm, and a core reset must clear it.
    * - Targets
      - Registers
    * - every flop of the 21 fault detection partitions of ``sc_fdm_pkg``
-     - 141 registers of ``sc_lpct_rx``, ``sc_lpct_seq``, ``sc_lpct_ctl``,
+     - 140 registers of ``sc_lpct_rx``, ``sc_lpct_seq``, ``sc_lpct_ctl``,
        ``sc_lpct_regs``, ``sc_lpct_src``, ``sc_lpct_slice``, ``sc_occ``,
        ``sc_cwdec``, ``sc_lbist_seq`` and ``sc_lbist_regs``. Of the RESULT
        registers only the 4-bit result codes, which form the partitions
@@ -2379,9 +2460,10 @@ the alarm, and a core reset must clear it.
        ``sc_occ`` (3 registers)
    * - the request that the APB4 completer registers in the setup phase,
        which no check watches
-     - ``valid_r`` (page flag) and ``unmapped_r`` of ``sc_apb_fe`` and the
-       ``write``, ``word`` and ``strobe`` fields of its ``req_r``. The write
-       data is not flipped (5 registers)
+     - ``valid_r`` (page flag), ``refused_r`` (verdict), ``read_r``,
+       ``ready_r`` and ``error_r`` of ``sc_apb_fe`` and the ``write``,
+       ``word``, ``word_select`` and ``strobe`` fields of its ``access_r``.
+       The write data and the read data are not flipped (9 registers)
 
 Outcomes
 ~~~~~~~~

@@ -8,7 +8,7 @@ TOP_DIR := $(BUILD)/top
 TOP_TB_F := dv/tb/files.f
 TOP_MODEL_C := dv/model/sc_model.c dv/model/sc_model_build.c dv/model/sc_encoder.c \
 	dv/model/sc_compress.c dv/model/sc_rate_check.c dv/model/sc_lbist_model.c \
-	dv/model/sc_mbist_model.c dv/model/sc_mbist_mem.c dv/model/sc_mbist_bira.c \
+	dv/model/sc_mbist_model.c dv/model/sc_mbist_mem.c dv/model/sc_mbist_bira.c dv/model/sc_mbist_run.c \
 	dv/model/sc_ijtag_model.c dv/model/sc_ijtag_retarget.c dv/model/sc_tap_model.c
 TOP_TB_SRC := $(shell cat $(TOP_TB_F)) $(TOP_TB_F) $(TB_TOP_HEADERS)
 # Bind modules added to every build of sc_top, empty except in coverage builds
@@ -20,7 +20,7 @@ TOP_SHORT_TESTS := config_access linear_chan linear_tap mask_modes compare_pass 
 	cw_crc_last cw_crc_length cw_crc_last_tap cw_trst cw_core_reset cw_long_run cw_random_mix \
 	abort_zero_fill stale_resume \
 	resume_after_commit resume_hunt false_resume false_resume_zero resume_soak capture_wrap \
-	diag_mode cw_crc_missing cw_ring_run_end cw_ring_cross resume_trst overflow_in_control
+	diag_mode cw_crc_missing cw_ring_run_end cw_ring_cross resume_trst overflow_in_control apb_waits
 TOP_LONG_TESTS := linear_chan linear_tap period encoded cw_chains
 
 # Memory BIST through sc_top, in the short build
@@ -28,7 +28,7 @@ TOP_MBIST_TESTS := mbist_pass mbist_repair mbist_unrepairable mbist_keyon mbist_
 	mbist_refused mbist_core_reset mbist_staged mbist_abort_overflow mbist_abort_fails \
 	mbist_fuse_row mbist_fuse_status mbist_ijtag mbist_faulty_spare mbist_wake_overflow \
 	mbist_quiesce_timeout mbist_start_tie mbist_user_algorithm mbist_all_reads_fail mbist_alarm \
-	mbist_rate mbist_ijtag_record mbist_quiesce_flip
+	mbist_rate mbist_ijtag_record mbist_quiesce_flip mbist_each_result
 TOP_MBIST_TARGETS := $(addprefix top-short-,$(TOP_MBIST_TESTS))
 
 TOP_TARGETS := $(addprefix top-short-,$(TOP_SHORT_TESTS)) $(addprefix top-long-,$(TOP_LONG_TESTS)) \
