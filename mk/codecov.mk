@@ -12,16 +12,24 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # Tests that build their own testbench
 CODECOV_UNIT_TESTS += $(UNIT_TARGETS)
 
+# The longest runs, started ahead of the others as soon as their build is
+# done. The capture count wrap of the short top-level build is the longest
+# job of the run.
+CODECOV_SLOW_TESTS := top-short-capture_wrap mbist-detection mbist-random_maps unit-ijtag \
+	unit-mbist_bira unit-mbist_tdr unit-cwframe unit-lbist_regs unit-mbist_regs unit-lbist_seq \
+	lbist-regs_apb_tap_meet
+
 # The test targets of the other fragments, built into the coverage folder
 CODECOV_MAKE = $(MAKE) --no-print-directory BUILD=$(CODECOV_DIR) \
 	'SIM_FLAGS=$(SIM_FLAGS) $(CODECOV_FLAGS)' 'TOP_BINDS=$(CODECOV_POINTS)'
 
-.PHONY: coverage codecov-build
+.PHONY: coverage codecov-build codecov-start
 
 # Shared testbench: $(1) name, $(2) build relative to the build folder, $(3) its
 # tests. Each test waits only for its own build, not for the others.
 define CODECOV_SHARED
 CODECOV_BUILDS += $(2)
+CODECOV_BUILD_TARGETS += codecov-build-$(1)
 CODECOV_TESTS += $(3)
 
 .PHONY: codecov-build-$(1)
@@ -45,17 +53,36 @@ $(eval $(call CODECOV_SHARED,top-short,top/short/sim,$(addprefix top-short-,$(TO
 $(eval $(call CODECOV_SHARED,top-long,top/long/sim,$(addprefix top-long-,$(TOP_LONG_TESTS))))
 $(eval $(call CODECOV_SHARED,jtag,jtag/sim/tb_jtag,$(addprefix jtag-,$(JTAG_TESTS))))
 
-# The lists are read in the recipe, so fragments included later can add to them
-coverage:
-	@start=$$(date +%s); \
+# Every test in its order of start: the slow ones of the list, then the unit
+# tests, then the rest of the shared tests
+CODECOV_ALL_TESTS = $(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)
+CODECOV_FIRST_TESTS = $(foreach test,$(CODECOV_SLOW_TESTS),$(filter $(test),$(CODECOV_ALL_TESTS)))
+CODECOV_ORDER = $(CODECOV_FIRST_TESTS) $(filter-out $(CODECOV_FIRST_TESTS),$(CODECOV_ALL_TESTS))
+
+# Start time and the size of the run
+codecov-start:
+	@mkdir -p $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR)
+	@rm -f $(CODECOV_DIR)/merged.dat $(CODECOV_DIR)/report.txt $(CODECOV_DIR)/uncovered.txt
+	@date +%s > $(CODECOV_DIR)/start
+	@echo "== coverage: $(words $(CODECOV_UNIT_TESTS)) unit tests, $(words $(CODECOV_BUILDS)) shared builds and $(words $(CODECOV_TESTS)) tests on them"
+
+# Every build and test is a prerequisite of its own, so make -j runs them side
+# by side with the jobs of the other goals: the shared builds first, because
+# they and their slowest tests are the longest path, then the tests in the
+# order above. The second expansion reads the lists after every fragment has
+# added to them.
+.SECONDEXPANSION:
+coverage: codecov-start $$(CODECOV_BUILD_TARGETS) $$(addprefix codecov-run-,$$(CODECOV_ORDER))
+	@start=$$(cat $(CODECOV_DIR)/start); \
 	elapsed() { echo "$$(( $$(date +%s) - start )) s"; }; \
-	rm -rf $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR) $(CODECOV_DIR)/merged.dat; \
-	mkdir -p $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR); \
-	echo "== coverage: $(words $(CODECOV_UNIT_TESTS)) unit tests, $(words $(CODECOV_BUILDS)) shared builds and $(words $(CODECOV_TESTS)) tests on them"; \
-	$(MAKE) --no-print-directory $(addprefix codecov-run-,$(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)); \
-	echo "== coverage: merge $(words $(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)) data files, $$(elapsed) so far"; \
+	missing=""; \
+	for test in $(CODECOV_ALL_TESTS); do \
+		test -s $(CODECOV_DATA_DIR)/$$test.dat || missing="$$missing $$test"; \
+	done; \
+	[ -z "$$missing" ] || { echo "coverage: FAILED, no data file from$$missing"; exit 1; }; \
+	echo "== coverage: merge $(words $(CODECOV_ALL_TESTS)) data files, $$(elapsed) so far"; \
 	$(VERILATOR_COVERAGE) --write $(CODECOV_DIR)/merged.dat \
-		$(addprefix $(CODECOV_DATA_DIR)/,$(addsuffix .dat,$(CODECOV_UNIT_TESTS) $(CODECOV_TESTS))); \
+		$(addprefix $(CODECOV_DATA_DIR)/,$(addsuffix .dat,$(CODECOV_ALL_TESTS))); \
 	rm -rf $(CODECOV_DIR)/annotated; \
 	$(VERILATOR_COVERAGE) --annotate $(CODECOV_DIR)/annotated $(CODECOV_DIR)/merged.dat > /dev/null; \
 	$(PYTHON) scripts/coverage_report.py --data $(CODECOV_DIR)/merged.dat --files $(RTL_F) --files rtl/mbist.f \
