@@ -26,13 +26,15 @@ CODECOV_MAKE = $(MAKE) --no-print-directory BUILD=$(CODECOV_DIR) \
 .PHONY: coverage codecov-build codecov-start
 
 # Shared testbench: $(1) name, $(2) build relative to the build folder, $(3) its
-# tests. Each test waits only for its own build, not for the others.
+# tests. A make of its own builds it and then runs its tests, the slow ones of
+# the list first, so they start as soon as the build is done and need not
+# wait until the make of all goals comes back to them.
 define CODECOV_SHARED
 CODECOV_BUILDS += $(2)
-CODECOV_BUILD_TARGETS += codecov-build-$(1)
+CODECOV_GROUPS += codecov-group-$(1)
 CODECOV_TESTS += $(3)
 
-.PHONY: codecov-build-$(1)
+.PHONY: codecov-build-$(1) codecov-group-$(1) codecov-tests-$(1)
 
 codecov-build: codecov-build-$(1)
 
@@ -45,6 +47,12 @@ codecov-build-$(1):
 	echo "coverage: $(2) built in $$$$(( $$$$(date +%s) - start )) s"
 
 $(addprefix codecov-run-,$(3)): codecov-build-$(1)
+
+codecov-tests-$(1): $(addprefix codecov-run-,$(foreach test,$(CODECOV_SLOW_TESTS),$(filter $(test),$(3))) \
+	$(filter-out $(CODECOV_SLOW_TESTS),$(3)))
+
+codecov-group-$(1):
+	@+$$(MAKE) --no-print-directory codecov-tests-$(1)
 endef
 
 # Tests run on the shared builds. jtag-openocd is left out because its
@@ -53,11 +61,10 @@ $(eval $(call CODECOV_SHARED,top-short,top/short/sim,$(addprefix top-short-,$(TO
 $(eval $(call CODECOV_SHARED,top-long,top/long/sim,$(addprefix top-long-,$(TOP_LONG_TESTS))))
 $(eval $(call CODECOV_SHARED,jtag,jtag/sim/tb_jtag,$(addprefix jtag-,$(JTAG_TESTS))))
 
-# Every test in its order of start: the slow ones of the list, then the unit
-# tests, then the rest of the shared tests
+# The unit tests in their order of start, the slow ones of the list first
 CODECOV_ALL_TESTS = $(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)
-CODECOV_FIRST_TESTS = $(foreach test,$(CODECOV_SLOW_TESTS),$(filter $(test),$(CODECOV_ALL_TESTS)))
-CODECOV_ORDER = $(CODECOV_FIRST_TESTS) $(filter-out $(CODECOV_FIRST_TESTS),$(CODECOV_ALL_TESTS))
+CODECOV_UNIT_ORDER = $(foreach test,$(CODECOV_SLOW_TESTS),$(filter $(test),$(CODECOV_UNIT_TESTS))) \
+	$(filter-out $(CODECOV_SLOW_TESTS),$(CODECOV_UNIT_TESTS))
 
 # Start time and the size of the run
 codecov-start:
@@ -66,13 +73,12 @@ codecov-start:
 	@date +%s > $(CODECOV_DIR)/start
 	@echo "== coverage: $(words $(CODECOV_UNIT_TESTS)) unit tests, $(words $(CODECOV_BUILDS)) shared builds and $(words $(CODECOV_TESTS)) tests on them"
 
-# Every build and test is a prerequisite of its own, so make -j runs them side
-# by side with the jobs of the other goals: the shared builds first, because
-# they and their slowest tests are the longest path, then the tests in the
-# order above. The second expansion reads the lists after every fragment has
-# added to them.
+# The shared testbenches start first, because each build with its slowest
+# test is the longest path of the run, then the unit tests. All are
+# prerequisites, so make -j runs them beside the jobs of the other goals. The
+# second expansion reads the lists after every fragment has added to them.
 .SECONDEXPANSION:
-coverage: codecov-start $$(CODECOV_BUILD_TARGETS) $$(addprefix codecov-run-,$$(CODECOV_ORDER))
+coverage: codecov-start $$(CODECOV_GROUPS) $$(addprefix codecov-run-,$$(CODECOV_UNIT_ORDER))
 	@start=$$(cat $(CODECOV_DIR)/start); \
 	elapsed() { echo "$$(( $$(date +%s) - start )) s"; }; \
 	missing=""; \
