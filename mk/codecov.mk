@@ -12,12 +12,8 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # Tests that build their own testbench
 CODECOV_UNIT_TESTS += $(UNIT_TARGETS)
 
-# The longest runs, started ahead of the others as soon as their build is
-# done. The capture count wrap of the short top-level build is the longest
-# job of the run.
-CODECOV_SLOW_TESTS := top-short-capture_wrap mbist-detection mbist-random_maps unit-ijtag \
-	unit-mbist_bira unit-mbist_tdr unit-cwframe unit-lbist_regs unit-mbist_regs unit-lbist_seq \
-	lbist-regs_apb_tap_meet
+# The longest runs start first, as in make test
+CODECOV_SLOW_TESTS := $(SLOW_TESTS)
 
 # The test targets of the other fragments, built into the coverage folder
 CODECOV_MAKE = $(MAKE) --no-print-directory BUILD=$(CODECOV_DIR) \
