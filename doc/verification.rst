@@ -1319,18 +1319,39 @@ Code coverage
 -------------
 
 ``make coverage`` measures the line and branch coverage of the files of
-rtl/sc_top.f and rtl/mbist.f and the cover points of the corner cases. It builds every unit
-testbench, both builds of the top-level testbench, the TAP-level testbench and
-the LBIST testbench again with Verilator ``--coverage-line --coverage-user``
-into ``<build>/codecov``, so the ordinary builds are left as they are. Each
-top-level, TAP-level and LBIST test starts as soon as its own shared build is
-done, beside the unit tests, and writes its own data file.
-``verilator_coverage`` merges the data files, and scripts/coverage_report.py
+rtl/sc_top.f and rtl/mbist.f and the cover points of the corner cases. It
+builds every unit testbench, both builds of the top-level testbench, the
+TAP-level testbench, the LBIST testbench and the memory BIST subsystem
+testbench again with Verilator ``--coverage-line --coverage-user`` into
+``<build>/codecov``, so the ordinary builds are left as they are. Each
+test writes its own data file, and the log of each build and test is kept in
+``<build>/codecov/logs``. The OpenOCD test is left out, because its harness
+is not built with the simulation flags. The memory BIST tests of the short
+top-level build (``top-short-mbist_*``) are not part of the run either, so
+the memory BIST files are measured by their unit and subsystem testbenches
+and by the other top-level tests.
+
+The run is organized so that its longest path starts first and nothing
+waits for anything but its own build:
+
+- Each of the five shared testbenches is built in its own folder by a make of
+  its own (``make codecov-group-<name>``), which starts the tests of that
+  build as soon as it is done. The shared builds start before the unit
+  tests, because a shared build followed by its slowest test is the longest
+  path of the run.
+- Every unit testbench is built and run in its own folder as a target of its
+  own (``make codecov-run-unit-<name>``).
+- The slowest tests, listed in SLOW_TESTS of the Makefile, start ahead of the
+  other tests of their build. ``make test`` starts them first as well.
+- All of these are prerequisites of ``make coverage``, so under ``make -j`` they
+  share the job slots with the other goals of the command line.
+
+When every test has passed, the target checks that each test left a data
+file, ``verilator_coverage`` merges them, and scripts/coverage_report.py
 writes the table per RTL file, the cover points and the exclusions to
 ``<build>/codecov/report.txt``. Every missed line and arm is listed in
 ``uncovered.txt`` beside it, and the annotated sources are in
-``annotated/``. The OpenOCD test is left out, because its harness is not built
-with the simulation flags.
+``annotated/``.
 
 The target fails when the lines or the branches of all RTL files together are
 below 90%, when a test fails or leaves no data file, when a cover point is not
@@ -1376,8 +1397,8 @@ An exclusion that matches no point also fails the target.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` inside the ``.ci/run``
-of the current version.
+The figures below were measured by ``make -j8 coverage`` from an empty build
+folder on the current version.
 
 .. list-table::
    :header-rows: 1
@@ -1385,39 +1406,38 @@ of the current version.
    * - Figure
      - Target
      - Measured by ``make coverage``
-   * - Lines of rtl/sc_top.f
+   * - Lines of rtl/sc_top.f and rtl/mbist.f
      - at least 90%
-     - 2,629 of 2,668 (98.5%)
-   * - Branches of rtl/sc_top.f
+     - 3,896 of 3,940 (98.9%)
+   * - Branches of rtl/sc_top.f and rtl/mbist.f
      - at least 90%
-     - 1,097 of 1,117 (98.2%)
+     - 1,481 of 1,505 (98.4%)
    * - Excluded points
      -
-     - 89 (assertion blocks, constant functions and four unreachable
+     - 100 (assertion blocks, constant functions and four unreachable
        default arms, each listed with its reason in dv/coverage_waivers.txt)
    * - Cover points hit
      - all
      - 13 of 13
    * - Run time from a clean build folder
      - ten minutes with ``-j8``
-     - 39 min 16 s, inside ``.ci/run`` beside the other five targets with
-       ``-j8`` on an 8-core machine, of which the network testbench took
-       37 min 14 s
+     - 2,065 s on the shared eight-core machine at a load average of 28, which
+       is the build of the short top-level testbench (1,359 s) followed by
+       ``top-short-capture_wrap`` (701 s)
 
-The missed lines and arms were in the LBIST register file (sc_lbist_regs,
-39 lines and 16 arms) and the LBIST sequencer (5 arms), and the report lists
+The missed lines and arms are in the LBIST units and the memory BIST run
+control: the checkpoint table port sc_lbist_table (19 lines, 5 arms), the
+register file sc_lbist_regs (11 lines, 9 arms), the configuration registers
+sc_lbist_config (9 lines, 2 arms), the sequencer sc_lbist_seq_load and
+sc_lbist_seq (4 arms) and sc_mbist_ctl (5 lines, 4 arms). The report lists
 each one.
 
-The network testbench was built with the whole of ``sc_top`` in that run. With
-the testbench that builds only the TAP, the network and two synchronizers,
-``make -j3 coverage`` passed in 1,093 s on the shared machine at a load
-average of about 11, with 2,642 of 2,681 lines (98.5%), 1,097 of 1,117
-branches (98.2%) and 13 of 13 cover points. Every file has the figures of
-that run except sc_lbist_regs and sc_apb_fe, which the one-hot word select of
-the APB4 completer changed afterwards. They gained 12 lines and 1 line, all
-hit. sc_tap, sc_ijtag and sc_ijtag_sib are still covered completely. The
-coverage run of the network testbench took 129 s of it, build included, and
-94 s on its own (``make codecov-run-unit-ijtag``).
+The run time is that of its longest path, the build of the short top-level
+testbench followed by ``top-short-capture_wrap``, which runs more than 65,536
+patterns through ``sc_top`` with the coverage counters (234 s of CPU time on
+its own). Every other build and test fits beside it. Before the shared builds
+started ahead of the unit tests, they started only after the last unit test
+had started, 197 s into a run of 855 s at a load average of 15.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1474,14 +1494,18 @@ Cover points
 Adding a testbench
 ~~~~~~~~~~~~~~~~~~
 
-A make fragment adds its own testbench to the flow through three lists, which
-``make coverage`` reads only when it runs, so the order of the includes does
-not matter:
+A make fragment adds a testbench that several tests share with one line, as
+mk/lbist.mk does::
 
-- ``CODECOV_BUILDS``: a build shared by several tests, as a file target
-  relative to the build folder (``lbist/sim``, for example);
-- ``CODECOV_TESTS``: the test targets run on those builds;
-- ``CODECOV_UNIT_TESTS``: test targets that build their own testbench.
+   $(eval $(call CODECOV_SHARED,lbist,lbist/sim,$(LBIST_TARGETS)))
+
+The arguments are the name of the group, the build as a file target relative
+to the build folder and the test targets run on it. A test target that builds
+its own testbench is added to ``CODECOV_UNIT_TESTS`` instead. ``make
+coverage`` reads both lists after every fragment has been read, so the order
+of the includes does not matter, as long as the fragment comes after
+mk/codecov.mk, which defines ``CODECOV_SHARED``. A new test that runs longer
+than the others of its build belongs in SLOW_TESTS.
 
 Each test target must pass ``$(SIM_RUN_FLAGS)`` to its simulation, and a
 build that contains ``sc_top`` must add ``$(TOP_BINDS)`` to its sources, so
