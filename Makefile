@@ -25,9 +25,9 @@ TB_TOP_HEADERS := dv/common/sc_top_pins.svh dv/common/sc_top_ports.svh dv/common
 # Each fragment appends its targets to TEST_TARGETS
 TEST_TARGETS := tables-check ijtag-tables-check regs-check
 
-# The longest tests, started ahead of the others of make test and make
-# coverage as soon as their build is done, so they do not form the tail of a
-# run. The capture count wrap of the short top-level build is the longest.
+# The longest tests, which make test and make coverage start ahead of the
+# others, so they do not form the tail of a run. The capture count wrap of
+# the short top-level build is the longest.
 SLOW_TESTS := top-short-capture_wrap mbist-detection mbist-random_maps unit-ijtag unit-mbist_bira \
 	unit-mbist_tdr unit-cwframe unit-lbist_regs unit-mbist_regs unit-lbist_seq lbist-regs_apb_tap_meet
 

@@ -57,10 +57,17 @@ Failing tests and missed targets
        run, because those of release 1.0 lack the network ports.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
-       eight-core machine. ``.ci/run`` on a clean clone of this version, with
-       an empty HOME and no other job on the machine, passed in 2,519 s
-       (41 min 59 s). The longest single job was the coverage run at
-       1,872 s.
+       eight-core machine. ``.ci/run`` on a clean clone, with an empty HOME
+       and no other job on the machine, passed in 2,519 s (41 min 59 s) on
+       the version before the present organization of ``make coverage``.
+       The longest single job was the coverage run at 1,872 s. Its shared
+       builds now start first, so ``make -j8 coverage`` alone takes the
+       build of the short top-level testbench followed by
+       ``top-short-capture_wrap``: PAIR_FIGURES ``.ci/run`` has not been
+       repeated since, so the half-hour aim is not shown to be met. In the
+       test command the coverage builds still start only after the first
+       jobs of ``make formal`` and ``make mutants``, because make starts
+       the jobs of the goals in the order of the command line.
 
 Limits and weaknesses
 ---------------------

@@ -22,9 +22,10 @@ CODECOV_MAKE = $(MAKE) --no-print-directory BUILD=$(CODECOV_DIR) \
 .PHONY: coverage codecov-build codecov-start
 
 # Shared testbench: $(1) name, $(2) build relative to the build folder, $(3) its
-# tests. A make of its own builds it and then runs its tests, the slow ones of
-# the list first, so they start as soon as the build is done and need not
-# wait until the make of all goals comes back to them.
+# tests. A make of its own builds it and runs its tests, the slow ones of the
+# list first. Make starts a target whose build is done only after it has
+# started every other job it can, so in the make of all goals these tests
+# would wait behind the unit tests and the jobs of the other goals.
 define CODECOV_SHARED
 CODECOV_BUILDS += $(2)
 CODECOV_GROUPS += codecov-group-$(1)
