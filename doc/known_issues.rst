@@ -69,7 +69,12 @@ Failing tests and missed targets
        repeated since, so the half-hour aim is not shown to be met. In the
        test command the coverage builds still start only after the first
        jobs of ``make formal`` and ``make mutants``, because make starts
-       the jobs of the goals in the order of the command line.
+       the jobs of the goals in the order of the command line. Make also
+       starts a target whose prerequisites are done only after it has
+       started every other job it can, so the tests of the shared builds of
+       ``make test`` and the mutant rows wait for the first jobs of all six
+       goals. Only the coverage tests are free of that wait, because each
+       shared coverage testbench has a make of its own.
 
 Limits and weaknesses
 ---------------------
