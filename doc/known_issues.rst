@@ -63,9 +63,10 @@ Failing tests and missed targets
        The longest single job was the coverage run at 1,872 s. Its shared
        builds now start first, so ``make -j8 coverage`` alone takes the
        build of the short top-level testbench followed by
-       ``top-short-capture_wrap``. It passed in 2,065 s from an empty build
-       folder on the shared machine at a load average of 28, against 855 s for
-       the earlier organization at a load average of 15. ``.ci/run`` has not been
+       ``top-short-capture_wrap``. It passed in 1,589 s from an empty build
+       folder on the shared machine at a load average of 28, and the earlier
+       organization in 855 s at 15 and 1,933 s at 26 (section "Code coverage"
+       of *Verification*). ``.ci/run`` has not been
        repeated since, so the half-hour aim is not shown to be met. In the
        test command the coverage builds still start only after the first
        jobs of ``make formal`` and ``make mutants``, because make starts

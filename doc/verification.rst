@@ -1421,9 +1421,8 @@ folder on the current version.
      - 13 of 13
    * - Run time from a clean build folder
      - ten minutes with ``-j8``
-     - 2,065 s on the shared eight-core machine at a load average of 28, which
-       is the build of the short top-level testbench (1,359 s) followed by
-       ``top-short-capture_wrap`` (701 s)
+     - 1,589 s on the shared eight-core machine at a load average of 28
+       from other jobs (see below)
 
 The missed lines and arms are in the LBIST units and the memory BIST run
 control: the checkpoint table port sc_lbist_table (19 lines, 5 arms), the
@@ -1435,9 +1434,39 @@ each one.
 The run time is that of its longest path, the build of the short top-level
 testbench followed by ``top-short-capture_wrap``, which runs more than 65,536
 patterns through ``sc_top`` with the coverage counters (234 s of CPU time on
-its own). Every other build and test fits beside it. Before the shared builds
-started ahead of the unit tests, they started only after the last unit test
-had started, 197 s into a run of 855 s at a load average of 15.
+its own). The other builds and tests fit beside it. The earlier organization
+started the shared builds only after the last unit test had started. The
+machine is shared, and its other jobs set most of the run time, so the runs
+below compare only at similar loads. Each started from an empty build folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Organization
+     - Load average
+     - Shared builds started
+     - ``make -j8 coverage``
+   * - earlier, unit tests first
+     - 15
+     - after 197 s
+     - passed in 855 s
+   * - earlier, beside a run of the present one
+     - 26
+     - after 1,070 s
+     - passed in 1,933 s
+   * - present
+     - 28
+     - at the start
+     - passed in 2,065 s (the build 1,359 s, the test 701 s)
+   * - present, beside a run of the earlier one
+     - 26
+     - at the start
+     - failed after 1,829 s, when ``jtag-fdm_lbist_parity`` passed its
+       wall-clock limit (*Known issues*)
+   * - present
+     - 28
+     - at the start
+     - passed in 1,589 s (the build 901 s, the test 682 s)
 
 Cover points
 ~~~~~~~~~~~~
