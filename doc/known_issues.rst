@@ -57,10 +57,25 @@ Failing tests and missed targets
        run, because those of release 1.0 lack the network ports.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
-       eight-core machine. ``.ci/run`` on a clean clone of this version, with
-       an empty HOME and no other job on the machine, passed in 2,519 s
-       (41 min 59 s). The longest single job was the coverage run at
-       1,872 s.
+       eight-core machine. ``.ci/run`` on a clean clone, with an empty HOME
+       and no other job on the machine, passed in 2,519 s (41 min 59 s) on
+       the version before the present organization of ``make coverage``.
+       The longest single job was the coverage run at 1,872 s. Its shared
+       builds now start first, so ``make -j8 coverage`` alone takes the
+       build of the short top-level testbench followed by
+       ``top-short-capture_wrap``. It passed in 1,589 s from an empty build
+       folder on the shared machine at a load average of 28, and the earlier
+       organization in 855 s at 15 and 1,933 s at 26 (section "Code coverage"
+       of *Verification*). ``.ci/run`` has not been
+       repeated since, so the half-hour aim is not shown to be met. In the
+       test command the coverage builds still start only after the first
+       jobs of ``make formal`` and ``make mutants``, because make starts
+       the jobs of the goals in the order of the command line. Make also
+       starts a target whose prerequisites are done only after it has
+       started every other job it can, so the tests of the shared builds of
+       ``make test`` and the mutant rows wait for the first jobs of all six
+       goals. Only the coverage tests are free of that wait, because each
+       shared coverage testbench has a make of its own.
 
 Limits and weaknesses
 ---------------------
@@ -277,6 +292,12 @@ Limits and weaknesses
        about 22 on eight cores), where the clock controller's ownership proof
        took 1,202 s. Each proof is now allowed 3,600 s. A machine loaded more
        than that can still time it out, which fails ``make formal``.
+   * - Wall-clock limit of the TAP-level tests
+     - Each TAP-level test is stopped after 120 s of wall time
+       (``JTAG_TEST_TIMEOUT``). With the coverage counters and the machine
+       at a load average of about 30, ``jtag-fdm_lbist_parity`` passed that
+       limit in a ``make -j8 coverage`` run, which failed. The same test with
+       coverage took 28 s at a load average of 15 and 99 s at 28.
    * - Memory BIST result after an overflow and a wake request
      - The run control latches FAIL as soon as every sub-analyzer of a memory
        has overflowed, and an abort never changes a FAIL, as the

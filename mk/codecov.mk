@@ -12,19 +12,26 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # Tests that build their own testbench
 CODECOV_UNIT_TESTS += $(UNIT_TARGETS)
 
+# The longest runs start first, as in make test
+CODECOV_SLOW_TESTS := $(SLOW_TESTS)
+
 # The test targets of the other fragments, built into the coverage folder
 CODECOV_MAKE = $(MAKE) --no-print-directory BUILD=$(CODECOV_DIR) \
 	'SIM_FLAGS=$(SIM_FLAGS) $(CODECOV_FLAGS)' 'TOP_BINDS=$(CODECOV_POINTS)'
 
-.PHONY: coverage codecov-build
+.PHONY: coverage codecov-build codecov-start
 
 # Shared testbench: $(1) name, $(2) build relative to the build folder, $(3) its
-# tests. Each test waits only for its own build, not for the others.
+# tests. A make of its own builds it and runs its tests, the slow ones of the
+# list first. Make starts a target whose build is done only after it has
+# started every other job it can, so in the make of all goals these tests
+# would wait behind the unit tests and the jobs of the other goals.
 define CODECOV_SHARED
 CODECOV_BUILDS += $(2)
+CODECOV_GROUPS += codecov-group-$(1)
 CODECOV_TESTS += $(3)
 
-.PHONY: codecov-build-$(1)
+.PHONY: codecov-build-$(1) codecov-group-$(1) codecov-tests-$(1)
 
 codecov-build: codecov-build-$(1)
 
@@ -37,6 +44,12 @@ codecov-build-$(1):
 	echo "coverage: $(2) built in $$$$(( $$$$(date +%s) - start )) s"
 
 $(addprefix codecov-run-,$(3)): codecov-build-$(1)
+
+codecov-tests-$(1): $(addprefix codecov-run-,$(foreach test,$(CODECOV_SLOW_TESTS),$(filter $(test),$(3))) \
+	$(filter-out $(CODECOV_SLOW_TESTS),$(3)))
+
+codecov-group-$(1):
+	@+$$(MAKE) --no-print-directory codecov-tests-$(1)
 endef
 
 # Tests run on the shared builds. jtag-openocd is left out because its
@@ -45,17 +58,34 @@ $(eval $(call CODECOV_SHARED,top-short,top/short/sim,$(addprefix top-short-,$(TO
 $(eval $(call CODECOV_SHARED,top-long,top/long/sim,$(addprefix top-long-,$(TOP_LONG_TESTS))))
 $(eval $(call CODECOV_SHARED,jtag,jtag/sim/tb_jtag,$(addprefix jtag-,$(JTAG_TESTS))))
 
-# The lists are read in the recipe, so fragments included later can add to them
-coverage:
-	@start=$$(date +%s); \
+# The unit tests in their order of start, the slow ones of the list first
+CODECOV_ALL_TESTS = $(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)
+CODECOV_UNIT_ORDER = $(foreach test,$(CODECOV_SLOW_TESTS),$(filter $(test),$(CODECOV_UNIT_TESTS))) \
+	$(filter-out $(CODECOV_SLOW_TESTS),$(CODECOV_UNIT_TESTS))
+
+# Start time and the size of the run
+codecov-start:
+	@mkdir -p $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR)
+	@rm -f $(CODECOV_DIR)/merged.dat $(CODECOV_DIR)/report.txt $(CODECOV_DIR)/uncovered.txt
+	@date +%s > $(CODECOV_DIR)/start
+	@echo "== coverage: $(words $(CODECOV_UNIT_TESTS)) unit tests, $(words $(CODECOV_BUILDS)) shared builds and $(words $(CODECOV_TESTS)) tests on them"
+
+# The shared testbenches start first, because each build with its slowest
+# test is the longest path of the run, then the unit tests. All are
+# prerequisites, so make -j runs them beside the jobs of the other goals. The
+# second expansion reads the lists after every fragment has added to them.
+.SECONDEXPANSION:
+coverage: codecov-start $$(CODECOV_GROUPS) $$(addprefix codecov-run-,$$(CODECOV_UNIT_ORDER))
+	@start=$$(cat $(CODECOV_DIR)/start); \
 	elapsed() { echo "$$(( $$(date +%s) - start )) s"; }; \
-	rm -rf $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR) $(CODECOV_DIR)/merged.dat; \
-	mkdir -p $(CODECOV_DATA_DIR) $(CODECOV_LOG_DIR); \
-	echo "== coverage: $(words $(CODECOV_UNIT_TESTS)) unit tests, $(words $(CODECOV_BUILDS)) shared builds and $(words $(CODECOV_TESTS)) tests on them"; \
-	$(MAKE) --no-print-directory $(addprefix codecov-run-,$(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)); \
-	echo "== coverage: merge $(words $(CODECOV_UNIT_TESTS) $(CODECOV_TESTS)) data files, $$(elapsed) so far"; \
+	missing=""; \
+	for test in $(CODECOV_ALL_TESTS); do \
+		test -s $(CODECOV_DATA_DIR)/$$test.dat || missing="$$missing $$test"; \
+	done; \
+	[ -z "$$missing" ] || { echo "coverage: FAILED, no data file from$$missing"; exit 1; }; \
+	echo "== coverage: merge $(words $(CODECOV_ALL_TESTS)) data files, $$(elapsed) so far"; \
 	$(VERILATOR_COVERAGE) --write $(CODECOV_DIR)/merged.dat \
-		$(addprefix $(CODECOV_DATA_DIR)/,$(addsuffix .dat,$(CODECOV_UNIT_TESTS) $(CODECOV_TESTS))); \
+		$(addprefix $(CODECOV_DATA_DIR)/,$(addsuffix .dat,$(CODECOV_ALL_TESTS))); \
 	rm -rf $(CODECOV_DIR)/annotated; \
 	$(VERILATOR_COVERAGE) --annotate $(CODECOV_DIR)/annotated $(CODECOV_DIR)/merged.dat > /dev/null; \
 	$(PYTHON) scripts/coverage_report.py --data $(CODECOV_DIR)/merged.dat --files $(RTL_F) --files rtl/mbist.f \
