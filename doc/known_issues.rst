@@ -292,12 +292,6 @@ Limits and weaknesses
        about 22 on eight cores), where the clock controller's ownership proof
        took 1,202 s. Each proof is now allowed 3,600 s. A machine loaded more
        than that can still time it out, which fails ``make formal``.
-   * - Wall-clock limit of the TAP-level tests
-     - Each TAP-level test is stopped after 120 s of wall time
-       (``JTAG_TEST_TIMEOUT``). With the coverage counters and the machine
-       at a load average of about 30, ``jtag-fdm_lbist_parity`` passed that
-       limit in a ``make -j8 coverage`` run, which failed. The same test with
-       coverage took 28 s at a load average of 15 and 99 s at 28.
    * - Memory BIST result after an overflow and a wake request
      - The run control latches FAIL as soon as every sub-analyzer of a memory
        has overflowed, and an abort never changes a FAIL, as the

@@ -14,7 +14,9 @@ JTAG_TESTS := idcode tlr_walk random_walk bsr config status cwdata \
 	ijtag_reset ijtag_ir_change ijtag_parity ijtag_random ijtag_walk
 JTAG_OPENOCD_DIR := dv/tb_jtag/openocd
 JTAG_OPENOCD_TIMEOUT ?= 60
-JTAG_TEST_TIMEOUT ?= 120
+# A wall-clock limit of 600 s per test, because a test with coverage
+# counters took 99 s at a load average of 28 and over 120 s at about 30
+JTAG_TEST_TIMEOUT ?= 600
 JTAG_RUN_FLAGS ?= $(SIM_RUN_FLAGS)
 
 # Each test is its own target of make test, so that make -j runs them side by side

@@ -139,7 +139,7 @@ are listed below.
 The test command, which CI runs on a clean clone through `.ci/run`, is:
 
 ```
-make -j8 formal mutants coverage test lint elab
+make -j8 coverage formal mutants test lint elab
 ```
 
 | Target | What it runs |
@@ -215,4 +215,4 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 5 of 5 | `make gls-synth` |
 | Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each (1.0) | `make gls`, `make gls-final` |
 | Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
-| .ci/run on a clean clone with an empty HOME, `make -j8 formal mutants coverage test lint elab` on an eight-core machine | half an hour for the six targets | passed in 41 min 59 s (2,519 s), the longest job the coverage run at 1,872 s; over the aim (known issue) | `.ci/run` |
+| .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 41 min 59 s (2,519 s), the longest job the coverage run at 1,872 s; over the aim (known issue) | `.ci/run` |
