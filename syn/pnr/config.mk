@@ -40,11 +40,12 @@ export TNS_END_PERCENT = 100
 # access: without it the detailed router starts from about 45,000 Metal2
 # shorts and spacing violations at 59% utilization. The die is sized so that
 # the cells take about 46% of the core, as in the release 1.0 layout: the
-# standard-cell area of make synth with the memory BIST (1,295,729 um2) is
-# scaled by 1.34, the ratio of that layout's standard-cell area to the make
-# synth figure before the memory BIST, and the RAM macro is added.
-export DIE_AREA = 0 0 2030 2030
-export CORE_AREA = 20 20 2010 2010
+# standard-cell area of make synth with the shared memory BIST analyzer
+# (about 1,150,000 um2) is scaled by 1.34, the ratio of that layout's
+# standard-cell area to the make synth figure before the memory BIST, and
+# the RAM macro is added.
+export DIE_AREA = 0 0 1860 1860
+export CORE_AREA = 20 20 1840 1840
 export PLACE_DENSITY = 0.60
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
