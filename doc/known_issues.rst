@@ -14,8 +14,9 @@ repair is built and connected in ``sc_top``: its ports and their flops, the
 power-on reset, the register page 1, the TDR behind SIB_MBIST, the third
 owner of the scan path, the fault line and the interrupt, and its control
 flops are in the partitions of the fault detection with parity over the
-repair words, the user algorithm and the configuration. The layout with the
-memory BIST misses its setup target and is listed below.
+repair words, the user algorithm and the configuration. One redundancy
+analyzer serves the four memories in turn. The layout with the memory BIST
+has not reached the end of the flow and is listed below.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -37,24 +38,22 @@ Failing tests and missed targets
        the worst hold slack at the macro inputs is +0.04 ns at the fast
        corner.
    * - ``make pnr`` on the current version
-     - The layout with the memory BIST misses its setup target and has not
-       reached the end of the flow in two runs (section "Layout" of
-       *Verification*), so the routed timing, DRC and electrical rule
-       figures of the README are those of release 1.0. The best figure is
-       that of run 7 after global routing: a worst setup slack of -0.569 ns
-       at the slow corner (``o_prdata[4]``, TNS -2.6 ns over 17 endpoints),
-       no hold violation after the repair and no routing overflow. The
-       APB4 read data left the block in the cycle of the access, through
-       the read multiplexer of a page, the page merge and the output
-       buffers, after a core clock latency of up to 2.5 ns on the 2,030 um
-       die, against 5.0 ns of external delay. The completer now answers
-       every read after one wait state from flops (DR-30 of *Design
-       review*), which no layout run has timed yet. Run 7 was made on the
-       RTL before the memory BIST's fault checks and the TDR check field, and it
-       was stopped in the antenna repair of global routing, so it has no
-       detailed route, DRC or final electrical rule figures.
-       ``make gls`` and ``make gls-final`` need the netlists of a new layout
-       run, because those of release 1.0 lack the network ports.
+     - The layout with the memory BIST has not reached the end of the flow in
+       three runs (section "Layout" of *Verification*), so the routed timing,
+       DRC and electrical rule figures of the README are those of release
+       1.0, and ``make gls`` and ``make gls-final`` have no netlists of the
+       current version (those of release 1.0 lack the network ports). No
+       reduced-size or unit-by-unit layout has been made. The best figures
+       are those of run 8, on the RTL with the shared redundancy analyzer
+       and the registered APB4 answer: after global routing no setup and no
+       hold violation at either corner (worst slack +0.12 ns, core clock
+       minimum period 12.35 ns), no slew or capacitance violation and 5
+       fanout violations. Its detailed route did not converge in the time
+       the run had: the first iteration ended with 105,327 violations, most
+       of them Metal2 shorts and spacing violations, while Metal4 and Metal5
+       carry 8% of the wire. The next step is the routing layer adjustment
+       of the global router for Metal2 and Metal3 and a lower placement
+       density, so that the route spreads onto the upper layers.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone, with an empty HOME

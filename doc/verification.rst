@@ -3142,14 +3142,14 @@ loads. The library's limits are used as they are.
 Runs of the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The die is 2,030 um square since the memory BIST joined ``sc_top``, sized
-for the core utilization of the release 1.0 layout (46%) from the area of
-``make synth``. Two layout runs were made with the memory BIST (runs 6 and 7)
-and five on the version before it, on a 1,500 um die. None of them reached
-the end of the flow, so the routed figures of the README are still those of
-release 1.0. Runs 6 and 7 were started by ``make pnr`` on a copy of the
-repository at the commit they name, with six threads on the eight-core
-machine beside other jobs.
+The die was 2,030 um square for runs 6 and 7 and is 1,860 um square since
+the memory BIST shares one redundancy analyzer, sized for the core
+utilization of the release 1.0 layout (46%) from the area of ``make synth``.
+Three layout runs were made with the memory BIST (runs 6 to 8) and five on
+the version before it, on a 1,500 um die. None of them reached the end of
+the flow, so the routed figures of the README are still those of release
+1.0. Runs 6 to 8 were started by ``make pnr`` on a copy of the repository at
+the commit they name, on the eight-core machine beside other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -3226,6 +3226,24 @@ machine beside other jobs.
        with 6 to 7 clock tree levels and 7,818 hold buffers that met the
        hold margin; after global routing -0.569 ns (``o_prdata[4]``), TNS
        -2.6 ns over 17 endpoints, and no hold violation after the repair
+   * - 8
+     - RTL with one shared redundancy analyzer, the registered APB4 answer
+       and the idle fixes of the clock controller and LBIST sequencer
+       (commit b30a092, with a reachable-value table rebuilt for it),
+       1,860 um die. The flow's synthesis gave 156,084 cells before its
+       buffers were removed, 1,210,838 um2 at 37% of the core after the
+       floorplan
+     - in the detailed route when the session ended: the first iteration
+       ended with 105,327 violations after 49 min, 86,143 of them Metal2
+       shorts and spacing violations, while Metal4 and Metal5 carry 8% of
+       the 5.1 m of wire
+     - after clock tree synthesis 0; after global routing 0 slew and 0
+       capacitance violations, 5 fanout violations (the worst a net of 14
+       loads against the limit of 8), 0 antenna violations after repair
+     - after clock tree synthesis worst slack +0.16 ns with 7,239 hold
+       buffers and no hold violation; after global routing no setup and no
+       hold violation at either corner, worst slack +0.12 ns, core clock
+       minimum period 12.35 ns (80.95 MHz), TCK 25.47 ns
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
