@@ -203,16 +203,16 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Single faults of the memory model in each of the four memories (11 classes, 12 faults each per memory) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree on each memory, 12 of 12 in every class and algorithm; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue) on each memory, the checkerboard 12 of 12 retention faults | `make mbist-detection` (`make mbist-detection_m0` to `mbist-detection_m3` per memory) |
 | `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 26,911 cells (2,348 flops), 356,103 um2, worst setup slack +0.585 ns (APB4 request to response port budget), +4.029 ns between flops | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.170 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); the APB4 outputs leave flops, worst +5.094 ns at `o_pready` from the core reset synchronizer through its buffer tree; hold -0.468 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.502 ns | `make synth` |
-| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.110 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 99,627 (9,655), 1,429,220 um2 (39,639 cells, 6,512 flops, 761,343 um2 without the memory BIST, measured before the registered APB4 answer) | `make synth` |
-| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group (1.0); with the memory BIST, -0.569 ns at `o_prdata[4]` after global routing (run 7), missed, and no run reached the end of the flow (known issue) | `make pnr` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.726 ns (`i_quiesce_ack` to a load flop of the LBIST sequencer); the APB4 answer leaves flops; hold -0.475 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.253 ns | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.002 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,774 (9,095), 1,135,558 um2 with one shared redundancy analyzer, against 100,432 (9,657) and 1,434,986 um2 with one analyzer per memory before it | `make synth` |
+| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group (1.0); with the memory BIST and the shared analyzer, no setup or hold violation at either corner after global routing (worst slack +0.12 ns, core minimum period 12.35 ns, run 8), but no run reached the end of the flow, missed (known issue) | `make pnr` |
 | Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.419 ns, CUT clock +5.026 ns, TCK +3.496 ns, crossings +9.371 ns, reset recovery +6.650 ns; TNS 0 in every group (1.0) | `make pnr` |
 | Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 (1.0) | `make pnr` |
 | Layout of the whole `sc_top` at full size, 1,500 um die | every net routed, no DRC violation, macro placed | 63,669 standard cells with 6,480 flops and the RAM macro, 985,602 um2 in 2,124,272 um2 of core (46.4%), 0 route violations, 0 unrouted nets, 1 of 1 macro placed; 130 min 52 s (1.0) | `make pnr` |
-| Maximum slew, capacitance and fanout violations of the layout | none | release 1.0: 0, 1 and 441 in its final report; version before the memory BIST with the new flow settings: 0, 0 and 0 after clock tree synthesis and after global routing; with the memory BIST, 26 slew and 35 capacitance violations of the 80% repair limits found and buffered after global routing in run 7, not read after that; final report not reached (known issue) | `make pnr` |
+| Maximum slew, capacitance and fanout violations of the layout | none | release 1.0: 0, 1 and 441 in its final report; version before the memory BIST with the new flow settings: 0, 0 and 0 after clock tree synthesis and after global routing; with the memory BIST and the shared analyzer, 0 slew, 0 capacitance and 5 fanout violations after global routing (run 8); final report not reached (known issue) | `make pnr` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 5 of 5 | `make gls-synth` |
-| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each (1.0) | `make gls`, `make gls-final` |
+| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each (1.0); no layout netlists of the current version (known issue) | `make gls`, `make gls-final` |
 | Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
 | .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 41 min 59 s (2,519 s), the longest job the coverage run at 1,872 s; over the aim (known issue) | `.ci/run` |
