@@ -2018,6 +2018,9 @@ module tb_mbist;
     check_flip_clean();
   endtask
 
+  int detect_mem_arg;
+  int detect_part_arg;
+
   initial begin
     for (int m = 0; m < NUM_MEMS; m++) ref_handle[m] = sc_mbist_mem_create(m);
     for (int k = 0; k < FUSE_WORDS; k++) fuse_words[k] = 0;
@@ -2050,25 +2053,22 @@ module tb_mbist;
       "idle_request_flip": test_idle_request_flip();
       "idle_busy_flip": test_idle_busy_flip();
       "seq_state_flip": test_seq_state_flip();
-      "detection_m0_1": test_detection(0, 1);
-      "detection_m0_2": test_detection(0, 2);
-      "detection_m0_3": test_detection(0, 3);
-      "detection_m1_1": test_detection(1, 1);
-      "detection_m1_2": test_detection(1, 2);
-      "detection_m1_3": test_detection(1, 3);
-      "detection_m2_1": test_detection(2, 1);
-      "detection_m2_2": test_detection(2, 2);
-      "detection_m2_3": test_detection(2, 3);
-      "detection_m3_1": test_detection(3, 1);
-      "detection_m3_2": test_detection(3, 2);
-      "detection_m3_3": test_detection(3, 3);
       "switch_fails": test_switch_fails();
       "switch_abort": test_switch_abort();
       "verify_split": test_verify_split();
       "analysis_check": test_analysis_check();
+      // Call the detection test from one place, because Verilator inlines
+      // each call of a task into the test process and twelve copies of it
+      // made the testbench's C++ too large to compile in reasonable time
       default: begin
-        $display("ERROR unknown test %0s", test_name);
-        errors++;
+        if ($sscanf(test_name, "detection_m%d_%d", detect_mem_arg, detect_part_arg) == 2 &&
+            detect_mem_arg inside {[0 : NUM_MEMS - 1]} && detect_part_arg inside {[1 : 3]} &&
+            test_name == $sformatf("detection_m%0d_%0d", detect_mem_arg, detect_part_arg)) begin
+          test_detection(detect_mem_arg, detect_part_arg);
+        end else begin
+          $display("ERROR unknown test %0s", test_name);
+          errors++;
+        end
       end
     endcase
     wait_cycles(4);
