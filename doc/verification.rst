@@ -2603,10 +2603,10 @@ so every golden outcome is checked against the model.
 Flips
 ~~~~~
 
-A flip chooses a register with equal weight among the 136 targets below, then
+A flip chooses a register with equal weight among the 131 targets below, then
 one of its bits, then a cycle from the start to the rise of ``o_irq`` in the
-golden run. The six sub-analyzers of a memory form one target per register,
-and the bit picks the sub-analyzer. At the falling edge of that cycle the
+golden run. The six sub-analyzers form one target per register, and the bit
+picks the sub-analyzer. At the falling edge of that cycle the
 testbench writes the register with that bit inverted, reads it back and stops
 if it does not hold the inverted value. Before the first configuration, a
 flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
@@ -2631,12 +2631,20 @@ flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
      - partitions MB_SEQ_RUN, MB_SEQ_STEP and MB_SEQ_SELECT for the state,
        memory, indices and flags, and the sequencer checks (parity of every
        flop group, range and consistency checks) for every flop
-   * - analyzers
-     - ``initial_r`` with its parity bit and the five registers of the
-       sub-analyzers of each of the four analyzers (28 registers)
+   * - shared analyzer
+     - the memory under analysis with its valid flag, the restart flag, the
+       pending result write and its memory, the parity bit of this control
+       and the analysis check flop, ``initial_r`` with its parity bit, the
+       five registers of the six sub-analyzers, the four result registers
+       and their parity bits (19 registers)
      - partitions MB_BIRA_ROWS, MB_BIRA_IOS, MB_BIRA_SUB43 and MB_BIRA_SUB21
-       for the valid bits and flags, parity for the initial repair; none for
-       the row and IO numbers of the sub-analyzers
+       for the valid bits and flags, the analysis check for the control,
+       parity for the initial repair and the result registers; none for the
+       row and IO numbers of the sub-analyzers
+   * - memory-end marker
+     - the marker and its memory index in every stage of the compare
+       pipeline and at its output (4 registers)
+     - the analysis check
    * - fuse loader
      - read sequence, record word, CRC, record data and record CRC, staged
        flags, parity bits of the repair and staged words and parity error
@@ -2656,8 +2664,8 @@ flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
      - partition MB_REGS for the flags, the copy for the stage pulse, parity
        for the stored registers
 
-The comparator, the TDR, the clock controller's memory BIST flops and the
-collar flops of ``sc_top`` are not flipped.
+The comparator apart from its marker, the TDR, the clock controller's memory
+BIST flops and the collar flops of ``sc_top`` are not flipped.
 
 Outcomes
 ~~~~~~~~

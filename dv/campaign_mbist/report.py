@@ -10,9 +10,9 @@ import campaign_report as core  # noqa: E402
 
 OUTCOME_HEADERS = ["No effect", "Alarm", "FAIL or ABORTED", "No verdict", "Never ended", "Miss"]
 PARTITIONS = ("CTL_RUN", "CTL_MEM", "CTL_RESULT", "CTL_OTHER", "SEQ_RUN", "SEQ_STEP",
-              "SEQ_ELEMENT", "SEQ_ADDRESS", "SEQ_EXPECT", "BIRA_0", "BIRA_1", "BIRA_2", "BIRA_3",
-              "FUSE_READ", "FUSE_RECORD", "FUSE_HOLD", "REPAIR", "REPAIR_STAGED", "REGS_CONTROL",
-              "REGS_CONFIG")
+              "SEQ_ELEMENT", "SEQ_ADDRESS", "SEQ_EXPECT", "SEQ_CHECK", "BIRA_CONTROL",
+              "BIRA_ANALYSIS", "BIRA_RESULT", "CMP_MARKER", "FUSE_READ", "FUSE_RECORD", "FUSE_HOLD",
+              "REPAIR", "REPAIR_STAGED", "REGS_CONTROL", "REGS_CONFIG")
 MISS_KINDS = (
     ("defect", "a memory with defects reads PASS"),
     ("untested-repair", "the repair word of a memory outside the run changed"),
@@ -120,7 +120,11 @@ class MbistCampaign(core.Campaign):
         lines.extend(core.heading("Flips by group of registers", "-"))
         lines.extend(core.wrap(
             "CTL, SEQ, BIRA, FUSE and REGS name the run control, the March sequencer, the "
-            "analyzer of each memory, the fuse loader and the register file. REPAIR holds the "
+            "shared analyzer, the fuse loader and the register file. BIRA_CONTROL holds the "
+            "analyzer's memory under analysis, its pending result write and its checks, "
+            "BIRA_ANALYSIS the initial repair and the sub-analyzers, BIRA_RESULT the result "
+            "register of each memory with its parity bits, and CMP_MARKER the memory-end "
+            "marker of the compare pipeline. REPAIR holds the "
             "repair words in use, REPAIR_STAGED the staged words and the low halves written to "
             "the registers, and REGS_CONFIG the parity-protected configuration with its parity "
             "bits."))

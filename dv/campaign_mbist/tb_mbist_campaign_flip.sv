@@ -5,46 +5,37 @@
 `define MB_REG(INDEX, PART, PATH) \
       `TB_FLIP_REG(INDEX, PART, `"PATH`", `FLIP_DUT.u_mbist.PATH)
 
-// One register of the six sub-analyzers of a memory, the sub-analyzer taken
-// from the high part of the bit number
-`define MB_SUB_FLIP(MEM, SUB, REG) \
+// One register of the six sub-analyzers of the shared analyzer, the
+// sub-analyzer taken from the high part of the bit number
+`define MB_SUB_FLIP(SUB, REG) \
           SUB: begin \
-            `TB_FLIP(`FLIP_DUT.u_mbist.u_core.g_bira[MEM].u_bira.g_sub[SUB].u_sub.REG, \
-                     bit_index % sub_width) \
+            `TB_FLIP(`FLIP_DUT.u_mbist.u_core.u_bira.g_sub[SUB].u_sub.REG, bit_index % sub_width) \
           end
 
-`define MB_SUB(INDEX, PART, MEM, REG) \
+`define MB_SUB(INDEX, PART, REG) \
       INDEX: begin \
         part      = PART; \
-        name      = `"u_core.g_bira[MEM].u_bira.g_sub.u_sub.REG`"; \
-        sub_width = $bits(`FLIP_DUT.u_mbist.u_core.g_bira[MEM].u_bira.g_sub[0].u_sub.REG); \
+        name      = `"u_core.u_bira.g_sub.u_sub.REG`"; \
+        sub_width = $bits(`FLIP_DUT.u_mbist.u_core.u_bira.g_sub[0].u_sub.REG); \
         width     = ANALYZERS * sub_width; \
         if (apply) begin \
           case (bit_index / sub_width) \
-            `MB_SUB_FLIP(MEM, 0, REG) \
-            `MB_SUB_FLIP(MEM, 1, REG) \
-            `MB_SUB_FLIP(MEM, 2, REG) \
-            `MB_SUB_FLIP(MEM, 3, REG) \
-            `MB_SUB_FLIP(MEM, 4, REG) \
-            `MB_SUB_FLIP(MEM, 5, REG) \
+            `MB_SUB_FLIP(0, REG) \
+            `MB_SUB_FLIP(1, REG) \
+            `MB_SUB_FLIP(2, REG) \
+            `MB_SUB_FLIP(3, REG) \
+            `MB_SUB_FLIP(4, REG) \
+            `MB_SUB_FLIP(5, REG) \
             default: ; \
           endcase \
         end \
       end
 
-`define MB_BIRA(FIRST, PART, MEM) \
-      `MB_REG(FIRST, PART, u_core.g_bira[MEM].u_bira.initial_r) \
-      `MB_SUB(FIRST + 1, PART, MEM, overflow_r) \
-      `MB_SUB(FIRST + 2, PART, MEM, row_new_r) \
-      `MB_SUB(FIRST + 3, PART, MEM, io_new_r) \
-      `MB_SUB(FIRST + 4, PART, MEM, row_r) \
-      `MB_SUB(FIRST + 5, PART, MEM, io_r)
-
 module tb_mbist_campaign_flip;
   import sc_mbist_pkg::ANALYZERS;
   localparam int FLIP_BITS = 256;
 
-  localparam int NUM_TARGETS = 136;
+  localparam int NUM_TARGETS = 131;
 
   `include "tb_flip.svh"
 
@@ -116,63 +107,78 @@ module tb_mbist_campaign_flip;
       `MB_REG(56, "SEQ_EXPECT", u_core.u_seq.expect_col_r)
       `MB_REG(57, "SEQ_EXPECT", u_core.u_seq.expect_element_r)
       `MB_REG(58, "SEQ_EXPECT", u_core.u_seq.expect_op_r)
-      `MB_BIRA(59, "BIRA_0", 0)
-      `MB_BIRA(65, "BIRA_1", 1)
-      `MB_BIRA(71, "BIRA_2", 2)
-      `MB_BIRA(77, "BIRA_3", 3)
-      `MB_REG(83, "FUSE_READ", u_core.u_fuse.fetch_state_r)
-      `MB_REG(84, "FUSE_READ", u_core.u_fuse.request_r)
-      `MB_REG(85, "FUSE_READ", u_core.u_fuse.addr_r)
-      `MB_REG(86, "FUSE_READ", u_core.u_fuse.word_valid_r)
-      `MB_REG(87, "FUSE_READ", u_core.u_fuse.word_addr_r)
-      `MB_REG(88, "FUSE_READ", u_core.u_fuse.status_r)
-      `MB_REG(89, "FUSE_RECORD", u_core.u_fuse.word_r)
-      `MB_REG(90, "FUSE_RECORD", u_core.u_fuse.crc_r)
-      `MB_REG(91, "FUSE_RECORD", u_core.u_fuse.data_r)
-      `MB_REG(92, "FUSE_RECORD", u_core.u_fuse.record_crc_r)
-      `MB_REG(93, "FUSE_HOLD", u_core.u_fuse.staged_valid_r)
-      `MB_REG(94, "FUSE_HOLD", u_core.u_fuse.parity_r)
-      `MB_REG(95, "FUSE_HOLD", u_core.u_fuse.parity_error_r)
-      `MB_REG(96, "REPAIR", u_core.u_fuse.repair_r[0])
-      `MB_REG(97, "REPAIR", u_core.u_fuse.repair_r[1])
-      `MB_REG(98, "REPAIR", u_core.u_fuse.repair_r[2])
-      `MB_REG(99, "REPAIR", u_core.u_fuse.repair_r[3])
-      `MB_REG(100, "REPAIR_STAGED", u_core.u_fuse.staged_r[0])
-      `MB_REG(101, "REPAIR_STAGED", u_core.u_fuse.staged_r[1])
-      `MB_REG(102, "REPAIR_STAGED", u_core.u_fuse.staged_r[2])
-      `MB_REG(103, "REPAIR_STAGED", u_core.u_fuse.staged_r[3])
-      `MB_REG(104, "REPAIR_STAGED", u_regs.repair_lo_r[0])
-      `MB_REG(105, "REPAIR_STAGED", u_regs.repair_lo_r[1])
-      `MB_REG(106, "REPAIR_STAGED", u_regs.repair_lo_r[2])
-      `MB_REG(107, "REPAIR_STAGED", u_regs.repair_lo_r[3])
-      `MB_REG(108, "REPAIR_STAGED", u_regs.stage_repair_r)
-      `MB_REG(109, "REGS_CONTROL", u_regs.start_r)
-      `MB_REG(110, "REGS_CONTROL", u_regs.stop_r)
-      `MB_REG(111, "REGS_CONTROL", u_regs.clear_r)
-      `MB_REG(112, "REGS_CONTROL", u_regs.stage_write_r)
-      `MB_REG(113, "REGS_CONTROL", u_regs.stage_mem_r)
-      `MB_REG(114, "REGS_CONTROL", u_regs.done_r)
-      `MB_REG(115, "REGS_CONTROL", u_regs.irq_done_r)
-      `MB_REG(116, "REGS_CONTROL", u_regs.irq_r)
-      `MB_REG(117, "REGS_CONTROL", u_regs.tdr_pending_r)
-      `MB_REG(118, "REGS_CONTROL", u_regs.tdr_rsp_valid_r)
-      `MB_REG(119, "REGS_CONFIG", u_regs.irq_en_r)
-      `MB_REG(120, "REGS_CONFIG", u_regs.config_r)
-      `MB_REG(121, "REGS_CONFIG", u_regs.retention_r)
-      `MB_REG(122, "REGS_CONFIG", u_regs.watchdog_r)
-      `MB_REG(123, "REGS_CONFIG", u_regs.quiesce_r)
-      `MB_REG(124, "REGS_CONFIG", u_regs.user_count_r)
-      `MB_REG(125, "REGS_CONFIG", u_regs.element_r)
-      `MB_REG(126, "REGS_CONFIG", u_regs.parity_r)
-      `MB_REG(127, "FUSE_HOLD", u_core.u_fuse.staged_parity_r)
-      `MB_REG(128, "REGS_CONTROL", u_regs.stage_write_copy_r)
-      `MB_REG(129, "BIRA_0", u_core.g_bira[0].u_bira.initial_parity_r)
-      `MB_REG(130, "BIRA_1", u_core.g_bira[1].u_bira.initial_parity_r)
-      `MB_REG(131, "BIRA_2", u_core.g_bira[2].u_bira.initial_parity_r)
-      `MB_REG(132, "BIRA_3", u_core.g_bira[3].u_bira.initial_parity_r)
-      `MB_REG(133, "CTL_MEM", u_core.u_ctl.verify_select_parity_r)
-      `MB_REG(134, "SEQ_CHECK", u_core.u_seq.parity_r)
-      `MB_REG(135, "SEQ_CHECK", u_core.u_seq.check_error_r)
+      `MB_REG(59, "BIRA_CONTROL", u_core.u_bira.active_r)
+      `MB_REG(60, "BIRA_CONTROL", u_core.u_bira.mem_r)
+      `MB_REG(61, "BIRA_CONTROL", u_core.u_bira.restart_r)
+      `MB_REG(62, "BIRA_CONTROL", u_core.u_bira.write_r)
+      `MB_REG(63, "BIRA_CONTROL", u_core.u_bira.write_mem_r)
+      `MB_REG(64, "BIRA_CONTROL", u_core.u_bira.control_parity_r)
+      `MB_REG(65, "BIRA_CONTROL", u_core.u_bira.analysis_error_r)
+      `MB_REG(66, "BIRA_ANALYSIS", u_core.u_bira.initial_r)
+      `MB_REG(67, "BIRA_ANALYSIS", u_core.u_bira.initial_parity_r)
+      `MB_SUB(68, "BIRA_ANALYSIS", overflow_r)
+      `MB_SUB(69, "BIRA_ANALYSIS", row_new_r)
+      `MB_SUB(70, "BIRA_ANALYSIS", io_new_r)
+      `MB_SUB(71, "BIRA_ANALYSIS", row_r)
+      `MB_SUB(72, "BIRA_ANALYSIS", io_r)
+      `MB_REG(73, "BIRA_RESULT", u_core.u_bira.result_r[0])
+      `MB_REG(74, "BIRA_RESULT", u_core.u_bira.result_r[1])
+      `MB_REG(75, "BIRA_RESULT", u_core.u_bira.result_r[2])
+      `MB_REG(76, "BIRA_RESULT", u_core.u_bira.result_r[3])
+      `MB_REG(77, "BIRA_RESULT", u_core.u_bira.result_parity_r)
+      `MB_REG(78, "CMP_MARKER", u_core.u_cmp.end_r)
+      `MB_REG(79, "CMP_MARKER", u_core.u_cmp.end_mem_r)
+      `MB_REG(80, "CMP_MARKER", u_core.u_cmp.end_out_r)
+      `MB_REG(81, "CMP_MARKER", u_core.u_cmp.end_out_mem_r)
+      `MB_REG(82, "FUSE_READ", u_core.u_fuse.fetch_state_r)
+      `MB_REG(83, "FUSE_READ", u_core.u_fuse.request_r)
+      `MB_REG(84, "FUSE_READ", u_core.u_fuse.addr_r)
+      `MB_REG(85, "FUSE_READ", u_core.u_fuse.word_valid_r)
+      `MB_REG(86, "FUSE_READ", u_core.u_fuse.word_addr_r)
+      `MB_REG(87, "FUSE_READ", u_core.u_fuse.status_r)
+      `MB_REG(88, "FUSE_RECORD", u_core.u_fuse.word_r)
+      `MB_REG(89, "FUSE_RECORD", u_core.u_fuse.crc_r)
+      `MB_REG(90, "FUSE_RECORD", u_core.u_fuse.data_r)
+      `MB_REG(91, "FUSE_RECORD", u_core.u_fuse.record_crc_r)
+      `MB_REG(92, "FUSE_HOLD", u_core.u_fuse.staged_valid_r)
+      `MB_REG(93, "FUSE_HOLD", u_core.u_fuse.parity_r)
+      `MB_REG(94, "FUSE_HOLD", u_core.u_fuse.parity_error_r)
+      `MB_REG(95, "REPAIR", u_core.u_fuse.repair_r[0])
+      `MB_REG(96, "REPAIR", u_core.u_fuse.repair_r[1])
+      `MB_REG(97, "REPAIR", u_core.u_fuse.repair_r[2])
+      `MB_REG(98, "REPAIR", u_core.u_fuse.repair_r[3])
+      `MB_REG(99, "REPAIR_STAGED", u_core.u_fuse.staged_r[0])
+      `MB_REG(100, "REPAIR_STAGED", u_core.u_fuse.staged_r[1])
+      `MB_REG(101, "REPAIR_STAGED", u_core.u_fuse.staged_r[2])
+      `MB_REG(102, "REPAIR_STAGED", u_core.u_fuse.staged_r[3])
+      `MB_REG(103, "REPAIR_STAGED", u_regs.repair_lo_r[0])
+      `MB_REG(104, "REPAIR_STAGED", u_regs.repair_lo_r[1])
+      `MB_REG(105, "REPAIR_STAGED", u_regs.repair_lo_r[2])
+      `MB_REG(106, "REPAIR_STAGED", u_regs.repair_lo_r[3])
+      `MB_REG(107, "REPAIR_STAGED", u_regs.stage_repair_r)
+      `MB_REG(108, "REGS_CONTROL", u_regs.start_r)
+      `MB_REG(109, "REGS_CONTROL", u_regs.stop_r)
+      `MB_REG(110, "REGS_CONTROL", u_regs.clear_r)
+      `MB_REG(111, "REGS_CONTROL", u_regs.stage_write_r)
+      `MB_REG(112, "REGS_CONTROL", u_regs.stage_mem_r)
+      `MB_REG(113, "REGS_CONTROL", u_regs.done_r)
+      `MB_REG(114, "REGS_CONTROL", u_regs.irq_done_r)
+      `MB_REG(115, "REGS_CONTROL", u_regs.irq_r)
+      `MB_REG(116, "REGS_CONTROL", u_regs.tdr_pending_r)
+      `MB_REG(117, "REGS_CONTROL", u_regs.tdr_rsp_valid_r)
+      `MB_REG(118, "REGS_CONFIG", u_regs.irq_en_r)
+      `MB_REG(119, "REGS_CONFIG", u_regs.config_r)
+      `MB_REG(120, "REGS_CONFIG", u_regs.retention_r)
+      `MB_REG(121, "REGS_CONFIG", u_regs.watchdog_r)
+      `MB_REG(122, "REGS_CONFIG", u_regs.quiesce_r)
+      `MB_REG(123, "REGS_CONFIG", u_regs.user_count_r)
+      `MB_REG(124, "REGS_CONFIG", u_regs.element_r)
+      `MB_REG(125, "REGS_CONFIG", u_regs.parity_r)
+      `MB_REG(126, "FUSE_HOLD", u_core.u_fuse.staged_parity_r)
+      `MB_REG(127, "REGS_CONTROL", u_regs.stage_write_copy_r)
+      `MB_REG(128, "CTL_MEM", u_core.u_ctl.verify_select_parity_r)
+      `MB_REG(129, "SEQ_CHECK", u_core.u_seq.parity_r)
+      `MB_REG(130, "SEQ_CHECK", u_core.u_seq.check_error_r)
       default: $fatal(1, "flip: no target %0d", index);
     endcase
     if (apply && bit_index >= width)
@@ -185,7 +191,6 @@ endmodule
 `undef MB_REG
 `undef MB_SUB_FLIP
 `undef MB_SUB
-`undef MB_BIRA
 `undef TB_FLIP
 `undef TB_FLIP_REG
 `undef TB_FLIP_FIELD
