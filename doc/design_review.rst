@@ -7,9 +7,10 @@ Each finding below was shown with a concrete failing case. The table gives the
 fix now in the design, or the reason there is none, and the test or run that
 covers it. The protocol models of the retry exchange found further cases,
 which are listed in their own document with their tests. A code review of the
-LBIST manager, the results of the fault-injection campaign and the layout
+LBIST manager, the results of the fault-injection campaign and the layouts
 found the cases from DR-17 on. The memory BIST was reviewed before its design
-work, and its findings are LW-1 to LW-5.
+work, and its findings are LW-1 to LW-5. The review of its revision with one
+shared analyzer found LW-7.
 
 .. list-table::
    :header-rows: 1
@@ -306,12 +307,29 @@ work, and its findings are LW-1 to LW-5.
        every edge, and the holder and release flag are cleared while the path
        is free, so a flip of any of them while the path is free is undone at
        the next edge and the alarm reports it. An illegal state code releases
-       the path through the release state. The LBIST sequencer clears its
-       busy flag and path request while idle.
+       the path through the release state. The LBIST sequencer and the
+       memory BIST run control (``request_r``, ``busy_r``) clear their busy
+       flag and path request while idle, and the memory BIST sequencer
+       returns an illegal ``state_r`` code to idle.
      - ``make lbist-fdm_quiesce_request``, ``make lbist-fdm_idle_flags``,
-       ``make top-short-mbist_quiesce_flip``, ``make unit-occ``,
+       ``make top-short-mbist_quiesce_flip``, ``make mbist-idle_request_flip``,
+       ``make mbist-idle_busy_flip``, ``make mbist-seq_state_flip``,
+       ``make unit-occ``,
        ``make formal`` (clock controller),
        ``make fault-campaign-replay CAMPAIGN_FLIP=507``
+   * - DR-30
+     - In the layout with the memory BIST the routed core clock misses its
+       setup target at ``o_prdata`` (-0.569 ns after global routing at the
+       slow corner). The APB4 read data leave the block in the cycle of the
+       access, through the read multiplexer of a page and the page merge.
+     - high
+     - The completer answers every read with exactly one wait state and
+       drives ``o_prdata``, ``o_pready`` and ``o_pslverr`` from flops. Writes
+       keep no wait state, so their verdict is taken in the setup phase,
+       where a start event counts as a run in progress. TABLE_DATA reads fit
+       the same wait state, because the entry is read ahead.
+     - ``make top-short-apb_waits``, ``make unit-lbist_regs``,
+       ``make unit-mbist_regs``, ``make synth``
    * - LW-1
      - The memories are clocked from ``o_cut_clk``. During an LBIST shift only
        every second pulse reaches them, so half the March operations are lost
@@ -396,3 +414,28 @@ work, and its findings are LW-1 to LW-5.
        ``make unit-mbist_bira``, ``make model-mbist``,
        ``make top-short-mbist_fuse_row``, ``make top-short-mbist_fuse_status``,
        ``make top-short-mbist_faulty_spare``
+   * - LW-7
+     - One analyzer serves the memories in turn. A retention fail in the last
+       read element of memory 0 reaches the analyzer about six cycles after
+       its read, when memory 1 has already started and the analyzer has been
+       cleared. Memory 0 loses the fail, so its verify run fails a repairable
+       memory, and memory 1 gets a phantom fail that wastes a spare or
+       overflows.
+     - high
+     - A memory-end marker travels down the compare pipeline with the last
+       operation of each memory. The result register of the memory is written
+       and the analyzer is loaded with the next memory's repair word when the
+       marker leaves the compare stage, with no gap between memories. Every
+       fail word carries its memory index, and a fail word or marker of
+       another memory raises the analysis check of the fault detection.
+     - ``make mbist-switch_fails`` (a fail in the last read of each memory
+       and in the first read of the next, for every pair of consecutive
+       memories that a selection can give, with March C- and with a read-only
+       element in both address orders); ``make mbist-switch_abort`` (a wake
+       request in each cycle from 8 before to 8 after the last read of
+       memories 0, 1 and 2); ``make mbist-analysis_check`` (a fail word
+       with the index of another memory raises the analysis check);
+       ``make mbist-verify_split``,
+       ``make top-short-mbist_unrepairable``,
+       ``make top-short-mbist_each_result`` (repair decision of each memory
+       with the shared analyzer); ``make model-mbist``

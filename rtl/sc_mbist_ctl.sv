@@ -19,6 +19,7 @@ module sc_mbist_ctl
     input  logic        [  TIMEOUT_WIDTH-1:0] i_quiesce_timeout,
     output logic                              o_busy,
     output logic                              o_started,
+    output logic                              o_start_event,
     output logic                              o_done,
     output logic                              o_fail,
     output logic                              o_aborted,
@@ -271,7 +272,11 @@ module sc_mbist_ctl
     end
 
     unique case (state_r)
+      // Clear busy and the path request while idle, so that a flip of either
+      // can hold neither STATUS.BUSY nor the scan path
       CTL_IDLE: begin
+        request_nxt = 1'b0;
+        busy_nxt    = 1'b0;
         if (i_clear) begin
           refused_nxt         = 1'b0;
           aborting_nxt        = 1'b0;
@@ -509,6 +514,7 @@ module sc_mbist_ctl
   // Drive the status
   assign o_busy = busy_r;
   assign o_started = started_r;
+  assign o_start_event = start_event;
   assign o_done = done_r;
   assign o_fail = any_fail_result;
   assign o_aborted = aborting_r;
@@ -564,7 +570,7 @@ module sc_mbist_ctl
   else $error("repair word write without the path");
 
   a_request_busy :
-  assert property (request_r |-> busy_r)
+  assert property (request_r |-> busy_r && state_r != CTL_IDLE)
   else $error("path request while idle");
 
   a_test_owned :

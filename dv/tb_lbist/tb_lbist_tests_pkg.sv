@@ -3733,7 +3733,8 @@ package tb_lbist_tests_pkg;
       vif.lbist_start = 1'b0;
     endtask
 
-    // One APB transfer whose access phase ends at edge T, counted as the pin monitor counts
+    // One APB transfer whose first access cycle ends at edge T, counted as the
+    // pin monitor counts
     task apb_at(input longint edge_index, input bit write, input logic [REG_ADDR_WIDTH-1:0] word,
                 input logic [31:0] wdata, output logic [31:0] rdata);
       bit error;
@@ -3745,22 +3746,24 @@ package tb_lbist_tests_pkg;
     endtask
 
     // First edge, counted from the start cycle, at which a read of word shows
-    // bit set to value; reads on odd and even edges in two runs
+    // bit set to value in its first access cycle
     task find_edge(input logic [REG_ADDR_WIDTH-1:0] word, input int bit_index, input bit value,
                    output longint offset);
       longint start_cycle;
       logic [31:0] data;
       offset = -1;
-      for (int parity = 0; parity < 2; parity++) begin
+      // A read takes three cycles, so three runs with reads three edges apart
+      // cover every edge
+      for (int phase = 0; phase < 3; phase++) begin
         longint edge_index;
         apb_write(LB_IRQ, 32'h1);
         predict_run();
         start_at(start_cycle);
-        edge_index = start_cycle + 40 + parity;
+        edge_index = start_cycle + 40 + phase;
         forever begin
           apb_at(edge_index, 1'b0, word, '0, data);
           if (data[bit_index] == value) break;
-          edge_index += 2;
+          edge_index += 3;
         end
         if (offset < 0 || edge_index - start_cycle < offset) offset = edge_index - start_cycle;
         wait_run_end();

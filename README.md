@@ -59,7 +59,7 @@ the network.
 | Codeword decoder (reloadable dictionary with parity, literal, run-length and control codewords, one codeword per cycle) | built |
 | CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
-| APB4 completer front end that registers the request and page decode in the setup phase, in front of the LBIST register page | built |
+| APB4 completer front end that registers the request, page decode and the page's verdict in the setup phase, in front of the LBIST and memory BIST register pages, and answers from flops: one wait state for every read, none for a write | built |
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
 | Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers in one analyzer shared by the memories, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with a per-memory soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout and fault-injection campaign are listed in the known issues |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
@@ -92,7 +92,7 @@ are listed below.
 | `sc_cmp` | rtl/sc_cmp.sv | XOR compactor, 128 chains to 8 outputs |
 | `sc_misr` | rtl/sc_misr.sv | 64-bit MISR with on-chip compare |
 | `sc_occ` | rtl/sc_occ.sv | clock controller, quiesce handshake, scan-path ownership, CUT reset timers |
-| `sc_apb_fe` | rtl/sc_apb_fe.sv | APB4 completer front end, request registered in the setup phase, register pages |
+| `sc_apb_fe` | rtl/sc_apb_fe.sv | APB4 completer front end, request and verdict registered in the setup phase, registered answer |
 | `sc_lbist`, `sc_lbist_seq`, `sc_lbist_regs` | rtl/sc_lbist.sv, rtl/sc_lbist_seq.sv, rtl/sc_lbist_regs.sv | LBIST manager, session sequencer, APB and TAP register file |
 | `sc_lbist_config`, `sc_lbist_table` | rtl/sc_lbist_config.sv, rtl/sc_lbist_table.sv | configuration registers and session descriptors with parity, checkpoint table port |
 | `sc_lbist_seq_abort`, `sc_lbist_seq_load` | rtl/sc_lbist_seq_abort.sv, rtl/sc_lbist_seq_load.sv | start and abort detection of the sequencer, its load, capture, checkpoint and compare side |
@@ -107,7 +107,7 @@ are listed below.
 
 | Verification and flow | Location |
 | --- | --- |
-| C reference model over DPI, encoder, compressor, LBIST and TAP models, instrument network model and PDL retargeter, memory BIST model (memories with spares and faults, March runs, sub-analyzers, exhaustive redundancy search, fuse record) | dv/model |
+| C reference model over DPI, encoder, compressor, LBIST and TAP models, instrument network model and PDL retargeter, memory BIST model (memories with spares and faults, March runs, sub-analyzers, exhaustive redundancy search, fuse record, run control with the repair decision of each memory) | dv/model |
 | 26 unit testbenches | dv/unit |
 | top-level, TAP-level and LBIST testbenches, shared `sc_top` pin interface and APB4 requester, PDL cases and instrument descriptions of the network tests | dv/tb, dv/tb_jtag, dv/tb_lbist, dv/common, dv/tests/cases |
 | SymbiYosys proofs | formal |
@@ -194,7 +194,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Line and branch coverage of rtl/sc_top.f and rtl/mbist.f over the unit, top-level, TAP-level, LBIST and memory BIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.9% lines (3,896 of 3,940), 98.4% branches (1,481 of 1,505), every cover point hit | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source, instrument network, memory BIST sub-analyzers and collar select (abc pdr or k-induction, unbounded) and their SVA in simulation | all pass | 19 of 19 proofs, 8 of 8 cover tasks, 7 of 7 SVA testbenches | `make formal` |
 | Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 73 of 75 killed (the 12 rows of the memory BIST draw, M69 to M80, all killed in their own run with `MUTANT_IDS`), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
-| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | rebuilt, 34 partitions; only OCC_PULSE changed, to 11 flops and 189 values with the memory BIST refusal flag (1,636 s to build with two jobs); `make fdm-table-check` not rerun on this version | `make fdm-table` |
+| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | rebuilt, 35 partitions; only LB_TAP changed, to 4 flops and 12 values without the TABLE_DATA answer flop of the LBIST register file (1,290 s to build with two jobs); `make fdm-table-check` not rerun on this version | `make fdm-table` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
 | Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 5 cycles after the first cycle with the quiesce request and acknowledge high, `o_irq` 10 cycles after the last operation, in both runs | `make top-short-mbist_rate` |
 | SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 24 s, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
@@ -203,10 +203,10 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Single faults of the memory model in each of the four memories (11 classes, 12 faults each per memory) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree on each memory, 12 of 12 in every class and algorithm; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue) on each memory, the checkerboard 12 of 12 retention faults | `make mbist-detection` (`make mbist-detection_m0` to `mbist-detection_m3` per memory) |
 | `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 26,911 cells (2,348 flops), 356,103 um2, worst setup slack +0.585 ns (APB4 request to response port budget), +4.029 ns between flops | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +1.992 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); hold -0.48 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.249 ns | `make synth` |
-| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.299 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 100,432 (9,657), 1,434,986 um2 (39,639 cells, 6,512 flops, 761,343 um2 without the memory BIST) | `make synth` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.170 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); the APB4 outputs leave flops, worst +5.094 ns at `o_pready` from the core reset synchronizer through its buffer tree; hold -0.468 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.502 ns | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.110 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 99,627 (9,655), 1,429,220 um2 (39,639 cells, 6,512 flops, 761,343 um2 without the memory BIST, measured before the registered APB4 answer) | `make synth` |
 | Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group (1.0); with the memory BIST, -0.569 ns at `o_prdata[4]` after global routing (run 7), missed, and no run reached the end of the flow (known issue) | `make pnr` |
 | Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.419 ns, CUT clock +5.026 ns, TCK +3.496 ns, crossings +9.371 ns, reset recovery +6.650 ns; TNS 0 in every group (1.0) | `make pnr` |
 | Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 (1.0) | `make pnr` |
