@@ -95,27 +95,25 @@ Limits and weaknesses
        ``unit-apb_requester`` checks only the transfers that complete. In
        Verilator, which is two-state, the checks of unknown values never fire.
    * - Memory BIST flips that end in PASS or REPAIRED
-     - ``make fault-campaign-mbist`` ends 3 of its 1,530 outcome-changing
+     - ``make fault-campaign-mbist`` ends 1 of its 1,574 outcome-changing
        flips in a reported REPAIRED with another repair word than the golden
-       run. In each the verify run passed with that word. The flips are:
-
-       - flip 376, bit 4 of ``row_r`` of a sub-analyzer of memory 3. The row
-         numbers of the sub-analyzers are data without a check, and the
-         flipped row becomes part of the soft repair word.
-       - flip 815, ``overflow_r`` of a sub-analyzer of memory 3. The flip
-         gives a value that MB_BIRA_SUB43 or MB_BIRA_SUB21 lists as
-         reachable, so another sub-analyzer's repair is chosen.
-       - flip 1096, ``start_pulse_r`` of the run control during run 1. The
-         spurious pulse gives a value that MB_CTL_RUN lists as reachable and
-         clears the analyzers in the middle of run 1, so the analysis starts
-         again from the fails that follow.
+       run, and the verify run passed with that word. It is flip 1196, bit 0
+       of ``row_new_r`` of sub-analyzer 0 of the shared analyzer, early in
+       run 1 of memory 3. The flag marks the first spare row as taken for
+       row 0, the row number that the sub-analyzer still holds. That gives a
+       value that MB_BIRA_ROWS lists as reachable, and the row numbers of the
+       sub-analyzers are data without a check. The sub-analyzer then
+       repairs the stuck cell of row 11 with the second spare row and the
+       failing bit 18 of row 78 with a spare IO, where the golden run spares
+       rows 11 and 78. The memory is repaired, but one spare row is spent on
+       a good row.
 
        Every detected flip, also one that would not have changed the result,
        changes the outcome through STATUS.ALARM, so the sequencer checks
        raise the count of outcome-changing flips as well as catching the
-       misses. Counted over the 67 outcome-changing flips without the alarm,
-       the 3 misses are 4.48%. *Memory BIST fault-injection campaign
-       results* lists every flip.
+       misses. Counted over the 64 outcome-changing flips without the alarm,
+       the miss is 1.56%. *Memory BIST fault-injection campaign results*
+       lists every flip.
    * - Sequencer checks
      - Each parity group of the sequencer has one parity bit, so two bits
        flipped in one group in the same cycle pass unless a range or

@@ -2671,7 +2671,7 @@ Even configurations have fault-free memories, so every selected memory
 reports PASS. Odd configurations have one to three stuck-at or transition
 defects in the selected memories (a cell, a row or an IO, spare rows
 included), drawn until the model predicts REPAIRED for at least one memory
-and PASS for the others. A golden run takes 1,088 to 23,127 cycles from the
+and PASS for the others. A golden run takes 1,088 to 23,129 cycles from the
 start to ``o_irq``.
 
 Each configuration first runs without a flip. The model predicts the golden
@@ -2814,14 +2814,14 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign-mbist`` measured 3 misses in 1,530 outcome-changing
-flips of 2,000, which is 0.20% against the target of at most 1%, so the target
-is met. The alarm decided 1,463 of the 1,524 detections. Counted over the 67
-outcome-changing flips that did not set the alarm, the 3 misses are 4.48%.
-Three runs ended without a verdict, each after a flip of ``selected_r`` that
-dropped a memory from the run, and every run ended. No flip raised a collar
-select without the quiesce acknowledge. The run took 885 seconds of wall time
-with two processes after the build.
+``make fault-campaign-mbist CAMPAIGN_MBIST_JOBS=3`` measured 1 miss in 1,574
+outcome-changing flips of 2,000, which is 0.06% against the target of at most
+1%, so the target is met. The alarm decided 1,510 of the 1,571 detections.
+Counted over the 64 outcome-changing flips that did not set the alarm, the
+miss is 1.56%. Two runs ended without a verdict, each after a flip of
+``selected_r`` that dropped a memory from the run, and every run ended. No flip
+raised a collar select without the quiesce acknowledge. The run took 626
+seconds of wall time with three processes after the build.
 
 .. list-table::
    :header-rows: 1
@@ -2832,25 +2832,25 @@ with two processes after the build.
      - Misses
    * - PASS
      - 1,000
-     - 758
+     - 780
      - 0
    * - REPAIRED
      - 1,000
-     - 772
-     - 3
+     - 794
+     - 1
 
-Each of the three misses is a tested memory that passed its verify run with
-another repair word than the golden run: a row number of a sub-analyzer of
-memory 3, which has no check, and an overflow flag of a sub-analyzer of
-memory 3 and the run control's start pulse, whose flips gave values that
-their partitions list as reachable. *Known issues* explains each, and the
-results page lists every flip with its cycle and the memories it changed.
+The miss is a tested memory that passed its verify run with another repair
+word than the golden run. A flip of a sub-analyzer's new-row flag gives a
+value that MB_BIRA_ROWS lists as reachable, so the sub-analyzer holds a spare
+row that no fail asked for. *Known issues* explains it, and the results page
+lists every flip with its cycle and the memories it changed.
 
 Every flip of a sequencer flop set the alarm, whether or not it would have
 changed the result, because the sequencer checks cover every flop. A detected
 flip counts as an outcome change, so the checks raise the count of
-outcome-changing flips (1,112 without the new checks) as well as removing
-misses.
+outcome-changing flips as well as removing misses. Every flip of the shared
+analyzer's control and result registers set the alarm (164 flips), and so did
+27 of the 58 flips of the memory-end marker, the other 31 changing nothing.
 
 Gate-level simulation
 ---------------------
