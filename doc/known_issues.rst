@@ -228,14 +228,14 @@ Limits and weaknesses
        the reported failing window, because PASS and FAIL come from the
        session's expected signature.
    * - Flips that end in a reported pass
-     - ``make fault-campaign`` meets its target with 4 misses in 6,008
+     - ``make fault-campaign`` meets its target with 3 misses in 6,008
        outcome-changing flips. They are listed with their registers in
-       *Fault-injection campaign results*. Three flips of
-       ``u_apb_fe.unmapped_r`` answer one STATUS poll with ``PSLVERR``, and
-       a flip of ``u_occ.gate_en_r`` before the first load gives the CUT one
-       extra shift pulse that the capture pulse check does not see, because
-       no capture window is open. All four were on a fault-free CUT, and no
-       flip turned a detected defect into a pass.
+       *Fault-injection campaign results*. All three are flips of
+       ``u_apb_fe.error_r`` (flips 541, 2382 and 9445) that answer one
+       STATUS poll with ``PSLVERR``. The error flag of the registered APB4
+       answer is in no partition, and the run and its report are those of
+       the golden run. All three were on a fault-free CUT, and no flip
+       turned a detected defect into a pass.
    * - Capture request flag flipped between sessions
      - A flip of the LBIST sequencer's ``capture_pending_r`` while no
        capture is requested, in the quiesce state or after a session, holds

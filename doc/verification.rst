@@ -2206,8 +2206,8 @@ draw gives the same 12 rows.
      - none
      - none
    * - fourth, M69 to M80
-     - 12
-     - 12
+     - 11
+     - 11
      - none
      - none
 
@@ -2305,10 +2305,6 @@ mutant-M70`` killed it again in 41 s at the same first failing check.
      - the first request of the descending element of MATS+ differs from the
        model's
      - 39 s
-   * - M76
-     - ``unit-mbist_bira``
-     - no new spare flagged in the hand cases
-     - 419 s
    * - M77
      - ``unit-mbist_bira``
      - sub-analyzers overflow at a fail of a fuse-repaired row
@@ -2326,11 +2322,11 @@ mutant-M70`` killed it again in 41 s at the same first failing check.
      - ``mbist-fault_free``: an operation without a test select
      - 85 s
 
-The times of M76 and M77 are from a second run with ``unit-mbist_bira`` in
-MUTANT_OPTIMIZED_TESTS (436 s and 449 s without optimization). Their kills
+The time of M77 is from a second run with ``unit-mbist_bira`` in
+MUTANT_OPTIMIZED_TESTS (449 s without optimization). Their kills
 come from the hand cases in the first seconds, but the testbench reports its
 errors only after all 40,000 random fail maps. In a full ``make -j8 mutants``
-the twelve rows add about 1,400 s of row runs to the job slots, and the plain
+the eleven rows add about 1,000 s of row runs to the job slots, and the plain
 catching tests are shared with ``make test``.
 
 M60 has left the table because its line is gone. It changed the start value
@@ -2340,6 +2336,12 @@ over the SIBs, from the port index of each row, so the function is gone. The
 rows M44 and M45 of the second draw left the table for the same reason, when
 the setup-phase decode of the LBIST register file moved into the APB4
 completer.
+
+M76 has left the table because its line is gone. It changed the new-spares
+output of the analyzer of one memory, ``o_new_spares = |{row_new[a],
+io_new[a]};``. The shared analyzer keeps that flag in the result register of
+each memory and forms it under another name, so the statement no longer
+exists.
 
 Protocol models
 ---------------
@@ -2525,14 +2527,14 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign`` measured 4 misses in 6,008 outcome-changing flips of
-10,000, which is 0.07% against the target of at most 1%. The alarm decided
-5,640 of the 6,002 detections. Counted over the 368 outcome-changing flips
-that did not set the alarm, the 4 misses are 1.09%. Every miss is on a
-fault-free CUT, so no single flip turned a detected defect into a reported
-pass. One run ended without a verdict and one never ended. The results page
-lists every miss and every run that never ended, with the counts by partition
-and register.
+``make fault-campaign CAMPAIGN_JOBS=3`` measured 3 misses in 6,008
+outcome-changing flips of 10,000, which is 0.05% against the target of at most
+1%. The alarm decided 5,624 of the 5,989 detections. Counted over the 384
+outcome-changing flips that did not set the alarm, the 3 misses are 0.78%.
+Every miss is on a fault-free CUT, so no single flip turned a detected defect
+into a reported pass. Sixteen runs ended without a verdict, all after a flip
+of the APB4 completer, and every run ended. The results page lists every miss
+and every run without a verdict, with the counts by partition and register.
 
 .. list-table::
    :header-rows: 1
@@ -2542,24 +2544,24 @@ and register.
      - Outcome changed
      - Misses
    * - fault detection partitions
-     - 7,005
-     - 3,696
-     - 1
+     - 6,785
+     - 3,642
+     - 0
    * - parity-protected registers of the LBIST register file
-     - 2,167
-     - 2,167
+     - 2,204
+     - 2,204
      - 0
    * - capture pulse check
-     - 405
-     - 84
+     - 390
+     - 80
      - 0
    * - second CUT reset timer
-     - 145
-     - 55
+     - 169
+     - 56
      - 0
-   * - registered request of the APB4 completer
-     - 278
-     - 6
+   * - registered request and answer of the APB4 completer
+     - 452
+     - 26
      - 3
 
 .. list-table::
@@ -2568,35 +2570,33 @@ and register.
    * - Register
      - Misses
      - What changed
-   * - ``u_occ.gate_en_r``
-     - 1
-     - A flip 14 cycles after the start gives the CUT one extra shift pulse
-       before the first load. The load shifts every chain in full, so the
-       signature, the RESULT words and STATUS are those of the golden run
-       (flip 2421).
-   * - ``u_apb_fe.unmapped_r``
+   * - ``u_apb_fe.error_r``
      - 3
-     - A flip in the access phase of a STATUS poll answers the poll with
+     - A flip while the answer of a STATUS poll is held answers the poll with
        ``PSLVERR``. The run and its report are those of the golden run
-       (flips 1164, 1764 and 4520).
+       (flips 541, 2382 and 9445).
 
-The six outcome-changing flips of the APB4 request all act on one STATUS poll.
-A flipped ``write`` field turns the poll into a refused write, so BUSY reads
-0. The testbench then stops polling and reads RESULT while the session still
-runs, so the run ends without a verdict (flip 6066). A flipped unmapped flag
-answers one poll with ``PSLVERR`` and changes nothing else, which is a miss
-on a fault-free CUT (three flips) and a detection on a defective one (two
-flips). No flip of the page flag, the ``word`` field or the ``strobe`` field
-changed the outcome.
+The 26 outcome-changing flips of the APB4 completer all act on one STATUS
+poll. A flipped ``write`` field, read flag, ready flag, refused flag or page
+flag makes the poll read BUSY as 0, so the testbench stops polling and reads
+RESULT while the session still runs. Such a run ends without a verdict (16
+flips, 10 of them on a fault-free CUT) or, on a defective CUT, as a detection
+(7 flips). A
+flipped error flag answers one poll with ``PSLVERR`` and changes nothing
+else, which is a miss on a fault-free CUT (three flips). No flip of the
+``word`` field, the ``strobe`` field or the word select changed the outcome.
 
-The run that never ended is a flip of ``u_occ.quiesce_req_r`` four cycles
-before the end of the run (flip 507). It left ``o_quiesce_req`` high and
-STATUS.BUSY set, with STATUS.ALARM set, both sessions reading FAIL and
-``o_fault`` high, so the safety controller saw the fault although the run
-did not end. The request is now loaded from the clock controller's state, so
-the flip is undone at the next edge, and ``make fault-campaign-replay
-CAMPAIGN_FLIP=507`` ends the run in as many cycles as the golden run, with the
-alarm set and every RESULT reading FAIL (a detection).
+Every one of the 45 flips of ``u_occ.quiesce_req_r`` was detected and its run
+ended, the latest 25 cycles before the end of the golden run. In the campaign
+before, a flip of that register four cycles before the end of the run left
+``o_quiesce_req`` high and STATUS.BUSY set (flip 507 of that target list). The
+request is now loaded from the clock controller's state, so a flip is undone
+at the next edge. The target list has grown since, so flip 507 now draws
+another register (``u_lpct.u_ctl.dict_write_r``), and ``make
+fault-campaign-replay CAMPAIGN_FLIP=507`` replays that flip. Its run ends in
+as many cycles as the golden run, with the alarm set and every RESULT reading
+FAIL (a detection). ``make lbist-fdm_quiesce_request`` flips the request in
+fixed places.
 
 A run of the campaign before the drain limit of the sequencer had three runs
 that never ended, all flips of ``capture_pending_r`` while no capture was
