@@ -2343,6 +2343,19 @@ io_new[a]};``. The shared analyzer keeps that flag in the result register of
 each memory and forms it under another name, so the statement no longer
 exists.
 
+The rows of every file that the shared analyzer, the registered APB4 answer
+and the idle fixes of the clock controller, the LBIST sequencer and the memory
+BIST changed ran again on this version. Rows M42, M69, M72, M77 and M80 had
+moved with their statements, each of which occurs exactly once in its file.
+``make -j2 mutants MUTANT_IDS="M77 M36 M52 M53 M55 M56 M12 M17 M18 M38 M49
+M50 M69 M73 M74 M75"`` killed all 16 rows, 671 s of row runs at a load
+average of 14 to 36. M69 still trips ``a_fail_mask``, M77 fails the hand case
+of a fail at a fuse-repaired row in 89 s, and M75 now stops first at the
+assertion ``a_check_elements`` of ``sc_mbist_seq``. ``make -j2 mutants
+MUTANT_IDS="M42 M54 M71 M72 M80"``, whose catching tests read the
+reachable-value table, ran after the table was rebuilt and killed M42 (19 s)
+and M54 (140 s).
+
 Protocol models
 ---------------
 
