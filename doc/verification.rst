@@ -2354,7 +2354,8 @@ of a fail at a fuse-repaired row in 89 s, and M75 now stops first at the
 assertion ``a_check_elements`` of ``sc_mbist_seq``. ``make -j2 mutants
 MUTANT_IDS="M42 M54 M71 M72 M80"``, whose catching tests read the
 reachable-value table, ran after the table was rebuilt and killed M42 (19 s)
-and M54 (140 s).
+and M54 (140 s). The rows M71, M72 and M80 of ``mutants-mbist`` have not yet
+run on this version.
 
 Protocol models
 ---------------
