@@ -2259,8 +2259,8 @@ draw gives the same 12 rows.
      - none
      - none
    * - fourth, M69 to M80
-     - 12
-     - 12
+     - 11
+     - 11
      - none
      - none
 
@@ -2358,10 +2358,6 @@ mutant-M70`` killed it again in 41 s at the same first failing check.
      - the first request of the descending element of MATS+ differs from the
        model's
      - 39 s
-   * - M76
-     - ``unit-mbist_bira``
-     - no new spare flagged in the hand cases
-     - 419 s
    * - M77
      - ``unit-mbist_bira``
      - sub-analyzers overflow at a fail of a fuse-repaired row
@@ -2379,11 +2375,11 @@ mutant-M70`` killed it again in 41 s at the same first failing check.
      - ``mbist-fault_free``: an operation without a test select
      - 85 s
 
-The times of M76 and M77 are from a second run with ``unit-mbist_bira`` in
-MUTANT_OPTIMIZED_TESTS (436 s and 449 s without optimization). Their kills
+The time of M77 is from a second run with ``unit-mbist_bira`` in
+MUTANT_OPTIMIZED_TESTS (449 s without optimization). Their kills
 come from the hand cases in the first seconds, but the testbench reports its
 errors only after all 40,000 random fail maps. In a full ``make -j8 mutants``
-the twelve rows add about 1,400 s of row runs to the job slots, and the plain
+the eleven rows add about 1,000 s of row runs to the job slots, and the plain
 catching tests are shared with ``make test``.
 
 M60 has left the table because its line is gone. It changed the start value
@@ -2393,6 +2389,26 @@ over the SIBs, from the port index of each row, so the function is gone. The
 rows M44 and M45 of the second draw left the table for the same reason, when
 the setup-phase decode of the LBIST register file moved into the APB4
 completer.
+
+M76 has left the table because its line is gone. It changed the new-spares
+output of the analyzer of one memory, ``o_new_spares = |{row_new[a],
+io_new[a]};``. The shared analyzer keeps that flag in the result register of
+each memory and forms it under another name, so the statement no longer
+exists.
+
+The rows of every file that the shared analyzer, the registered APB4 answer
+and the idle fixes of the clock controller, the LBIST sequencer and the memory
+BIST changed ran again on this version. Rows M42, M69, M72, M77 and M80 had
+moved with their statements, each of which occurs exactly once in its file.
+``make -j2 mutants MUTANT_IDS="M77 M36 M52 M53 M55 M56 M12 M17 M18 M38 M49
+M50 M69 M73 M74 M75"`` killed all 16 rows, 671 s of row runs at a load
+average of 14 to 36. M69 still trips ``a_fail_mask``, M77 fails the hand case
+of a fail at a fuse-repaired row in 89 s, and M75 now stops first at the
+assertion ``a_check_elements`` of ``sc_mbist_seq``. ``make -j2 mutants
+MUTANT_IDS="M42 M54 M71 M72 M80"``, whose catching tests read the
+reachable-value table, ran after the table was rebuilt and killed M42 (19 s)
+and M54 (140 s). The rows M71, M72 and M80 of ``mutants-mbist`` have not yet
+run on this version.
 
 Protocol models
 ---------------
@@ -2578,14 +2594,14 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign`` measured 4 misses in 6,008 outcome-changing flips of
-10,000, which is 0.07% against the target of at most 1%. The alarm decided
-5,640 of the 6,002 detections. Counted over the 368 outcome-changing flips
-that did not set the alarm, the 4 misses are 1.09%. Every miss is on a
-fault-free CUT, so no single flip turned a detected defect into a reported
-pass. One run ended without a verdict and one never ended. The results page
-lists every miss and every run that never ended, with the counts by partition
-and register.
+``make fault-campaign CAMPAIGN_JOBS=3`` measured 3 misses in 6,008
+outcome-changing flips of 10,000, which is 0.05% against the target of at most
+1%. The alarm decided 5,624 of the 5,989 detections. Counted over the 384
+outcome-changing flips that did not set the alarm, the 3 misses are 0.78%.
+Every miss is on a fault-free CUT, so no single flip turned a detected defect
+into a reported pass. Sixteen runs ended without a verdict, all after a flip
+of the APB4 completer, and every run ended. The results page lists every miss
+and every run without a verdict, with the counts by partition and register.
 
 .. list-table::
    :header-rows: 1
@@ -2595,24 +2611,24 @@ and register.
      - Outcome changed
      - Misses
    * - fault detection partitions
-     - 7,005
-     - 3,696
-     - 1
+     - 6,785
+     - 3,642
+     - 0
    * - parity-protected registers of the LBIST register file
-     - 2,167
-     - 2,167
+     - 2,204
+     - 2,204
      - 0
    * - capture pulse check
-     - 405
-     - 84
+     - 390
+     - 80
      - 0
    * - second CUT reset timer
-     - 145
-     - 55
+     - 169
+     - 56
      - 0
-   * - registered request of the APB4 completer
-     - 278
-     - 6
+   * - registered request and answer of the APB4 completer
+     - 452
+     - 26
      - 3
 
 .. list-table::
@@ -2621,35 +2637,33 @@ and register.
    * - Register
      - Misses
      - What changed
-   * - ``u_occ.gate_en_r``
-     - 1
-     - A flip 14 cycles after the start gives the CUT one extra shift pulse
-       before the first load. The load shifts every chain in full, so the
-       signature, the RESULT words and STATUS are those of the golden run
-       (flip 2421).
-   * - ``u_apb_fe.unmapped_r``
+   * - ``u_apb_fe.error_r``
      - 3
-     - A flip in the access phase of a STATUS poll answers the poll with
+     - A flip while the answer of a STATUS poll is held answers the poll with
        ``PSLVERR``. The run and its report are those of the golden run
-       (flips 1164, 1764 and 4520).
+       (flips 541, 2382 and 9445).
 
-The six outcome-changing flips of the APB4 request all act on one STATUS poll.
-A flipped ``write`` field turns the poll into a refused write, so BUSY reads
-0. The testbench then stops polling and reads RESULT while the session still
-runs, so the run ends without a verdict (flip 6066). A flipped unmapped flag
-answers one poll with ``PSLVERR`` and changes nothing else, which is a miss
-on a fault-free CUT (three flips) and a detection on a defective one (two
-flips). No flip of the page flag, the ``word`` field or the ``strobe`` field
-changed the outcome.
+The 26 outcome-changing flips of the APB4 completer all act on one STATUS
+poll. A flipped ``write`` field, read flag, ready flag, refused flag or page
+flag makes the poll read BUSY as 0, so the testbench stops polling and reads
+RESULT while the session still runs. Such a run ends without a verdict (16
+flips, 10 of them on a fault-free CUT) or, on a defective CUT, as a detection
+(7 flips). A
+flipped error flag answers one poll with ``PSLVERR`` and changes nothing
+else, which is a miss on a fault-free CUT (three flips). No flip of the
+``word`` field, the ``strobe`` field or the word select changed the outcome.
 
-The run that never ended is a flip of ``u_occ.quiesce_req_r`` four cycles
-before the end of the run (flip 507). It left ``o_quiesce_req`` high and
-STATUS.BUSY set, with STATUS.ALARM set, both sessions reading FAIL and
-``o_fault`` high, so the safety controller saw the fault although the run
-did not end. The request is now loaded from the clock controller's state, so
-the flip is undone at the next edge, and ``make fault-campaign-replay
-CAMPAIGN_FLIP=507`` ends the run in as many cycles as the golden run, with the
-alarm set and every RESULT reading FAIL (a detection).
+Every one of the 45 flips of ``u_occ.quiesce_req_r`` was detected and its run
+ended, the latest 25 cycles before the end of the golden run. In the campaign
+before, a flip of that register four cycles before the end of the run left
+``o_quiesce_req`` high and STATUS.BUSY set (flip 507 of that target list). The
+request is now loaded from the clock controller's state, so a flip is undone
+at the next edge. The target list has grown since, so flip 507 now draws
+another register (``u_lpct.u_ctl.dict_write_r``), and ``make
+fault-campaign-replay CAMPAIGN_FLIP=507`` replays that flip. Its run ends in
+as many cycles as the golden run, with the alarm set and every RESULT reading
+FAIL (a detection). ``make lbist-fdm_quiesce_request`` flips the request in
+fixed places.
 
 A run of the campaign before the drain limit of the sequencer had three runs
 that never ended, all flips of ``capture_pending_r`` while no capture was
@@ -2724,7 +2738,7 @@ Even configurations have fault-free memories, so every selected memory
 reports PASS. Odd configurations have one to three stuck-at or transition
 defects in the selected memories (a cell, a row or an IO, spare rows
 included), drawn until the model predicts REPAIRED for at least one memory
-and PASS for the others. A golden run takes 1,088 to 23,127 cycles from the
+and PASS for the others. A golden run takes 1,088 to 23,129 cycles from the
 start to ``o_irq``.
 
 Each configuration first runs without a flip. The model predicts the golden
@@ -2738,10 +2752,10 @@ so every golden outcome is checked against the model.
 Flips
 ~~~~~
 
-A flip chooses a register with equal weight among the 136 targets below, then
+A flip chooses a register with equal weight among the 131 targets below, then
 one of its bits, then a cycle from the start to the rise of ``o_irq`` in the
-golden run. The six sub-analyzers of a memory form one target per register,
-and the bit picks the sub-analyzer. At the falling edge of that cycle the
+golden run. The six sub-analyzers form one target per register, and the bit
+picks the sub-analyzer. At the falling edge of that cycle the
 testbench writes the register with that bit inverted, reads it back and stops
 if it does not hold the inverted value. Before the first configuration, a
 flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
@@ -2766,12 +2780,20 @@ flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
      - partitions MB_SEQ_RUN, MB_SEQ_STEP and MB_SEQ_SELECT for the state,
        memory, indices and flags, and the sequencer checks (parity of every
        flop group, range and consistency checks) for every flop
-   * - analyzers
-     - ``initial_r`` with its parity bit and the five registers of the
-       sub-analyzers of each of the four analyzers (28 registers)
+   * - shared analyzer
+     - the memory under analysis with its valid flag, the restart flag, the
+       pending result write and its memory, the parity bit of this control
+       and the analysis check flop, ``initial_r`` with its parity bit, the
+       five registers of the six sub-analyzers, the four result registers
+       and their parity bits (19 registers)
      - partitions MB_BIRA_ROWS, MB_BIRA_IOS, MB_BIRA_SUB43 and MB_BIRA_SUB21
-       for the valid bits and flags, parity for the initial repair; none for
-       the row and IO numbers of the sub-analyzers
+       for the valid bits and flags, the analysis check for the control,
+       parity for the initial repair and the result registers; none for the
+       row and IO numbers of the sub-analyzers
+   * - memory-end marker
+     - the marker and its memory index in every stage of the compare
+       pipeline and at its output (4 registers)
+     - the analysis check
    * - fuse loader
      - read sequence, record word, CRC, record data and record CRC, staged
        flags, parity bits of the repair and staged words and parity error
@@ -2791,8 +2813,8 @@ flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
      - partition MB_REGS for the flags, the copy for the stage pulse, parity
        for the stored registers
 
-The comparator, the TDR, the clock controller's memory BIST flops and the
-collar flops of ``sc_top`` are not flipped.
+The comparator apart from its marker, the TDR, the clock controller's memory
+BIST flops and the collar flops of ``sc_top`` are not flipped.
 
 Outcomes
 ~~~~~~~~
@@ -2859,14 +2881,14 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign-mbist`` measured 3 misses in 1,530 outcome-changing
-flips of 2,000, which is 0.20% against the target of at most 1%, so the target
-is met. The alarm decided 1,463 of the 1,524 detections. Counted over the 67
-outcome-changing flips that did not set the alarm, the 3 misses are 4.48%.
-Three runs ended without a verdict, each after a flip of ``selected_r`` that
-dropped a memory from the run, and every run ended. No flip raised a collar
-select without the quiesce acknowledge. The run took 885 seconds of wall time
-with two processes after the build.
+``make fault-campaign-mbist CAMPAIGN_MBIST_JOBS=3`` measured 1 miss in 1,574
+outcome-changing flips of 2,000, which is 0.06% against the target of at most
+1%, so the target is met. The alarm decided 1,510 of the 1,571 detections.
+Counted over the 64 outcome-changing flips that did not set the alarm, the
+miss is 1.56%. Two runs ended without a verdict, each after a flip of
+``selected_r`` that dropped a memory from the run, and every run ended. No flip
+raised a collar select without the quiesce acknowledge. The run took 626
+seconds of wall time with three processes after the build.
 
 .. list-table::
    :header-rows: 1
@@ -2877,25 +2899,25 @@ with two processes after the build.
      - Misses
    * - PASS
      - 1,000
-     - 758
+     - 780
      - 0
    * - REPAIRED
      - 1,000
-     - 772
-     - 3
+     - 794
+     - 1
 
-Each of the three misses is a tested memory that passed its verify run with
-another repair word than the golden run: a row number of a sub-analyzer of
-memory 3, which has no check, and an overflow flag of a sub-analyzer of
-memory 3 and the run control's start pulse, whose flips gave values that
-their partitions list as reachable. *Known issues* explains each, and the
-results page lists every flip with its cycle and the memories it changed.
+The miss is a tested memory that passed its verify run with another repair
+word than the golden run. A flip of a sub-analyzer's new-row flag gives a
+value that MB_BIRA_ROWS lists as reachable, so the sub-analyzer holds a spare
+row that no fail asked for. *Known issues* explains it, and the results page
+lists every flip with its cycle and the memories it changed.
 
 Every flip of a sequencer flop set the alarm, whether or not it would have
 changed the result, because the sequencer checks cover every flop. A detected
 flip counts as an outcome change, so the checks raise the count of
-outcome-changing flips (1,112 without the new checks) as well as removing
-misses.
+outcome-changing flips as well as removing misses. Every flip of the shared
+analyzer's control and result registers set the alarm (164 flips), and so did
+27 of the 58 flips of the memory-end marker, the other 31 changing nothing.
 
 Gate-level simulation
 ---------------------
