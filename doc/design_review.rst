@@ -315,8 +315,8 @@ shared analyzer found LW-7.
        ``make top-short-mbist_quiesce_flip``, ``make mbist-idle_request_flip``,
        ``make mbist-idle_busy_flip``, ``make mbist-seq_state_flip``,
        ``make unit-occ``,
-       ``make formal`` (clock controller),
-       ``make fault-campaign-replay CAMPAIGN_FLIP=507``
+       ``make formal`` (clock controller), ``make fault-campaign`` (every
+       flip of ``u_occ.quiesce_req_r`` detected and its run ended)
    * - DR-30
      - In the layout with the memory BIST the routed core clock misses its
        setup target at ``o_prdata`` (-0.569 ns after global routing at the

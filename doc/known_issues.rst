@@ -175,10 +175,11 @@ Limits and weaknesses
        turns a read into a refused write, reads another register or changes
        the wait states of one transfer. These flops are control state, and
        the fault-injection campaign flips all of them and the ``strobe`` and
-       ``word_select`` fields, but not the write data or the read data. The
-       counts of the last full campaign (six of its 278 flips of the request
-       flops changed the outcome, each by corrupting one STATUS poll) were
-       taken before the answer flops were added.
+       ``word_select`` fields, but not the write data or the read data. In
+       the last full campaign three flips of the answer's error flag
+       (``u_apb_fe.error_r``) each answered one STATUS poll with
+       ``PSLVERR`` on a fault-free CUT, and 16 flips of the front end made a
+       poll read BUSY as 0, so those runs ended without a verdict.
 
        Of the memory BIST, these flops are in no partition:
 
