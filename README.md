@@ -61,7 +61,7 @@ the network.
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
 | APB4 completer front end that registers the request, page decode and the page's verdict in the setup phase, in front of the LBIST and memory BIST register pages, and answers from flops: one wait state for every read, none for a write | built |
 | IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with the network is listed in the known issues |
-| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers in one analyzer shared by the memories, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with a per-memory soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout and fault-injection campaign are listed in the known issues |
+| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers in one analyzer shared by the memories, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with a per-memory soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout is listed in the known issues |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
 | Fault detection over 34 partitions of 314 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers, of the repair words and staged repair words, of the analyzer's initial repair, result registers and analysis control and of the verify selection, the memory BIST sequencer's own checks, a second copy of the repair stage pulse, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
@@ -193,8 +193,8 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Single flips in the memory BIST control flops during runs that changed the outcome and ended in a reported PASS or REPAIRED (2,000 flips, seed `mbist-flips`) | at most 1% | 1 of 1,574 (0.06%), none on a defective memory, listed in *Memory BIST fault-injection campaign results*; every run ended, 2 without a verdict | `make fault-campaign-mbist` |
 | Line and branch coverage of rtl/sc_top.f and rtl/mbist.f over the unit, top-level, TAP-level, LBIST and memory BIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.9% lines (3,896 of 3,940), 98.4% branches (1,481 of 1,505), every cover point hit | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source, instrument network, memory BIST sub-analyzers and collar select (abc pdr or k-induction, unbounded) and their SVA in simulation | all pass | 19 of 19 proofs, 8 of 8 cover tasks, 7 of 7 SVA testbenches | `make formal` |
-| Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 73 of 75 killed (the 12 rows of the memory BIST draw, M69 to M80, all killed in their own run with `MUTANT_IDS`), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
-| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | rebuilt, 35 partitions; only LB_TAP changed, to 4 flops and 12 values without the TABLE_DATA answer flop of the LBIST register file (1,290 s to build with two jobs); `make fdm-table-check` not rerun on this version | `make fdm-table` |
+| Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 72 of 74 rows killed in the last full run of the test command (M76 left the table with its line, the 18 rows whose lines moved with the shared analyzer were killed again in their own runs with `MUTANT_IDS` except M71, M72 and M80, which the test command runs), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
+| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | rebuilt on the shared analyzer, the registered APB4 answer and the idle fixes, 35 partitions; against the table before them only LB_TAP changed, to 4 flops and 12 values without the TABLE_DATA answer flop of the LBIST register file (1,073 s to build with four jobs); the rerun of the flow matches the committed table (873 s) | `make fdm-table`, `make fdm-table-check` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
 | Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 5 cycles after the first cycle with the quiesce request and acknowledge high, `o_irq` 10 cycles after the last operation, in both runs | `make top-short-mbist_rate` |
 | SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 24 s, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
