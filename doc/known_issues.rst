@@ -48,10 +48,11 @@ Failing tests and missed targets
        and the registered APB4 answer: after global routing no setup and no
        hold violation at either corner (worst slack +0.12 ns, core clock
        minimum period 12.35 ns), no slew or capacitance violation and 5
-       fanout violations. Its detailed route did not converge in the time
-       the run had: the first iteration ended with 105,327 violations, most
-       of them Metal2 shorts and spacing violations, while Metal4 and Metal5
-       carry 8% of the wire. The next step is the routing layer adjustment
+       fanout violations. Its detailed route was stopped in its third
+       iteration to free the machine for the test command. The first
+       iteration ended with 105,327 violations, most of them Metal2 shorts
+       and spacing violations, while Metal4 and Metal5 carried 8% of the
+       wire, and the second with 59,290. The next step is the routing layer adjustment
        of the global router for Metal2 and Metal3 and a lower placement
        density, so that the route spreads onto the upper layers.
    * - ``.ci/run``, run time

@@ -3255,10 +3255,11 @@ the commit they name, on the eight-core machine beside other jobs.
        1,860 um die. The flow's synthesis gave 156,084 cells before its
        buffers were removed, 1,210,838 um2 at 37% of the core after the
        floorplan
-     - in the detailed route when the session ended: the first iteration
-       ended with 105,327 violations after 49 min, 86,143 of them Metal2
-       shorts and spacing violations, while Metal4 and Metal5 carry 8% of
-       the 5.1 m of wire
+     - stopped in the third iteration of the detailed route, 1 h 56 min
+       after its start, to free the machine for the test command. The first
+       iteration ended with 105,327 violations after 49 min, 86,143 of them
+       Metal2 shorts and spacing violations, while Metal4 and Metal5 carried
+       8% of the 5.1 m of wire, and the second with 59,290
      - after clock tree synthesis 0; after global routing 0 slew and 0
        capacitance violations, 5 fanout violations (the worst a net of 14
        loads against the limit of 8), 0 antenna violations after repair
