@@ -2020,6 +2020,7 @@ module tb_mbist;
 
   int detect_mem_arg;
   int detect_part_arg;
+  bit detect_found;
 
   initial begin
     for (int m = 0; m < NUM_MEMS; m++) ref_handle[m] = sc_mbist_mem_create(m);
@@ -2061,9 +2062,17 @@ module tb_mbist;
       // each call of a task into the test process and twelve copies of it
       // made the testbench's C++ too large to compile in reasonable time
       default: begin
-        if ($sscanf(test_name, "detection_m%d_%d", detect_mem_arg, detect_part_arg) == 2 &&
-            detect_mem_arg inside {[0 : NUM_MEMS - 1]} && detect_part_arg inside {[1 : 3]} &&
-            test_name == $sformatf("detection_m%0d_%0d", detect_mem_arg, detect_part_arg)) begin
+        detect_found = 1'b0;
+        for (int m = 0; m < NUM_MEMS; m++) begin
+          for (int p = 1; p <= 3; p++) begin
+            if (test_name == $sformatf("detection_m%0d_%0d", m, p)) begin
+              detect_found   = 1'b1;
+              detect_mem_arg = m;
+              detect_part_arg = p;
+            end
+          end
+        end
+        if (detect_found) begin
           test_detection(detect_mem_arg, detect_part_arg);
         end else begin
           $display("ERROR unknown test %0s", test_name);
