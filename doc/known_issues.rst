@@ -57,25 +57,16 @@ Failing tests and missed targets
        density, so that the route spreads onto the upper layers.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
-       eight-core machine. ``.ci/run`` on a clean clone, with an empty HOME
-       and no other job on the machine, passed in 2,519 s (41 min 59 s) on
-       the version before the present organization of ``make coverage``.
-       The longest single job was the coverage run at 1,872 s. Its shared
-       builds now start first, so ``make -j8 coverage`` alone takes the
-       build of the short top-level testbench followed by
-       ``top-short-capture_wrap``. It passed in 1,589 s from an empty build
-       folder on the shared machine at a load average of 28, and the earlier
-       organization in 855 s at 15 and 1,933 s at 26 (section "Code coverage"
-       of *Verification*). ``.ci/run`` has not been
-       repeated since, so the half-hour aim is not shown to be met. In the
-       test command the coverage builds still start only after the first
-       jobs of ``make formal`` and ``make mutants``, because make starts
-       the jobs of the goals in the order of the command line. Make also
-       starts a target whose prerequisites are done only after it has
-       started every other job it can, so the tests of the shared builds of
-       ``make test`` and the mutant rows wait for the first jobs of all six
-       goals. Only the coverage tests are free of that wait, because each
-       shared coverage testbench has a make of its own.
+       eight-core machine. ``.ci/run`` on a clean clone of this version, with
+       an empty HOME and no other job on the machine, passed in 1,938 s
+       (32 min 18 s), against 2,519 s before the coverage testbenches were
+       built and run side by side. The coverage run took 891 s. The
+       remaining time is the sum of the work: the memory BIST testbench
+       takes several minutes of C++ compilation, each mutant row rebuilds
+       its own copy (2,420 s of row runs), and make starts a target whose
+       prerequisites are done only after every other job it can start, so
+       the tests of the shared builds of ``make test`` and the mutant rows
+       wait for the first jobs of all six goals.
 
 Limits and weaknesses
 ---------------------
