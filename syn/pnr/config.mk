@@ -52,6 +52,7 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
+export FASTROUTE_TCL = $(PNR_DIR)/fastroute.tcl
 
 # Keep the electrical rules of the library after routing. Repair buffers
 # nets to 80% of their capacitance and slew limits, because the routed wire of
