@@ -1427,10 +1427,11 @@ register must be clear.
    * - ``top-short-mbist_rate``
      - March C- and March SS over the four memories: 10 and 22 operations
        per word, every operation of a run in consecutive cycles across
-       elements and memories, the first operation at the pins 5 cycles after
-       the first cycle with ``o_quiesce_req`` and ``i_quiesce_ack`` high and
-       ``o_irq`` 10 cycles after the last operation, the same for both
-       algorithms
+       elements and memories, the first operation at the pins 6 cycles after
+       the first cycle in which ``o_quiesce_req`` and ``i_quiesce_ack`` are
+       both high and ``o_irq`` 10 cycles after the cycle of the last
+       operation, both counted from one cycle to the other with the pins
+       sampled at the falling edge, the same for both algorithms
    * - ``top-short-mbist_ijtag_record``
      - a tester run through SIB_MBIST alone, with the testbench's own scans
        of words that the network model builds, check field included, in the

@@ -1752,9 +1752,10 @@ package sc_tb_mbist_tests_pkg;
         ops = 0;
         watching = 1'b1;
         fork
+          // Sample at the falling edge, where the acknowledge that the
+          // functional side drives 1 ns after a rising edge has settled
           while (watching) begin
-            @(posedge vif.clk);
-            #1ns;
+            @(negedge vif.clk);
             cycle++;
             if (ack_cycle < 0 && vif.quiesce_req === 1'b1 && vif.quiesce_ack === 1'b1)
               ack_cycle = cycle;

@@ -196,7 +196,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 72 of 74 rows killed in `.ci/run` (M76 left the table with its line when the analyzer was shared), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
 | Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | rebuilt on the shared analyzer, the registered APB4 answer and the idle fixes, 35 partitions; against the table before them only LB_TAP changed, to 4 flops and 12 values without the TABLE_DATA answer flop of the LBIST register file (1,073 s to build with four jobs); the rerun of the flow matches the committed table (873 s) | `make fdm-table`, `make fdm-table-check` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
-| Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 5 cycles after the first cycle with the quiesce request and acknowledge high, `o_irq` 10 cycles after the last operation, in both runs | `make top-short-mbist_rate` |
+| Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 6 cycles after the first cycle in which `o_quiesce_req` and `i_quiesce_ack` are both high, `o_irq` 10 cycles after the cycle of the last operation, both counted from one cycle to the other, in both runs | `make top-short-mbist_rate` |
 | SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 24 s, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
 | Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, four memories to a run of the shared analyzer, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
 | Repaired memories passing the verify run, model over the same 40,000 maps, and RTL subsystem over 46 random maps | every repaired memory passes | every repaired map passes in the model; 46 of 46 subsystem maps with results and repair words equal to the model | `make model-mbist`, `make mbist` |
