@@ -391,7 +391,9 @@ TCK-to-core FIFO. A partial nibble is dropped when the controller leaves
 Shift-DR. A nibble is dropped, and the sticky overrun flag set, when the core
 is in reset, when the tester does not own the scan path, or when the FIFO is
 full. Capture-DR loads the four capture bits below and then clears the
-overrun flag.
+overrun flag. A nibble that reaches the core while the channels are the frame
+source (CTRL.CHAN_EN set) is dropped there and sets the overrun flag of STATUS,
+not the overrun bit of this capture.
 
 .. list-table::
    :header-rows: 1
@@ -1033,7 +1035,10 @@ is a load error that finishes the load with zero slices and masks the next
 unload, as the section "Error behavior" gives. An overflow inside a CONTROL or
 RESUME frame is a load error that leaves the next unload as it was, and a
 CODEWORD frame follows the section "Errors in a CODEWORD frame". An overflow
-between frames, in resume wait included, sets the overrun flag.
+between frames, in resume wait included, sets the overrun flag. The receiver's
+state in the cycle after the lost nibble decides, wherever the lost nibble
+lies in the stream: inside a frame the overflow is a load error, and between
+frames or in resume wait it sets the overrun flag.
 
 Stream format
 -------------
@@ -1122,7 +1127,8 @@ frame. When the CRC mismatches, or the payload holds an illegal or incomplete
 codeword, nothing is committed and the frame is a control error. Up to three
 bits left at the end of the payload must be zero. A frame can stage up to four
 DICT_WRITE codewords among at most eight staged effects, and a fifth
-DICT_WRITE or a ninth effect is a control error. The receiver always
+DICT_WRITE or a ninth effect is a control error. PAD stages no effect and
+does not count among the eight. The receiver always
 takes the frame to its end by its length before it decides, because the
 length is protected by the header check. A length of 0 fails the header
 check. Data codewords, CRC, a DICT_WRITE to an entry above 11 and unknown
@@ -1280,12 +1286,18 @@ Errors in a CODEWORD frame
 
 Each of the following is a load error: a CRC mismatch, a codeword other than
 CRC after the codeword that completes a load, a CRC codeword anywhere else, an
-illegal codeword or a control codeword other than DICT_WRITE, MASK and CRC, a
+illegal codeword (a DICT_WRITE to an entry above 11 among them) or a control
+codeword other than DICT_WRITE, MASK and CRC, a
 dictionary entry or literal that overflows the load, a payload that ends
 inside a load or before the last CRC codeword (load underflow), an incomplete
 codeword at the end of the payload, nonzero bits after the last codeword, a
 second CRC codeword before the previous load has been decided (a broken rate
 rule), a FIFO overflow, and a TAP reset during a TAP-sourced frame.
+
+A load is decided in the first cycle in which its CRC codeword has been
+checked and its last slice is on ``o_chain_si``. An error before that cycle
+suppresses the load even after a correct CRC codeword, and the capture count
+tells the tester to resend it.
 
 On a load error the capture of the load in progress is suppressed, the load
 error is flagged and counted, and the receiver goes to resume wait. The load
@@ -1458,9 +1470,48 @@ values, which are:
      - ``x^64 + x^53 + x^48 + x^45 + x^40 + x^37 + x^36 + x^30 + x^29 + x^26
        + x^24 + x^23 + x^20 + x^16 + x^12 + x^10 + x^9 + x^8 + 1``
        (``65'h1_0021_2130_6591_1701``), primitive
+   * - phase shifter rows ``PS_ROW[0]`` to ``PS_ROW[143]``
+     - |   0: ``0020010280182000`` ``00c0000003088040`` ``0901000504008000`` ``0180114002000010``
+       |   4: ``1140700000000002`` ``0010004000058003`` ``0820c40840000000`` ``0000011011801010``
+       |   8: ``2840010004020040`` ``40040000000c0190`` ``00680000a2004000`` ``0382000440800000``
+       |  12: ``4004000060820001`` ``1000008004100046`` ``0200020000804109`` ``0080048004880200``
+       |  16: ``0000202424080008`` ``0000c00400101003`` ``2020804020009000`` ``1000004812001008``
+       |  20: ``8422000420000800`` ``110100004a000040`` ``2000400800320200`` ``0100009018000280``
+       |  24: ``4080001080002104`` ``0011008002001110`` ``8000880a00000810`` ``0200800401044020``
+       |  28: ``004ac00100000010`` ``00002040008a0c00`` ``0001000004002894`` ``2002008020200021``
+       |  32: ``2100080000885000`` ``1000021001440080`` ``048010000080080c`` ``2000050008400082``
+       |  36: ``00040a0080201020`` ``4021140200040000`` ``00101080c4000001`` ``4800200101000210``
+       |  40: ``0020000029040600`` ``1a01200010020000`` ``0200018100208200`` ``0880000040200c20``
+       |  44: ``9020080100004100`` ``0008100141210000`` ``80001e0400000001`` ``0200008040460008``
+       |  48: ``0004840000200340`` ``0080002200040019`` ``0054180000c00000`` ``0440200200220004``
+       |  52: ``4016402000001000`` ``00000002000b4021`` ``2130000000002102`` ``4000240010000844``
+       |  56: ``0200001080110410`` ``0010000414900080`` ``4000800090008028`` ``80480200000a2000``
+       |  60: ``0018100200000a20`` ``0802201002080080`` ``010c002000002048`` ``4410000804010010``
+       |  64: ``1408000024008200`` ``0102002800048400`` ``2408249000000000`` ``80028000004c0040``
+       |  68: ``000208000000a141`` ``1022030000800200`` ``0400280400048010`` ``800000000118080a``
+       |  72: ``0109880080000004`` ``0800088000030404`` ``0004400410022100`` ``2000220012000410``
+       |  76: ``0000020000308811`` ``0063000800100008`` ``0210000140000842`` ``0600002041100004``
+       |  80: ``001004100040c100`` ``0001003300104000`` ``1050002000000508`` ``0222008008080100``
+       |  84: ``0008044480040008`` ``0000039860000000`` ``04080020002c1000`` ``044080000a001020``
+       |  88: ``1840000120400001`` ``1080410400410000`` ``106000400c200000`` ``0010040293000000``
+       |  92: ``8004004204400004`` ``0000280004021202`` ``6500000000000241`` ``0201040802010004``
+       |  96: ``0010400830000041`` ``8000400180820002`` ``6000080106000008`` ``0c90040008002000``
+       | 100: ``0a24000001400002`` ``0000800801880104`` ``2000027004002000`` ``0402400000092200``
+       | 104: ``0220000080041084`` ``00000040004160c0`` ``0081401028000020`` ``0001110020404004``
+       | 108: ``0100120900100020`` ``04000d0084000400`` ``4002310000000120`` ``0000001120a02008``
+       | 112: ``05040000c0010080`` ``0000002408004052`` ``0004908008004400`` ``840000010c140000``
+       | 116: ``0001010010100601`` ``0240400004100120`` ``8841001000040100`` ``0888080010100010``
+       | 120: ``200e014000000400`` ``0020501000008201`` ``0001124011000100`` ``8080000000401700``
+       | 124: ``2002000284001010`` ``1000100118088000`` ``008400c500000040`` ``4140041400080000``
+       | 128: ``0300c02000400800`` ``0900408001202000`` ``00080000408014c0`` ``2808000021800800``
+       | 132: ``0000004201020092`` ``0010010002340020`` ``408000a002500000`` ``2000004440104100``
+       | 136: ``1000100800052100`` ``0082000a20006000`` ``0060203010400000`` ``0013200008204000``
+       | 140: ``0800084804044000`` ``0280010000081022`` ``8800002022208000`` ``020900e020000000``
 
 The phase shifter has 144 outputs. Output ``o`` is the XOR of the seven ring
-bits set in ``PS_ROW[o]`` of the table. Outputs 0 to 127 feed chains 0 to 127.
+bits set in ``PS_ROW[o]`` of the table, where bit ``i`` of the 64-bit row is
+ring bit ``i``. The table gives four rows to a line, from the row whose index
+starts the line. Outputs 0 to 127 feed chains 0 to 127.
 Outputs 128 to 143 are the 16 mask bits of mask mode new, output ``128 + g``
 for group ``g``. No two rows share more than two ring bits, and no row is
 another row rotated along the ring, so no two outputs repeat each other a few
@@ -1507,7 +1558,8 @@ the ``c``-th value, in increasing order, of the 8-bit numbers with an odd
 number of ones. Output ``k`` of a shift is the XOR of the masked unload bits of
 the chains whose column has bit ``k`` set. In diagnostic mode (CTRL.DIAG_EN)
 ``o_resp[0]`` carries output SEL0 and ``o_resp[1]`` output SEL1 of each
-unload shift, two ``i_clk`` cycles after the edge at which the CUT shifts.
+unload shift. ``o_resp`` changes at the second rising edge of ``i_clk`` after
+the edge at which the CUT shifts, so a tester samples it at the third.
 Between two shifts the value on ``o_resp`` is not specified.
 
 MISR and compare
@@ -1520,7 +1572,8 @@ computes ``M'`` as: bit ``i`` of ``M'`` is bit ``i - 1`` of ``M`` (bit 0 takes
 XORed with ``d[k]`` for ``k`` from 0 to 7.
 
 The MISR steps once for every unload shift that carries a captured response,
-and holds through every unload shift that does not. It is cleared at core
+and holds through every unload shift that does not. The one exception is the
+last shift pulse of an aborted LBIST run (section "Aborts"). It is cleared at core
 reset, by CTRL.CLEAR and by MISR_RESET.
 
 EXPECT_HI compares the MISR with the expected signature after every unload
@@ -1701,8 +1754,10 @@ where ``F`` and ``R`` are the fall and rise settle cycles of TIMING.
 When the last enabled session has ended, or a run is aborted, the manager
 releases the path. ``o_scan_en`` falls after any launch-capture pair in
 progress and settles for FALL_SETTLE cycles. If ``o_scan_en`` rose during the
-run, the controlled reset sequence follows: ``o_cut_rst_n`` is held low for
-TIMING.RESET_CYCLES cycles with ``o_cut_clk`` running and ``o_scan_en`` low,
+run, the controlled reset sequence follows. ``o_cut_rst_n`` falls at the edge
+that ends the FALL_SETTLE wait, so the first CUT clock edge that samples it
+low comes no earlier than FALL_SETTLE cycles after ``o_scan_en`` fell, as for
+a capture pulse. It is held low for TIMING.RESET_CYCLES cycles with ``o_cut_clk`` running and ``o_scan_en`` low,
 then released. Only then is ``o_quiesce_req`` dropped, ``o_cut_clk`` returned
 to pass-through and the run reported done (IRQ.DONE set, STATUS.BUSY clear).
 If ``o_scan_en`` never rose in the run (a quiesce timeout, or a wake request
@@ -1739,8 +1794,10 @@ compared with EXPECT.
 The re-run starts the session again from its seed, in the same ownership,
 with the first unload masked. At each checkpoint ``w < W - 1`` the signature
 is compared with table entry ``w``, and at the end the final signature with
-EXPECT. The first mismatch stops the re-run at once (after any launch-capture
-pair in progress) and gives DIAG = FOUND and WINDOW = ``w``. A re-run that
+EXPECT. The first mismatch stops the re-run once its compare is decided,
+after any launch-capture pair in progress, and gives DIAG = FOUND and WINDOW =
+``w``. With short settle windows the first shift of the next load can come
+before the stop. A re-run that
 reaches its end without a mismatch gives DIAG = NOT_REPRODUCED. A re-run that
 is aborted gives DIAG = UNKNOWN. In every case RESULT stays FAIL and CAUSE
 stays MISMATCH, so nothing after the first mismatch can clear a FAIL. The run
@@ -1840,6 +1897,10 @@ sequence follows.
 The watchdog counts ``i_clk`` cycles from the start of each session and
 restarts at the re-run. An abort stops the run after any launch-capture pair in
 progress, so a wake request between launch and capture lets the pair complete.
+An abort taken in mid-load issues no further shift pulse. A shift pulse that
+the clock controller issued before the abort was taken still reaches the CUT
+at the next edge, but its unload is not compacted, so SIGNATURE holds every
+unload shift of the run but that one.
 Every enabled session that has not ended gets the same result and cause. A
 session whose RESULT is already FAIL keeps FAIL and CAUSE MISMATCH and gets
 DIAG = UNKNOWN. Then the path is released as above, with the controlled reset

@@ -411,7 +411,8 @@ Fuse record
 The fuse record is 11 words of 16 bits. Word 0 is the marker, words 1 to 9
 hold the four repair words (memory 0 in the low bits of word 1, padded with
 zeros), and word 10 is the CRC-16 (polynomial ``0x1021``, start value
-``0xFFFF``) over words 0 to 9, each word entering bit 0 first.
+``0xFFFF``, no reflection of the result and no final XOR) over words 0 to 9,
+each word entering bit 0 first.
 
 .. list-table::
    :header-rows: 1
@@ -431,7 +432,8 @@ zeros), and word 10 is the CRC-16 (polynomial ``0x1021``, start value
 
 A CRC error loads no repair and drives the fault line. The fuse port is
 word-serial: the request and its address hold until the box returns the word,
-which may take any number of cycles.
+which may take any number of cycles. The record built for the tester always
+carries the marker ``16'h5a3c`` and its CRC, also when no repair is in use.
 
 The repair words and their parity bits are reset only by the power-on reset,
 after which the record is read. A core reset alone keeps them and their check,
@@ -450,9 +452,12 @@ Run
 A run starts with a START write or a rising edge of ``i_mbist_start`` and asks
 the clock controller for the scan path. The run begins once the clock
 controller grants the path and the functional side has acknowledged the
-quiesce request, and no sooner than the end of the fuse read. The staged
-repair words are applied, and the analysis of each memory starts from the
-repair word now in use.
+quiesce request, and no sooner than the end of the fuse read.
+QUIESCE_TIMEOUT counts the cycles from the start of the run until the path is
+granted with the acknowledge and the fuse read has ended, so unlike the LBIST
+quiesce timeout it includes the wait for the CUT reset after a core reset.
+The staged repair words are applied, and the analysis of each memory starts
+from the repair word now in use.
 
 Run 1 tests the selected memories one after another. The repair decision
 is then taken for each memory on its own, from its result register:
@@ -523,8 +528,9 @@ otherwise. The other memories keep the result of run 1 (PASS or FAIL).
 
 A STOP write, a wake request, the quiesce timeout, the watchdog, the alarm of
 the fault detection unit and the loss of the grant or acknowledge abort the
-run before its next operation. The watchdog counts cycles without an operation
-and allows for the retention pause. Under the alarm no memory reports PASS or
+run before its next operation. The watchdog counts the cycles of run 1 and of
+the verify run in which the sequencer runs without issuing an operation, and
+aborts the run when the count reaches WATCHDOG + RETENTION. Under the alarm no memory reports PASS or
 REPAIRED: a memory that would report PASS reports ABORTED, and one that would
 report REPAIRED reports ABORTED WITH FAILS.
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Constant tables for the ring generator, phase shifter and compactor
-"""Writes rtl/sc_tables_pkg.sv and dv/model/sc_tables.h.
+"""Writes rtl/sc_tables_pkg.sv, dv/model/sc_tables.h and the phase shifter
+rows of the ring table in doc/interface.rst.
 
 Run `python3 scripts/gen_tables.py` from the repository root. Pass --check
 to compare the committed files with a fresh generation instead of writing.
@@ -255,6 +256,38 @@ def emit_c(feedback, ring_poly, ps_taps, columns):
     return "\n".join(out)
 
 
+# Row of the ring table in doc/interface.rst that the generator rewrites
+DOC_ROW_LABEL = "   * - phase shifter rows ``PS_ROW[0]`` to ``PS_ROW[143]``"
+
+
+def ps_row_masks(ps_taps):
+    masks = []
+    for triple in ps_taps:
+        mask = 0
+        for t in triple:
+            mask |= 1 << t
+        masks.append(mask)
+    return masks
+
+
+def emit_doc(doc_text, ps_taps):
+    """Return doc_text with the value cell of the phase shifter row rewritten."""
+    lines = doc_text.split("\n")
+    if lines.count(DOC_ROW_LABEL) != 1:
+        raise SystemExit("error: phase shifter row not found once in doc/interface.rst")
+    start = lines.index(DOC_ROW_LABEL) + 1
+    end = start
+    while end < len(lines) and (lines[end].startswith("     - |") or lines[end].startswith("       |")):
+        end += 1
+    masks = ps_row_masks(ps_taps)
+    cell = []
+    for i in range(0, PS_OUTPUTS, 4):
+        values = " ".join(f"``{m:016x}``" for m in masks[i:i + 4])
+        prefix = "     - | " if i == 0 else "       | "
+        cell.append(f"{prefix}{i:3d}: {values}")
+    return "\n".join(lines[:start] + cell + lines[end:])
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", action="store_true")
@@ -274,6 +307,8 @@ def main():
         Path(args.root) / "rtl" / "sc_tables_pkg.sv": emit_sv(feedback, ring_poly, ps_taps, columns),
         Path(args.root) / "dv" / "model" / "sc_tables.h": emit_c(feedback, ring_poly, ps_taps, columns),
     }
+    doc_path = Path(args.root) / "doc" / "interface.rst"
+    targets[doc_path] = emit_doc(doc_path.read_text(), ps_taps)
     status = write_or_check(targets, args.check)
     print(f"ring feedback {feedback}, char poly 0x{ring_poly:017x}")
     return status
