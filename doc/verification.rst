@@ -106,7 +106,8 @@ a re-run against a checkpoint table.
      - the compressor on ATPG-like sets, with an independent check of the
        rate rule on every stream and the decoded loads read back
    * - ``tables-check``, ``regs-check``
-     - the constant tables match their generator. Every define of the
+     - the constant tables, and the phase shifter rows of the ring table in
+       the *Interface specification*, match their generator. Every define of the
        register header matches the RTL as slang elaborates it (package
        constants and codes, the STATUS layout, and the fields of the TAP data
        registers, the CONFIG registers and the LBIST register file as each
