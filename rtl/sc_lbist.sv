@@ -42,6 +42,7 @@ module sc_lbist
     output logic                                  o_capture_start,
     output logic                                  o_capture_decide,
     output logic                                  o_capture_take,
+    input  logic                                  i_capture_pulsed,
     input  logic                                  i_capture_done,
 
     // Ring generator
@@ -197,6 +198,7 @@ module sc_lbist
       .o_capture_start       (o_capture_start),
       .o_capture_decide      (o_capture_decide),
       .o_capture_take        (o_capture_take),
+      .i_capture_pulsed      (i_capture_pulsed),
       .i_capture_done        (i_capture_done),
       .o_ring_seed_load      (o_ring_seed_load),
       .o_ring_seed           (o_ring_seed),

@@ -50,6 +50,7 @@ module sc_lbist_seq
     output logic                                  o_capture_start,
     output logic                                  o_capture_decide,
     output logic                                  o_capture_take,
+    input  logic                                  i_capture_pulsed,
     input  logic                                  i_capture_done,
 
     // Ring generator
@@ -161,6 +162,7 @@ module sc_lbist_seq
   logic                                              run_end;
   logic                                              capture_start;
   logic                          [PATTERN_WIDTH-1:0] capture_count;
+  logic                                              captured_all;
   sc_fdm_pkg::fdm_lb_seq_abort_t                     abort_fdm_state;
   lbist_result_e                                     abort_result;
   logic                                              quiet;
@@ -346,7 +348,7 @@ module sc_lbist_seq
           state_nxt = LB_ST_CAPTURE;
         end
         if (state_r == LB_ST_CAPTURE && i_capture_done) begin
-          state_nxt = (capture_count == session.patterns_m1) ? LB_ST_FLUSH : LB_ST_SHIFT;
+          state_nxt = captured_all ? LB_ST_FLUSH : LB_ST_SHIFT;
         end
         if (state_r == LB_ST_FLUSH && shifted_last) begin
           state_nxt = LB_ST_COMPARE;
@@ -519,9 +521,11 @@ module sc_lbist_seq
       .o_final_match        (final_match),
       .o_window             (checkpoint_window),
       .o_capture_count      (capture_count),
+      .o_captured_all       (captured_all),
       .o_slice_valid        (o_slice_valid),
       .i_shift_pulse        (i_shift_pulse),
       .o_capture_start      (capture_start),
+      .i_capture_pulsed     (i_capture_pulsed),
       .i_capture_done       (i_capture_done),
       .o_ring_step          (o_ring_step),
       .i_ring_slice         (i_ring_slice),

@@ -24,11 +24,13 @@ module sc_lbist_seq_load
     output logic                             o_final_match,
     output window_t                          o_window,
     output logic         [PATTERN_WIDTH-1:0] o_capture_count,
+    output logic                             o_captured_all,
 
     // Clock controller
     output logic o_slice_valid,
     input  logic i_shift_pulse,
     output logic o_capture_start,
+    input  logic i_capture_pulsed,
     input  logic i_capture_done,
 
     // Ring generator and chains
@@ -170,9 +172,10 @@ module sc_lbist_seq_load
       ((load_index_r != '0) ? ((i_state == LB_ST_SHIFT) | (i_state == LB_ST_FLUSH)) :
                               load_start_ok);
 
-  // Request a capture after the last shift of a pattern, and count every
-  // capture that completes, also one that a stop or an abort lets finish
-  // after the run has left the capture state
+  // Request a capture after the last shift of a pattern. Count every
+  // capture at its last pulse, also one that a stop or an abort lets finish
+  // after the run has left the capture state, or that the release cuts short
+  // in the rise settle.
   assign capture_start_nxt = (i_state == LB_ST_SHIFT) & shifted_last & ~i_abort & ~table_mismatch;
   assign capture_pending_nxt = (i_state != LB_ST_IDLE) &
       (capture_start_nxt | (capture_pending_r & ~i_capture_done));
@@ -181,7 +184,7 @@ module sc_lbist_seq_load
     capture_count_nxt = capture_count_r;
     if (i_seed_enter) begin
       capture_count_nxt = '0;
-    end else if (capture_pending_r && i_capture_done) begin
+    end else if (i_capture_pulsed) begin
       capture_count_nxt = capture_count_r + 1'b1;
     end
   end
@@ -353,6 +356,9 @@ module sc_lbist_seq_load
   assign o_window = window_r;
   assign o_capture_count = capture_count_r;
 
+  // The count already holds the capture whose window closes
+  assign o_captured_all = (capture_count_r == i_patterns_m1 + 1'b1);
+
   assign o_slice_valid = chain_valid_r;
   assign o_capture_start = capture_start_r;
   assign o_ring_step = load_go;
@@ -419,6 +425,17 @@ module sc_lbist_seq_load
   assert property (i_misr_unload_done && i_state != LB_ST_IDLE |-> unload_pending_r != '0 ||
       (shifted_last && chain_response_r))
   else $error("MISR finished an unload that was not issued");
+
+  // Check that every pulsed capture is counted
+  a_pulsed_counted :
+  assert property (i_capture_pulsed && !i_seed_enter |=> capture_count_r == $past(
+      capture_count_r
+  ) + 1'b1)
+  else $error("pulsed capture missing from the pattern count");
+
+  a_pulse_of_capture :
+  assert property (i_capture_pulsed |-> capture_pending_r)
+  else $error("capture pulse without a requested capture");
 `endif
 
 endmodule

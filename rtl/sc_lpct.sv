@@ -78,6 +78,8 @@ module sc_lpct
     output logic         o_capture_start,
     output logic         o_capture_decide,
     output logic         o_capture_take,
+    output logic         o_capture_owed,
+    input  logic         i_capture_pulsed,
     input  logic         i_capture_done,
 
     // Unload tags, valid in the cycle of i_shift_pulse
@@ -118,6 +120,7 @@ module sc_lpct
   logic                       clear;
   len_t                       chain_len;
   nibble_t                    warmup;
+  logic                       owned;
   logic                       active;
   logic                       cfg_mask_write;
   mask_t                      cfg_mask_value;
@@ -154,6 +157,7 @@ module sc_lpct
 
   // Events
   logic                       ev_capture;
+  logic                       capture_busy;
   logic                       cw_seg_ready;
   logic                       ev_load_error;
   logic                       ev_frame_error;
@@ -181,7 +185,6 @@ module sc_lpct
   logic                       rx_load_last;
   logic                       rx_dec_valid;
   logic                       rx_dec_take;
-  logic                       rx_capture;
   logic                       rx_ring_clear;
   logic                       rx_ring_step;
   nibble_t                    rx_ring_inject;
@@ -207,7 +210,8 @@ module sc_lpct
   slice_t                     seq_slice;
 
   // The tester streams only while it asks for and holds the path
-  assign active = ate_en & (i_owner == OWNER_ATE);
+  assign owned  = (i_owner == OWNER_ATE);
+  assign active = ate_en & owned;
 
   sc_lpct_regs u_regs (
       .i_clk                  (i_clk),
@@ -326,9 +330,9 @@ module sc_lpct
       .o_ctl_commit     (ctl_commit),
       .i_ctl_stage_error(ctl_stage_error),
       .i_ctl_pending    (ctl_pending),
+      .i_capture_busy   (capture_busy),
       .i_capture_count  (capture_count),
       .i_commit_count   (commit_count),
-      .o_capture        (rx_capture),
       .o_load_error     (ev_load_error),
       .o_frame_error    (ev_frame_error),
       .o_control_error  (ev_control_error),
@@ -386,7 +390,10 @@ module sc_lpct
   assign load_last = cw_load_step ? cw_load_last : rx_load_last;
   assign dec_valid = rx_dec_valid | cw_dec_valid;
   assign dec_take = cw_dec_valid ? cw_dec_take : rx_dec_take;
-  assign ev_capture = rx_capture | (cw_dec_valid & cw_dec_take);
+
+  // Count a pattern at its last capture pulse, so the count and the pulses
+  // agree in every cycle of a release
+  assign ev_capture = i_capture_pulsed;
 
   // The pending slot holds a buffer slice until the ring steps again
   always_ff @(posedge i_clk) begin
@@ -403,6 +410,7 @@ module sc_lpct
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_active             (active),
+      .i_owned              (owned),
       .i_path_drop          (i_path_drop),
       .i_chain_len          (chain_len),
       .i_ring_clear         (ring_clear),
@@ -429,6 +437,8 @@ module sc_lpct
       .o_capture_start      (o_capture_start),
       .o_capture_decide     (o_capture_decide),
       .o_capture_take       (o_capture_take),
+      .o_capture_owed       (o_capture_owed),
+      .o_capture_busy       (capture_busy),
       .i_capture_done       (i_capture_done),
       .o_unload_index       (o_unload_index),
       .o_unload_has_response(o_unload_has_response),

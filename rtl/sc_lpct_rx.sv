@@ -60,13 +60,13 @@ module sc_lpct_rx
     output logic o_ctl_commit,
     input  logic i_ctl_stage_error,
     input  logic i_ctl_pending,
+    input  logic i_capture_busy,
 
     // Counts checked by RESUME
     input count_t       i_capture_count,
     input logic   [7:0] i_commit_count,
 
     // Events and state
-    output logic o_capture,
     output logic o_load_error,
     output logic o_frame_error,
     output logic o_control_error,
@@ -158,7 +158,6 @@ module sc_lpct_rx
   logic                         ctl_start;
   logic                         ctl_drop;
   logic                         ctl_commit;
-  logic                         capture_event;
   logic                         load_error;
   logic                         frame_error;
   logic                         control_error;
@@ -212,7 +211,7 @@ module sc_lpct_rx
       RX_LIN_CRC: can_take = (count_r != '0) | ~i_ring_pending;
       RX_CTL_PAY: can_take = ctl_bad_r | cw_slot;
       RX_CTL_CRC: can_take = (count_r != '0) | ctl_bad_r | cw_done_r | cw_error_r;
-      RX_RES_CRC: can_take = (count_r != '0) | ~i_ctl_pending;
+      RX_RES_CRC: can_take = (count_r != '0) | (~i_ctl_pending & ~i_capture_busy);
       RX_CW_PAY: can_take = cw_slot;
       RX_CW_END: can_take = (nib == NIB_IDLE);
       default: can_take = 1'b1;
@@ -246,7 +245,6 @@ module sc_lpct_rx
     ctl_start      = 1'b0;
     ctl_drop       = 1'b0;
     ctl_commit     = 1'b0;
-    capture_event  = 1'b0;
     load_error     = 1'b0;
     frame_error    = 1'b0;
     control_error  = 1'b0;
@@ -355,8 +353,7 @@ module sc_lpct_rx
             dec_valid = 1'b1;
             dec_take  = (crc_received == i_load_crc);
             if (dec_take) begin
-              capture_event = 1'b1;
-              state_nxt     = RX_HUNT;
+              state_nxt = RX_HUNT;
             end else begin
               load_error     = 1'b1;
               idle_count_nxt = '0;
@@ -582,7 +579,6 @@ module sc_lpct_rx
   assign o_ctl_start = ctl_start;
   assign o_ctl_drop = ctl_drop;
   assign o_ctl_commit = ctl_commit;
-  assign o_capture = capture_event;
   assign o_load_error = load_error;
   assign o_frame_error = frame_error;
   assign o_control_error = control_error;
@@ -626,7 +622,7 @@ module sc_lpct_rx
 
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {capture_event, load_error, frame_error, control_error, ctl_commit}
+      {dec_valid && dec_take, load_error, frame_error, control_error, ctl_commit}
   ));
 
   a_codeword_abort_in_frame :
@@ -649,7 +645,7 @@ module sc_lpct_rx
   a_resume_needs_crc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_active && state_r == RX_RES_CRC && state_nxt == RX_HUNT |-> count_r == '0 &&
-      resume_match && !i_ctl_pending);
+      resume_match && !i_ctl_pending && !i_capture_busy);
 
   a_control_needs_free_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_start |-> !i_ctl_pending);

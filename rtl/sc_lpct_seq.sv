@@ -7,6 +7,7 @@ module sc_lpct_seq
     input logic i_rst_n,
 
     input logic i_active,
+    input logic i_owned,
     input logic i_path_drop,
     input len_t i_chain_len,
 
@@ -41,6 +42,8 @@ module sc_lpct_seq
     output logic   o_capture_start,
     output logic   o_capture_decide,
     output logic   o_capture_take,
+    output logic   o_capture_owed,
+    output logic   o_capture_busy,
     input  logic   i_capture_done,
 
     // Unload tags
@@ -102,6 +105,9 @@ module sc_lpct_seq
   logic                         shifted;
   logic                         shifted_last;
   logic                         decide_now;
+  logic                         owed;
+  logic                         decide_mask_write;
+  mask_t                        decide_mask_value;
   logic                         owed_r;
   logic                         suppress_r;
 
@@ -120,6 +126,16 @@ module sc_lpct_seq
   // The receiver decides every pattern before the next header, so a suppressed
   // pattern is the one that reaches the capture without a decision
   assign decide_now = (cap_state_r == CAP_STARTED) & (dec_valid_r | suppress_r);
+
+  // A take decision after the last load shift is owed to the clock
+  // controller, which holds the path for it, so it is handed over even when
+  // ATE_EN has just cleared
+  assign owed = (cap_state_r == CAP_STARTED) & dec_valid_r & dec_take_r;
+
+  // Mask mode of a taken load; a MASK codeword of the load wins
+  assign decide_mask_write = dec_valid_r & dec_take_r & (dec_mask_valid_r | (dec_mode_r != MASK_HOLD));
+  assign decide_mask_value = dec_mask_valid_r ? dec_mask_r :
+                             (dec_mode_r == MASK_NEW) ? mask_latched_r : '1;
 
   // CRC over the slices of the pattern, chain 0 first
   assign crc_seed = (ring_index_r == '0) ? CRC_INIT : crc_r;
@@ -230,6 +246,18 @@ module sc_lpct_seq
       capture_take_r   <= 1'b0;
       mask_write_r     <= 1'b0;
       drain_r          <= '0;
+
+      // Hand over an owed decision while the owner is still the tester. The
+      // flops take the values of an ordinary decision, and the next cycle
+      // without the path clears them.
+      if (owed && i_owned) begin
+        cap_state_r      <= CAP_WINDOW;
+        response_r       <= 1'b1;
+        capture_decide_r <= 1'b1;
+        capture_take_r   <= 1'b1;
+        mask_write_r     <= decide_mask_write;
+        if (decide_mask_write) mask_value_r <= decide_mask_value;
+      end
     end else begin
       capture_start_r  <= 1'b0;
       capture_decide_r <= 1'b0;
@@ -261,14 +289,8 @@ module sc_lpct_seq
         cap_state_r      <= CAP_WINDOW;
         if (dec_valid_r) dec_valid_r <= 1'b0;
         else suppress_r <= 1'b0;
-        // A MASK codeword of the load wins over the mask mode
-        if (dec_valid_r && dec_take_r && dec_mask_valid_r) begin
-          mask_write_r <= 1'b1;
-          mask_value_r <= dec_mask_r;
-        end else if (dec_valid_r && dec_take_r && dec_mode_r != MASK_HOLD) begin
-          mask_write_r <= 1'b1;
-          mask_value_r <= (dec_mode_r == MASK_NEW) ? mask_latched_r : '1;
-        end
+        mask_write_r <= decide_mask_write;
+        if (decide_mask_write) mask_value_r <= decide_mask_value;
       end
 
       if (cap_state_r == CAP_WINDOW && i_capture_done) cap_state_r <= CAP_IDLE;
@@ -291,6 +313,8 @@ module sc_lpct_seq
   assign o_capture_start = capture_start_r;
   assign o_capture_decide = capture_decide_r;
   assign o_capture_take = capture_take_r;
+  assign o_capture_owed = owed;
+  assign o_capture_busy = dec_valid_r | (cap_state_r == CAP_STARTED) | (cap_state_r == CAP_WINDOW);
   assign o_unload_index = chain_index_r;
   assign o_unload_has_response = chain_response_r;
   assign o_unload_last = chain_last_r;
@@ -365,6 +389,11 @@ module sc_lpct_seq
   a_index_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chain_valid_r |-> chain_index_r < i_chain_len);
+
+  // An owed decision always reaches the clock controller
+  a_owed_handed_over :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      owed && i_owned |=> capture_decide_r && capture_take_r);
 `endif
 
 endmodule

@@ -5,6 +5,8 @@
 // must stay on o_chain_si through this cycle.
 // i_capture_start: the last load shift has been issued, scan enable may fall.
 // i_capture_decide with i_capture_take: pulse the capture (1) or skip it (0).
+// i_capture_owed: a take decision follows next cycle, so a release waits.
+// o_capture_pulsed: the last capture pulse of a taken decision is issued.
 // o_capture_done: the capture window closed, scan enable is up and settled.
 // o_holder names the requester from the request to the end of the release;
 // o_owner names it only while the path may be used.
@@ -45,6 +47,8 @@ module sc_occ
     input  logic i_capture_start,
     input  logic i_capture_decide,
     input  logic i_capture_take,
+    input  logic i_capture_owed,
+    output logic o_capture_pulsed,
     output logic o_capture_done,
 
     // CUT
@@ -267,8 +271,9 @@ module sc_occ
         end
 
         unique case (phase_r)
+          // A take decision owed for the last load shift holds the release
           PH_SHIFT: begin
-            if (leaving) begin
+            if (leaving && !(i_capture_start && i_capture_owed)) begin
               state_nxt   = ST_RELEASE;
               scan_en_nxt = 1'b0;
             end else if (i_capture_start) begin
@@ -292,7 +297,7 @@ module sc_occ
                 capture_pulse_nxt = 1'b1;
                 second_pulse_nxt  = i_capture_cfg.double_pulse;
               end
-            end else if (leaving) begin
+            end else if (leaving && !i_capture_owed) begin
               state_nxt = ST_RELEASE;
             end else if (decided && fall_settled_now) begin
               phase_nxt   = PH_RISE;
@@ -502,6 +507,7 @@ module sc_occ
   assign o_idle = (state_r == ST_IDLE) & ~quiesce_req_r;
   assign o_quiesce_req = quiesce_req_r;
   assign o_shift_pulse = shift_pulse_r;
+  assign o_capture_pulsed = capture_pulse_r & ~second_pulse_r;
   assign o_capture_done = capture_done_r;
   assign o_scan_en = scan_en_r;
   assign o_cut_rst_n = cut_released;
@@ -691,6 +697,28 @@ module sc_occ
       i_mbist_req
   ))
   else $error("memory BIST refused while it holds the path or without a request");
+
+  // Every taken decision gets its pulses before the release
+  a_owed_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_OWNED && phase_r == PH_FALL && !decided && i_capture_owed |=>
+      state_r == ST_OWNED && phase_r == PH_FALL)
+  else $error("release taken with a capture decision owed");
+
+  a_take_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_OWNED && phase_r == PH_FALL && decided && take |=>
+      state_r == ST_OWNED && phase_r inside {PH_FALL, PH_PULSE})
+  else $error("release taken before the pulses of a taken capture");
+
+  a_pulse_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_OWNED && phase_r == PH_PULSE |-> capture_pulse_r)
+  else $error("pulse phase without a capture pulse");
+
+  a_pulsed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_capture_pulsed |=> !o_capture_pulsed)
+  else $error("one capture reported as pulsed twice");
 
 `endif
 

@@ -440,6 +440,7 @@ module sc_top
   logic                                  lpct_capture_start;
   logic                                  lpct_capture_decide;
   logic                                  lpct_capture_take;
+  logic                                  lpct_capture_owed;
   len_t                                  lpct_unload_index;
   logic                                  lpct_unload_has_response;
   logic                                  lpct_unload_last;
@@ -504,6 +505,8 @@ module sc_top
   logic         capture_start;
   logic         capture_decide;
   logic         capture_take;
+  logic         capture_owed;
+  logic         capture_pulsed;
   logic         capture_done;
   logic         cut_gate_en;
   logic         mbist_path_req;
@@ -536,6 +539,8 @@ module sc_top
       .i_capture_start (capture_start),
       .i_capture_decide(capture_decide),
       .i_capture_take  (capture_take),
+      .i_capture_owed  (capture_owed),
+      .o_capture_pulsed(capture_pulsed),
       .o_capture_done  (capture_done),
       .o_cut_clk       (o_cut_clk),
       .o_scan_en       (o_scan_en),
@@ -547,8 +552,10 @@ module sc_top
 
   // Receiver and hybrid controller
   logic                    lpct_shift_pulse;
+  logic                    lpct_capture_pulsed;
   logic                    lpct_capture_done;
   logic                    lbist_shift_pulse;
+  logic                    lbist_capture_pulsed;
   logic                    lbist_capture_done;
   len_t                    unload_index;
   logic                    unload_has_response;
@@ -575,10 +582,12 @@ module sc_top
   logic   [           5:0] cfg_parity_error;
 
   // Pulses of the clock controller go to the holder only
-  assign lpct_shift_pulse   = ~lbist_path & shift_pulse;
-  assign lpct_capture_done  = ~lbist_path & capture_done;
-  assign lbist_shift_pulse  = lbist_path & shift_pulse;
-  assign lbist_capture_done = lbist_path & capture_done;
+  assign lpct_shift_pulse     = ~lbist_path & shift_pulse;
+  assign lpct_capture_pulsed  = ~lbist_path & capture_pulsed;
+  assign lpct_capture_done    = ~lbist_path & capture_done;
+  assign lbist_shift_pulse    = lbist_path & shift_pulse;
+  assign lbist_capture_pulsed = lbist_path & capture_pulsed;
+  assign lbist_capture_done   = lbist_path & capture_done;
 
   sc_lpct u_lpct (
       .i_clk                  (i_clk),
@@ -642,6 +651,8 @@ module sc_top
       .o_capture_start        (lpct_capture_start),
       .o_capture_decide       (lpct_capture_decide),
       .o_capture_take         (lpct_capture_take),
+      .o_capture_owed         (lpct_capture_owed),
+      .i_capture_pulsed       (lpct_capture_pulsed),
       .i_capture_done         (lpct_capture_done),
       .o_unload_index         (lpct_unload_index),
       .o_unload_has_response  (lpct_unload_has_response),
@@ -679,6 +690,7 @@ module sc_top
   assign capture_start = lbist_path ? lbist_capture_start : lpct_capture_start;
   assign capture_decide = lbist_path ? lbist_capture_decide : lpct_capture_decide;
   assign capture_take = lbist_path ? lbist_capture_take : lpct_capture_take;
+  assign capture_owed = ~lbist_path & lpct_capture_owed;
   assign unload_index = lbist_path ? lbist_unload_index : lpct_unload_index;
   assign unload_has_response = lbist_path ? lbist_unload_has_response : lpct_unload_has_response;
   assign unload_last = lbist_path ? lbist_unload_last : lpct_unload_last;
@@ -822,6 +834,7 @@ module sc_top
       .o_capture_start       (lbist_capture_start),
       .o_capture_decide      (lbist_capture_decide),
       .o_capture_take        (lbist_capture_take),
+      .i_capture_pulsed      (lbist_capture_pulsed),
       .i_capture_done        (lbist_capture_done),
       .o_ring_seed_load      (lbist_seed_load),
       .o_ring_seed           (lbist_seed),

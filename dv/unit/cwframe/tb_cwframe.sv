@@ -80,6 +80,7 @@ module tb_cwframe;
   logic                capture_start;
   logic                capture_decide;
   logic                capture_take;
+  logic                capture_pulsed;
   logic                capture_done;
   len_t                unload_index;
   logic                unload_has_response;
@@ -160,6 +161,8 @@ module tb_cwframe;
       .o_capture_start        (capture_start),
       .o_capture_decide       (capture_decide),
       .o_capture_take         (capture_take),
+      .o_capture_owed         (),
+      .i_capture_pulsed       (capture_pulsed),
       .i_capture_done         (capture_done),
       .o_unload_index         (unload_index),
       .o_unload_has_response  (unload_has_response),
@@ -238,6 +241,7 @@ module tb_cwframe;
       .i_capture_start (capture_start),
       .i_capture_decide(capture_decide),
       .i_capture_take  (capture_take),
+      .o_capture_pulsed(capture_pulsed),
       .o_capture_done  (capture_done),
       .o_capture_pulses(occ_pulses),
       .o_decisions     (occ_decisions),

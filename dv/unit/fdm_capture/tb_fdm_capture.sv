@@ -304,6 +304,8 @@ module tb_fdm_capture;
       .i_capture_start (capture_start),
       .i_capture_decide(capture_decide),
       .i_capture_take  (capture_take),
+      .i_capture_owed  (1'b0),
+      .o_capture_pulsed(),
       .o_capture_done  (capture_done),
       .o_cut_clk       (cut_clk),
       .o_scan_en       (scan_en),

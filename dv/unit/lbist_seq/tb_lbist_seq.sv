@@ -103,6 +103,7 @@ module tb_lbist_seq;
   logic                                capture_start;
   logic                                capture_decide;
   logic                                capture_take;
+  logic                                capture_pulsed;
   logic                                capture_done;
   logic                                cut_clk;
   logic                                scan_en;
@@ -178,6 +179,7 @@ module tb_lbist_seq;
       .o_capture_start       (capture_start),
       .o_capture_decide      (capture_decide),
       .o_capture_take        (capture_take),
+      .i_capture_pulsed      (capture_pulsed),
       .i_capture_done        (capture_done),
       .o_ring_seed_load      (seed_load),
       .o_ring_seed           (seed),
@@ -224,6 +226,8 @@ module tb_lbist_seq;
       .i_capture_start (capture_start),
       .i_capture_decide(capture_decide),
       .i_capture_take  (capture_take),
+      .i_capture_owed  (1'b0),
+      .o_capture_pulsed(capture_pulsed),
       .o_capture_done  (capture_done),
       .o_cut_clk       (cut_clk),
       .o_scan_en       (scan_en),

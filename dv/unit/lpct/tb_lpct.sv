@@ -69,6 +69,8 @@ module tb_lpct;
   logic capture_start;
   logic capture_decide;
   logic capture_take;
+  logic capture_owed;
+  logic capture_pulsed;
   logic capture_done;
   len_t unload_index;
   logic unload_has_response;
@@ -152,6 +154,8 @@ module tb_lpct;
       .o_capture_start        (capture_start),
       .o_capture_decide       (capture_decide),
       .o_capture_take         (capture_take),
+      .o_capture_owed         (capture_owed),
+      .i_capture_pulsed       (capture_pulsed),
       .i_capture_done         (capture_done),
       .o_unload_index         (unload_index),
       .o_unload_has_response  (unload_has_response),
@@ -201,6 +205,7 @@ module tb_lpct;
       .i_capture_start (capture_start),
       .i_capture_decide(capture_decide),
       .i_capture_take  (capture_take),
+      .o_capture_pulsed(capture_pulsed),
       .o_capture_done  (capture_done),
       .o_capture_pulses(occ_pulses),
       .o_decisions     (occ_decisions),

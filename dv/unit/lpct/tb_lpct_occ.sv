@@ -17,6 +17,7 @@ module tb_lpct_occ
     input  logic i_capture_start,
     input  logic i_capture_decide,
     input  logic i_capture_take,
+    output logic o_capture_pulsed,
     output logic o_capture_done,
 
     output int o_capture_pulses,
@@ -61,6 +62,7 @@ module tb_lpct_occ
       phase            <= PH_SHIFT;
       o_shift_pulse    <= 1'b0;
       o_capture_done   <= 1'b0;
+      o_capture_pulsed <= 1'b0;
       decided          <= 1'b0;
       take             <= 1'b0;
       wait_count       <= 0;
@@ -69,8 +71,9 @@ module tb_lpct_occ
       o_decisions      <= 0;
       o_suppressed     <= 0;
     end else begin
-      o_shift_pulse  <= 1'b0;
-      o_capture_done <= 1'b0;
+      o_shift_pulse    <= 1'b0;
+      o_capture_done   <= 1'b0;
+      o_capture_pulsed <= 1'b0;
       if (i_capture_decide) begin
         if (decided) $fatal(1, "occ: second capture decision");
         decided     <= 1'b1;
@@ -108,6 +111,7 @@ module tb_lpct_occ
           o_capture_pulses <= o_capture_pulses + 1;
           pulses_left      <= pulses_left - 1;
           if (pulses_left == 1) begin
+            o_capture_pulsed <= 1'b1;
             phase      <= PH_RISE;
             wait_count <= 1;
           end

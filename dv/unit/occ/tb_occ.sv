@@ -77,6 +77,7 @@ module tb_occ;
   logic                                  capture_start;
   logic                                  capture_decide;
   logic                                  capture_take;
+  logic                                  capture_owed;
   logic         [RESET_CYCLES_WIDTH-1:0] reset_cycles_cfg;
 
   owner_e                                owner;
@@ -91,6 +92,7 @@ module tb_occ;
   logic                                  refused;
   logic                                  quiesce_req;
   logic                                  shift_pulse;
+  logic                                  capture_pulsed;
   logic                                  capture_done;
   logic                                  cut_clk;
   logic                                  scan_en;
@@ -121,6 +123,8 @@ module tb_occ;
       .i_capture_start (capture_start),
       .i_capture_decide(capture_decide),
       .i_capture_take  (capture_take),
+      .i_capture_owed  (capture_owed),
+      .o_capture_pulsed(capture_pulsed),
       .o_capture_done  (capture_done),
       .o_cut_clk       (cut_clk),
       .o_scan_en       (scan_en),
@@ -590,6 +594,7 @@ module tb_occ;
   int unsigned trace_to = 0;
 
   initial begin
+    capture_owed = 1'b0;
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("trace_to=%d", trace_to));
   end
