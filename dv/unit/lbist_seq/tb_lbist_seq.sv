@@ -367,6 +367,8 @@ module tb_lbist_seq;
   slice_t     chain_si_half;
   int         capture_pulses = 0;
   logic       capture_window = 1'b0;
+  int         window_pulses = 0;
+  int         cut_captures = 0;
 
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) chain_so[c] = cut_cells[c][used_cells(c, cut_len)-1];
@@ -385,10 +387,12 @@ module tb_lbist_seq;
       cut_pattern = -1;
       cut_run     = int'(rerun);
       cut_session = int'(session);
+      cut_captures = 0;
     end
     if (capture_start) begin
       cut_pattern++;
       capture_window = 1'b1;
+      window_pulses  = 0;
     end
     if (capture_done || !cut_rst_n || !rst_n) capture_window = 1'b0;
     #1;
@@ -397,6 +401,8 @@ module tb_lbist_seq;
         void'(cut_shift(cut_cells, cut_len, chain_si_half));
       end else if (capture_window) begin
         capture_pulses++;
+        window_pulses++;
+        if (window_pulses == (sessions[cut_session].double_pulse ? 2 : 1)) cut_captures++;
         cut_capture(cut_cells, cut_len, (cut_session == defect_session) ? defect : NO_DEFECT,
                     cut_pattern, cut_run);
       end
@@ -1175,6 +1181,39 @@ module tb_lbist_seq;
       end
     end
     check_results();
+
+    // A wake or stop up to three cycles after the last capture pulse of
+    // pattern 4, well inside the rise settle, still counts that capture
+    for (int double_pulse = 0; double_pulse < 2; double_pulse++) begin
+      for (int by_stop = 0; by_stop < 2; by_stop++) begin
+        for (int delay = 0; delay < 4; delay++) begin
+          begin_test($sformatf("%s_%0d_after_last_pulse_double%0d", by_stop ? "stop" : "wake", delay,
+                               double_pulse));
+          set_session(1, 64'h21 + 64'(delay), 12, 16, 16'h0000, 1'(double_pulse));
+          timing = '{fall_settle: 4'd4, rise_settle: 4'd9, reset_cycles: 8'd16};
+          expected[1] = aborted(by_stop ? CAUSE_STOP : CAUSE_WAKE);
+          start_run();
+          wait_capture(4);
+          while (cut_captures != 4) @(posedge clk);
+          repeat (delay) @(posedge clk);
+          watch_abort = 1'b1;
+          if (by_stop) begin
+            stop <= 1'b1;
+            @(posedge clk);
+            stop <= 1'b0;
+          end else begin
+            wake_req <= 1'b1;
+          end
+          wait_done();
+          check_results();
+          checks++;
+          if (cut_captures != 4 || progress_patterns != 16'(cut_captures)) begin
+            fail($sformatf("%s: PROGRESS.PATTERNS %0d after %0d captures with their pulses",
+                           test_name, progress_patterns, cut_captures));
+          end
+        end
+      end
+    end
 
     begin_test("wake_in_flush");
     set_session(2, 64'hd, 4, 16, 16'h0000, 1'b0);

@@ -13,4 +13,5 @@ rtl/sc_lpct.sv
 dv/unit/lpct/tb_lpct_ref_pkg.sv
 dv/unit/lpct/tb_lpct_occ.sv
 dv/unit/lpct/tb_lpct_cwdec.sv
+dv/unit/lpct/tb_lpct_release.sv
 dv/unit/lpct/tb_lpct.sv

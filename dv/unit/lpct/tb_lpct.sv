@@ -91,6 +91,9 @@ module tb_lpct;
   int occ_pulses;
   int occ_decisions;
   int occ_suppressed;
+  logic release_start = 1'b0;
+  logic release_done;
+  int release_errors;
 
   sc_lpct u_dut (
       .i_clk                  (clk),
@@ -210,6 +213,13 @@ module tb_lpct;
       .o_capture_pulses(occ_pulses),
       .o_decisions     (occ_decisions),
       .o_suppressed    (occ_suppressed)
+  );
+
+  // Tester release with the clock controller, run at the end
+  tb_lpct_release u_release (
+      .i_start (release_start),
+      .o_done  (release_done),
+      .o_errors(release_errors)
   );
 
   tb_lpct_cwdec u_cwdec (
@@ -1458,6 +1468,12 @@ module tb_lpct;
     reg_read(CFG_CHAIN_LEN, 32'd1200, 1'b0);
 
     $display("[%0d] %0d shifts checked", cycle, shift_count);
+
+    // Clear ATE_EN at every cycle of a capture window
+    $display("[%0d] ATE_EN cleared over the capture window", cycle);
+    release_start = 1'b1;
+    wait (release_done);
+    if (release_errors != 0) $fatal(1, "%0d release errors", release_errors);
     $display("TEST PASSED");
     $finish;
   end
