@@ -890,6 +890,13 @@ finish, lowers ``o_scan_en``, waits FALL_SETTLE cycles, returns the CUT clock
 to pass-through and drops ``o_quiesce_req``. ``o_chain_si`` is 0 from the first
 cycle of the release.
 
+A pair is in progress when the last load shift of a pattern and its CRC
+decision both came before the cycle in which ATE_EN clears, and the CRC
+matched. Such a pattern gets its capture pulses before the release and is
+counted. Any other pattern of the frame is neither captured nor counted, so
+the capture count always equals the patterns that got their pulses, and you
+resend from the first pattern it does not include.
+
 ``o_scan_en`` rises only while ``i_quiesce_ack`` is high. If the acknowledge
 falls while the tester owns the path, ``o_scan_en`` falls at once, the path is
 released as above and the refused flag is set. A request for the path while
@@ -1542,8 +1549,10 @@ Capture window
 After the last load shift of a pattern ``o_scan_en`` falls at once, whatever
 the CRC. After FALL_SETTLE cycles and the CRC decision, a captured pattern
 gets one CUT clock pulse (CAPTURE.DOUBLE clear) or two pulses on consecutive
-cycles (DOUBLE set). A suppressed pattern gets none. ``o_scan_en`` then rises
-and the next load shift comes no earlier than RISE_SETTLE cycles later.
+cycles (DOUBLE set). A suppressed pattern gets none. The capture count goes up
+at the rising edge of ``o_cut_clk`` that gives the last pulse. ``o_scan_en``
+then rises and the next load shift comes no earlier than RISE_SETTLE cycles
+later.
 Shift pulses are at least two cycles apart. A launch-capture pair is never
 split.
 
@@ -2070,10 +2079,13 @@ clears DONE in the same cycle, and it sets STATUS.DONE even when a start or
 CLEAR in the same cycle clears it. Every RESULT is still set to NONE in that
 case.
 
-PROGRESS follows the session running. PROGRESS.PATTERNS counts its completed
-captures and restarts from 0 at the start of each session and at the start of
-the re-run. PROGRESS.WINDOW counts the checkpoints taken in the current run of
-the session, so it stops at ``W - 1``. Both keep their values after the run.
+PROGRESS follows the session running. PROGRESS.PATTERNS counts its captures
+and restarts from 0 at the start of each session and at the start of the
+re-run. A capture is counted at the rising edge of ``o_cut_clk`` that gives
+its last pulse, so one that an abort lets finish is counted even when the
+release cuts its rise settle short. PROGRESS.WINDOW counts the checkpoints
+taken in the current run of the session, so it stops at ``W - 1``. Both keep
+their values after the run.
 
 ``o_fault`` is high while the alarm is set or while a session of the last run
 has RESULT FAIL. CLEAR and the next start clear the second part. ``o_irq`` is
@@ -2789,7 +2801,7 @@ Concurrent requests
      - refused
    * - ATE_EN cleared while a frame is in progress
      - the frame is aborted without further shifts, after a launch-capture
-       pair in progress has completed
+       pair in progress has completed (see "Scan-path ownership")
    * - Update-DR of CONFIG or LBIST while an access is in flight
      - the new access is dropped and flagged
    * - TAP reset and core reset at once
