@@ -252,6 +252,10 @@ module tb_occ;
     end
   endtask
 
+  // o_capture_pulsed of the cycle that ended
+  logic pulsed_half = 1'b0;
+  always @(negedge clk) pulsed_half <= capture_pulsed;
+
   // Sample one edge: inputs of the cycle that ended, outputs of the new one
   task automatic model_edge();
     int     n;
@@ -281,6 +285,7 @@ module tb_occ;
     bit     exp_done;
     bit     exp_refused;
     bit     committed;
+    bit     last_capture_edge;
     class_e where;
 
     n = int'(edge_index);
@@ -301,6 +306,7 @@ module tb_occ;
     // passes for the memory BIST from its request to the end of its release.
     passing = mode == M_FUNC || mode == M_WAIT || mode == M_CUT_RESET || mode == M_MBIST ||
         (mode == M_RELEASE && m_holder == OWNER_MBIST);
+    last_capture_edge = 1'b0;
     if (!checking) begin
       // Nothing is known before the first reset
     end else if (passing) begin
@@ -321,6 +327,7 @@ module tb_occ;
         if (n - t_se < f) fail("capture edge inside the fall settle");
         pulses_seen++;
         capture_edges++;
+        last_capture_edge = (pulses_seen == pulses);
       end else begin
         fail("unexpected CUT clock edge");
       end
@@ -328,6 +335,11 @@ module tb_occ;
       if (sp_q) fail("shift pulse without a CUT edge");
       if (mode == M_CAP && decided && take && pulses_seen < pulses && n == t_first + pulses_seen)
         fail("missing capture edge");
+    end
+
+    // The pulsed flag marks the cycle that ends with the last capture edge
+    if (checking && pulsed_half !== last_capture_edge) begin
+      fail("o_capture_pulsed out of step with the last capture edge");
     end
 
     // Spacing and acknowledge invariants
@@ -1465,6 +1477,128 @@ module tb_occ;
     wait_free();
   endtask
 
+  // ---------------------------------------------------------------------
+  // Directed tests of the tester release around a capture. The model does
+  // not follow an owed decision, so it is off until the core reset at the end.
+
+  int unsigned pulsed_count = 0;
+  int unsigned edges_after_shift;
+  int unsigned pulsed_after_shift;
+  always @(posedge clk) if (rst_n && pulsed_half) pulsed_count++;
+
+  // Take the path for the tester and issue the last load shift of a pattern.
+  // With drop set, the request falls in the cycle of the capture start.
+  task automatic tester_last_shift(input bit drop = 1'b0);
+    wait_free();
+    ate_req = 1'b1;
+    while (!path_ready) next_cycle();
+    slice_valid = 1'b1;
+    while (!shift_pulse) next_cycle();
+    next_cycle();
+    edges_after_shift  = cut_edge_count;
+    pulsed_after_shift = pulsed_count;
+    slice_valid        = 1'b0;
+    capture_start      = 1'b1;
+    if (drop) ate_req = 1'b0;
+    if (!drop) begin
+      next_cycle();
+      capture_start = 1'b0;
+    end
+  endtask
+
+  // Wait for the end of the release and count the capture edges and the
+  // pulsed flags since the given counts
+  task automatic finish_release(input int unsigned edges_before, input int unsigned pulsed_before,
+                                output int edges, output int flags);
+    int waited;
+    waited = 0;
+    while (quiesce_req && waited < 200) begin
+      next_cycle();
+      waited++;
+    end
+    if (quiesce_req) fail("tester release did not end");
+    edges = int'(cut_edge_count - edges_before);
+    flags = int'(pulsed_count - pulsed_before);
+  endtask
+
+  // ATE_EN falls in the fall settle, or with the capture start when delay is
+  // negative, with a take decision owed: the decision follows a cycle later
+  // and gets its pulses before the release. Without an owed decision the
+  // path is released with no pulse.
+  task automatic test_owed_release(bit double_pulse, bit owed, int delay);
+    int edges;
+    int flags;
+    int wanted;
+    $display("tester release %0d cycles into the fall settle, owed %0d, double %0d", delay, owed,
+             double_pulse);
+    cfg = '{rise_settle: 4'd2, fall_settle: 4'd6, double_pulse: double_pulse};
+    tester_last_shift(delay < 0);
+    repeat (delay) next_cycle();
+    ate_req      = 1'b0;
+    capture_owed = owed;
+    next_cycle();
+    capture_start  = 1'b0;
+    capture_owed   = 1'b0;
+    capture_decide = owed;
+    capture_take   = owed;
+    next_cycle();
+    capture_decide = 1'b0;
+    capture_take   = 1'b0;
+    finish_release(edges_after_shift, pulsed_after_shift, edges, flags);
+    wanted = owed ? (double_pulse ? 2 : 1) : 0;
+    if (edges != wanted || flags != (owed ? 1 : 0)) begin
+      fail($sformatf(
+           "%0d capture edges and %0d pulsed flags in the release, expected %0d and %0d",
+           edges,
+           flags,
+           wanted,
+           owed ? 1 : 0
+           ));
+    end
+  endtask
+
+  // The release comes up to three cycles after the last capture pulse,
+  // before the rise settle ends: the capture is still reported as pulsed
+  task automatic test_late_release(bit double_pulse, int delay);
+    int edges;
+    int flags;
+    $display("tester release %0d cycles after the last capture pulse, double %0d", delay,
+             double_pulse);
+    cfg = '{rise_settle: 4'd8, fall_settle: 4'd2, double_pulse: double_pulse};
+    tester_last_shift();
+    capture_decide = 1'b1;
+    capture_take   = 1'b1;
+    next_cycle();
+    capture_decide = 1'b0;
+    capture_take   = 1'b0;
+    while (!capture_pulsed) next_cycle();
+    repeat (delay) next_cycle();
+    ate_req = 1'b0;
+    finish_release(edges_after_shift, pulsed_after_shift, edges, flags);
+    if (edges != (double_pulse ? 2 : 1) || flags != 1) begin
+      fail($sformatf("%0d capture edges and %0d pulsed flags for one capture", edges, flags));
+    end
+  endtask
+
+  task automatic run_release_directed();
+    ack_manual = 1'b1;
+    ack_value  = 1'b1;
+    checking   = 1'b0;
+    for (int double_pulse = 0; double_pulse < 2; double_pulse++) begin
+      for (int delay = -1; delay < 4; delay++) begin
+        test_owed_release(1'(double_pulse), 1'b1, delay);
+        test_owed_release(1'(double_pulse), 1'b0, delay);
+        if (delay >= 0) test_late_release(1'(double_pulse), delay);
+      end
+    end
+    cfg = '{rise_settle: 4'd4, fall_settle: 4'd4, double_pulse: 1'b1};
+    rst_n <= 1'b0;
+    repeat (2) next_cycle();
+    rst_n <= 1'b1;
+    next_cycle();
+    ack_manual = 1'b0;
+  endtask
+
   task automatic run_mbist_directed();
     ack_manual = 1'b1;
     ack_value  = 1'b0;
@@ -1544,6 +1678,9 @@ module tb_occ;
     flip_window = 1'b0;
     for (int which = 0; which < IDLE_FLIPS; which++) flipped_idle_flop(which);
     flipped_owned_state();
+
+    // Tester releases around a capture
+    run_release_directed();
 
     // Memory BIST as a third owner, directed, then in random sessions with
     // the other two
