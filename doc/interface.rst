@@ -29,15 +29,16 @@ Clocks and resets
      - every unit except the TAP controller
    * - TAP
      - ``i_tck``, up to 20 MHz, asynchronous to ``i_clk``
-     - ``i_trst_n``, asynchronous assertion, released synchronously to TCK.
-       The Test-Logic-Reset state also counts as a TAP reset.
+     - ``i_trst_n``, asynchronous assertion, released synchronously to TCK,
+       and ``i_por_n``. The Test-Logic-Reset state also counts as a TAP reset.
      - TAP controller, IR, BYPASS, IDCODE, boundary-scan control, DR shift
-       registers
+       registers, instrument network, TAP sides of the crossings
    * - power-on
      - ``i_clk``
      - ``i_por_n``, active low, passed through its own two-flop synchronizer
        in the top
-     - the memory BIST repair words and their parity, the fuse record load
+     - the memory BIST repair words and their parity, the fuse record load,
+       and the whole TAP domain
 
 ``i_rst_n`` enters the core through a reset synchronizer that asserts the
 core reset as soon as ``i_rst_n`` falls and releases it two edges after
@@ -46,10 +47,19 @@ which ``i_rst_n`` is sampled high as edge 0, the core logic leaves reset at
 edge 2. Every core register takes its reset value at the first edge at which
 ``i_rst_n`` is low, and keeps it through edge 1.
 
-``i_por_n`` passes a synchronizer of the same kind. It resets only the
-repair words of the memory BIST and starts the fuse record load, so a core
-reset alone never takes the repair away from a memory in use. Assert
+``i_por_n`` passes a synchronizer of the same kind. In the core it resets
+only the repair words of the memory BIST and starts the fuse record load, so
+a core reset alone never takes the repair away from a memory in use. Assert
 ``i_rst_n`` with ``i_por_n`` at power-on.
+
+``i_por_n`` also resets the TAP domain as TRST does, at once and without
+TCK. After power-up the controller is therefore in Test-Logic-Reset with
+IDCODE selected even when ``i_trst_n`` is not driven. Its release reaches the
+controller through a two-flop synchronizer on TCK, so the controller stays in
+Test-Logic-Reset for the first two rising edges of TCK after ``i_por_n``
+rises, whatever TMS is, and for three when ``i_por_n`` rises close to an edge
+of a running TCK. Keep TMS high for these edges, as after any power-up
+without TRST.
 
 Scan shift runs at 40 MHz. The CUT clock ``o_cut_clk`` is ``i_clk`` passed
 through a latch-based clock gate, so every shift, launch and capture pulse is
@@ -168,8 +178,8 @@ Top-level ports
      - out
      - 1
      - ``i_tck``
-     - TAP reset for the instruments: high while ``i_trst_n`` is low or the
-       controller is in Test-Logic-Reset
+     - TAP reset for the instruments: high while ``i_trst_n`` or ``i_por_n``
+       is low or the controller is in Test-Logic-Reset
    * - ``i_chan``
      - in
      - 4
@@ -2720,7 +2730,8 @@ and an access in flight are dropped, and the TAP sides of the register
 request, response and STATUS snapshot handshakes return to their reset state.
 TRST resets them at once and Test-Logic-Reset at the next rising edge of TCK,
 and they stay in reset for as long as the controller is in Test-Logic-Reset.
-The CWDATA FIFO keeps its write pointer. The core learns of the TAP reset
+The CWDATA FIFO keeps its write pointer through Test-Logic-Reset, and TRST
+and ``i_por_n`` clear it. The core learns of the TAP reset
 through a synchronized indication, asserted and released through synchronizer
 flops in the core clock domain. While the indication is set, the core ignores
 the crossing. It aborts a TAP-sourced frame as the error table gives (a LINEAR
@@ -2742,6 +2753,9 @@ before the reset is never repeated. The TAP keeps its own pointer and toggles.
 Until the TAP side sees the indication it can still take a response or
 snapshot that the core sent before the reset. The core therefore loads the
 toggle of these two handshakes only after it has seen their TAP side blocked.
+
+``i_rst_n`` alone never resets the TAP domain, so the instruction and an open
+instrument path survive a core reset. ``i_por_n`` resets both domains.
 
 Pointer and toggle synchronizers have three stages and the reset indications
 two, so an indication always arrives no later than any pointer or toggle

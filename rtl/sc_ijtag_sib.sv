@@ -55,7 +55,7 @@ module sc_ijtag_sib (
     end
   end
 
-  // TRST resets asynchronously, as every TAP flop does
+  // The TAP-domain reset acts asynchronously, as on every TAP flop
   always_ff @(posedge i_tck or negedge i_trst_n) begin
     if (!i_trst_n) begin
       shift_r  <= 1'b0;

@@ -7,6 +7,7 @@ module sc_tap
 ) (
     input  logic i_tck,
     input  logic i_trst_n,
+    input  logic i_por_n,
     input  logic i_tms,
     input  logic i_tdi,
     output logic o_tdo,
@@ -19,7 +20,7 @@ module sc_tap
     output logic o_bsr_extest,
     input  logic i_bsr_tdo,
 
-    // High in Test-Logic-Reset and during TRST, registered
+    // High in Test-Logic-Reset and during TRST or the power-on reset, registered
     output logic o_tap_reset,
 
     // Instrument network as the IJTAG data register
@@ -95,8 +96,13 @@ module sc_tap
     logic core_ready;
   } cwdata_flags_t;
 
-  // Every flop here is reset asynchronously by i_trst_n, the exception that
-  // IEEE 1149.1 makes to the synchronous reset rule of the house style.
+  // Every flop here is reset asynchronously by TRST or the power-on reset,
+  // the exception that IEEE 1149.1 makes to the synchronous reset rule of the
+  // house style.
+
+  // TAP-domain reset
+  logic                                   rst_n;
+  logic                                   por_n;
 
   // Controller
   tap_state_e                             state_r;
@@ -167,6 +173,25 @@ module sc_tap
   logic                                   tdo_en_r;
   logic                                   tdo_en_nxt;
 
+  // Reset asynchronously on TRST or the power-on reset
+  assign rst_n = i_trst_n & i_por_n;
+
+  // Hold Test-Logic-Reset until the power-on reset release has passed two TCK
+  // edges. Every flop of the TAP domain then loads its reset value, so the
+  // asynchronous release of i_por_n is safe with TCK running or stopped. TRST
+  // keeps its own asynchronous release, as IEEE 1149.1 allows.
+  sc_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0),
+      .ASYNC_RESET(1'b1)
+  ) u_por_sync (
+      .i_clk  (i_tck),
+      .i_rst_n(i_por_n),
+      .i_d    (1'b1),
+      .o_q    (por_n)
+  );
+
   // Step the controller
   always_comb begin
     unique case (state_r)
@@ -187,6 +212,9 @@ module sc_tap
       TAP_EXIT2_IR:         state_nxt = i_tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
       TAP_UPDATE_IR:        state_nxt = i_tms ? TAP_SELECT_DR : TAP_RUN_IDLE;
     endcase
+    if (!por_n) begin
+      state_nxt = TAP_TEST_LOGIC_RESET;
+    end
   end
 
   assign in_reset      = (state_r == TAP_TEST_LOGIC_RESET);
@@ -195,8 +223,8 @@ module sc_tap
   assign in_shift_dr   = (state_r == TAP_SHIFT_DR);
   assign in_update_dr  = (state_r == TAP_UPDATE_DR);
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       state_r     <= TAP_TEST_LOGIC_RESET;
       tap_reset_r <= 1'b1;
     end else begin
@@ -217,8 +245,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       ready_count_r <= '0;
     end else begin
       ready_count_r <= ready_count_nxt;
@@ -238,8 +266,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       ir_shift_r <= '0;
     end else begin
       ir_shift_r <= ir_shift_nxt;
@@ -257,8 +285,8 @@ module sc_tap
     end
   end
 
-  always_ff @(negedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(negedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       ir_r <= IR_IDCODE;
     end else begin
       ir_r <= ir_nxt;
@@ -338,8 +366,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       dr_r     <= '0;
       bypass_r <= 1'b0;
     end else begin
@@ -376,8 +404,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       nibble_count_r <= '0;
       nibble_valid_r <= 1'b0;
       nibble_data_r  <= '0;
@@ -441,8 +469,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       awaiting_r <= 1'b0;
       done_r     <= 1'b0;
       error_r    <= 1'b0;
@@ -467,8 +495,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       snap_r <= '0;
     end else begin
       snap_r <= snap_nxt;
@@ -493,8 +521,8 @@ module sc_tap
     end
   end
 
-  always_ff @(negedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(negedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       tdo_r    <= 1'b0;
       tdo_en_r <= 1'b0;
     end else begin
@@ -510,8 +538,8 @@ module sc_tap
 `ifndef SYNTHESIS
   bit checked_r;
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       checked_r <= 1'b0;
     end else begin
       checked_r <= 1'b1;

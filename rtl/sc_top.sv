@@ -117,6 +117,14 @@ module sc_top
       .o_q    (por_n)
   );
 
+  // TAP-domain reset, TRST or the power-on reset. The controller holds
+  // Test-Logic-Reset until the power-on reset release has reached TCK, which
+  // keeps every TAP-side flop at its reset value across an asynchronous
+  // release of i_por_n.
+  logic tap_rst_n;
+
+  assign tap_rst_n = i_trst_n & i_por_n;
+
   // Reset indications across the domains
   logic tap_reset;
   logic tap_reset_core;
@@ -137,7 +145,7 @@ module sc_top
       .ASYNC_RESET(1'b1)
   ) u_core_reset_sync (
       .i_clk       (i_tck),
-      .i_rst_n     (i_trst_n),
+      .i_rst_n     (tap_rst_n),
       .i_peer_rst_n(rst_n),
       .o_peer_reset(core_reset_tck)
   );
@@ -156,7 +164,7 @@ module sc_top
       .ASYNC_RESET(1'b1)
   ) u_owned_sync (
       .i_clk  (i_tck),
-      .i_rst_n(i_trst_n),
+      .i_rst_n(tap_rst_n),
       .i_d    (owned_core),
       .o_q    (owned_tck)
   );
@@ -180,6 +188,7 @@ module sc_top
   ) u_tap (
       .i_tck          (i_tck),
       .i_trst_n       (i_trst_n),
+      .i_por_n        (i_por_n),
       .i_tms          (i_tms),
       .i_tdi          (i_tdi),
       .o_tdo          (o_tdo),
@@ -220,7 +229,7 @@ module sc_top
 
   sc_ijtag u_ijtag (
       .i_tck         (i_tck),
-      .i_trst_n      (i_trst_n),
+      .i_trst_n      (tap_rst_n),
       .i_tap_reset   (tap_reset),
       .i_select      (ijtag_select),
       .i_capture     (o_ijtag_capture),
@@ -237,8 +246,8 @@ module sc_top
       .o_parity_error(ijtag_parity_error)
   );
 
-  // The reset flop of the TAP is set by TRST at once and stays set in
-  // Test-Logic-Reset, so it is the instruments' reset as it stands
+  // The reset flop of the TAP is set by the TAP-domain reset at once and
+  // stays set in Test-Logic-Reset, so it is the instruments' reset as it stands
   assign o_ijtag_reset = tap_reset;
 
   // Bring the network's parity error into the core for the alarm
@@ -267,7 +276,7 @@ module sc_top
       .READ_ASYNC_RESET (1'b0)
   ) u_stream_fifo (
       .i_wclk       (i_tck),
-      .i_wrst_n     (i_trst_n),
+      .i_wrst_n     (tap_rst_n),
       .i_wpeer_reset(core_reset_tck),
       .i_wvalid     (tap_nib_valid),
       .i_wdata      (tap_nib_data),
@@ -281,7 +290,7 @@ module sc_top
   );
 
   // Register access crossings. Test-Logic-Reset clears their TAP sides as
-  // TRST does, so that the core can realign to them.
+  // the TAP-domain reset does, so that the core can realign to them.
   logic     core_req_valid;
   reg_req_t core_req;
   logic     core_rsp_valid;
@@ -295,7 +304,7 @@ module sc_top
       .DST_ASYNC_RESET(1'b0)
   ) u_req_xhs (
       .i_src_clk       (i_tck),
-      .i_src_rst_n     (i_trst_n),
+      .i_src_rst_n     (tap_rst_n),
       .i_src_sync_rst_n(~tap_reset),
       .i_src_peer_reset(core_reset_tck),
       .i_src_valid     (tap_req_valid),
@@ -323,7 +332,7 @@ module sc_top
       .i_src_data      (core_rsp),
       .o_src_ready     (core_rsp_ready),
       .i_dst_clk       (i_tck),
-      .i_dst_rst_n     (i_trst_n),
+      .i_dst_rst_n     (tap_rst_n),
       .i_dst_sync_rst_n(~tap_reset),
       .i_dst_peer_reset(core_reset_tck),
       .o_dst_valid     (tap_rsp_valid),
@@ -349,7 +358,7 @@ module sc_top
       .i_src_data      (core_snap),
       .o_src_ready     (core_snap_ready),
       .i_dst_clk       (i_tck),
-      .i_dst_rst_n     (i_trst_n),
+      .i_dst_rst_n     (tap_rst_n),
       .i_dst_sync_rst_n(~tap_reset),
       .i_dst_peer_reset(core_reset_tck),
       .o_dst_valid     (tap_snap_valid),
@@ -1017,8 +1026,8 @@ module sc_top
   assert property (@(posedge i_clk) !(fifo_valid && fifo_ready && (!rst_n || tap_reset_core)))
   else $error("stream FIFO read while the core or the TAP is in reset");
 
-  // TRST sets the TAP reset flop at once, so sampling that flop on TCK also
-  // covers TRST low without using the asynchronous reset as data
+  // The TAP-domain reset sets the TAP reset flop at once, so sampling that
+  // flop on TCK also covers that reset without using it as data
   a_no_write_in_reset :
   assert property (@(posedge i_tck) !(tap_nib_valid && tap_nib_ready && (core_reset_tck || tap_reset)))
   else $error("stream FIFO written while the core or the TAP is in reset");

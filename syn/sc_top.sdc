@@ -87,9 +87,12 @@ set_output_delay -clock tck -min 0.0 $ijtag_outputs
 set_output_delay -clock tck -max 10.0 $ijtag_scan_outputs
 set_output_delay -clock tck -min 0.0 $ijtag_scan_outputs
 
-# The core and power-on resets are synchronous to i_clk and each enters only
-# its two-flop reset synchronizer in sc_top, so they are timed like any core
-# input.
+# The core and power-on resets are synchronous to i_clk and are timed like any
+# core input. i_por_n also clears every TAP-side flop asynchronously, so its
+# paths to their reset pins end in tck and fall under the crossing bound. Its
+# release there needs no tighter check, because the TAP controller holds
+# Test-Logic-Reset, and with it every TAP-side flop at its reset value, until
+# the release has passed the TCK synchronizer in sc_tap.
 set reset_inputs [get_ports {i_rst_n i_por_n}]
 set_input_delay -clock core_clk -max 5.0 $reset_inputs
 set_input_delay -clock core_clk -min 0.2 $reset_inputs

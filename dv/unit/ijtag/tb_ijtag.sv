@@ -67,6 +67,7 @@ module tb_ijtag;
   logic tms;
   logic tdi;
   logic trst_n;
+  logic por_n;
   logic tdo;
   logic tdo_en;
   logic rst_n;
@@ -83,6 +84,7 @@ module tb_ijtag;
 
   // Wires between the units, named as in sc_top
   logic core_rst_n;
+  logic tap_rst_n;
   logic tap_reset;
   logic ijtag_select;
   logic ijtag_tdo;
@@ -110,10 +112,14 @@ module tb_ijtag;
       .o_q    (core_rst_n)
   );
 
+  // TAP-domain reset of sc_top
+  assign tap_rst_n = trst_n & por_n;
+
   // TAP with its core side idle: no owner, no register traffic, no status
   sc_tap u_tap (
       .i_tck          (tck),
       .i_trst_n       (trst_n),
+      .i_por_n        (por_n),
       .i_tms          (tms),
       .i_tdi          (tdi),
       .o_tdo          (tdo),
@@ -146,7 +152,7 @@ module tb_ijtag;
   // Instrument network, wired to the TAP as in sc_top
   sc_ijtag u_ijtag (
       .i_tck         (tck),
-      .i_trst_n      (trst_n),
+      .i_trst_n      (tap_rst_n),
       .i_tap_reset   (tap_reset),
       .i_select      (ijtag_select),
       .i_capture     (ijtag_capture),
@@ -553,7 +559,7 @@ module tb_ijtag;
       $fatal(1, "ijtag: enables %b%b%b in %s with IR %h", ijtag_capture, ijtag_shift, ijtag_update,
              ref_state.name(), ref_ir);
     end
-    if (ijtag_reset !== (!trst_n || ref_state == TAP_TEST_LOGIC_RESET)) begin
+    if (ijtag_reset !== (!tap_rst_n || ref_state == TAP_TEST_LOGIC_RESET)) begin
       $fatal(1, "ijtag: o_ijtag_reset %b in %s", ijtag_reset, ref_state.name());
     end
 
@@ -795,6 +801,40 @@ module tb_ijtag;
   endfunction
 
   // Checks
+  // Power up from random flops with TRST high and TCK stopped, and apply the
+  // power-on reset with the core reset. The network must be closed and
+  // reset, and the parity error must stay clear in the core.
+  task automatic check_power_up();
+    bit unused;
+    #(1ns);
+    por_n = 1'b0;
+    repeat (10) @(posedge clk);
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    fault_check_on = 1'b1;
+    repeat (ALARM_WAIT) @(posedge clk);
+    if (ijtag_reset !== 1'b1 || ijtag_sel !== '0 || int_sel !== '0 || tdo_en !== 1'b0) begin
+      $fatal(1,
+             "ijtag: power-up: o_ijtag_reset %b, o_ijtag_sel %b, segment select %b, TDO enable %b",
+             ijtag_reset, ijtag_sel, int_sel, tdo_en);
+    end
+    if ({ijtag_capture, ijtag_shift, ijtag_update} !== 3'b000) begin
+      $fatal(1, "ijtag: power-up: enables %b", {ijtag_capture, ijtag_shift, ijtag_update});
+    end
+    if (u_ijtag.update_r !== '0 || ijtag_parity_error !== 1'b0) begin
+      $fatal(1, "ijtag: power-up: update cells %b, parity error %b", u_ijtag.update_r,
+             ijtag_parity_error);
+    end
+
+    // Start TCK with TMS high and check the network against the reference
+    repeat (4) clock(1'b1, 1'b0, unused);
+    compare_state("after the power-on reset");
+    fault_check_on = 1'b0;
+    rst_n = 1'b0;
+    $display("ijtag: power-on reset with TRST high and TCK stopped passed");
+  endtask
+
   task automatic check_reset_path();
     bits_t data_out;
     trst_pulse();
@@ -1279,8 +1319,10 @@ module tb_ijtag;
     tms    = 1'b1;
     tdi    = 1'b0;
     trst_n = 1'b1;
+    por_n  = 1'b1;
     rst_n  = 1'b0;
     ref_reset();
+    check_power_up();
 
     // Give TRST a falling edge, because a low level from the start does not
     // trigger the asynchronous reset of the TAP and the network

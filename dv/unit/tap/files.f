@@ -1,3 +1,4 @@
 rtl/sc_pkg.sv
+rtl/sc_sync.sv
 rtl/sc_tap.sv
 dv/unit/tap/tb_tap.sv

@@ -16,9 +16,12 @@ module tb_tap;
 
   typedef logic [MAX_SCAN-1:0] bits_t;
 
-  // DUT ports
+  // DUT ports. TRST stays high from power-up and TCK stopped until the
+  // power-on reset has been checked.
   logic tck = 1'b0;
-  logic trst_n = 1'b0;
+  bit tck_run = 1'b0;
+  logic trst_n = 1'b1;
+  logic por_n = 1'b1;
   logic tms = 1'b1;
   logic tdi = 1'b0;
   logic tdo;
@@ -59,13 +62,19 @@ module tb_tap;
   logic [BSR_LENGTH-1:0] bsr_pins = 12'ha5c;
   int unsigned bsr_updates = 0;
 
-  initial forever #(TCK_HALF * 1ns) tck = ~tck;
+  // Stop TCK low while tck_run is clear
+  initial
+    forever begin
+      #(TCK_HALF * 1ns);
+      if (tck_run || tck) tck = ~tck;
+    end
 
   sc_tap #(
       .IDCODE_VALUE(TEST_IDCODE)
   ) u_dut (
       .i_tck        (tck),
       .i_trst_n     (trst_n),
+      .i_por_n      (por_n),
       .i_tms        (tms),
       .i_tdi        (tdi),
       .o_tdo        (tdo),
@@ -301,6 +310,63 @@ module tb_tap;
   endfunction
 
   // Checks
+  // Check the TAP side with TCK stopped after a power-on reset
+  function automatic void check_reset_pins(string where);
+    if (u_dut.state_r !== TAP_TEST_LOGIC_RESET || tap_reset !== 1'b1) begin
+      $fatal(1, "tap: %s: state %s, o_tap_reset %b", where, u_dut.state_r.name(), tap_reset);
+    end
+    if (u_dut.ir_r !== IR_IDCODE) $fatal(1, "tap: %s: instruction %h", where, u_dut.ir_r);
+    if (tdo_en !== 1'b0 || nib_valid !== 1'b0 || req_valid !== 1'b0) begin
+      $fatal(1, "tap: %s: o_tdo_en %b, o_nib_valid %b, o_req_valid %b", where, tdo_en, nib_valid,
+             req_valid);
+    end
+    if ({bsr_capture, bsr_shift, bsr_update, bsr_extest} !== 4'b0000) begin
+      $fatal(1, "tap: %s: boundary-scan controls %b", where, {bsr_capture, bsr_shift, bsr_update,
+                                                              bsr_extest});
+    end
+  endfunction
+
+  // Power up from random flops with TRST high and TCK stopped, pulse the
+  // power-on reset, then start TCK with TMS low
+  task automatic check_power_up();
+    bits_t out_bits;
+    #(2 * TCK_HALF * 1ns);
+    por_n = 1'b0;
+    #(1ns);
+    check_reset_pins("power-on reset asserted");
+    #(4 * TCK_HALF * 1ns);
+    por_n = 1'b1;
+    #(10 * TCK_HALF * 1ns);
+    check_reset_pins("power-on reset released, TCK stopped");
+
+    // The first two rising edges keep Test-Logic-Reset whatever TMS is
+    tms = 1'b0;
+    tck_run = 1'b1;
+    for (int edge_index = 1; edge_index <= 2; edge_index++) begin
+      @(posedge tck);
+      #(1ns);
+      if (u_dut.state_r !== TAP_TEST_LOGIC_RESET || u_dut.ir_r !== IR_IDCODE) begin
+        $fatal(1, "tap: power-up edge %0d: state %s, instruction %h", edge_index,
+               u_dut.state_r.name(), u_dut.ir_r);
+      end
+    end
+    #(1ns);
+    ref_state = TAP_RUN_IDLE;
+
+    // The third edge follows TMS, and IDCODE is selected
+    @(posedge tck);
+    #(1ns);
+    if (u_dut.state_r !== TAP_RUN_IDLE) begin
+      $fatal(1, "tap: power-up edge 3: state %s", u_dut.state_r.name());
+    end
+    scan_dr(32, '0, out_bits);
+    if (out_bits[31:0] !== TEST_IDCODE) begin
+      $fatal(1, "tap: IDCODE after the power-on reset %h", out_bits[31:0]);
+    end
+    if (bsr_updates != 0) $fatal(1, "tap: boundary update after the power-on reset");
+    $display("tap: power-on reset with TRST high and TCK stopped passed");
+  endtask
+
   task automatic check_idcode_and_ir();
     bits_t out_bits;
     logic [IR_WIDTH-1:0] captured;
@@ -657,8 +723,8 @@ module tb_tap;
 
   initial begin
     void'($urandom(SEED_TAP));
-    #(4 * TCK_HALF * 1ns);
-    trst_n = 1'b1;
+    check_power_up();
+    apply_trst();
     step(1'b0);
 
     check_idcode_and_ir();
