@@ -152,10 +152,22 @@ module sc_top
 
   // Ownership seen from the TAP
   owner_e owner;
-  logic   owned_core;
+  logic   owned_core_nxt;
+  logic   owned_core_r;
   logic   owned_tck;
 
-  assign owned_core = (owner == OWNER_ATE);
+  // Register the decode, so that the synchronizer samples one flop. The
+  // owner flops can switch one after the other, and the decode of the two
+  // could pulse on the way.
+  assign owned_core_nxt = (owner == OWNER_ATE);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      owned_core_r <= 1'b0;
+    end else begin
+      owned_core_r <= owned_core_nxt;
+    end
+  end
 
   sc_sync #(
       .WIDTH      (1),
@@ -165,7 +177,7 @@ module sc_top
   ) u_owned_sync (
       .i_clk  (i_tck),
       .i_rst_n(tap_rst_n),
-      .i_d    (owned_core),
+      .i_d    (owned_core_r),
       .o_q    (owned_tck)
   );
 
