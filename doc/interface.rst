@@ -53,13 +53,11 @@ a core reset alone never takes the repair away from a memory in use. Assert
 ``i_rst_n`` with ``i_por_n`` at power-on.
 
 ``i_por_n`` also resets the TAP domain as TRST does, at once and without
-TCK. After power-up the controller is therefore in Test-Logic-Reset with
-IDCODE selected even when ``i_trst_n`` is not driven. Its release reaches the
-controller through a two-flop synchronizer on TCK, so the controller stays in
-Test-Logic-Reset for the first two rising edges of TCK after ``i_por_n``
-rises, whatever TMS is, and for three when ``i_por_n`` rises close to an edge
-of a running TCK. Keep TMS high for these edges, as after any power-up
-without TRST.
+TCK, so after power-up the controller is in Test-Logic-Reset with IDCODE
+selected even when ``i_trst_n`` is not driven. Its release is asynchronous
+to TCK, as that of TRST is, and the first rising edge of TCK after it is an
+ordinary TAP cycle. If TCK runs while ``i_por_n`` rises, hold TMS high, as
+IEEE 1149.1 asks for the release of TRST.
 
 Scan shift runs at 40 MHz. The CUT clock ``o_cut_clk`` is ``i_clk`` passed
 through a latch-based clock gate, so every shift, launch and capture pulse is

@@ -102,7 +102,6 @@ module sc_tap
 
   // TAP-domain reset
   logic                                   rst_n;
-  logic                                   por_n;
 
   // Controller
   tap_state_e                             state_r;
@@ -173,24 +172,11 @@ module sc_tap
   logic                                   tdo_en_r;
   logic                                   tdo_en_nxt;
 
-  // Reset asynchronously on TRST or the power-on reset
+  // Reset on TRST or the power-on reset. The power-on reset is released
+  // asynchronously, as TRST is. With TCK stopped, or with TMS high in
+  // Test-Logic-Reset, every flop here loads its reset value at the next edge
+  // anyway, so the release cannot upset one.
   assign rst_n = i_trst_n & i_por_n;
-
-  // Hold Test-Logic-Reset until the power-on reset release has passed two TCK
-  // edges. Every flop of the TAP domain then loads its reset value, so the
-  // asynchronous release of i_por_n is safe with TCK running or stopped. TRST
-  // keeps its own asynchronous release, as IEEE 1149.1 allows.
-  sc_sync #(
-      .WIDTH      (1),
-      .STAGES     (2),
-      .RESET_VALUE(1'b0),
-      .ASYNC_RESET(1'b1)
-  ) u_por_sync (
-      .i_clk  (i_tck),
-      .i_rst_n(i_por_n),
-      .i_d    (1'b1),
-      .o_q    (por_n)
-  );
 
   // Step the controller
   always_comb begin
@@ -212,9 +198,6 @@ module sc_tap
       TAP_EXIT2_IR:         state_nxt = i_tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
       TAP_UPDATE_IR:        state_nxt = i_tms ? TAP_SELECT_DR : TAP_RUN_IDLE;
     endcase
-    if (!por_n) begin
-      state_nxt = TAP_TEST_LOGIC_RESET;
-    end
   end
 
   assign in_reset      = (state_r == TAP_TEST_LOGIC_RESET);

@@ -117,10 +117,8 @@ module sc_top
       .o_q    (por_n)
   );
 
-  // TAP-domain reset, TRST or the power-on reset. The controller holds
-  // Test-Logic-Reset until the power-on reset release has reached TCK, which
-  // keeps every TAP-side flop at its reset value across an asynchronous
-  // release of i_por_n.
+  // TAP-domain reset, TRST or the power-on reset, both released
+  // asynchronously as IEEE 1149.1 allows for TRST
   logic tap_rst_n;
 
   assign tap_rst_n = i_trst_n & i_por_n;

@@ -88,11 +88,11 @@ set_output_delay -clock tck -max 10.0 $ijtag_scan_outputs
 set_output_delay -clock tck -min 0.0 $ijtag_scan_outputs
 
 # The core and power-on resets are synchronous to i_clk and are timed like any
-# core input. i_por_n also clears every TAP-side flop asynchronously, so its
-# paths to their reset pins end in tck and fall under the crossing bound. Its
-# release there needs no tighter check, because the TAP controller holds
-# Test-Logic-Reset, and with it every TAP-side flop at its reset value, until
-# the release has passed the TCK synchronizer in sc_tap.
+# core input. i_por_n also clears every TAP-side flop asynchronously, as TRST
+# does, so its paths to their reset pins end in tck and fall under the
+# crossing bound. No tighter recovery check is meaningful there: TCK is
+# stopped, or TMS is high in Test-Logic-Reset, when i_por_n rises, and every
+# TAP-side flop then loads its reset value at the next edge anyway.
 set reset_inputs [get_ports {i_rst_n i_por_n}]
 set_input_delay -clock core_clk -max 5.0 $reset_inputs
 set_input_delay -clock core_clk -min 0.2 $reset_inputs

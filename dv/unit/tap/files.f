@@ -1,4 +1,3 @@
 rtl/sc_pkg.sv
-rtl/sc_sync.sv
 rtl/sc_tap.sv
 dv/unit/tap/tb_tap.sv

@@ -339,25 +339,15 @@ module tb_tap;
     #(10 * TCK_HALF * 1ns);
     check_reset_pins("power-on reset released, TCK stopped");
 
-    // The first two rising edges keep Test-Logic-Reset whatever TMS is
+    // The first rising edge follows TMS, and IDCODE is selected
     tms = 1'b0;
-    tck_run = 1'b1;
-    for (int edge_index = 1; edge_index <= 2; edge_index++) begin
-      @(posedge tck);
-      #(1ns);
-      if (u_dut.state_r !== TAP_TEST_LOGIC_RESET || u_dut.ir_r !== IR_IDCODE) begin
-        $fatal(1, "tap: power-up edge %0d: state %s, instruction %h", edge_index,
-               u_dut.state_r.name(), u_dut.ir_r);
-      end
-    end
-    #(1ns);
     ref_state = TAP_RUN_IDLE;
-
-    // The third edge follows TMS, and IDCODE is selected
+    tck_run = 1'b1;
     @(posedge tck);
     #(1ns);
-    if (u_dut.state_r !== TAP_RUN_IDLE) begin
-      $fatal(1, "tap: power-up edge 3: state %s", u_dut.state_r.name());
+    if (u_dut.state_r !== TAP_RUN_IDLE || tap_reset !== 1'b0) begin
+      $fatal(1, "tap: first edge after the power-on reset: state %s, o_tap_reset %b",
+             u_dut.state_r.name(), tap_reset);
     end
     scan_dr(32, '0, out_bits);
     if (out_bits[31:0] !== TEST_IDCODE) begin
