@@ -18,7 +18,7 @@ module tb_jtag;
 
   sc_top dut (
       .i_clk            (tb_if.clk),
-      .i_por_n          (tb_if.rst_n),
+      .i_por_n          (tb_if.por_n),
       .i_mbist_start    (1'b0),
       .o_mem_test_req   (unused_mem_test_req),
       .o_mem_test_select(unused_mem_test_select),

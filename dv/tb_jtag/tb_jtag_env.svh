@@ -1308,10 +1308,12 @@ class tb_jtag_env;
     vif.cut_check_on = 1'b0;
     vif.pin_in = '0;
     vif.core_out = '0;
-    // Give the reset synchronizer a falling edge before the first clock edge
+    // Give the reset synchronizers a falling edge before the first clock edge
     vif.rst_n = 1'b1;
+    vif.por_n = 1'b1;
     #0.5;
     vif.rst_n = 1'b0;
+    vif.por_n = 1'b0;
     bfm.init(IDCODE_DEFAULT);
     if (sc_ijtag_model_load(IJTAG_CASES) != 0) $fatal(1, "instrument descriptions not loaded");
     foreach (IJTAG_TDR_LENGTH[k])
@@ -1327,6 +1329,7 @@ class tb_jtag_env;
         );
     clk_cycles(10);
     core_reset_release();
+    vif.por_n = 1'b1;
     bfm.release_trst();
     clk_cycles(40);
     $display("test %s", test);

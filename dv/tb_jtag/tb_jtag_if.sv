@@ -6,8 +6,9 @@ interface tb_jtag_if #(
 
   `include "sc_top_pins.svh"
 
-  // Core clock
+  // Core clock and the power-on reset, which the tests assert only at power-up
   logic clk;
+  logic por_n;
 
   // Update registers and counts of the instruments on the network ports
   logic [63:0] instr_value[sc_ijtag_pkg::IJTAG_PORT_COUNT];
