@@ -88,14 +88,16 @@ set_output_delay -clock tck -max 10.0 $ijtag_scan_outputs
 set_output_delay -clock tck -min 0.0 $ijtag_scan_outputs
 
 # The core and power-on resets are synchronous to i_clk and are timed like any
-# core input. i_por_n also clears every TAP-side flop asynchronously, as TRST
-# does, so its paths to their reset pins end in tck and fall under the
-# crossing bound. No tighter recovery check is meaningful there: TCK is
-# stopped, or TMS is high in Test-Logic-Reset, when i_por_n rises, and every
-# TAP-side flop then loads its reset value at the next edge anyway.
+# core input.
 set reset_inputs [get_ports {i_rst_n i_por_n}]
 set_input_delay -clock core_clk -max 5.0 $reset_inputs
 set_input_delay -clock core_clk -min 0.2 $reset_inputs
+
+# i_por_n also clears every TAP-side flop asynchronously, as TRST does. Its
+# release there is asynchronous to TCK and is not timed: TCK is stopped, or
+# TMS is high in Test-Logic-Reset, when i_por_n rises, and every TAP-side flop
+# then loads its reset value at the next edge anyway.
+set_false_path -from [get_ports i_por_n] -to [get_clocks tck]
 
 # Drive every data input from a small buffer and load every output like a few gate inputs
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_inputs $cut_inputs $tap_inputs $bsr_inputs $ijtag_inputs $reset_inputs]
