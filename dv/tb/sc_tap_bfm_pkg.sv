@@ -48,6 +48,13 @@ package sc_tap_bfm_pkg;
       clock_tms(1'b0);
     endtask
 
+    // The power-on reset leaves the controller in Test-Logic-Reset with
+    // IDCODE, so move to Run-Test/Idle as after TRST
+    task automatic power_on_done();
+      current_ir = IR_IDCODE;
+      clock_tms(1'b0);
+    endtask
+
     task automatic idle(input int unsigned cycles);
       repeat (cycles) clock_tms(1'b0);
     endtask

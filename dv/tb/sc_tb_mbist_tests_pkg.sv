@@ -390,6 +390,7 @@ package sc_tb_mbist_tests_pkg;
       wait_cycles(POWER_ON_CYCLES);
       mif.por_n = 1'b1;
       vif.rst_n = 1'b1;
+      tap.power_on_done();
       wait_cycles(CUT_RESET_CYCLES);
       wait_fuse();
       $display("%s: power-on done, fuse status %0s", test_name, fuse_status.name());

@@ -192,12 +192,13 @@ package sc_tb_tests_pkg;
       vif.rst_n = 1'b1;
     endtask
 
-    // Reset both domains and the model at the start of a test
+    // Reset both domains and the model at the start of a test. TRST comes
+    // after the core reset, which ends the power-on reset of the first test.
     task start_test();
       regs.start(vif);
+      core_reset(8);
       tap.trst_pulse(4);
       tap.idle(1);
-      core_reset(8);
       repeat (4) @(posedge vif.clk);
       sc_model_reset();
       regs.sync_misr();
