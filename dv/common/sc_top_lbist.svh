@@ -1,7 +1,18 @@
 // sc_top without memory BIST
 
 // Included in the body of a testbench that defines CHAIN_LENGTHS and the
-// interface instance tb_if. The power-on reset follows the core reset.
+// interface instance tb_if. The power-on reset falls at the start and ends
+// with the first core reset, so later core resets leave the TAP domain alone.
+
+  logic power_on_n;
+
+  initial begin
+    power_on_n = 1'b1;
+    #(0.5ns);
+    power_on_n = 1'b0;
+    @(posedge tb_if.rst_n);
+    power_on_n = 1'b1;
+  end
 
   // Memory BIST ports: no collars and no fuse box
   sc_mbist_pkg::mem_req_t                                unused_mem_test_req;
@@ -14,7 +25,7 @@
       .CHAIN_LENGTHS(CHAIN_LENGTHS)
   ) u_dut (
       .i_clk            (clk),
-      .i_por_n          (tb_if.rst_n),
+      .i_por_n          (power_on_n),
       .i_mbist_start    (1'b0),
       .o_mem_test_req   (unused_mem_test_req),
       .o_mem_test_select(unused_mem_test_select),

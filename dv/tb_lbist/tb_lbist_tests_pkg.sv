@@ -278,11 +278,12 @@ package tb_lbist_tests_pkg;
       vif.rst_n = 1'b1;
     endtask
 
-    // Both resets, a fresh model and CUT, and the register file at its reset values
+    // Both resets, a fresh model and CUT, and the register file at its reset
+    // values. TRST comes after the core reset, which ends the power-on reset.
     task start_test();
+      core_reset(8);
       tap.trst_pulse(4);
       tap.idle(1);
-      core_reset(8);
       cycles(24);
       sc_model_reset();
       sc_model_cut_clear();
