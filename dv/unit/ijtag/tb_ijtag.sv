@@ -822,9 +822,9 @@ module tb_ijtag;
     if ({ijtag_capture, ijtag_shift, ijtag_update} !== 3'b000) begin
       $fatal(1, "ijtag: power-up: enables %b", {ijtag_capture, ijtag_shift, ijtag_update});
     end
-    if (u_ijtag.update_r !== '0 || ijtag_parity_error !== 1'b0) begin
-      $fatal(1, "ijtag: power-up: update cells %b, parity error %b", u_ijtag.update_r,
-             ijtag_parity_error);
+    if (u_ijtag.update_r !== '0 || u_ijtag.shift_r !== '0 || ijtag_parity_error !== 1'b0) begin
+      $fatal(1, "ijtag: power-up: update cells %b, shift cells %b, parity error %b",
+             u_ijtag.update_r, u_ijtag.shift_r, ijtag_parity_error);
     end
 
     // Start TCK with TMS high and check the network against the reference
