@@ -7,6 +7,7 @@ module sc_tap
 ) (
     input  logic i_tck,
     input  logic i_trst_n,
+    input  logic i_por_n,
     input  logic i_tms,
     input  logic i_tdi,
     output logic o_tdo,
@@ -19,7 +20,7 @@ module sc_tap
     output logic o_bsr_extest,
     input  logic i_bsr_tdo,
 
-    // High in Test-Logic-Reset and during TRST, registered
+    // High in Test-Logic-Reset and during TRST or the power-on reset, registered
     output logic o_tap_reset,
 
     // Instrument network as the IJTAG data register
@@ -95,8 +96,12 @@ module sc_tap
     logic core_ready;
   } cwdata_flags_t;
 
-  // Every flop here is reset asynchronously by i_trst_n, the exception that
-  // IEEE 1149.1 makes to the synchronous reset rule of the house style.
+  // Every flop here is reset asynchronously by TRST or the power-on reset,
+  // the exception that IEEE 1149.1 makes to the synchronous reset rule of the
+  // house style.
+
+  // TAP-domain reset
+  logic                                   rst_n;
 
   // Controller
   tap_state_e                             state_r;
@@ -167,6 +172,12 @@ module sc_tap
   logic                                   tdo_en_r;
   logic                                   tdo_en_nxt;
 
+  // Reset on TRST or the power-on reset. The power-on reset is released
+  // asynchronously, as TRST is. With TCK stopped, or with TMS high in
+  // Test-Logic-Reset, every flop here loads its reset value at the next edge
+  // anyway, so the release cannot upset one.
+  assign rst_n = i_trst_n & i_por_n;
+
   // Step the controller
   always_comb begin
     unique case (state_r)
@@ -195,8 +206,8 @@ module sc_tap
   assign in_shift_dr   = (state_r == TAP_SHIFT_DR);
   assign in_update_dr  = (state_r == TAP_UPDATE_DR);
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       state_r     <= TAP_TEST_LOGIC_RESET;
       tap_reset_r <= 1'b1;
     end else begin
@@ -217,8 +228,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       ready_count_r <= '0;
     end else begin
       ready_count_r <= ready_count_nxt;
@@ -238,8 +249,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       ir_shift_r <= '0;
     end else begin
       ir_shift_r <= ir_shift_nxt;
@@ -257,8 +268,8 @@ module sc_tap
     end
   end
 
-  always_ff @(negedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(negedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       ir_r <= IR_IDCODE;
     end else begin
       ir_r <= ir_nxt;
@@ -338,8 +349,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       dr_r     <= '0;
       bypass_r <= 1'b0;
     end else begin
@@ -376,8 +387,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       nibble_count_r <= '0;
       nibble_valid_r <= 1'b0;
       nibble_data_r  <= '0;
@@ -441,8 +452,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       awaiting_r <= 1'b0;
       done_r     <= 1'b0;
       error_r    <= 1'b0;
@@ -467,8 +478,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       snap_r <= '0;
     end else begin
       snap_r <= snap_nxt;
@@ -493,8 +504,8 @@ module sc_tap
     end
   end
 
-  always_ff @(negedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(negedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       tdo_r    <= 1'b0;
       tdo_en_r <= 1'b0;
     end else begin
@@ -510,8 +521,8 @@ module sc_tap
 `ifndef SYNTHESIS
   bit checked_r;
 
-  always_ff @(posedge i_tck or negedge i_trst_n) begin
-    if (!i_trst_n) begin
+  always_ff @(posedge i_tck or negedge rst_n) begin
+    if (!rst_n) begin
       checked_r <= 1'b0;
     end else begin
       checked_r <= 1'b1;
