@@ -443,12 +443,16 @@ module sc_lbist_seq
       end
     endcase
 
-    // Load the seed, clear the signature and write the mask of a session
+    // Load the seed, clear the signature and write the mask of a session.
+    // The three pulses are equal in every reachable state, and synthesis
+    // merges equal flops, so mask_write_r holds the complement and the
+    // signature clear also needs its flop to agree with seed_load_r, which
+    // only a flip can break.
     if (seed_enter) begin
       state_nxt           = LB_ST_SEED;
       seed_load_nxt       = 1'b1;
       mask_write_nxt      = 1'b1;
-      clear_signature_nxt = 1'b1;
+      clear_signature_nxt = clear_signature_r == seed_load_r;
     end
   end
 
@@ -473,7 +477,7 @@ module sc_lbist_seq
       report_session_r  <= '0;
       report_r          <= REPORT_RESET;
       seed_load_r       <= 1'b0;
-      mask_write_r      <= 1'b0;
+      mask_write_r      <= 1'b1;
       clear_signature_r <= 1'b0;
     end else begin
       state_r           <= state_nxt;
@@ -494,7 +498,7 @@ module sc_lbist_seq
       report_session_r  <= report_session_nxt;
       report_r          <= report_nxt;
       seed_load_r       <= seed_load_nxt;
-      mask_write_r      <= mask_write_nxt;
+      mask_write_r      <= ~mask_write_nxt;
       clear_signature_r <= clear_signature_nxt;
     end
   end
@@ -570,7 +574,7 @@ module sc_lbist_seq
   assign o_ring_seed_load = seed_load_r;
   assign o_ring_seed = session.seed;
 
-  assign o_mask_write = mask_write_r;
+  assign o_mask_write = ~mask_write_r;
   assign o_mask_value = session.mask;
 
   assign o_misr_clear_signature = clear_signature_r;
@@ -597,7 +601,7 @@ module sc_lbist_seq
           report_write: report_write_r,
           report_result: report_r.result,
           seed_load: seed_load_r,
-          mask_write: mask_write_r,
+          mask_write: ~mask_write_r,
           clear_signature: clear_signature_r
       };
   assign o_fdm_state.capture = load_fdm_state.capture;

@@ -173,7 +173,7 @@ module sc_lpct_seq
         chain_r          <= i_ring_slice;
         chain_index_r    <= ring_index_r;
         chain_last_r     <= ring_last_r;
-        chain_response_r <= response_r;
+        chain_response_r <= ~response_r;
         crc_r            <= crc_next;
         if (ring_last_r) mask_latched_r <= i_ring_mask_bits;
       end else if (take_fill) begin
@@ -181,7 +181,7 @@ module sc_lpct_seq
         chain_r          <= '0;
         chain_index_r    <= fill_index_r;
         chain_last_r     <= (fill_index_r == i_chain_len - 1'b1);
-        chain_response_r <= response_r;
+        chain_response_r <= ~response_r;
       end else if (shifted) begin
         chain_valid_r <= 1'b0;
       end
@@ -213,7 +213,7 @@ module sc_lpct_seq
       dec_mode_r       <= MASK_HOLD;
       dec_mask_valid_r <= 1'b0;
       dec_mask_r       <= '0;
-      response_r       <= 1'b0;
+      response_r       <= 1'b1;
       capture_start_r  <= 1'b0;
       capture_decide_r <= 1'b0;
       capture_take_r   <= 1'b0;
@@ -224,7 +224,7 @@ module sc_lpct_seq
       cap_state_r      <= CAP_IDLE;
       dec_valid_r      <= 1'b0;
       suppress_r       <= 1'b0;
-      response_r       <= 1'b0;
+      response_r       <= 1'b1;
       capture_start_r  <= 1'b0;
       capture_decide_r <= 1'b0;
       capture_take_r   <= 1'b0;
@@ -253,11 +253,13 @@ module sc_lpct_seq
       end
       if (i_load_abort) suppress_r <= 1'b1;
 
-      // Decide, apply the mask mode and mark the next unload
+      // Decide, apply the mask mode and mark the next unload. response_r
+      // holds the complement, so that synthesis does not merge it with
+      // capture_take_r.
       if (decide_now) begin
         capture_decide_r <= 1'b1;
         capture_take_r   <= dec_valid_r & dec_take_r;
-        response_r       <= dec_valid_r & dec_take_r;
+        response_r       <= ~(dec_valid_r & dec_take_r);
         cap_state_r      <= CAP_WINDOW;
         if (dec_valid_r) dec_valid_r <= 1'b0;
         else suppress_r <= 1'b0;
@@ -314,7 +316,7 @@ module sc_lpct_seq
           dec_take: dec_take_r,
           dec_mode: dec_mode_r,
           suppress: suppress_r,
-          response: response_r,
+          response: ~response_r,
           capture_start: capture_start_r,
           capture_decide: capture_decide_r,
           capture_take: capture_take_r,

@@ -105,6 +105,8 @@ module sc_mbist_ctl
   logic                                   verify_nxt;
   logic                                   start_pulse_r;
   logic                                   start_pulse_nxt;
+  // Held inverted, so that synthesis does not merge it with verify_r, which
+  // is equal in every reachable state
   logic                                   soft_written_r;
   logic                                   soft_written_nxt;
   logic                                   done_r;
@@ -230,7 +232,7 @@ module sc_mbist_ctl
     drain_nxt           = drain_r | (in_test & i_seq_done);
     verify_nxt          = verify_r;
     start_pulse_nxt     = 1'b0;
-    soft_written_nxt    = soft_written_r;
+    soft_written_nxt    = ~soft_written_r;
     done_nxt            = 1'b0;
     started_nxt         = 1'b0;
     refused_nxt         = refused_r;
@@ -446,7 +448,7 @@ module sc_mbist_ctl
       drain_r                <= 1'b0;
       verify_r               <= 1'b0;
       start_pulse_r          <= 1'b0;
-      soft_written_r         <= 1'b0;
+      soft_written_r         <= 1'b1;
       done_r                 <= 1'b0;
       refused_r              <= 1'b0;
       started_r              <= 1'b0;
@@ -473,7 +475,7 @@ module sc_mbist_ctl
       drain_r                <= drain_nxt;
       verify_r               <= verify_nxt;
       start_pulse_r          <= start_pulse_nxt;
-      soft_written_r         <= soft_written_nxt;
+      soft_written_r         <= ~soft_written_nxt;
       done_r                 <= done_nxt;
       refused_r              <= refused_nxt;
       started_r              <= started_nxt;
@@ -522,7 +524,7 @@ module sc_mbist_ctl
   assign o_verify_run = verify_r;
   assign o_refused = refused_r;
   assign o_overflow = overflow_r;
-  assign o_new_repair = verify_select_r & {NUM_MEMS{soft_written_r}};
+  assign o_new_repair = verify_select_r & {NUM_MEMS{~soft_written_r}};
   assign o_fault = fault_r;
   assign o_verify_select_error = verify_select_parity_r ^ (^verify_select_r);
 
@@ -542,7 +544,7 @@ module sc_mbist_ctl
           drain: drain_r,
           verify: verify_r,
           start_pulse: start_pulse_r,
-          soft_written: soft_written_r,
+          soft_written: ~soft_written_r,
           done: done_r,
           refused: refused_r,
           started: started_r

@@ -96,10 +96,11 @@ module sc_mbist_fuse
   crc_t                          record_crc_r;
   crc_t                          record_crc_nxt;
 
-  // Request the record word by word
+  // Request the record word by word. request_r holds the complement, so that
+  // synthesis does not merge it with bit 0 of the state, which is equal.
   always_comb begin
     fetch_state_nxt = fetch_state_r;
-    request_nxt     = request_r;
+    request_nxt     = ~request_r;
     addr_nxt        = addr_r;
     unique case (fetch_state_r)
       FETCH_START: begin
@@ -129,18 +130,18 @@ module sc_mbist_fuse
     endcase
   end
 
-  assign word_valid_nxt = request_r & i_fuse_valid;
+  assign word_valid_nxt = ~request_r & i_fuse_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_por_n) begin
       fetch_state_r <= FETCH_START;
-      request_r     <= 1'b0;
+      request_r     <= 1'b1;
       addr_r        <= '0;
       word_valid_r  <= 1'b0;
       word_addr_r   <= '0;
     end else begin
       fetch_state_r <= fetch_state_nxt;
-      request_r     <= request_nxt;
+      request_r     <= ~request_nxt;
       addr_r        <= addr_nxt;
       word_valid_r  <= word_valid_nxt;
       if (word_valid_nxt) begin
@@ -155,7 +156,7 @@ module sc_mbist_fuse
     end
   end
 
-  assign o_fuse_req  = request_r;
+  assign o_fuse_req  = ~request_r;
   assign o_fuse_addr = addr_r;
 
   // Check the registered word. The CRC takes one word per cycle, so each CRC
@@ -321,7 +322,7 @@ module sc_mbist_fuse
   // Expose the control flops
   assign o_fdm_state.read = '{
           state: fetch_state_r,
-          request: request_r,
+          request: ~request_r,
           addr: addr_r,
           word_valid: word_valid_r,
           word_addr: word_addr_r,
@@ -355,7 +356,7 @@ module sc_mbist_fuse
 
   a_request_state :
   assert property (@(posedge i_clk) disable iff (!i_por_n || !por_seen)
-      request_r == (fetch_state_r == FETCH_WORD))
+      ~request_r == (fetch_state_r == FETCH_WORD))
   else $error("fuse request out of step with the read sequence");
 
   a_repair_changes :

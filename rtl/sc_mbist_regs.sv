@@ -424,7 +424,7 @@ module sc_mbist_regs
       stop_r             <= 1'b0;
       clear_r            <= 1'b0;
       stage_write_r      <= 1'b0;
-      stage_write_copy_r <= 1'b0;
+      stage_write_copy_r <= 1'b1;
       stage_mem_r        <= '0;
       stage_repair_r     <= '0;
       done_r             <= 1'b0;
@@ -435,7 +435,7 @@ module sc_mbist_regs
       stop_r             <= stop_nxt;
       clear_r            <= clear_nxt;
       stage_write_r      <= stage_write_nxt;
-      stage_write_copy_r <= stage_write_nxt;
+      stage_write_copy_r <= ~stage_write_nxt;
       stage_mem_r        <= stage_mem_nxt;
       stage_repair_r     <= stage_repair_nxt;
       done_r             <= done_nxt;
@@ -601,8 +601,9 @@ module sc_mbist_regs
   assign o_stage_write = stage_write_r;
 
   // Compare the stage pulse with its copy. A lone flip of the pulse would
-  // stage a stale word that the next run applies with a correct parity.
-  assign o_stage_error = stage_write_r ^ stage_write_copy_r;
+  // stage a stale word that the next run applies with a correct parity. The
+  // copy holds the complement, so synthesis does not merge the two flops.
+  assign o_stage_error = stage_write_r == stage_write_copy_r;
   assign o_stage_mem = stage_mem_r;
   assign o_stage_repair = stage_repair_r;
   assign o_irq = irq_r;
@@ -677,7 +678,7 @@ module sc_mbist_regs
   ));
 
   a_stage_copy_written :
-  assert property (disable iff (!i_rst_n) stage_write_copy_r |-> $past(write_commit));
+  assert property (disable iff (!i_rst_n) !stage_write_copy_r |-> $past(write_commit));
 
   // Nothing guarded changes while a run is in progress
   a_run_stable :

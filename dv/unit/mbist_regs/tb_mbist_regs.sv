@@ -1404,7 +1404,8 @@ module tb_mbist_regs;
   endtask
 
   // Flip the copy of the stage pulse for one cycle, with and without a stage
-  // write, and expect the mismatch for that cycle only
+  // write, and expect the mismatch for that cycle only. The copy holds the
+  // complement, so the flipped copy equals the pulse.
   task automatic inject_stage_copy();
     parity_injected = 1'b1;
     for (int k = 0; k < 2; k++) begin
@@ -1412,9 +1413,9 @@ module tb_mbist_regs;
       wait (stage_write === 1'(k));
       // A copy without a write breaks the unit's own assertion on purpose
       if (k == 0) $assertoff;
-      force u_dut.stage_write_copy_r = 1'(1 - k);
+      force u_dut.stage_write_copy_r = 1'(k);
       #1;
-      if (stage_error !== 1'b1) fail_test($sformatf("no stage error with the copy at %0d", 1 - k));
+      if (stage_error !== 1'b1) fail_test($sformatf("no stage error with the copy at %0d", k));
       step();
       release u_dut.stage_write_copy_r;
       step();
