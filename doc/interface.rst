@@ -2237,7 +2237,8 @@ instrument network. Of the memory BIST it watches the 26 check bits of
    * - 19
      - Parity of each staged repair word together with its pending flag
    * - 20
-     - The stage pulse of the register file against its second copy
+     - The stage pulse of the register file against its second copy, which
+       holds the complement
    * - 21
      - Parity of the initial repair that the analyzer holds for the memory
        under analysis, taken when the analyzer moves to the memory
