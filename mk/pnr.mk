@@ -4,6 +4,7 @@ FLOW_HOME ?= /opt/orfs/flow
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CORES ?= $(shell nproc)
 PNR_RESULTS := $(PNR_DIR)/results/ihp-sg13g2/sc_top/base
+PNR_LIBERTY ?= $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 
 .PHONY: pnr pnr-check
 
@@ -17,6 +18,10 @@ pnr:
 	@date +%s > $(PNR_DIR)/end_time
 	$(MAKE) pnr-check
 
-# Fail on a missing report, an unparsed line, negative slack or a DRC count
+# Fail on a missing report, an unparsed line, negative slack or a DRC count,
+# then check the netlist of the flow's synthesis against the design it wrote
+# before mapping (mem.json)
 pnr-check:
 	$(PYTHON) syn/pnr/summary.py $(PNR_DIR) | tee $(PNR_DIR)/summary.txt
+	$(PYTHON) syn/check_netlist.py --design $(PNR_RESULTS)/mem.json --netlist $(PNR_RESULTS)/1_2_yosys.v \
+		--liberty $(PNR_LIBERTY) --liberty $(SRAM_LIBERTY) | tee $(PNR_DIR)/netlist_check.txt

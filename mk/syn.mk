@@ -15,7 +15,7 @@ synth:
 	@test -f $(LIBERTY) || { echo "synth: liberty file $(LIBERTY) not found"; exit 1; }
 	@test -f $(SRAM_LIBERTY) || { echo "synth: liberty file $(SRAM_LIBERTY) not found"; exit 1; }
 	@mkdir -p $(SYN_DIR)
-	@rm -f $(SYN_DIR)/*.rpt $(SYN_DIR)/sc_top.v $(SYN_DIR)/summary.txt
+	@rm -f $(SYN_DIR)/*.rpt $(SYN_DIR)/sc_top.v $(SYN_DIR)/design.json $(SYN_DIR)/summary.txt $(SYN_DIR)/netlist_check.txt
 	TERM=xterm LIBERTY=$(LIBERTY) SRAM_LIBERTY=$(SRAM_LIBERTY) SYN_DIR=$(SYN_DIR) SYN_F=$(SYN_F) CLOCK_PS=$(CLOCK_PS) \
 		$(YOSYS) -q -l $(SYN_DIR)/yosys.log -c syn/synth.tcl > /dev/null 2>&1 || \
 		{ tail -30 $(SYN_DIR)/yosys.log; exit 1; }
@@ -24,6 +24,9 @@ synth:
 		> $(SYN_DIR)/sta.log 2>&1 || { tail -30 $(SYN_DIR)/sta.log; exit 1; }
 	@grep -n -i "^error\|^warning" $(SYN_DIR)/sta.log && { echo "synth: OpenSTA reported problems"; exit 1; } || test $$? -eq 1
 	$(PYTHON) syn/summary.py $(SYN_DIR) | tee $(SYN_DIR)/summary.txt
+	@echo "== synth: netlist checks"
+	$(PYTHON) syn/check_netlist.py --design $(SYN_DIR)/design.json --netlist $(SYN_DIR)/sc_top.v \
+		--liberty $(LIBERTY) --liberty $(SRAM_LIBERTY) | tee $(SYN_DIR)/netlist_check.txt
 
 # Fail on a missing summary or any negative slack
 synth-check:

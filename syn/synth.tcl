@@ -14,6 +14,9 @@ yosys hierarchy -check -top sc_top
 # Map to generic logic, flattened. FSM recoding is off, so the state codes
 # that the fault detection tables list stay the codes in the gates.
 yosys synth -top sc_top -flatten -noabc -nofsm
+
+# Write the design with every name of each net for the netlist checks
+yosys write_json $out_dir/design.json
 yosys opt_clean -purge
 
 # Map flops and logic to the library
