@@ -384,7 +384,7 @@ class Checker:
         return len(read)
 
     def copies(self, path):
-        """Each flop and its copy distinct, compared, and reaching the check flop."""
+        """Each comparison of a flop with its copy reading two flops, up to its check flop."""
         count = 0
         for line in Path(path).read_text().splitlines():
             line = line.split("#")[0].strip()
@@ -393,29 +393,28 @@ class Checker:
             fields = line.split()
             if len(fields) != 4:
                 raise Failure(f"unparsed line in {path}: {line}")
-            first, second, output, sink = fields
-            flops = []
-            for name in (first, second):
-                bits = self.design.nets.get(name, [])
-                flop = self.design.trace(bits[0], invert=False) if len(bits) == 1 else None
-                if flop is None:
-                    self.error(f"{name} is not a flop of the design")
-                flops.append(flop)
+            output, sink, first, second = fields
             count += 1
-            if None in flops:
-                continue
-            if flops[0] == flops[1]:
-                self.error(f"{first} and {second} are one flop, {self.design.label(flops[0])}")
-                continue
-            compare = self.design.bits(output)
-            if not all(isinstance(bit, int) for bit in compare):
-                self.error(f"{output} is the constant {''.join(reversed(compare))}")
-            elif not set(flops) <= self.design.cone(compare):
-                self.error(f"{output} does not compare {first} with {second}")
             sink_bits = self.design.bits(sink)
             if len(sink_bits) != 1 or sink_bits[0] not in self.design.flops:
                 raise Failure(f"check flop {sink} not in the design")
-            print(f"  {first} and {second}, compared in {output}", flush=True)
+
+            # Find the two flops from the comparison, because the flow may
+            # keep only the port names of a flop that leaves its module
+            compare = self.design.bits(output)
+            if not all(isinstance(bit, int) for bit in compare):
+                self.error(f"{output} is the constant {''.join(reversed(compare))}")
+                continue
+            flops = self.design.cone(compare)
+            labels = ", ".join(sorted(self.design.label(flop) for flop in flops)) or "none"
+            if len(flops) != 2:
+                self.error(f"{output} reads {len(flops)} flops, not {first} and {second}: {labels}")
+                continue
+            for name in (first, second):
+                bits = self.design.nets.get(name)
+                if bits and self.design.trace(bits[0], invert=False) not in flops:
+                    self.error(f"{output} does not read {name}")
+            print(f"  {output} compares {labels}", flush=True)
             if self.netlist:
                 self.reach(f"copy {second}", flops, sink_bits[0], every=True)
         if count == 0:
