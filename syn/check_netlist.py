@@ -2,11 +2,11 @@
 # Netlist checks of copies, partitions and synchronizers
 
 import argparse
+import json
 import re
 import sys
 from collections import defaultdict
 from pathlib import Path
-import json
 
 ROOT = Path(__file__).resolve().parent.parent
 
@@ -85,7 +85,9 @@ class Design:
 
     def trace(self, bit, invert):
         """Flop bit reached through buffers (and inverters if invert), or None."""
-        while isinstance(bit, int):
+        seen = set()
+        while isinstance(bit, int) and bit not in seen:
+            seen.add(bit)
             if bit in self.flops:
                 return bit
             if bit not in self.driver:
@@ -166,7 +168,6 @@ class Netlist:
         self.cells = {}
         self.flops = {}
         self.stops = set()
-        self.inputs = set()
         statements = re.sub(r"\(\*.*?\*\)", " ", body.group(0), flags=re.DOTALL).split(";")
         for statement in statements[1:]:
             statement = " ".join(statement.split())
@@ -181,8 +182,6 @@ class Netlist:
                     self.width[name] = list(range(min(high, low), max(high, low) + 1))
                 else:
                     self.width.setdefault(name, None)
-                if match.group(1) == "input":
-                    self.inputs.update(self.expand(name))
                 continue
             match = re.fullmatch(r"assign (.+?) = (.+)", statement)
             if match:
@@ -363,7 +362,7 @@ class Checker:
         sink_flop = self.gate_flop(sink)
         if sink_flop is None:
             self.error(f"{what}: check flop {self.design.label(sink)} not in the netlist")
-            return
+            return 0
         cone = self.netlist.cone(self.netlist.flops[sink_flop]["D"])
         seen = {}
         for flop in sorted(flops):
@@ -473,7 +472,7 @@ class Checker:
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Netlist checks of copies, partitions and synchronizers")
     parser.add_argument("--design", required=True, help="Yosys JSON of the flattened design")
     parser.add_argument("--netlist", help="mapped netlist written from that design")
     parser.add_argument("--liberty", action="append", default=[])
@@ -497,7 +496,7 @@ def main():
         checker.partitions(args.table)
         log("checking the synchronizers")
         checker.synchronizers()
-    except (Failure, OSError, ValueError, KeyError) as problem:
+    except (Failure, OSError, ValueError, KeyError, IndexError) as problem:
         log(f"FAIL {problem}")
         return 1
     if checker.errors:
