@@ -19,9 +19,11 @@ pnr:
 	$(MAKE) pnr-check
 
 # Fail on a missing report, an unparsed line, negative slack or a DRC count,
-# then check the netlist of the flow's synthesis against the design it wrote
-# before mapping (mem.json)
+# and check the netlist of the flow's synthesis against the design that the
+# flow wrote before mapping (mem.json). Both run, so both reports are written.
 pnr-check:
-	$(PYTHON) syn/pnr/summary.py $(PNR_DIR) | tee $(PNR_DIR)/summary.txt
+	@status=0; \
+	$(PYTHON) syn/pnr/summary.py $(PNR_DIR) | tee $(PNR_DIR)/summary.txt || status=1; \
 	$(PYTHON) syn/check_netlist.py --design $(PNR_RESULTS)/mem.json --netlist $(PNR_RESULTS)/1_2_yosys.v \
-		--liberty $(PNR_LIBERTY) --liberty $(SRAM_LIBERTY) | tee $(PNR_DIR)/netlist_check.txt
+		--liberty $(PNR_LIBERTY) --liberty $(SRAM_LIBERTY) | tee $(PNR_DIR)/netlist_check.txt || status=1; \
+	exit $$status
