@@ -252,7 +252,7 @@ module sc_lpct_seq
       // without the path clears them.
       if (owed && i_owned) begin
         cap_state_r      <= CAP_WINDOW;
-        response_r       <= 1'b1;
+        response_r       <= 1'b0;
         capture_decide_r <= 1'b1;
         capture_take_r   <= 1'b1;
         mask_write_r     <= decide_mask_write;
