@@ -590,7 +590,7 @@ LBIST testbench
 The LBIST manager is verified at the pins of ``sc_top`` by its own testbench
 in dv/tb_lbist, built once with Verilator (``make lbist-build``) and run once
 per test with ``+test=<name>``. Every test is a make target ``lbist-<name>``,
-and ``make lbist`` runs all 45 of them and prints the number passed and
+and ``make lbist`` runs all 46 of them and prints the number passed and
 failed. The build uses 128 unequal chains of 16 to 28 cells, and sessions load
 them with L from 28 to 32, so the per-chain cut-off of the unload is exercised
 in every session.
@@ -737,6 +737,13 @@ and ``lbist-fdm_idle_flags`` cover DR-29.
    * - ``lbist-ack_drop``
      - the acknowledge withdrawn in mid-run and in the rise settle, giving
        cause QUIESCE and the controlled reset
+   * - ``lbist-abort_progress``
+     - a wake request and a STOP taken at every edge from the one after the
+       last pulse of capture 1, 3 and 5 of a five-pattern session to the one
+       after the first shift of the next load, single and double pulse, with
+       RISE_SETTLE 1, 3, 7 and 15. PROGRESS.PATTERNS equals the capture
+       windows counted at the CUT pins, no capture follows, the session reads
+       ABORTED with the abort's cause and one controlled reset follows.
    * - ``lbist-alarm_mid_session``, ``lbist-alarm_at_start``
      - an unlisted decoder partition value in mid-session and before a start.
        Every RESULT reads FAIL with cause ALARM, ``o_fault`` is high, no path
@@ -856,9 +863,10 @@ the register file, so ``lbist-regs_apb_tap_meet`` checks that every outcome is
 a serial order of the two accesses, that the order changes once in the sweep
 and that it changes at the same APB cycle for every pairing. CHECKPOINT is
 checked only after a run of at least two windows, as checkpoint W - 2 of the
-last session or the stopping checkpoint of a re-run, and the end-of-run values
-of SIGNATURE, CHECKPOINT and PROGRESS are not checked after an abort. RESULT
-words are compared whole, WINDOW included.
+last session or the stopping checkpoint of a re-run. After an abort the
+end-of-run values of SIGNATURE and CHECKPOINT are not checked, and PROGRESS
+only by ``lbist-abort_progress``. RESULT words are compared whole, WINDOW
+included.
 
 Invariants
 ----------

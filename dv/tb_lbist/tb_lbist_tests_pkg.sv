@@ -3136,6 +3136,217 @@ package tb_lbist_tests_pkg;
     endtask
 
     // ------------------------------------------------------------------
+    // PROGRESS after an abort
+    // ------------------------------------------------------------------
+
+    localparam int PROGRESS_PATTERNS = 5;
+    localparam int PROGRESS_CHAIN_LEN = 28;
+
+    // Last capture pulse of capture k and the first shift of the load after
+    // it, in cycles from the first shift of the captured pattern
+    typedef struct {
+      int     captures;
+      longint last_pulse;
+      longint next_shift;
+    } capture_timing_t;
+
+    // Run the session without an abort and take the capture timing from the pins
+    task measure_captures(input int captures[], output capture_timing_t timing[$]);
+      predict_run();
+      run_over = 1'b0;
+      start_by_ctrl();
+      wait_run_end();
+      check_end();
+      timing.delete();
+      foreach (captures[i]) begin
+        capture_timing_t entry;
+        capture_record record;
+        longint next_start;
+        record = cut.records[captures[i]-1];
+        next_start = captures[i] < cut.records.size() ? cut.records[captures[i]].load_start :
+            cut.load_start;
+        entry.captures = captures[i];
+        entry.last_pulse = (record.second_cycle >= 0 ? record.second_cycle : record.cycle) -
+            record.load_start;
+        entry.next_shift = next_start - record.load_start;
+        timing.push_back(entry);
+        $display(
+            "%s: capture %0d: last pulse %0d cycles after its first shift, next load %0d cycles after the last pulse",
+            test_name, entry.captures, entry.last_pulse, entry.next_shift - entry.last_pulse);
+      end
+    endtask
+
+    // One run aborted at edge last pulse + 1 + offset, where the last pulse is
+    // that of capture k. A wake request is taken at the edge that samples it, a
+    // STOP at the edge after the end of its access phase.
+    task progress_case(input int kind, input capture_timing_t timing, input longint offset,
+                       output string what, output string notes, output bit patterns_short);
+      int cause;
+      int captures;
+      longint load_start;
+      longint last_pulse;
+      longint taken_edge;
+      logic [31:0] value;
+      logic [31:0] progress;
+      capture_record record;
+      cause = kind == ABORT_WAKE ? CAUSE_WAKE : CAUSE_STOP;
+      what = $sformatf(
+          "%s pulse, FALL %0d RISE %0d, %s taken at edge %0d after capture %0d",
+          sessions[0].double_pulse ? "double" : "single",
+          fall_settle,
+          rise_settle,
+          kind == ABORT_WAKE ? "wake" : "STOP",
+          offset + 1,
+          timing.captures
+      );
+      predict_run();
+      expect_abort(0, cause);
+      expected_session = 0;
+      begin_sampling();
+      run_over = 1'b0;
+      start_by_ctrl();
+
+      // Place the abort from the first shift of the captured pattern
+      wait_load(0, timing.captures - 1, 1);
+      load_start = cut.load_start;
+      last_pulse = load_start + timing.last_pulse;
+      taken_edge = last_pulse + 1 + offset;
+      if (kind == ABORT_WAKE) begin
+        wait_cycle(taken_edge - 1);
+        vif.wake_req = 1'b1;
+      end else begin
+        apb_at(taken_edge - 1, 1'b1, LB_CTRL, ctrl_bits | CTRL_STOP, value);
+      end
+      wait_run_end();
+      lower_wake();
+
+      // The case must be the one planned
+      if (cut.records.size() < timing.captures)
+        $fatal(1, "%s: %s: only %0d captures at the pins", test_name, what, cut.records.size());
+      record = cut.records[timing.captures-1];
+      if ((record.second_cycle >= 0 ? record.second_cycle : record.cycle) != last_pulse)
+        $fatal(
+            1,
+            "%s: %s: last pulse of capture %0d at cycle %0d, planned %0d",
+            test_name,
+            what,
+            timing.captures,
+            record.second_cycle >= 0 ? record.second_cycle : record.cycle,
+            last_pulse
+        );
+      if (kind == ABORT_WAKE && wake_edge != taken_edge)
+        $fatal(
+            1,
+            "%s: %s: i_wake_req first sampled at %0d, planned %0d",
+            test_name,
+            what,
+            wake_edge,
+            taken_edge
+        );
+
+      // Captures at the pins, then PROGRESS, RESULT and STATUS
+      case_notes = "";
+      captures   = cut.entry_captures[0];
+      check_case(captures == timing.captures, $sformatf(
+                 "%0d capture windows at the pins, expected %0d", captures, timing.captures));
+      check_case(
+          cut.last_shift_cycle <= taken_edge + longint'(ABORT_LATENCY) &&
+                     cut.last_capture_cycle <= taken_edge + longint'(ABORT_LATENCY),
+          "CUT pulses after the abort");
+      apb_read(LB_PROGRESS, progress);
+      patterns_short = progress[15:0] < 16'(captures);
+      check_case(progress[15:0] == 16'(captures), $sformatf(
+                 "PROGRESS.PATTERNS %0d after %0d captures at the pins", progress[15:0], captures));
+      check_case(progress[31:16] == 0, $sformatf(
+                 "PROGRESS %h, expected WINDOW 0 in a session of one window", progress));
+      check_case_results();
+      apb_read(LB_STATUS, value);
+      check_case(
+          !value[STATUS_BUSY] && value[STATUS_DONE] && value[STATUS_ABORTED] &&
+                     !value[STATUS_FAIL] && !value[STATUS_ALARM] && value[7:6] == 2'd0 &&
+                     value[12:8] == LB_ST_IDLE && value[31:13] == 0,
+          $sformatf("STATUS %h, expected done and aborted in session 0", value));
+      check_case(pins.cut_resets == 1 && cut.reset_pulses == reset_cycles, $sformatf(
+                 "%0d CUT resets of %0d CUT edges, expected one of %0d",
+                 pins.cut_resets,
+                 cut.reset_pulses,
+                 reset_cycles
+                 ));
+      check_case(vif.fault === 1'b0 && vif.quiesce_req === 1'b0 && vif.cut_rst_n === 1'b1,
+                 $sformatf(
+                 "o_fault %b, o_quiesce_req %b, o_cut_rst_n %b after the run",
+                 vif.fault,
+                 vif.quiesce_req,
+                 vif.cut_rst_n
+                 ));
+      notes = case_notes;
+      $display("%s: %s: %0d captures at the pins, PROGRESS.PATTERNS %0d: %s", test_name, what,
+               captures, progress[15:0], notes == "" ? "as specified" : {"FAILED: ", notes});
+    endtask
+
+    // Wake request and STOP taken at every edge from the one after the last
+    // capture pulse of capture k to the one after the first shift of the next
+    // load, for both pulse modes and four settle timings
+    task test_abort_progress();
+      int settles[4][2] = '{'{4, 1}, '{2, 3}, '{15, 7}, '{1, 15}};
+      int captures[3] = '{1, 3, PROGRESS_PATTERNS};
+      string failed[$];
+      int count;
+      int short_total;
+      fork
+        sample_request();
+      join_none
+      place_x_cells();
+      count = 0;
+      short_total = 0;
+      for (int double_pulse = 0; double_pulse < 2; double_pulse++) begin
+        foreach (settles[i]) begin
+          capture_timing_t timing[$];
+          fall_settle = settles[i][0];
+          rise_settle = settles[i][1];
+          set_session(0, PROGRESS_PATTERNS, PROGRESS_CHAIN_LEN, double_pulse[0], 16'h0000);
+          compute_good();
+          program_all();
+          $display("%s: %s pulse, FALL_SETTLE %0d, RISE_SETTLE %0d", test_name,
+                   double_pulse != 0 ? "double" : "single", fall_settle, rise_settle);
+          measure_captures(captures, timing);
+          foreach (timing[j]) begin
+            for (int kind = ABORT_WAKE; kind <= ABORT_STOP; kind++) begin
+              int cases;
+              int short_count;
+              longint last_offset;
+              cases = 0;
+              short_count = 0;
+              last_offset = timing[j].next_shift - timing[j].last_pulse;
+              for (longint offset = 0; offset <= last_offset; offset++) begin
+                string what;
+                string notes;
+                bit short_pattern;
+                progress_case(kind, timing[j], offset, what, notes, short_pattern);
+                cases++;
+                if (short_pattern) short_count++;
+                if (notes != "") failed.push_back({what, ": ", notes});
+              end
+              $display("%s: %s after capture %0d: PROGRESS.PATTERNS short in %0d of %0d aborts",
+                       test_name, kind == ABORT_WAKE ? "wake" : "STOP", timing[j].captures,
+                       short_count, cases);
+              count += cases;
+              short_total += short_count;
+            end
+          end
+        end
+      end
+      sampling = 1'b0;
+      if (pins.functional_errors != 0)
+        failed.push_back($sformatf("%0d functional-mode pin errors", pins.functional_errors));
+      $display("%s: %0d aborts, %0d failed, PROGRESS.PATTERNS short in %0d", test_name, count,
+               failed.size(), short_total);
+      foreach (failed[i]) $display("%s: failed: %s", test_name, failed[i]);
+      if (failed.size() != 0)
+        $fatal(1, "%s: %0d of %0d aborts failed", test_name, failed.size(), count);
+    endtask
+
+    // ------------------------------------------------------------------
     // Register file
     // ------------------------------------------------------------------
 
@@ -3992,6 +4203,7 @@ package tb_lbist_tests_pkg;
         "abort_before_ack": test_abort_before_ack();
         "timeout_one_meets_tester": test_timeout_one_meets_tester();
         "tester_clear_during_run": test_tester_clear_during_run();
+        "abort_progress": test_abort_progress();
         "regs_reset": test_regs_reset();
         "regs_pslverr": test_regs_pslverr();
         "regs_range": test_regs_range();
