@@ -491,6 +491,15 @@ sc_top`_.
        against the model's compactor outputs of every shift, DIAG_EN cleared
        between patterns, then resume wait and fail on ``o_resp`` once DIAG_EN
        is clear
+   * - ``top-short-release_sweep``
+     - CTRL.ATE_EN cleared by a CONFIG write held in Pause-DR, with its
+       Update-DR moved one cycle at a time so that the write reaches the core
+       in every cycle from before the last load shift of the third pattern to
+       past its capture window (L = 2, W = 6, FALL_SETTLE 15, RISE_SETTLE 2),
+       for LINEAR and CODEWORD loads with single and double pulses. Each
+       point starts from a reset. After each release the STATUS capture count
+       must equal the capture windows at the CUT, each with its one or two
+       pulses, and the captured loads must be the model's first ones in order.
 
 The interface specification says that in diagnostic mode ``o_resp`` carries
 the outputs "a fixed number of cycles after the shift" but gives no number.

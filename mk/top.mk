@@ -20,7 +20,8 @@ TOP_SHORT_TESTS := config_access linear_chan linear_tap mask_modes compare_pass 
 	cw_crc_last cw_crc_length cw_crc_last_tap cw_trst cw_core_reset cw_long_run cw_random_mix \
 	abort_zero_fill stale_resume \
 	resume_after_commit resume_hunt false_resume false_resume_zero resume_soak capture_wrap \
-	diag_mode cw_crc_missing cw_ring_run_end cw_ring_cross resume_trst overflow_in_control apb_waits
+	diag_mode cw_crc_missing cw_ring_run_end cw_ring_cross resume_trst overflow_in_control apb_waits \
+	release_sweep
 TOP_LONG_TESTS := linear_chan linear_tap period encoded cw_chains
 
 # Memory BIST through sc_top, in the short build

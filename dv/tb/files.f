@@ -9,6 +9,7 @@ dv/tb/sc_tap_bfm_pkg.sv
 dv/tb/sc_tb_tests_pkg.sv
 dv/tb/sc_tb_rx_tests_pkg.sv
 dv/tb/sc_tb_cw_tests_pkg.sv
+dv/tb/sc_tb_release_tests_pkg.sv
 dv/tb/sc_tb_mbist_pkg.sv
 dv/tb/sc_tb_mbist_tests_pkg.sv
 dv/tb/sc_tb_apb_tests_pkg.sv

@@ -108,6 +108,34 @@ package sc_tap_bfm_pkg;
       result = data_out[REG_DR_WIDTH-1:0];
     endtask
 
+    // Shift an access and stop in Pause-DR, so its Update-DR can be timed
+    task automatic access_pause(input logic [IR_WIDTH-1:0] ir,
+                                input logic [REG_DR_WIDTH-1:0] request);
+      bit tdo;
+      select(ir);
+      enter_shift_dr();
+      for (int i = 0; i < REG_DR_WIDTH; i++) clock(i == REG_DR_WIDTH - 1, request[i], tdo);
+      clock_tms(1'b0);
+    endtask
+
+    // Leave Pause-DR through Exit2-DR and Update-DR to Run-Test/Idle. The
+    // time returned is the falling TCK edge in Update-DR.
+    task automatic pause_update(output realtime update_time);
+      clock_tms(1'b1);
+      clock_tms(1'b1);
+      update_time = $realtime;
+      clock_tms(1'b0);
+    endtask
+
+    // Poll the access that Update-DR sent and return its error bit
+    task automatic access_finish(input logic [IR_WIDTH-1:0] ir, output bit error);
+      logic [REG_DR_WIDTH-1:0] result;
+      poll_done(ir, result);
+      if (result[35]) $fatal(1, "tap: access from Pause-DR was dropped");
+      error = result[33];
+      access_count++;
+    endtask
+
     // Poll with no-access scans until the done bit is set
     task automatic poll_done(input logic [IR_WIDTH-1:0] ir, output logic [REG_DR_WIDTH-1:0] result);
       logic [REG_DR_WIDTH-1:0] request;

@@ -7,6 +7,7 @@ package sc_tb_mbist_tests_pkg;
   import sc_tb_pkg::*;
   import sc_tap_bfm_pkg::*;
   import sc_tb_cw_tests_pkg::*;
+  import sc_tb_release_tests_pkg::*;
   import sc_mbist_pkg::*;
   import sc_mbist_regs_pkg::*;
   import sc_mbist_model_pkg::*;
@@ -76,7 +77,7 @@ package sc_tb_mbist_tests_pkg;
   int flip_quiesce_busy_low_edge;
   int flip_quiesce_alarm_edge;
 
-  class mbist_test extends cw_test;
+  class mbist_test extends release_test;
     localparam logic [11:0] MB_PAGE_BASE = 12'h100;
     localparam int ALL_MEMS = (1 << NUM_MEMS) - 1;
     localparam int RUN_LIMIT = 800_000;
