@@ -28,8 +28,9 @@ TEST_TARGETS := tables-check ijtag-tables-check regs-check
 # The longest tests, which make test and make coverage start ahead of the
 # others, so they do not form the tail of a run. The capture count wrap of
 # the short top-level build is the longest.
-SLOW_TESTS := top-short-capture_wrap mbist-detection mbist-random_maps unit-ijtag unit-mbist_bira \
-	unit-mbist_tdr unit-cwframe unit-lbist_regs unit-mbist_regs unit-lbist_seq lbist-regs_apb_tap_meet
+SLOW_TESTS := top-short-capture_wrap top-short-release_sweep mbist-detection mbist-random_maps \
+	unit-ijtag unit-mbist_bira unit-mbist_tdr unit-cwframe unit-lbist_regs unit-mbist_regs unit-lbist_seq \
+	lbist-regs_apb_tap_meet
 
 .PHONY: all test lint elab clean tables-check ijtag-tables-check regs-check
 

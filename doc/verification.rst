@@ -496,10 +496,13 @@ sc_top`_.
        Update-DR moved one cycle at a time so that the write reaches the core
        in every cycle from before the last load shift of the third pattern to
        past its capture window (L = 2, W = 6, FALL_SETTLE 15, RISE_SETTLE 2),
-       for LINEAR and CODEWORD loads with single and double pulses. Each
-       point starts from a reset. After each release the STATUS capture count
-       must equal the capture windows at the CUT, each with its one or two
-       pulses, and the captured loads must be the model's first ones in order.
+       for LINEAR and CODEWORD loads with single and double pulses. The
+       sweep is placed by the delay from Update-DR to the fall of
+       ``o_scan_en``, measured first on a release after the last capture,
+       and each point starts from a reset. After each release the STATUS
+       capture count must equal the capture windows at the CUT, each with its
+       one or two pulses, and the captured loads must be the model's first
+       ones in order.
 
 The interface specification says that in diagnostic mode ``o_resp`` carries
 the outputs "a fixed number of cycles after the shift" but gives no number.
