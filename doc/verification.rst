@@ -395,6 +395,21 @@ sc_top`_.
        ``top-short-core_reset_tap``
      - TRST alone and core reset alone in mid-traffic, followed by an access
        in the first cycle after the reset ends
+   * - ``top-short-power_up-1`` to ``top-short-power_up-8``
+     - a power-up from the random initial state of seeds 1 to 8 with
+       ``i_trst_n`` high and TCK low throughout, and ``i_rst_n`` and
+       ``i_por_n`` low together for 10 cycles with a blank fuse box. Because
+       Verilator has no X, both resets are driven high for the first 1 ns, so
+       that an asynchronous reset sees them fall. In each of the 200 cycles
+       after the release ``o_tdo_en``, ``o_bsr_*`` and ``o_ijtag_sel`` must be
+       low, ``o_ijtag_reset`` high and ``o_fault`` low, and LBIST STATUS must
+       then read its reset value 0 over APB4, with the memory BIST alarm and
+       parity flags clear. TCK then starts without TRST or a TMS-high clock.
+       The first DR scan from Test-Logic-Reset must shift out the IDCODE
+       ``32'h1a5c_c54b`` and after it the bits shifted in, with ``o_tdo_en``
+       high at exactly its 64 shifts. TAP STATUS shows no alarm or fail, an
+       LBIST session of 32 patterns passes with the model's signature, and a
+       March C- run of memory 3 passes.
    * - ``top-short-ack_drop``
      - quiesce acknowledge falling while the tester owns the path
    * - ``top-short-random_mix``
@@ -3012,8 +3027,8 @@ low, sets every cell to X, as the session model assumes. The netlists keep
 ``CHAIN_LENGTHS`` at 1,200, so the per-chain cut-off is not exercised. The
 functional side acknowledges ``o_quiesce_req`` after 3 cycles.
 
-Every test starts with the same reset sequence. ``i_rst_n`` and ``i_trst_n``
-are low from time 0. TRST is released after four TCK cycles, five TCK cycles
+Every test except ``power_up`` starts with the same reset sequence.
+``i_rst_n`` and ``i_trst_n`` are low from time 0. TRST is released after four TCK cycles, five TCK cycles
 with TMS high and one with TMS low follow, and then ``i_rst_n`` rises. The
 testbench requires ``o_cut_rst_n`` low up to edge 17 and high from edge 18,
 with the CUT clock pulsing from edge 2. From the end of the sequence to the
@@ -3072,6 +3087,17 @@ Tests
        flipped that must FAIL with cause MISMATCH, the diagnosis re-run
        finding window 1, and ``o_fault`` high. Each run ends with a CUT reset
        of exactly RESET_CYCLES (16) cycles and ``o_irq``.
+   * - ``power_up``
+     - no TRST and no TCK from time 0, and ``i_rst_n`` (which also drives
+       ``i_por_n``) low for 10 cycles. In each of the 200 cycles after the
+       release ``o_tdo_en``, ``o_bsr_*``, ``o_ijtag_sel``, ``o_ijtag_reset``
+       and ``o_fault`` must be known and at their Test-Logic-Reset values (0,
+       0, 0, 1 and 0). Then every output except ``o_tdo`` must be known, the
+       CUT reset must end at edge 18 and LBIST STATUS must read 0. The first
+       TCK cycles scan the data register from Test-Logic-Reset, which must
+       shift out ``32'h1a5c_c54b`` and then the 32 bits shifted in, after
+       which every output is checked as in the other tests. The passing run
+       of ``lbist`` follows.
 
 Results
 ~~~~~~~

@@ -13,7 +13,7 @@ GLS_CHAIN_LEN := 4
 # Icarus does not read the table arrays of sc_ijtag_pkg, so take the port count from its text
 GLS_IJTAG_PORTS := $(shell sed -n 's/.*IJTAG_PORT_COUNT = \([0-9]*\);/\1/p' rtl/sc_ijtag_pkg.sv)
 GLS_TIMEOUT ?= 1800
-GLS_TESTS := tap linear codeword crc_resume lbist
+GLS_TESTS := tap linear codeword crc_resume lbist power_up
 
 # Netlists. The layout flow names its synthesis result 1_synth.v or, in
 # newer versions of the flow, 1_2_yosys.v.

@@ -31,8 +31,12 @@ TOP_MBIST_TESTS := mbist_pass mbist_repair mbist_unrepairable mbist_keyon mbist_
 	mbist_rate mbist_ijtag_record mbist_quiesce_flip mbist_each_result
 TOP_MBIST_TARGETS := $(addprefix top-short-,$(TOP_MBIST_TESTS))
 
+# Power-up without TRST in the short build, one target per initial state
+TOP_POWER_UP_SEEDS := 1 2 3 4 5 6 7 8
+TOP_POWER_UP_TARGETS := $(addprefix top-short-power_up-,$(TOP_POWER_UP_SEEDS))
+
 TOP_TARGETS := $(addprefix top-short-,$(TOP_SHORT_TESTS)) $(addprefix top-long-,$(TOP_LONG_TESTS)) \
-	$(TOP_MBIST_TARGETS)
+	$(TOP_MBIST_TARGETS) $(TOP_POWER_UP_TARGETS)
 TEST_TARGETS += $(TOP_TARGETS)
 
 .PHONY: top top-mbist $(TOP_TARGETS)
@@ -65,3 +69,11 @@ endef
 
 $(foreach t,$(TOP_SHORT_TESTS) $(TOP_MBIST_TESTS),$(eval $(call TOP_RUN,short,$(t))))
 $(foreach t,$(TOP_LONG_TESTS),$(eval $(call TOP_RUN,long,$(t))))
+
+# Run the power-up test from the initial state of one seed
+$(TOP_POWER_UP_TARGETS): top-short-power_up-%: $(TOP_DIR)/short/sim
+	@echo "== top short power_up, seed $*"
+	$(TOP_DIR)/short/sim +verilator+rand+reset+2 +verilator+seed+$* +test=power_up 2>&1 | \
+		tee $(TOP_DIR)/short/power_up-$*.log
+	@grep -q "TEST PASSED" $(TOP_DIR)/short/power_up-$*.log || \
+		{ echo "top short power_up seed $* did not report TEST PASSED"; exit 1; }

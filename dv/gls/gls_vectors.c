@@ -493,7 +493,7 @@ int main(int argc, char **argv) {
     test_codeword();
   } else if (!strcmp(argv[1], "crc_resume")) {
     test_crc_resume();
-  } else if (!strcmp(argv[1], "lbist")) {
+  } else if (!strcmp(argv[1], "lbist") || !strcmp(argv[1], "power_up")) {
     test_lbist();
   } else {
     fail("unknown test");

@@ -91,6 +91,12 @@ module tb_gls #(
   localparam int SV_CAPTURES = 13;
   localparam int SV_WORDS = 14;
 
+  // Power-up without TRST, and the IDCODE of the interface specification
+  localparam int POWER_ON_RESET_CYCLES = 10;
+  localparam int POWER_UP_CYCLES = 200;
+  localparam logic [31:0] IDCODE_SPEC = 32'h1a5c_c54b;
+  localparam int IDCODE_LENGTH = 32;
+
   // Core reset: o_cut_rst_n rises at edge 18 after the release
   localparam int CUT_RESET_RISE_EDGE = 18;
   localparam int QUIESCE_ACK_DELAY = 3;
@@ -386,6 +392,117 @@ module tb_gls #(
              CUT_RESET_RISE_EDGE);
   endtask
 
+  // Power-on reset alone, with TRST high and TCK low from time 0
+  task automatic power_up_sequence();
+    int errors;
+    $display("%s: core and power-on reset from time 0, TRST high and TCK low throughout",
+             test_name);
+    repeat (POWER_ON_RESET_CYCLES) @(posedge clk);
+    #1;
+    tb_if.rst_n = 1'b1;
+    cut_reset_check_on = 1'b1;
+    $display("%s: i_rst_n and i_por_n released after %0d cycles", test_name, POWER_ON_RESET_CYCLES);
+
+    // Check the TAP pins and the fault line in every cycle with TCK stopped
+    errors = 0;
+    for (int cycle = 1; cycle <= POWER_UP_CYCLES; cycle++) begin
+      @(negedge clk);
+      if (core_edge >= CUT_RESET_RISE_EDGE + 4) cut_reset_check_on = 1'b0;
+      if (tb_if.tdo_en !== 1'b0 || tb_if.bsr_capture !== 1'b0 || tb_if.bsr_shift !== 1'b0 ||
+          tb_if.bsr_update !== 1'b0 || tb_if.bsr_extest !== 1'b0 || tb_if.ijtag_sel !== '0 ||
+          tb_if.ijtag_reset !== 1'b1 || tb_if.fault !== 1'b0) begin
+        errors++;
+        if (errors <= 8)
+          $display(
+              "ERROR %s: cycle %0d: tdo_en %b bsr %b%b%b%b ijtag_sel %b ijtag_reset %b fault %b",
+              test_name,
+              cycle,
+              tb_if.tdo_en,
+              tb_if.bsr_capture,
+              tb_if.bsr_shift,
+              tb_if.bsr_update,
+              tb_if.bsr_extest,
+              tb_if.ijtag_sel,
+              tb_if.ijtag_reset,
+              tb_if.fault
+          );
+      end
+    end
+    if (errors != 0)
+      $fatal(
+          1,
+          "%s: %0d of %0d cycles with a TAP pin or o_fault unknown or off its power-on value, expected tdo_en 0, bsr 0000, ijtag_sel 0, ijtag_reset 1, fault 0",
+          test_name,
+          errors,
+          POWER_UP_CYCLES
+      );
+    $display("%s: TAP pins and o_fault at their power-on values for %0d cycles", test_name,
+             POWER_UP_CYCLES);
+
+    // o_tdo is left out until TCK runs, because it changes only on a falling edge of TCK
+    if ($isunknown(all_outputs[CHAINS+46:0])) report_unknown_outputs("after the power-on reset");
+    if (tb_if.cut_rst_n !== 1'b1 || tb_if.scan_en !== 1'b0 || tb_if.quiesce_req !== 1'b0 ||
+        tb_if.chain_si !== '0 || tb_if.irq !== 1'b0 || tb_if.pready !== 1'b1 ||
+        tb_if.resp !== 2'b00)
+      $fatal(1, "%s: pins after the power-on reset differ from functional mode", test_name);
+    apb_expect(LB_STATUS, '1, 32'h0, "LBIST STATUS after the power-on reset");
+  endtask
+
+  // First TCK cycles: a DR scan from Test-Logic-Reset shifts out the IDCODE
+  // value, then the bits shifted in 32 cycles earlier
+  task automatic idcode_after_power_up();
+    logic [2*IDCODE_LENGTH-1:0] shifted_in;
+    logic [2*IDCODE_LENGTH-1:0] shifted_out;
+    logic [STATUS_WIDTH-1:0] status;
+    logic tdo_value;
+    shifted_in = {32'h3c5a_96e1, 32'h0f1e_2d4b};
+    tck_path(8'b0010, 4);
+    #5;
+    if (tb_if.tdo_en !== 1'b1)
+      $fatal(1, "%s: o_tdo_en %b in Shift-DR of the first DR scan", test_name, tb_if.tdo_en);
+    for (int i = 0; i < 2 * IDCODE_LENGTH; i++) begin
+      tck_cycle(i == 2 * IDCODE_LENGTH - 1, shifted_in[i], tdo_value);
+      shifted_out[i] = tdo_value;
+      #5;
+      if (tb_if.tdo_en !== (i < 2 * IDCODE_LENGTH - 1))
+        $fatal(
+            1, "%s: o_tdo_en %b after shift %0d of the first DR scan", test_name, tb_if.tdo_en, i
+        );
+    end
+    tck_path(8'b01, 2);
+    $display("%s: first DR scan from Test-Logic-Reset: %h, then %h", test_name,
+             shifted_out[IDCODE_LENGTH-1:0], shifted_out[2*IDCODE_LENGTH-1:IDCODE_LENGTH]);
+    if (shifted_out[IDCODE_LENGTH-1:0] !== IDCODE_SPEC)
+      $fatal(
+          1,
+          "%s: first DR scan shifted out %h, IDCODE %h",
+          test_name,
+          shifted_out[IDCODE_LENGTH-1:0],
+          IDCODE_SPEC
+      );
+    if (shifted_out[2*IDCODE_LENGTH-1:IDCODE_LENGTH] !== shifted_in[IDCODE_LENGTH-1:0])
+      $fatal(
+          1,
+          "%s: first DR scan is not 32 bits long, bits 63:32 %h",
+          test_name,
+          shifted_out[2*IDCODE_LENGTH-1:IDCODE_LENGTH]
+      );
+
+    // From here every output is known
+    @(negedge clk);
+    report_unknown_outputs("after the first DR scan");
+    known_check_on = 1'b1;
+    u_cut.armed = 1'b1;
+
+    // Alarm and fail clear in the TAP STATUS
+    status_read(status);
+    if (status[9] !== 1'b0 || status[3] !== 1'b0)
+      $fatal(
+          1, "%s: TAP STATUS alarm %b fail %b after the power-up", test_name, status[9], status[3]
+      );
+    $display("%s: TAP STATUS alarm and fail clear", test_name);
+  endtask
+
   // Tester-side tests
   task automatic take_path();
     logic [STATUS_WIDTH-1:0] status;
@@ -579,7 +696,7 @@ module tb_gls #(
     if (tb_if.irq !== 1'b0) $fatal(1, "%s: o_irq still high after the IRQ clear", test_name);
   endtask
 
-  task automatic test_lbist();
+  task automatic test_lbist(input bit with_failing_run);
     int patterns;
     for (int i = 0; i < LV_WORDS; i++) lbist_words[i] = 'x;
     $readmemh({vector_dir, "/lbist.hex"}, lbist_words);
@@ -620,6 +737,7 @@ module tb_gls #(
     lbist_run("passing", lbist_words[LV_STATUS_PASS], lbist_words[LV_RESULT_PASS], 1'b0);
     if (u_cut.captures != patterns)
       $fatal(1, "%s: %0d captures, expected %0d", test_name, u_cut.captures, patterns);
+    if (!with_failing_run) return;
 
     apb_write(LB_EXPECT_LO, lbist_words[LV_WRONG_LO]);
     apb_write(LB_EXPECT_HI, lbist_words[LV_WRONG_HI]);
@@ -635,8 +753,9 @@ module tb_gls #(
   endtask
 
   initial begin
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no test selected, give +test=<name>");
     tb_if.rst_n = 1'b0;
-    tb_if.trst_n = 1'b0;
+    tb_if.trst_n = test_name == "power_up";
     tb_if.tck = 1'b0;
     tb_if.tms = 1'b1;
     tb_if.tdi = 1'b0;
@@ -653,19 +772,24 @@ module tb_gls #(
     cut_reset_low_cycles = 0;
     nibble_count = 0;
     nibble_next = 0;
-    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no test selected, give +test=<name>");
     tb_if.apb_name = test_name;
     tb_if.apb_wait_limit = APB_WAIT_LIMIT;
     tb_if.apb_log = 1'b1;
     if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "no vector folder, give +vectors=");
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 40000;
 
-    reset_sequence();
-    if (test_name == "tap") test_tap();
-    else if (test_name == "linear" || test_name == "codeword") test_tester(1);
-    else if (test_name == "crc_resume") test_tester(2);
-    else if (test_name == "lbist") test_lbist();
-    else $fatal(1, "unknown test %s", test_name);
+    if (test_name == "power_up") begin
+      power_up_sequence();
+      idcode_after_power_up();
+      test_lbist(1'b0);
+    end else begin
+      reset_sequence();
+      if (test_name == "tap") test_tap();
+      else if (test_name == "linear" || test_name == "codeword") test_tester(1);
+      else if (test_name == "crc_resume") test_tester(2);
+      else if (test_name == "lbist") test_lbist(1'b1);
+      else $fatal(1, "unknown test %s", test_name);
+    end
     u_cut.close_window();
     $display("%s: %0d cycles", test_name, cycle);
     $display("TEST PASSED");

@@ -12,6 +12,7 @@ dv/tb/sc_tb_cw_tests_pkg.sv
 dv/tb/sc_tb_mbist_pkg.sv
 dv/tb/sc_tb_mbist_tests_pkg.sv
 dv/tb/sc_tb_apb_tests_pkg.sv
+dv/tb/sc_tb_power_tests_pkg.sv
 dv/tb/sc_chan_bfm.sv
 dv/tb/sc_cut_model.sv
 dv/tb/sc_func_model.sv

@@ -12,13 +12,14 @@ package sc_tap_bfm_pkg;
     logic [IR_WIDTH-1:0] current_ir;
     int unsigned access_count;
 
-    function new(virtual sc_top_if vif, realtime tck_half);
+    // TRST is held low from time 0 unless a power-up test leaves it released
+    function new(virtual sc_top_if vif, realtime tck_half, bit trst_released = 1'b0);
       this.vif      = vif;
       this.tck_half = tck_half;
       current_ir    = IR_IDCODE;
       access_count  = 0;
       vif.tck       = 1'b0;
-      vif.trst_n    = 1'b0;
+      vif.trst_n    = trst_released;
       vif.tms       = 1'b1;
       vif.tdi       = 1'b0;
     endfunction

@@ -10,6 +10,7 @@ module tb_top
   import sc_tb_cw_tests_pkg::*;
   import sc_tb_mbist_tests_pkg::*;
   import sc_tb_apb_tests_pkg::*;
+  import sc_tb_power_tests_pkg::*;
 #(
     parameter bit LONG_CHAINS = 1'b0
 );
@@ -206,10 +207,11 @@ module tb_top
 
   // Build the testbench objects and run the selected test
   initial begin
-    apb_test test;
+    power_test test;
     tap_bfm tap;
     string name;
     int lengths[NUM_CHAINS];
+    if (!$value$plusargs("test=%s", name)) $fatal(1, "no test selected, give +test=<name>");
     for (int c = 0; c < NUM_CHAINS; c++) lengths[c] = int'(CHAIN_LENGTHS[c]);
     cut = new();
     for (int c = 0; c < NUM_CHAINS; c++) cut.len[c] = lengths[c];
@@ -217,9 +219,8 @@ module tb_top
     sb = new(cut);
     chan = new();
     stall = new();
-    tap = new(tb_if, TCK_HALF);
+    tap = new(tb_if, TCK_HALF, name == "power_up");
     test = new(tb_if, mem_if, tap, LONG_CHAINS, lengths);
-    if (!$value$plusargs("test=%s", name)) $fatal(1, "no test selected, give +test=<name>");
     tb_if.apb_name = name;
     test.run(name);
     $display(
