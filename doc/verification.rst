@@ -404,10 +404,9 @@ sc_top`_.
        after the release ``o_tdo_en``, ``o_bsr_*`` and ``o_ijtag_sel`` must be
        low, ``o_ijtag_reset`` high and ``o_fault`` low, and LBIST STATUS must
        then read its reset value 0 over APB4, with the memory BIST alarm and
-       parity flags clear. TCK then starts without TRST, with TMS high for
-       the two edges in which the controller still holds Test-Logic-Reset
-       after the power-on reset. The first DR scan from there must shift out
-       the IDCODE
+       parity flags clear. TCK then starts without TRST, with TMS high while
+       the controller still holds Test-Logic-Reset after the power-on reset.
+       The first DR scan from there must shift out the IDCODE
        ``32'h1a5c_c54b`` and after it the bits shifted in, with ``o_tdo_en``
        high at exactly its 64 shifts. TAP STATUS shows no alarm or fail, an
        LBIST session of 32 patterns passes with the model's signature, and a
@@ -3030,15 +3029,15 @@ low, sets every cell to X, as the session model assumes. The netlists keep
 functional side acknowledges ``o_quiesce_req`` after 3 cycles.
 
 Every test except ``power_up`` starts with the same reset sequence.
-``i_rst_n`` and ``i_trst_n`` are low from time 0. TRST is released after four TCK cycles, five TCK cycles
-with TMS high and one with TMS low follow, and then ``i_rst_n`` rises. The
-testbench requires ``o_cut_rst_n`` low up to edge 17 and high from edge 18,
-with the CUT clock pulsing from edge 2. From the end of the sequence to the
-end of the test every output, ``o_prdata`` and ``o_tdo`` included, is checked
-for X at every falling clock edge, and ``o_scan_en`` may only be high with
-``o_quiesce_req``. A watchdog fails a test after 40,000 core cycles
-(``+cycles=<n>`` changes the limit), and ``GLS_TIMEOUT`` (1,800 s) bounds each
-run.
+``i_rst_n`` and ``i_trst_n`` are low from time 0. TRST is released after four
+TCK cycles, five TCK cycles with TMS high and one with TMS low follow, and
+then ``i_rst_n`` rises. The testbench requires ``o_cut_rst_n`` low up to edge
+17 and high from edge 18, with the CUT clock pulsing from edge 2. From the end
+of the sequence to the end of the test every output, ``o_prdata`` and
+``o_tdo`` included, is checked for X at every falling clock edge, and
+``o_scan_en`` may only be high with ``o_quiesce_req``. A watchdog fails a test
+after 40,000 core cycles (``+cycles=<n>`` changes the limit), and
+``GLS_TIMEOUT`` (1,800 s) bounds each run.
 
 Expected values
 ~~~~~~~~~~~~~~~
@@ -3095,20 +3094,21 @@ Tests
        release ``o_tdo_en``, ``o_bsr_*``, ``o_ijtag_sel``, ``o_ijtag_reset``
        and ``o_fault`` must be known and at their Test-Logic-Reset values (0,
        0, 0, 1 and 0). Then every output except ``o_tdo`` must be known, the
-       CUT reset must end at edge 18 and LBIST STATUS must read 0. After two
-       TCK cycles with TMS high the data register is scanned from
-       Test-Logic-Reset, which must shift out ``32'h1a5c_c54b`` and then the
-       32 bits shifted in, after
-       which every output is checked as in the other tests. The passing run
-       of ``lbist`` follows.
+       CUT reset must end at edge 18 and LBIST STATUS must read 0. TCK then
+       starts with TMS high while the controller still holds
+       Test-Logic-Reset, and the first DR scan must shift out
+       ``32'h1a5c_c54b`` and then the 32 bits shifted in. From there every
+       output is checked as in the other tests, and the passing run of
+       ``lbist`` follows.
 
 Results
 ~~~~~~~
 
-Every test passed on all three netlists of this release: the ``make synth``
-netlist, the ``1_2_yosys.v`` netlist of the layout flow and the routed
-``6_final.v`` of ``make pnr`` (``make gls-synth``, ``make gls`` and ``make
-gls-final`` with ``GLS_PNR_RESULTS`` set to the layout run's results folder).
+Every test except ``power_up`` passed on all three netlists of release 1.0:
+the ``make synth`` netlist, the ``1_2_yosys.v`` netlist of the layout flow
+and the routed ``6_final.v`` of ``make pnr`` (``make gls-synth``, ``make
+gls`` and ``make gls-final`` with ``GLS_PNR_RESULTS`` set to the layout run's
+results folder).
 The run times below were measured on the eight-core machine while other jobs
 shared it. ``make gls-synth`` takes about four minutes from a clean build
 folder, synthesis and timing included, so its tests are part of ``make
@@ -3137,6 +3137,9 @@ about ten seconds.
    * - ``lbist``
      - 93 s
      - 183 s
+
+``power_up`` is newer than that release and has been run on the ``make
+synth`` netlist only, where it takes about 15 s.
 
 Layout
 ------
