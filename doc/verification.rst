@@ -404,9 +404,8 @@ sc_top`_.
        after the release ``o_tdo_en``, ``o_bsr_*`` and ``o_ijtag_sel`` must be
        low, ``o_ijtag_reset`` high and ``o_fault`` low, and LBIST STATUS must
        then read its reset value 0 over APB4, with the memory BIST alarm and
-       parity flags clear. TCK then starts without TRST, with TMS high while
-       the controller still holds Test-Logic-Reset after the power-on reset.
-       The first DR scan from there must shift out the IDCODE
+       parity flags clear. TCK then starts without TRST or a TMS-high clock,
+       and the first DR scan from Test-Logic-Reset must shift out the IDCODE
        ``32'h1a5c_c54b`` and after it the bits shifted in, with ``o_tdo_en``
        high at exactly its 64 shifts. TAP STATUS shows no alarm or fail, an
        LBIST session of 32 patterns passes with the model's signature, and a
@@ -3095,9 +3094,9 @@ Tests
        and ``o_fault`` must be known and at their Test-Logic-Reset values (0,
        0, 0, 1 and 0). Then every output except ``o_tdo`` must be known, the
        CUT reset must end at edge 18 and LBIST STATUS must read 0. TCK then
-       starts with TMS high while the controller still holds
-       Test-Logic-Reset, and the first DR scan must shift out
-       ``32'h1a5c_c54b`` and then the 32 bits shifted in. From there every
+       starts without a TMS-high clock, and the first DR scan from
+       Test-Logic-Reset must shift out ``32'h1a5c_c54b`` and then the 32
+       bits shifted in. From there every
        output is checked as in the other tests, and the passing run of
        ``lbist`` follows.
 

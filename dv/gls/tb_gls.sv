@@ -96,7 +96,6 @@ module tb_gls #(
   localparam int POWER_UP_CYCLES = 200;
   localparam logic [31:0] IDCODE_SPEC = 32'h1a5c_c54b;
   localparam int IDCODE_LENGTH = 32;
-  localparam int POWER_ON_RELEASE_TCK = 2;
 
   // Core reset: o_cut_rst_n rises at edge 18 after the release
   localparam int CUT_RESET_RISE_EDGE = 18;
@@ -449,16 +448,14 @@ module tb_gls #(
     apb_expect(LB_STATUS, '1, 32'h0, "LBIST STATUS after the power-on reset");
   endtask
 
-  // First TCK cycles: TMS high while the controller holds Test-Logic-Reset
-  // after the power-on reset, then a DR scan that shifts out the IDCODE value
-  // and the bits shifted in 32 cycles earlier
+  // First TCK cycles: a DR scan from Test-Logic-Reset shifts out the IDCODE
+  // value, then the bits shifted in 32 cycles earlier
   task automatic idcode_after_power_up();
     logic [2*IDCODE_LENGTH-1:0] shifted_in;
     logic [2*IDCODE_LENGTH-1:0] shifted_out;
     logic [STATUS_WIDTH-1:0] status;
     logic tdo_value;
     shifted_in = {32'h3c5a_96e1, 32'h0f1e_2d4b};
-    tck_path(8'hff, POWER_ON_RELEASE_TCK);
     tck_path(8'b0010, 4);
     #5;
     if (tb_if.tdo_en !== 1'b1)

@@ -19,7 +19,6 @@ package sc_tb_power_tests_pkg;
     // Values of the interface specification
     localparam logic [31:0] IDCODE_SPEC = 32'h1a5c_c54b;
     localparam int IDCODE_LENGTH = 32;
-    localparam int POWER_ON_RELEASE_TCK = 2;
     localparam int LB_STATUS_WORD = 'h01;
     localparam logic [31:0] LB_STATUS_RESET = 32'h0;
     localparam int LB_STATUS_FAIL_BIT = 2;
@@ -137,8 +136,8 @@ package sc_tb_power_tests_pkg;
       check(!parity, "memory BIST STATUS.PARITY set after the power-on reset");
     endtask
 
-    // Shift the data register from Test-Logic-Reset after the first TCK
-    // edges: the IDCODE value, then the bits shifted in, 32 cycles later
+    // Shift the data register from Test-Logic-Reset with the first TCK: the
+    // IDCODE value, then the bits shifted in, 32 cycles later
     task check_idcode_path();
       logic [2*IDCODE_LENGTH-1:0] shifted_in;
       logic [2*IDCODE_LENGTH-1:0] shifted_out;
@@ -147,9 +146,7 @@ package sc_tb_power_tests_pkg;
       shifted_in = {$urandom(), $urandom()};
       enable_errors = 0;
 
-      // Keep TMS high while the controller holds Test-Logic-Reset after the
-      // power-on reset, then move to Shift-DR
-      repeat (POWER_ON_RELEASE_TCK) tap.clock_tms(1'b1);
+      // Move to Shift-DR without a TMS-high clock
       tap.idle(1);
       tap.enter_shift_dr();
       #1ns;
