@@ -3030,13 +3030,14 @@ functional side acknowledges ``o_quiesce_req`` after 3 cycles.
 Every test except ``power_up`` starts with the same reset sequence.
 ``i_rst_n`` and ``i_trst_n`` are low from time 0. TRST is released after four
 TCK cycles, five TCK cycles with TMS high and one with TMS low follow, and
-then ``i_rst_n`` rises. The testbench requires ``o_cut_rst_n`` low up to edge
-17 and high from edge 18, with the CUT clock pulsing from edge 2. From the end
-of the sequence to the end of the test every output, ``o_prdata`` and
-``o_tdo`` included, is checked for X at every falling clock edge, and
-``o_scan_en`` may only be high with ``o_quiesce_req``. A watchdog fails a test
-after 40,000 core cycles (``+cycles=<n>`` changes the limit), and
-``GLS_TIMEOUT`` (1,800 s) bounds each run.
+then ``i_rst_n`` rises. It also drives ``i_por_n``, which holds the TAP domain
+in reset until then, so one more TCK cycle with TMS low follows. The testbench
+requires ``o_cut_rst_n`` low up to edge 17 and high from edge 18, with the CUT
+clock pulsing from edge 2. From the end of the sequence to the end of the test
+every output, ``o_prdata`` and ``o_tdo`` included, is checked for X at every
+falling clock edge, and ``o_scan_en`` may only be high with ``o_quiesce_req``.
+A watchdog fails a test after 40,000 core cycles (``+cycles=<n>`` changes the
+limit), and ``GLS_TIMEOUT`` (1,800 s) bounds each run.
 
 Expected values
 ~~~~~~~~~~~~~~~

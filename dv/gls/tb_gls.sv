@@ -378,6 +378,11 @@ module tb_gls #(
     #1;
     tb_if.rst_n = 1'b1;
     cut_reset_check_on = 1'b1;
+
+    // Leave Test-Logic-Reset again, because i_por_n follows i_rst_n and has
+    // held the TAP domain in reset through the TCK cycles above
+    $display("%s: power-on reset released, Run-Test/Idle", test_name);
+    tck_cycle(1'b0, 1'b0, unused);
     wait (core_edge == CUT_RESET_RISE_EDGE + 4);
     cut_reset_check_on = 1'b0;
     @(negedge clk);

@@ -212,7 +212,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 (1.0) | `make pnr` |
 | Layout of the whole `sc_top` at full size, 1,500 um die | every net routed, no DRC violation, macro placed | 63,669 standard cells with 6,480 flops and the RAM macro, 985,602 um2 in 2,124,272 um2 of core (46.4%), 0 route violations, 0 unrouted nets, 1 of 1 macro placed; 130 min 52 s (1.0) | `make pnr` |
 | Maximum slew, capacitance and fanout violations of the layout | none | release 1.0: 0, 1 and 441 in its final report; version before the memory BIST with the new flow settings: 0, 0 and 0 after clock tree synthesis and after global routing; with the memory BIST and the shared analyzer, 0 slew, 0 capacitance and 5 fanout violations after global routing (run 8); final report not reached (known issue) | `make pnr` |
-| Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 5 of 5 | `make gls-synth` |
+| Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
 | Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each (1.0); no layout netlists of the current version (known issue) | `make gls`, `make gls-final` |
 | Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
 | .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 32 min 18 s (1,938 s), coverage 891 s, 255 test targets, 27 proofs and 7 SVA runs, 72 of 74 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
