@@ -8,8 +8,9 @@ fix now in the design, or the reason there is none, and the test or run that
 covers it. The protocol models of the retry exchange found further cases,
 which are listed in their own document with their tests. A code review of the
 LBIST manager, the results of the fault-injection campaign and the layouts
-found the cases from DR-17 on. The memory BIST was reviewed before its design
-work, and its findings are LW-1 to LW-5. The review of its revision with one
+found the cases from DR-17 to DR-30, and a check of the RTL and its netlist
+against the specification and IEEE 1149.1 found DR-31 to DR-35. The memory
+BIST was reviewed before its design work, and its findings are LW-1 to LW-5. The review of its revision with one
 shared analyzer found LW-7.
 
 .. list-table::
@@ -330,6 +331,72 @@ shared analyzer found LW-7.
        the same wait state, because the entry is read ahead.
      - ``make top-short-apb_waits``, ``make unit-lbist_regs``,
        ``make unit-mbist_regs``, ``make synth``
+   * - DR-31
+     - The tester clears ATE_EN in the cycle of a pattern's CRC decision or
+       the next one. The capture count went up at the decision, which reaches
+       the clock controller two cycles later, the receiver dropped the
+       decision in flight, and the clock controller released the path from
+       the fall settle without a capture pulse. STATUS then counted a
+       pattern whose capture never happened, and the tester resumed after
+       it.
+     - high
+     - The clock controller reports the last capture pulse of a taken
+       decision, and the capture count of the tester's path and
+       PROGRESS.PATTERNS both count that pulse, for LINEAR, CODEWORD and
+       LBIST loads alike. A take decision after the last load shift is owed
+       to the clock controller, which holds the release for it while the
+       tester still owns the path. The RESUME compare waits for the captures
+       in flight.
+     - ``make top-short-release_sweep`` (ATE_EN cleared in every cycle around
+       the decision, LINEAR and CODEWORD, single and double pulse),
+       ``make unit-lpct``, ``make unit-occ``
+   * - DR-32
+     - TRST is not driven in the car. At power-up only ``i_por_n`` and
+       ``i_rst_n`` were asserted, and the TAP controller, the instruction
+       register, the instrument network with its parity flop and the TAP
+       sides of the crossings kept their random state. ``o_fault`` rose with
+       a false parity alarm, ``o_tdo_en`` was high when the controller woke
+       in Shift-DR, and an instruction of all zeros selected EXTEST.
+     - high
+     - ``i_por_n`` resets the whole TAP domain together with TRST, at once
+       and without TCK, and is released as TRST is. A core reset alone still
+       leaves the TAP domain as it is.
+     - ``make top-short-power_up-1`` to ``-8`` (eight random initial
+       states), ``make gls-synth-power_up`` (from X on the netlist),
+       ``make unit-tap``, ``make unit-ijtag``
+   * - DR-33
+     - Synthesis merges flops that load the same value. The stage pulse of
+       the memory BIST register file and its second copy became one flop, so
+       check 20 of the fault detection was constant 0 in the gates. Equal
+       flops of the partitions LB_SESSION, SEQ_CAPTURE, MB_CTL_RUN and
+       MB_FUSE_READ were merged too, so one flip changed two flops of a
+       partition together.
+     - high
+     - One flop of each such pair holds the complement, and the three equal
+       pulses of LB_SESSION get distinct inputs. ``make synth`` and ``make
+       pnr-check`` check the synthesized netlists: both flops of every copy
+       check and every partition flop exist as flops of their own, and no
+       comparison is constant.
+     - ``make synth``, ``make pnr-check``, ``make unit-mbist_regs``
+   * - DR-34
+     - A wake request or STOP taken after the last capture pulse of pattern
+       ``k``, during the rise settle, released the path before the clock
+       controller reported the capture window closed. PROGRESS.PATTERNS read
+       ``k - 1`` although the CUT had received ``k`` captures.
+     - medium
+     - PROGRESS.PATTERNS counts a capture at its last pulse (DR-31).
+     - ``make lbist-abort_progress`` (468 aborts from the last pulse to the
+       next shift), ``make unit-lbist_seq``
+   * - DR-35
+     - The owner decode ``owner == OWNER_ATE`` fed the TCK synchronizer as
+       a gate of two flops. When the owner switched from none to the memory
+       BIST, the decode could pulse and the TAP saw the tester as owner for
+       one TCK cycle.
+     - medium
+     - The decode is a flop of the core clock, which the synchronizer
+       samples. ``make synth`` checks that the first stage of every
+       synchronizer is fed from a flop, a constant or a port.
+     - ``make synth``
    * - LW-1
      - The memories are clocked from ``o_cut_clk``. During an LBIST shift only
        every second pulse reaches them, so half the March operations are lost
