@@ -1588,8 +1588,8 @@ XORed with ``d[k]`` for ``k`` from 0 to 7.
 
 The MISR steps once for every unload shift that carries a captured response,
 and holds through every unload shift that does not. The one exception is the
-last shift pulse of an aborted LBIST run (section "Aborts"). It is cleared at core
-reset, by CTRL.CLEAR and by MISR_RESET.
+last shift pulse of an aborted LBIST run (section "Aborts"). It is cleared at
+core reset, by CTRL.CLEAR and by MISR_RESET.
 
 EXPECT_HI compares the MISR with the expected signature after every unload
 shift issued before the CONTROL frame's header has entered the MISR. A
@@ -1772,14 +1772,15 @@ When the last enabled session has ended, or a run is aborted, the manager
 releases the path. ``o_scan_en`` falls after any launch-capture pair in
 progress and settles for FALL_SETTLE cycles. If ``o_scan_en`` rose during the
 run, the controlled reset sequence follows. ``o_cut_rst_n`` falls at the edge
-that ends the FALL_SETTLE wait, so the first CUT clock edge that samples it
-low comes no earlier than FALL_SETTLE cycles after ``o_scan_en`` fell, as for
-a capture pulse. It is held low for TIMING.RESET_CYCLES cycles with ``o_cut_clk`` running and ``o_scan_en`` low,
-then released. Only then is ``o_quiesce_req`` dropped, ``o_cut_clk`` returned
-to pass-through and the run reported done (IRQ.DONE set, STATUS.BUSY clear).
-If ``o_scan_en`` never rose in the run (a quiesce timeout, or a wake request
-or stop before the acknowledge), the CUT was not touched, so only
-``o_quiesce_req`` is dropped and ``o_cut_rst_n`` stays high.
+that ends the FALL_SETTLE wait, so the first CUT clock edge that samples it low
+comes no earlier than FALL_SETTLE cycles after ``o_scan_en`` fell, as for a
+capture pulse. It is held low for TIMING.RESET_CYCLES cycles with ``o_cut_clk``
+running and ``o_scan_en`` low, then released. Only then is ``o_quiesce_req``
+dropped, ``o_cut_clk`` returned to pass-through and the run reported done
+(IRQ.DONE set, STATUS.BUSY clear). If ``o_scan_en`` never rose in the run (a
+quiesce timeout, or a wake request or stop before the acknowledge), the CUT was
+not touched, so only ``o_quiesce_req`` is dropped and ``o_cut_rst_n`` stays
+high.
 
 The clock controller times the reset sequence, and the CUT reset after a core
 reset, with two separate counters, and ``o_cut_rst_n`` rises only when both
