@@ -36,7 +36,10 @@ Failing tests and missed targets
        -0.50 ns, all of it at the macro's data, address and enable pins. The
        layout flow repairs these paths, and after the route of ``make pnr``
        the worst hold slack at the macro inputs is +0.04 ns at the fast
-       corner.
+       corner. The recovery checks of the TAP domain also fail before
+       placement (-1.460 ns at the slow corner), because ``i_trst_n`` and
+       ``i_por_n`` reach about 540 reset pins through one unbuffered AND
+       gate. The layout flow buffers that net.
    * - ``make pnr`` on the current version
      - The layout with the memory BIST has not reached the end of the flow in
        three runs (section "Layout" of *Verification*), so the routed timing,
@@ -220,6 +223,56 @@ Limits and weaknesses
          covers, the TDR flops in the TCK domain, which is not the clock of
          the fault detection unit, like the TAP's own flops, and the collars,
          which sit at the memories outside ``sc_top``.
+   * - Power-on reset of the TAP domain with TCK running
+     - ``i_por_n`` is released asynchronously to TCK, as TRST is. With TCK
+       stopped, or with TMS high, every TAP-side flop loads its reset value
+       at the next edge, so the release is safe. A TCK edge with TMS low
+       close to the release of ``i_por_n`` can leave the controller in
+       Test-Logic-Reset or move it to Run-Test/Idle, so the specification
+       asks for TMS high then, as IEEE 1149.1 does for TRST.
+   * - Power-up tests in Verilator
+     - Verilator starts every flop at a random value and has no X, and an
+       asynchronous reset that is low from time 0 never sees a falling edge.
+       The power-up tests of the top-level testbench therefore drive
+       ``i_rst_n`` and ``i_por_n`` high for the first 1 ns and then low. The
+       gate-level power-up test in Icarus Verilog starts every flop at X.
+       The OpenOCD harness drives ``i_por_n`` from its SRST signal, so an
+       SRST there resets the TAP domain as well.
+   * - Equal flops under a parity check
+     - Synthesis merges flops that always load the same value. The netlist
+       check of ``make synth`` keeps every copy check and every partition
+       flop, but not the bits of one parity group. The write data of the
+       memory BIST sequencer's request (``req_r``) repeat the background
+       pattern, so they merge into single flops in groups of 24, 8 and 32
+       bits, and ``mem_test_req_r`` of ``sc_top`` merges with the expected
+       data of the compare. One flip of such a flop in the gates changes an
+       even number of bits of the request's parity group, and the
+       sequencer's check 23 misses it, although the RTL, where every bit is
+       its own flop, detects each single flip. The check needs the
+       repeated pattern stored once. Other merges change no check:
+       ``u_cwdec.active_r`` with ``u_lpct.u_regs.snap_valid_r`` across two
+       partitions, where a flip shows in both, the two TAP reset
+       synchronizers of ``sc_top`` and the memory BIST TDR, and the top
+       bit of the stream FIFO's binary and Gray pointers.
+   * - Partition flops that no check reads
+     - The reachable values of some partitions take every value of some of
+       their flops, so the partition check does not read those flops, in
+       the RTL as in the gates: ``ring_r`` of SLICE, ``unload_pending_r`` of
+       LB_CAPTURE, three flops of LB_COMPARE, the start, stop, done and fail
+       flops of LB_CONTROL, two flops of LB_TAP and the overflow flag of
+       sub-analyzer 5 in MB_BIRA_IOS. The netlist check requires only that
+       each partition check reads at least one of its flops.
+   * - Owed capture decision in the proofs
+     - The SymbiYosys harnesses of the clock controller tie
+       ``i_capture_owed`` to 0, so the hold of the release for an owed
+       capture decision is checked by the SVA of ``sc_occ`` and
+       ``sc_lpct_seq`` and by the unit and top-level tests, not by a proof.
+   * - ATE_EN release sweep
+     - ``make top-short-release_sweep`` places the CTRL write by the measured
+       delay from Update-DR to the fall of ``o_scan_en`` and holds Update-DR
+       at one phase of the core clock. Its loads of two shifts leave most
+       chain cells as they were, so the CUT and the model both start from
+       zero chains.
    * - Capture that never starts
      - A flip of the LBIST sequencer's ``capture_start_r`` in the cycle of a
        capture request drops the capture. Scan enable stays high and no
