@@ -151,7 +151,7 @@ make -j8 coverage formal mutants test lint elab
 | `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller, the nibble source, the instrument network and the memory BIST sub-analyzers against an exhaustive search, and the same properties as SVA in Verilator |
 | `make mutants` | the committed mutant table, each row a target `mutant-<id>` that runs its catching test on its own copy of rtl/ in its own build folder, side by side under `make -j`, and the eqy proofs of the waived rows |
 | `make encoder-full` | the encoder target on 500 patterns per density |
-| `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, and OpenSTA timing at the slow corner |
+| `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, OpenSTA timing at the slow corner, and a check of the netlist (syn/check_netlist.py) that fails when a copy check or its comparison, or a flop of a fault detection partition, has been merged or lost, or when the first stage of a synchronizer is fed by anything but a flop, a constant or a port |
 | `make mbist` | the memory BIST subsystem tests, one build, a list of the failures at the end |
 | `make mbist-detection` | single faults of every class under every built-in algorithm on each of the four memories, RTL against the model, in twelve targets `mbist-detection_m<memory>_<part>` (three parts of the classes per memory) to run side by side under `make -j`; `mbist-detection_m<memory>` sums the parts of one memory; part of `make test` |
 | `make top-mbist` | the memory BIST tests through `sc_top` in the short build of the top-level testbench, with collars, model memories and a fuse box on its ports, also part of `make top` and `make test` |
@@ -160,7 +160,7 @@ make -j8 coverage formal mutants test lint elab
 | `make gls` | the same tests on the synthesized netlist of `make pnr`, and on its routed netlist if the route has written it (`GLS_PNR_RESULTS` names another layout run) |
 | `make gls-final` | the same tests on the routed netlist of `make pnr` alone, failing when it does not exist |
 | `make pnr` | the OpenROAD flow for IHP SG13G2 on the whole `sc_top` at full size with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` |
-| `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, a DRC marker, an unrouted net, an unplaced macro, or a maximum slew, capacitance or fanout violation in the final report (a missing count fails too) |
+| `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, a DRC marker, an unrouted net, an unplaced macro, or a maximum slew, capacitance or fanout violation in the final report (a missing count fails too), then runs the netlist check of `make synth` on the flow's synthesized netlist |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
 | `make lbist-coverage` | kyupy stuck-at fault simulation of the range-FFT butterfly and decimation filter under 16,384 LBIST loads, writing dv/coverage/results.rst |
@@ -203,10 +203,10 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Single faults of the memory model in each of the four memories (11 classes, 12 faults each per memory) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree on each memory, 12 of 12 in every class and algorithm; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue) on each memory, the checkerboard 12 of 12 retention faults | `make mbist-detection` (`make mbist-detection_m0` to `mbist-detection_m3` per memory) |
 | `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 26,911 cells (2,348 flops), 356,103 um2, worst setup slack +0.585 ns (APB4 request to response port budget), +4.029 ns between flops | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.726 ns (`i_quiesce_ack` to a load flop of the LBIST sequencer); the APB4 answer leaves flops; hold -0.475 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.253 ns | `make synth` |
-| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.002 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,774 (9,095), 1,135,558 um2 with one shared redundancy analyzer, against 100,432 (9,657) and 1,434,986 um2 with one analyzer per memory before it | `make synth` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.540 ns (`i_quiesce_ack` to a load flop of the LBIST sequencer); the APB4 answer leaves flops; hold -0.524 ns at the RAM macro inputs, which have no hold buffers before placement (known issue) | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.486 ns; recovery of the TAP-domain reset -1.460 ns, through one unbuffered gate to about 540 reset pins (known issue) | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.247 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,807 (9,102), 1,140,320 um2 with one shared redundancy analyzer, against 100,432 (9,657) and 1,434,986 um2 with one analyzer per memory before it | `make synth` |
 | Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group (1.0); with the memory BIST and the shared analyzer, no setup or hold violation at either corner after global routing (worst slack +0.12 ns, core minimum period 12.35 ns, run 8), but no run reached the end of the flow, missed (known issue) | `make pnr` |
 | Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.419 ns, CUT clock +5.026 ns, TCK +3.496 ns, crossings +9.371 ns, reset recovery +6.650 ns; TNS 0 in every group (1.0) | `make pnr` |
 | Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 (1.0) | `make pnr` |
