@@ -2956,6 +2956,29 @@ outcome-changing flips as well as removing misses. Every flip of the shared
 analyzer's control and result registers set the alarm (164 flips), and so did
 27 of the 58 flips of the memory-end marker, the other 31 changing nothing.
 
+Netlist checks
+--------------
+
+Synthesis merges flops that always load the same value, which would remove a
+copy check or let one flip change two flops of a partition. syn/check_netlist.py
+therefore reads the design that Yosys writes before it maps and renames the
+nets (``build/syn/design.json``, or ``mem.json`` of the layout flow) and the
+mapped netlist (``build/syn/sc_top.v``, or ``1_2_yosys.v``), and fails when:
+
+- a comparison listed in syn/copies.txt (the stage pulse of the memory BIST
+  register file against its copy, and the two CUT reset timers) is constant,
+  or does not read exactly its two flops, or one of them is missing or does
+  not reach the alarm flop of the fault detection;
+- a flop of a fault detection partition is missing, two bits of one
+  partition are one flop, or a partition check reads none of its flops (the
+  35 partitions are taken from rtl/sc_fdm_table_pkg.sv);
+- the first stage of a synchronizer (``sc_sync``, ``sc_sync_rst``) is fed by
+  anything but a flop, a constant or a port, through buffers at most;
+- a file cannot be parsed, or no synchronizer is found.
+
+``make synth`` runs it on its own netlist and ``make pnr-check`` on the
+netlist of the layout flow's synthesis.
+
 Gate-level simulation
 ---------------------
 
