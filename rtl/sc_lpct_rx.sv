@@ -629,9 +629,15 @@ module sc_lpct_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_abort && !in_linear |-> in_codeword && i_cw_abort_needed);
 
+  // A clear of ATE_EN may drop the end of a frame before the decoder has
+  // finished, so such a drop is checked by its flush instead
   a_codeword_end_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == RX_CW_END && state_nxt == RX_HUNT |-> i_cw_idle && cw_done_r);
+      i_active && state_r == RX_CW_END && state_nxt == RX_HUNT |-> i_cw_idle && cw_done_r);
+
+  a_codeword_drop_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_codeword && !i_active |-> cw_flush ##1 i_cw_idle && !cw_done_r && !cw_error_r && !cw_nib_valid_r);
 
   a_cw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
