@@ -49,7 +49,7 @@ the network.
 | --- | --- |
 | IEEE 1149.1 TAP: 16-state controller, 8-bit IR, BYPASS, IDCODE, SAMPLE/PRELOAD and EXTEST control of an external boundary-scan register | built |
 | Private TAP registers CWDATA, CONFIG, LBIST and STATUS, crossing to the core through a Gray-pointer FIFO and toggle handshakes | built |
-| Resets of one clock domain alone, with synchronized reset indications and realignment of the crossings | built |
+| Resets of one clock domain alone, with synchronized reset indications and realignment of the crossings; the power-on reset clears both domains, so the TAP starts in Test-Logic-Reset without TRST | built |
 | Frame receiver for LINEAR, CODEWORD, CONTROL and RESUME frames from the channels or from TDI (TAP-only patterns), CRC-16 per load, resume wait after every error | built |
 | 64-bit ring generator (8 feedback taps, 16 injected bits) and 144-output phase shifter from a generated constant table | built |
 | X masking of 16 groups (hold, new mask from the ring, full mask, CONTROL MASK), forced full mask and MISR hold on unloads without a response, per-chain length cut-off | built |
