@@ -29,8 +29,8 @@ Clocks and resets
      - every unit except the TAP controller
    * - TAP
      - ``i_tck``, up to 20 MHz, asynchronous to ``i_clk``
-     - ``i_trst_n``, asynchronous assertion, released synchronously to TCK,
-       and ``i_por_n``. The Test-Logic-Reset state also counts as a TAP reset.
+     - ``i_trst_n`` or ``i_por_n``, asynchronous assertion and release.
+       The Test-Logic-Reset state also counts as a TAP reset.
      - TAP controller, IR, BYPASS, IDCODE, boundary-scan control, DR shift
        registers, instrument network, TAP sides of the crossings
    * - power-on
