@@ -95,9 +95,12 @@ module sc_ijtag_props
   logic [IJTAG_INT_COUNT-1:0] past_int_sel_r;
   logic past_ijtag_r;
 
+  // The power-on reset enters the TAP domain as TRST does, so TRST alone
+  // stands for both here
   sc_tap u_tap (
       .i_tck          (i_tck),
       .i_trst_n       (i_trst_n),
+      .i_por_n        (1'b1),
       .i_tms          (i_tms),
       .i_tdi          (i_tdi),
       .o_tdo          (tdo),

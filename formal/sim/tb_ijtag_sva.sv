@@ -48,9 +48,12 @@ module tb_ijtag_sva;
 
   initial forever #25 tck = ~tck;
 
+  // The power-on reset enters the TAP domain as TRST does, so TRST alone
+  // stands for both here
   sc_tap u_tap (
       .i_tck          (tck),
       .i_trst_n       (trst_n),
+      .i_por_n        (1'b1),
       .i_tms          (tms),
       .i_tdi          (tdi),
       .o_tdo          (tdo),
