@@ -369,15 +369,16 @@ module tb_cut_session
     string        expect_text;
     logic  [63:0] flipped;
 
-    // Give i_rst_n a falling edge before the first clock edge
+    // Give i_rst_n and i_trst_n a falling edge before the first clock edge
     tb_if.rst_n  = 1'b1;
-    tb_if.trst_n = 1'b0;
+    tb_if.trst_n = 1'b1;
     tb_if.apb_idle();
     tb_if.apb_name = "tb_cut_session";
     run_active     = 1'b0;
     errors         = 0;
     #1ns;
-    tb_if.rst_n = 1'b0;
+    tb_if.rst_n  = 1'b0;
+    tb_if.trst_n = 1'b0;
 
     // Read the session files
     if (!$value$plusargs(
