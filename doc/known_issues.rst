@@ -16,7 +16,7 @@ owner of the scan path, the fault line and the interrupt, and its control
 flops are in the partitions of the fault detection with parity over the
 repair words, the user algorithm and the configuration. One redundancy
 analyzer serves the four memories in turn. The layout with the memory BIST
-has not reached the end of the flow and is listed below.
+reaches the end of the flow but misses its timing targets, as listed below.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -41,23 +41,25 @@ Failing tests and missed targets
        ``i_por_n`` reach about 540 reset pins through one unbuffered AND
        gate. The layout flow buffers that net.
    * - ``make pnr`` on the current version
-     - The layout with the memory BIST has not reached the end of the flow in
-       three runs (section "Layout" of *Verification*), so the routed timing,
-       DRC and electrical rule figures of the README are those of release
-       1.0, and ``make gls`` and ``make gls-final`` have no netlists of the
-       current version (those of release 1.0 lack the network ports). No
-       reduced-size or unit-by-unit layout has been made. The best figures
-       are those of run 8, on the RTL with the shared redundancy analyzer
-       and the registered APB4 answer: after global routing no setup and no
-       hold violation at either corner (worst slack +0.12 ns, core clock
-       minimum period 12.35 ns), no slew or capacitance violation and 5
-       fanout violations. Its detailed route was stopped in its third
-       iteration to free the machine for the test command. The first
-       iteration ended with 105,327 violations, most of them Metal2 shorts
-       and spacing violations, while Metal4 and Metal5 carried 8% of the
-       wire, and the second with 59,290. The next step is the routing layer adjustment
-       of the global router for Metal2 and Metal3 and a lower placement
-       density, so that the route spreads onto the upper layers.
+     - Layout run 10 on this version's RTL reaches the end of the flow with
+       every net routed, no route violation and no DRC marker, but ``make
+       pnr-check`` fails on timing and fanout (section "Layout" of
+       *Verification*). After detailed routing the core clock misses setup
+       by 0.331 ns (TNS -0.431 ns) from ``i_penable`` and ``i_paddr``, which
+       arrive 5.0 ns after the edge, through the page verdict of the APB4
+       completer to its error flag, a path that the hold repair lengthened
+       with delay cells. Hold misses by 0.306 ns at the RAM macro data
+       inputs at the slow corner, where the macro needs 0.96 ns of hold
+       time, by 0.091 ns for the core clock and by 0.171 ns at
+       ``o_chain_si`` against the CUT clock at the fast corner. The final
+       report has 7 maximum fanout violations. The flow has no timing repair
+       after the detailed route, and the estimates of global routing showed
+       -0.03 ns of setup and no hold violation. Run 9, on the RTL before
+       this version's changes, gave the same picture (-0.295 ns setup, -0.268
+       ns hold at the RAM inputs). The next steps are a registered verdict
+       of the APB4 write in front of its error flag, a larger hold margin at
+       the RAM macro, and a timing repair after the detailed route. The
+       routed figures of the README are those of run 10.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone of this version, with

@@ -3244,11 +3244,13 @@ Runs of the current version
 The die was 2,030 um square for runs 6 and 7 and is 1,860 um square since
 the memory BIST shares one redundancy analyzer, sized for the core
 utilization of the release 1.0 layout (46%) from the area of ``make synth``.
-Three layout runs were made with the memory BIST (runs 6 to 8) and five on
-the version before it, on a 1,500 um die. None of them reached the end of
-the flow, so the routed figures of the README are still those of release
-1.0. Runs 6 to 8 were started by ``make pnr`` on a copy of the repository at
-the commit they name, on the eight-core machine beside other jobs.
+Five layout runs were made with the memory BIST (runs 6 to 10) and five on
+the version before it, on a 1,500 um die. Runs 6 to 8 did not reach the end
+of the flow. From run 9 on, the global route reserves half of Metal2 and 30%
+of Metal3 for pin access and local wiring (syn/pnr/fastroute.tcl), and run 9
+was the first with the memory BIST to route without a violation. Runs 6 to
+10 were started by ``make pnr`` on a copy of the repository at the commit
+they name, on the eight-core machine beside other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -3344,6 +3346,51 @@ the commit they name, on the eight-core machine beside other jobs.
        buffers and no hold violation; after global routing no setup and no
        hold violation at either corner, worst slack +0.12 ns, core clock
        minimum period 12.35 ns (80.95 MHz), TCK 25.47 ns
+   * - 9
+     - run 8's RTL with the global route reserving 50% of Metal2, 30% of
+       Metal3 and 10% of Metal4 and Metal5 (commit 0f71faf, without the
+       capture count at the last pulse, the power-on reset of the TAP
+       domain and the copies held inverted), four threads
+     - end of the flow and ``make pnr-check`` after 128 min. The detailed
+       route started from 49,134 violations and reached 0 after eight
+       iterations (17,378, 15,064, 579, 53, 3, 3, 0), and 0 again after the
+       antenna repair. 0 DRC markers, 0 unrouted nets, 104,829 cells with
+       9,200 flops, 1,548,409 um2 at 46.9% of the core. ``make pnr-check``
+       failed on timing and fanout
+     - 0 slew and 0 capacitance violations, 9 fanout violations in the
+       final report (the worst a placement buffer with 14 loads against
+       the limit of 8)
+     - after global routing -0.03 ns (``u_apb_fe.error_r``); after detailed
+       routing -0.295 ns, TNS -0.543 ns, from ``i_paddr[11]`` through the
+       page verdict and three hold delay cells to ``u_apb_fe.error_r``, core
+       clock minimum period 12.80 ns. Hold after detailed routing -0.268 ns
+       at the slow corner (TNS -4.74 ns) at the RAM macro data inputs, whose
+       hold time is 0.96 ns there, -0.089 ns at the fast corner, and
+       -0.055 ns at ``o_chain_si[73]`` against the CUT clock at the fast
+       corner. TCK +0.939 ns, crossings +2.648 ns, recovery +5.045 ns
+   * - 10
+     - RTL with the capture count at the last pulse, the power-on reset of
+       the TAP domain, the copies held inverted and the registered owner
+       decode (commit c1ce418, with its reachable-value table; later
+       commits change assertions, the table's hash line, tests and
+       documents only), run 9's set-up, eight threads beside the test
+       command
+     - end of the flow and ``make pnr-check`` after 102 min. The detailed
+       route started from 49,852 violations and reached 0 (16,902 after the
+       first iteration), 0 DRC markers, 0 unrouted nets, 105,014 cells with
+       9,207 flops, 1,547,219 um2 at 46.9% of the core. The netlist check
+       of the flow's synthesis passed (29 synchronizers, every copy and
+       partition flop kept). ``make pnr-check`` failed on timing and fanout
+     - 0 slew and 0 capacitance violations, 7 fanout violations in the
+       final report
+     - after detailed routing -0.331 ns, TNS -0.431 ns, from ``i_penable``
+       through the page verdict to ``u_apb_fe.error_r``, core clock minimum
+       period 12.83 ns. Hold -0.306 ns at the slow corner at the RAM macro
+       data inputs (TNS -4.18 ns), -0.091 ns for the core clock at the fast
+       corner, and -0.171 ns (TNS -4.21 ns) at ``o_chain_si`` against the
+       CUT clock at the fast corner. TCK +0.818 ns, crossings +2.647 ns,
+       recovery +4.487 ns, so the TAP-domain reset met its recovery after
+       the flow buffered it
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3470,9 +3517,11 @@ Not run yet
 -----------
 
 These measuring targets were run on the RTL of release 1.0 and not on the
-current RTL: ``make encoder-full``, ``make lbist-coverage``, ``make model``,
-``make gls`` and ``make gls-final``. The
-README marks their figures (1.0). ``make pnr`` was started twice on this
-version and finished neither time (section "Layout"). ``make fdm-table-check``
-was not run, but ``make fdm-table`` rebuilt the table from the current RTL
-with every value set unchanged.
+current RTL: ``make encoder-full``, ``make lbist-coverage`` and ``make
+model``. The README marks their figures (1.0). ``make pnr`` reached the end
+of the flow on this version (run 10, section "Layout") and missed its timing
+targets. ``make gls`` was not run on its netlists. ``make fault-campaign`` and
+``make fault-campaign-mbist`` were not rerun on this version, and their
+figures are those of the version before it. ``make fdm-table-check`` was not
+run, but ``make fdm-table`` rebuilt the table three times on the steps of
+this version with every value set unchanged.

@@ -207,11 +207,11 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.486 ns; recovery of the TAP-domain reset -1.460 ns, through one unbuffered gate to about 540 reset pins (known issue) | `make synth` |
 | Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.247 ns | `make synth` |
 | Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,807 (9,102), 1,140,320 um2 with one shared redundancy analyzer, against 100,432 (9,657) and 1,434,986 um2 with one analyzer per memory before it | `make synth` |
-| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.345 ns (82.3 MHz), CUT clock +0.927 ns, TCK +2.027 ns, crossings +4.667 ns, reset recovery +5.744 ns; TNS 0 in every group (1.0); with the memory BIST and the shared analyzer, no setup or hold violation at either corner after global routing (worst slack +0.12 ns, core minimum period 12.35 ns, run 8), but no run reached the end of the flow, missed (known issue) | `make pnr` |
-| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.419 ns, CUT clock +5.026 ns, TCK +3.496 ns, crossings +9.371 ns, reset recovery +6.650 ns; TNS 0 in every group (1.0) | `make pnr` |
-| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.149 ns, fast +0.044 ns (RAM macro data inputs); TNS 0 (1.0) | `make pnr` |
-| Layout of the whole `sc_top` at full size, 1,500 um die | every net routed, no DRC violation, macro placed | 63,669 standard cells with 6,480 flops and the RAM macro, 985,602 um2 in 2,124,272 um2 of core (46.4%), 0 route violations, 0 unrouted nets, 1 of 1 macro placed; 130 min 52 s (1.0) | `make pnr` |
-| Maximum slew, capacitance and fanout violations of the layout | none | release 1.0: 0, 1 and 441 in its final report; version before the memory BIST with the new flow settings: 0, 0 and 0 after clock tree synthesis and after global routing; with the memory BIST and the shared analyzer, 0 slew, 0 capacitance and 5 fanout violations after global routing (run 8); final report not reached (known issue) | `make pnr` |
+| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core -0.331 ns, TNS -0.431 ns (`i_penable` to the APB4 error flag, minimum period 12.83 ns), missed (known issue); CUT clock +0.794 ns, TCK +0.818 ns, crossings +2.647 ns, reset recovery +4.487 ns; layout run 10, 1,860 um die | `make pnr` |
+| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.315 ns, CUT clock +5.081 ns, TCK +2.934 ns, crossings +8.581 ns, reset recovery +6.194 ns; TNS 0 in every group (run 10) | `make pnr` |
+| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow -0.306 ns at the RAM macro data inputs (TNS -4.18 ns), fast -0.091 ns (core clock) and -0.171 ns (`o_chain_si` against the CUT clock), missed (known issue); run 10 | `make pnr` |
+| Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 105,014 standard cells with 9,207 flops and the RAM macro, 1,547,219 um2 at 46.9% of the core, 0 route violations, 0 DRC markers, 0 unrouted nets, 1 of 1 macro placed; 102 min (run 10, commit c1ce418) | `make pnr` |
+| Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 7 in the final report of run 10, missed (known issue) | `make pnr` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
 | Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each (1.0); no layout netlists of the current version (known issue) | `make gls`, `make gls-final` |
 | Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
