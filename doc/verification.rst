@@ -3153,7 +3153,9 @@ Every test except ``power_up`` passed on all three netlists of release 1.0:
 the ``make synth`` netlist, the ``1_2_yosys.v`` netlist of the layout flow
 and the routed ``6_final.v`` of ``make pnr`` (``make gls-synth``, ``make
 gls`` and ``make gls-final`` with ``GLS_PNR_RESULTS`` set to the layout run's
-results folder).
+results folder). On the current version all six tests, ``power_up``
+included, pass on the ``make synth`` netlist and on the routed ``6_final.v``
+of layout run 10 (``make gls-final``, 6 of 6, ``power_up`` in 103 s).
 The run times below were measured on the eight-core machine while other jobs
 shared it. ``make gls-synth`` takes about four minutes from a clean build
 folder, synthesis and timing included, so its tests are part of ``make
@@ -3520,7 +3522,9 @@ These measuring targets were run on the RTL of release 1.0 and not on the
 current RTL: ``make encoder-full``, ``make lbist-coverage`` and ``make
 model``. The README marks their figures (1.0). ``make pnr`` reached the end
 of the flow on this version (run 10, section "Layout") and missed its timing
-targets. ``make gls`` was not run on its netlists. ``make fault-campaign`` and
+targets. ``make gls-final`` passed 6 of 6 tests on its routed netlist
+(``GLS_PNR_RESULTS`` set to the run's results), and ``make gls`` was not run
+on its synthesized netlist. ``make fault-campaign`` and
 ``make fault-campaign-mbist`` were not rerun on this version, and their
 figures are those of the version before it. ``make fdm-table-check`` was not
 run, but ``make fdm-table`` rebuilt the table three times on the steps of

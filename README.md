@@ -213,6 +213,6 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 105,014 standard cells with 9,207 flops and the RAM macro, 1,547,219 um2 at 46.9% of the core, 0 route violations, 0 DRC markers, 0 unrouted nets, 1 of 1 macro placed; 102 min (run 10, commit c1ce418) | `make pnr` |
 | Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 7 in the final report of run 10, missed (known issue) | `make pnr` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
-| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 5 of 5 on each (1.0); no layout netlists of the current version (known issue) | `make gls`, `make gls-final` |
+| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | routed `6_final.v` of layout run 10: 6 of 6, the power-up without TRST included; `1_2_yosys.v` not simulated on this version | `make gls-final` |
 | Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
 | .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 32 min 18 s (1,938 s), coverage 891 s, 255 test targets, 27 proofs and 7 SVA runs, 72 of 74 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
