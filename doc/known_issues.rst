@@ -63,9 +63,9 @@ Failing tests and missed targets
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone of this version, with
-       an empty HOME and no other job on the machine, passed in 1,938 s
-       (32 min 18 s), against 2,519 s before the coverage testbenches were
-       built and run side by side. The coverage run took 891 s. The
+       an empty HOME, passed in 2,024 s (33 min 44 s) while a gate-level run
+       shared the machine for about half of it, against 1,938 s for the
+       version before on an idle machine. The coverage run took 839 s. The
        remaining time is the sum of the work: the memory BIST testbench
        takes several minutes of C++ compilation, each mutant row rebuilds
        its own copy (2,420 s of row runs), and make starts a target whose

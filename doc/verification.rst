@@ -2433,9 +2433,18 @@ io_new[a]};``. The shared analyzer keeps that flag in the result register of
 each memory and forms it under another name, so the statement no longer
 exists.
 
-The rows of every file that the shared analyzer, the registered APB4 answer
-and the idle fixes of the clock controller, the LBIST sequencer and the memory
-BIST changed ran again on this version. Rows M42, M69, M72, M77 and M80 had
+M14 has left the table because its line is gone. It changed the mask value
+of a LINEAR load with mask mode new in ``sc_lpct_seq``, which is now one
+expression shared by the ordinary capture decision and the hand-over of an
+owed one. The 31 rows whose lines the capture count at the last pulse, the
+power-on reset of the TAP domain and the copies held inverted moved, each to
+the same statement, ran again with every other row in the ``.ci/run`` of this
+version, and every row but the two waived ones was killed (71 of 73, 2,697 s
+of row runs).
+
+On the version before, the rows of every file that the shared analyzer, the
+registered APB4 answer and the idle fixes of the clock controller, the LBIST
+sequencer and the memory BIST changed ran again. Rows M42, M69, M72, M77 and M80 had
 moved with their statements, each of which occurs exactly once in its file.
 ``make -j2 mutants MUTANT_IDS="M77 M36 M52 M53 M55 M56 M12 M17 M18 M38 M49
 M50 M69 M73 M74 M75"`` killed all 16 rows, 671 s of row runs at a load

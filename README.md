@@ -193,7 +193,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Single flips in the memory BIST control flops during runs that changed the outcome and ended in a reported PASS or REPAIRED (2,000 flips, seed `mbist-flips`) | at most 1% | 1 of 1,574 (0.06%), none on a defective memory, listed in *Memory BIST fault-injection campaign results*; every run ended, 2 without a verdict; measured on the version before the copies held inverted, not rerun | `make fault-campaign-mbist` |
 | Line and branch coverage of rtl/sc_top.f and rtl/mbist.f over the unit, top-level, TAP-level, LBIST and memory BIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.9% lines, 98.4% branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source, instrument network, memory BIST sub-analyzers and collar select (abc pdr or k-induction, unbounded) and their SVA in simulation | all pass | 19 of 19 proofs, 8 of 8 cover tasks, 7 of 7 SVA testbenches | `make formal` |
-| Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 72 of 74 rows killed in `.ci/run` (M76 left the table with its line when the analyzer was shared), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
+| Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 71 of 73 rows killed in `.ci/run` (M76 left the table with its line when the analyzer was shared, M14 when the mask value of a taken load became one shared expression), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
 | Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | rebuilt on the capture count at the last pulse, the power-on reset of the TAP domain and the copies held inverted, 35 partitions, every value set equal to the table before them (983 s to build with six jobs); `make fdm-table-check` not run on this version, its last run matched the table of the version before | `make fdm-table` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
 | Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 6 cycles after the first cycle in which `o_quiesce_req` and `i_quiesce_ack` are both high, `o_irq` 10 cycles after the cycle of the last operation, both counted from one cycle to the other, in both runs | `make top-short-mbist_rate` |
@@ -215,4 +215,4 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
 | Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | routed `6_final.v` of layout run 10: 6 of 6, the power-up without TRST included; `1_2_yosys.v` not simulated on this version | `make gls-final` |
 | Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
-| .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 32 min 18 s (1,938 s), coverage 891 s, 255 test targets, 27 proofs and 7 SVA runs, 72 of 74 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
+| .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 33 min 44 s (2,024 s), with a gate-level run of the routed netlist sharing the machine for its first half, coverage 839 s (98.9% lines, 98.4% branches), 266 test targets, 27 proofs and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
