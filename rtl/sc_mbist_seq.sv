@@ -153,8 +153,8 @@ module sc_mbist_seq
   col_t           col_last_nxt;
 
   // Registered outputs
-  mem_req_t       req_r;
-  mem_req_t       req_nxt;
+  seq_req_t       req_r;
+  seq_req_t       req_nxt;
   mem_mask_t      select_r;
   mem_mask_t      select_nxt;
   mem_index_t     mem_out_r;
@@ -398,7 +398,7 @@ module sc_mbist_seq
           enable: issue,
           write: issue & op.write,
           addr: word_addr(row_r, col_r, COL_BITS[mem_r]),
-          wdata: {MEM_DATA_WIDTH{background_bit ^ op.value}} & DATA_MASK[mem_r]
+          data: background_bit ^ op.value
       };
   assign expect_valid_nxt = issue & ~op.write;
 
@@ -503,20 +503,30 @@ module sc_mbist_seq
     end
   end
 
+  // Widen the write data to the width of the memory
+  mem_data_t req_data;
+
+  assign req_data = {MEM_DATA_WIDTH{req_r.data}} & DATA_MASK[mem_out_r];
+
   // Drive the outputs
   assign o_busy = busy_r;
   assign o_done = done_r;
   assign o_mem_start = mem_start_r;
   assign o_mem_end = mem_end_r;
   assign o_mem = mem_out_r;
-  assign o_req = req_r;
+  assign o_req = '{
+          enable: req_r.enable,
+          write: req_r.write,
+          addr: req_r.addr,
+          wdata: req_data
+      };
   assign o_select = select_r;
   assign o_expect_valid = expect_valid_r;
   assign o_expect = '{
           mem: expect_mem_r,
           row: expect_row_r,
           col: expect_col_r,
-          data: req_r.wdata,
+          data: req_data,
           element: expect_element_r,
           op: expect_op_r
       };
@@ -588,10 +598,8 @@ module sc_mbist_seq
   assign check.geometry = running &
       ((row_last_r != ROW_LAST[mem_r]) | (col_last_r != COL_LAST[mem_r]));
 
-  // Check the request against its memory
-  assign check.request_range = req_r.enable &
-      (({1'b0, req_r.addr} >= GEOMETRY[mem_out_r].words) |
-       ((req_r.wdata & ~DATA_MASK[mem_out_r]) != '0));
+  // Check the request address against its memory
+  assign check.request_range = req_r.enable & ({1'b0, req_r.addr} >= GEOMETRY[mem_out_r].words);
 
   // Check the select, and that the memories still to run lie above the
   // current one
@@ -714,7 +722,7 @@ module sc_mbist_seq
 
   a_check_request_range :
   assert property (!check.request_range)
-  else $error("request address or data beyond memory %0d", mem_out_r);
+  else $error("request address beyond memory %0d", mem_out_r);
 
   a_check_select :
   assert property (!check.select)

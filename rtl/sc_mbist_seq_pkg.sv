@@ -44,6 +44,17 @@ package sc_mbist_seq_pkg;
     fdm_mbist_seq_step_t step;
   } fdm_mbist_seq_t;
 
+  // Request as the sequencer stores it. The write data is kept as its one
+  // background bit and widened at the output, because synthesis merges flops
+  // that always hold one value, and the request parity cannot see a flip of a
+  // flop that stands for an even number of its bits.
+  typedef struct packed {
+    logic      enable;
+    logic      write;
+    mem_addr_t addr;
+    logic      data;
+  } seq_req_t;
+
   // Parity groups of the sequencer flops, each taken from the next values
   // and stored beside the group
   typedef struct packed {

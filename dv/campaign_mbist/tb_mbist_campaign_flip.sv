@@ -100,7 +100,7 @@ module tb_mbist_campaign_flip;
       `MB_REG(49, "SEQ_ADDRESS", u_core.u_seq.row_last_r)
       `MB_REG(50, "SEQ_ADDRESS", u_core.u_seq.col_last_r)
       `MB_REG(51, "SEQ_ADDRESS", u_core.u_seq.req_r.addr)
-      `MB_REG(52, "SEQ_ADDRESS", u_core.u_seq.req_r.wdata)
+      `MB_REG(52, "SEQ_ADDRESS", u_core.u_seq.req_r.data)
       `MB_REG(53, "SEQ_EXPECT", u_core.u_seq.mem_out_r)
       `MB_REG(54, "SEQ_EXPECT", u_core.u_seq.expect_mem_r)
       `MB_REG(55, "SEQ_EXPECT", u_core.u_seq.expect_row_r)

@@ -906,16 +906,6 @@ module tb_mbist_seq;
     wanted.request_range = 1'b1;
     expect_check("address 256 or above on the 256-word memory", wanted);
 
-    // Write data beyond the width of the 24-bit memory
-    start_run(builtin_cfg(4'b0100, ALG_MARCH_C, BG_SOLID, 1'b0, 1'b0, 1));
-    wait_request();
-    begin_injection();
-    dut.req_r.wdata[40] = ~dut.req_r.wdata[40];
-    keep_parity(GROUP_REQUEST, 256'd1);
-    wanted = '0;
-    wanted.request_range = 1'b1;
-    expect_check("data bit 40 on the 24-bit memory", wanted);
-
     // Select of another memory, two bits changed
     start_run(cfg);
     wait_request();

@@ -35,7 +35,7 @@ module tb_mbist_seq_flip;
       `SEQ_TARGET(0, req_r.enable, request)
       `SEQ_TARGET(1, req_r.write, request)
       `SEQ_TARGET(2, req_r.addr, request)
-      `SEQ_TARGET(3, req_r.wdata, request)
+      `SEQ_TARGET(3, req_r.data, request)
       `SEQ_TARGET(4, op_r, step)
       `SEQ_TARGET(5, element_r, step)
       `SEQ_TARGET(6, pause_left_r, step)
