@@ -100,7 +100,6 @@ module sc_ijtag_props
   sc_tap u_tap (
       .i_tck          (i_tck),
       .i_trst_n       (i_trst_n),
-      .i_por_n        (1'b1),
       .i_tms          (i_tms),
       .i_tdi          (i_tdi),
       .o_tdo          (tdo),

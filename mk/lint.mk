@@ -16,11 +16,12 @@ CLKGATE_COUNT := 1
 lint: lint-filelist lint-verilator lint-verilator-syn lint-slang lint-slang-syn lint-mbist
 	@echo "lint: passed"
 
-# Check that the synthesis list differs from the RTL list only by the clock gate and the RAM
+# Check that the synthesis list differs from the RTL list only by the cell wrappers
 lint-filelist:
 	@echo "== lint: synthesis file list"
 	@diff <(sed -e 's#^rtl/sc_clkgate.sv$$#syn/sc_clkgate_sg13g2.sv#' \
-		-e 's#^rtl/sc_ram_1p.sv$$#syn/sc_ram_1p_sg13g2.sv#' $(RTL_F)) $(SYN_F) || \
+		-e 's#^rtl/sc_ram_1p.sv$$#syn/sc_ram_1p_sg13g2.sv#' \
+		-e 's#^rtl/sc_rst_and.sv$$#syn/sc_rst_and_sg13g2.sv#' $(RTL_F)) $(SYN_F) || \
 		{ echo "$(SYN_F) is out of step with $(RTL_F)"; exit 1; }
 
 lint-verilator:

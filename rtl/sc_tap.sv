@@ -7,7 +7,6 @@ module sc_tap
 ) (
     input  logic i_tck,
     input  logic i_trst_n,
-    input  logic i_por_n,
     input  logic i_tms,
     input  logic i_tdi,
     output logic o_tdo,
@@ -101,7 +100,6 @@ module sc_tap
   // house style.
 
   // TAP-domain reset
-  logic                                   rst_n;
 
   // Controller
   tap_state_e                             state_r;
@@ -172,12 +170,6 @@ module sc_tap
   logic                                   tdo_en_r;
   logic                                   tdo_en_nxt;
 
-  // Reset on TRST or the power-on reset. The power-on reset is released
-  // asynchronously, as TRST is. With TCK stopped, or with TMS high in
-  // Test-Logic-Reset, every flop here loads its reset value at the next edge
-  // anyway, so the release cannot upset one.
-  assign rst_n = i_trst_n & i_por_n;
-
   // Step the controller
   always_comb begin
     unique case (state_r)
@@ -206,8 +198,8 @@ module sc_tap
   assign in_shift_dr   = (state_r == TAP_SHIFT_DR);
   assign in_update_dr  = (state_r == TAP_UPDATE_DR);
 
-  always_ff @(posedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       state_r     <= TAP_TEST_LOGIC_RESET;
       tap_reset_r <= 1'b1;
     end else begin
@@ -228,8 +220,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       ready_count_r <= '0;
     end else begin
       ready_count_r <= ready_count_nxt;
@@ -249,8 +241,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       ir_shift_r <= '0;
     end else begin
       ir_shift_r <= ir_shift_nxt;
@@ -268,8 +260,8 @@ module sc_tap
     end
   end
 
-  always_ff @(negedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(negedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       ir_r <= IR_IDCODE;
     end else begin
       ir_r <= ir_nxt;
@@ -349,8 +341,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       dr_r     <= '0;
       bypass_r <= 1'b0;
     end else begin
@@ -387,8 +379,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       nibble_count_r <= '0;
       nibble_valid_r <= 1'b0;
       nibble_data_r  <= '0;
@@ -452,8 +444,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       awaiting_r <= 1'b0;
       done_r     <= 1'b0;
       error_r    <= 1'b0;
@@ -478,8 +470,8 @@ module sc_tap
     end
   end
 
-  always_ff @(posedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       snap_r <= '0;
     end else begin
       snap_r <= snap_nxt;
@@ -504,8 +496,8 @@ module sc_tap
     end
   end
 
-  always_ff @(negedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(negedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       tdo_r    <= 1'b0;
       tdo_en_r <= 1'b0;
     end else begin
@@ -521,8 +513,8 @@ module sc_tap
 `ifndef SYNTHESIS
   bit checked_r;
 
-  always_ff @(posedge i_tck or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
       checked_r <= 1'b0;
     end else begin
       checked_r <= 1'b1;

@@ -14,6 +14,7 @@ rtl/sc_tables_pkg.sv
 rtl/sc_ijtag_pkg.sv
 rtl/sc_sync.sv
 rtl/sc_sync_rst.sv
+rtl/sc_rst_and.sv
 rtl/sc_xside.sv
 rtl/sc_clkgate.sv
 rtl/sc_crc16.sv

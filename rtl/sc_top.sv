@@ -121,7 +121,11 @@ module sc_top
   // asynchronously as IEEE 1149.1 allows for TRST
   logic tap_rst_n;
 
-  assign tap_rst_n = i_trst_n & i_por_n;
+  sc_rst_and u_tap_rst (
+      .i_rst_a_n(i_trst_n),
+      .i_rst_b_n(i_por_n),
+      .o_rst_n  (tap_rst_n)
+  );
 
   // Reset indications across the domains
   logic tap_reset;
@@ -197,8 +201,7 @@ module sc_top
       .IDCODE_VALUE(IDCODE_VALUE)
   ) u_tap (
       .i_tck          (i_tck),
-      .i_trst_n       (i_trst_n),
-      .i_por_n        (i_por_n),
+      .i_trst_n       (tap_rst_n),
       .i_tms          (i_tms),
       .i_tdi          (i_tdi),
       .o_tdo          (o_tdo),

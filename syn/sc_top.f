@@ -14,6 +14,7 @@ rtl/sc_tables_pkg.sv
 rtl/sc_ijtag_pkg.sv
 rtl/sc_sync.sv
 rtl/sc_sync_rst.sv
+syn/sc_rst_and_sg13g2.sv
 rtl/sc_xside.sv
 syn/sc_clkgate_sg13g2.sv
 rtl/sc_crc16.sv

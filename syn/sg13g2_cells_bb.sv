@@ -7,3 +7,25 @@ module sg13g2_lgcp_1 (
     input  logic GATE
 );
 endmodule
+
+(* blackbox *)
+module sg13g2_and2_1 (
+    output logic X,
+    input  logic A,
+    input  logic B
+);
+endmodule
+
+(* blackbox *)
+module sg13g2_buf_16 (
+    output logic X,
+    input  logic A
+);
+endmodule
+
+(* blackbox *)
+module sg13g2_dlygate4sd3_1 (
+    output logic X,
+    input  logic A
+);
+endmodule

@@ -53,7 +53,6 @@ module tb_ijtag_sva;
   sc_tap u_tap (
       .i_tck          (tck),
       .i_trst_n       (trst_n),
-      .i_por_n        (1'b1),
       .i_tms          (tms),
       .i_tdi          (tdi),
       .o_tdo          (tdo),

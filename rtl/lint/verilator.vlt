@@ -9,6 +9,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/sc_ijtag_pkg.sv"  // the generated networ
 
 // Synthesis variant
 lint_off -rule DECLFILENAME -file "*syn/sc_clkgate_sg13g2.sv"  // library mapping of sc_clkgate keeps the module name of the RTL wrapper
+lint_off -rule DECLFILENAME -file "*syn/sc_rst_and_sg13g2.sv"  // library mapping of sc_rst_and keeps the module name of the RTL wrapper
 lint_off -rule DECLFILENAME -file "*syn/sg13g2_cells_bb.sv"  // one file holds the port lists of the library cells used
 lint_off -rule UNDRIVEN -file "*syn/sg13g2_cells_bb.sv"  // black box of a library cell, the body is in the PDK
 lint_off -rule UNUSEDSIGNAL -file "*syn/sg13g2_cells_bb.sv"  // black box of a library cell, the body is in the PDK

@@ -118,8 +118,7 @@ module tb_ijtag;
   // TAP with its core side idle: no owner, no register traffic, no status
   sc_tap u_tap (
       .i_tck          (tck),
-      .i_trst_n       (trst_n),
-      .i_por_n        (por_n),
+      .i_trst_n       (tap_rst_n),
       .i_tms          (tms),
       .i_tdi          (tdi),
       .o_tdo          (tdo),

@@ -69,12 +69,16 @@ module tb_tap;
       if (tck_run || tck) tck = ~tck;
     end
 
+  // TAP-domain reset of sc_top
+  logic tap_rst_n;
+
+  assign tap_rst_n = trst_n & por_n;
+
   sc_tap #(
       .IDCODE_VALUE(TEST_IDCODE)
   ) u_dut (
       .i_tck        (tck),
-      .i_trst_n     (trst_n),
-      .i_por_n      (por_n),
+      .i_trst_n     (tap_rst_n),
       .i_tms        (tms),
       .i_tdi        (tdi),
       .o_tdo        (tdo),
