@@ -50,6 +50,10 @@ export PLACE_DENSITY = 0.60
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
+
+# Keep the RAM delay cells. The floorplan step sources FOOTPRINT_TCL just
+# before it removes the buffers of synthesis, and has no other hook there.
+export FOOTPRINT_TCL = $(PNR_DIR)/keep.tcl
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 export FASTROUTE_TCL = $(PNR_DIR)/fastroute.tcl
