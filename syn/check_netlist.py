@@ -156,7 +156,7 @@ def read_liberty(paths):
 class Netlist:
     """Structural Verilog of sc_top mapped to library cells."""
 
-    TOKEN = re.compile(r"\\\S+|[A-Za-z_][\w$]*|\d+'[bhd][0-9a-fA-FxXzZ_]+|\[\s*\d+\s*\]|[{},]")
+    TOKEN = re.compile(r"\\\S+|[A-Za-z_][\w$]*|\d+'[bhd][0-9a-fA-FxXzZ_]+|\[\s*\d+\s*(?::\s*\d+\s*)?\]|[{},]")
 
     def __init__(self, path, outputs, sequential):
         text = Path(path).read_text()
@@ -234,7 +234,10 @@ class Netlist:
                 continue
             name = token.lstrip("\\")
             if i + 1 < len(tokens) and tokens[i + 1].startswith("["):
-                parts.append([f"{name}[{tokens[i + 1].strip('[] ')}]"])
+                bounds = [int(b) for b in tokens[i + 1].strip("[] ").split(":")]
+                high, low = bounds[0], bounds[-1]
+                step = -1 if high >= low else 1
+                parts.append([f"{name}[{b}]" for b in range(high, low + step, step)])
                 i += 2
             else:
                 parts.append(list(reversed(self.expand(name))))
