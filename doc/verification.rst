@@ -2969,7 +2969,8 @@ Netlist checks
 --------------
 
 Synthesis merges flops that always load the same value, which would remove a
-copy check or let one flip change two flops of a partition. syn/check_netlist.py
+copy check, let one flip change two flops of a partition, or hide a flip from
+a parity check. syn/check_netlist.py
 therefore reads the design that Yosys writes before it maps and renames the
 nets (``build/syn/design.json``, or ``mem.json`` of the layout flow) and the
 mapped netlist (``build/syn/sc_top.v``, or ``1_2_yosys.v``), and fails when:
@@ -2981,9 +2982,16 @@ mapped netlist (``build/syn/sc_top.v``, or ``1_2_yosys.v``), and fails when:
 - a flop of a fault detection partition is missing, two bits of one
   partition are one flop, or a partition check reads none of its flops (the
   35 partitions are taken from rtl/sc_fdm_table_pkg.sv);
+- one flop of the design or of the netlist holds an even number of the bits
+  of a parity group, its parity flop counted, because a flip of that flop
+  leaves the parity check quiet. The 91 groups are listed in syn/parity.txt,
+  and every flop named ``parity_r`` or ``*_parity_r`` must be the parity flop
+  of a listed group. A group bit that synthesis has made a constant is only
+  reported as a note, because a constant cannot flip;
 - the first stage of a synchronizer (``sc_sync``, ``sc_sync_rst``) is fed by
   anything but a flop, a constant or a port, through buffers at most;
-- a file cannot be parsed, or no synchronizer is found.
+- a file cannot be parsed, a listed net is missing, or no synchronizer is
+  found.
 
 ``make synth`` runs it on its own netlist and ``make pnr-check`` on the
 netlist of the layout flow's synthesis.

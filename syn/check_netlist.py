@@ -1,278 +1,105 @@
 #!/usr/bin/env python3
-# Netlist checks of copies, partitions and synchronizers
+# Netlist checks of copies, partitions, parity groups and synchronizers
 
 import argparse
-import json
+import ast
 import re
 import sys
-from collections import defaultdict
+from collections import Counter, defaultdict
 from pathlib import Path
+
+from netlist import Design, Failure, Netlist, flop_key, read_liberty
 
 ROOT = Path(__file__).resolve().parent.parent
 
-# Generic Yosys cells that pass a bit through, those that invert it, and the
-# multiplexers that pass their select input when choosing between 0 and 1
-BUFFERS = {"$_BUF_", "$pos", "$buf"}
-INVERTERS = {"$_NOT_", "$not"}
-MULTIPLEXERS = {"$_MUX_", "$mux"}
+# Flops named as parity bits: parity_r and any *_parity_r, not *_error_r
+PARITY_FLOP = re.compile(r"(^|[._])parity_r(\[\d+\])?$")
+LOOP = re.compile(r"(\w+)=(\d+)\.\.(\d+)")
 
 
 def log(message):
     print(f"check_netlist: {message}", flush=True)
 
 
-class Failure(Exception):
-    pass
+def evaluate(expression, variable, value):
+    """Value of an integer expression of the loop variable."""
+    operators = {ast.Add: lambda a, b: a + b, ast.Sub: lambda a, b: a - b, ast.Mult: lambda a, b: a * b}
+
+    def walk(node):
+        if isinstance(node, ast.Constant) and type(node.value) is int:
+            return node.value
+        if isinstance(node, ast.Name) and node.id == variable:
+            return value
+        if isinstance(node, ast.BinOp) and type(node.op) in operators:
+            return operators[type(node.op)](walk(node.left), walk(node.right))
+        raise Failure(f"expression {{{expression}}} not understood")
+
+    try:
+        tree = ast.parse(expression, mode="eval")
+    except SyntaxError:
+        raise Failure(f"expression {{{expression}}} not understood") from None
+    return walk(tree.body)
 
 
-def bit_names(name, net):
-    """Netlist names of the bits of a Yosys JSON net, least significant first."""
-    width = len(net["bits"])
-    offset = net.get("offset", 0)
-    names = []
-    for i in range(width):
-        index = offset + (width - 1 - i if net.get("upto") else i)
-        names.append(name if width == 1 and offset == 0 else f"{name}[{index}]")
-    return names
+def read_groups(path):
+    """Name, parity flop and registers of every parity group of a list."""
+    groups = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+
+        # Repeat a line that begins with a loop for each value of its variable
+        variable, values = None, [None]
+        loop = LOOP.fullmatch(fields[0])
+        if loop:
+            variable, first, last = loop.group(1), int(loop.group(2)), int(loop.group(3))
+            if last < first:
+                raise Failure(f"empty loop in {path}: {line}")
+            values = range(first, last + 1)
+            fields = fields[1:]
+        if len(fields) < 3:
+            raise Failure(f"unparsed line in {path}: {line}")
+        for value in values:
+            expanded = [re.sub(r"\{([^{}]*)\}", lambda m: str(evaluate(m.group(1), variable, value)), field)
+                        for field in fields]
+            if any(re.search(r"[{}]", field) for field in expanded):
+                raise Failure(f"unparsed line in {path}: {line}")
+            groups.append((expanded[0], expanded[1], expanded[2:]))
+    if not groups:
+        raise Failure(f"no parity group listed in {path}")
+
+    # Refuse a group name or a parity flop listed twice
+    for what, index in (("group", 0), ("parity flop", 1)):
+        counts = Counter(group[index] for group in groups)
+        twice = sorted(name for name, count in counts.items() if count > 1)
+        if twice:
+            raise Failure(f"{what} listed twice in {path}: {', '.join(twice)}")
+    return groups
 
 
-class Design:
-    """Flattened design written by Yosys before the names of its nets are purged."""
-
-    def __init__(self, path):
-        data = json.loads(Path(path).read_text())
-        modules = data.get("modules", {})
-        if "sc_top" not in modules:
-            raise Failure(f"{path} holds no module sc_top")
-        module = modules["sc_top"]
-        self.driver = {}
-        self.flops = {}
-        self.cells = module["cells"]
-        for name, cell in self.cells.items():
-            directions = cell.get("port_directions", {})
-            for port, bits in cell["connections"].items():
-                if directions.get(port) == "output":
-                    for i, bit in enumerate(bits):
-                        self.driver[bit] = (name, port, i)
-            if "dff" in cell["type"].lower():
-                for i, bit in enumerate(cell["connections"]["Q"]):
-                    self.flops[bit] = (name, i)
-        self.inputs = set()
-        for port in module["ports"].values():
-            if port["direction"] == "input":
-                self.inputs.update(port["bits"])
-        self.aliases = defaultdict(set)
-        self.nets = {}
-        for name, net in module["netnames"].items():
-            if net.get("hide_name"):
-                continue
-            self.nets[name] = net["bits"]
-            for bit, bit_name in zip(net["bits"], bit_names(name, net)):
-                self.aliases[bit].add(bit_name)
-                self.nets[bit_name] = [bit]
-        if not self.flops:
-            raise Failure(f"{path} holds no flop")
-
-    def bits(self, name):
-        if name not in self.nets:
-            raise Failure(f"net {name} not in the design")
-        return self.nets[name]
-
-    def label(self, bit):
-        names = sorted(self.aliases.get(bit, ()),
-                       key=lambda n: (not re.search(r"_r(\[\d+\])?$", n), -n.count("."), len(n), n))
-        return names[0] if names else str(bit)
-
-    def trace(self, bit, invert):
-        """Flop bit reached through buffers (and inverters if invert), or None."""
-        seen = set()
-        while isinstance(bit, int) and bit not in seen:
-            seen.add(bit)
-            if bit in self.flops:
-                return bit
-            if bit not in self.driver:
-                return None
-            name, port, index = self.driver[bit]
-            cell = self.cells[name]
-            connections = cell["connections"]
-            if cell["type"] in BUFFERS or (invert and cell["type"] in INVERTERS):
-                bit = connections["A"][index]
-            elif cell["type"] in MULTIPLEXERS and (connections["A"][index], connections["B"][index]) == ("0", "1"):
-                bit = connections["S"][0]
+def compact(names):
+    """Bit names with the runs of indices of one net written as ranges."""
+    indices = defaultdict(list)
+    single = []
+    for name in names:
+        match = re.fullmatch(r"(.+)\[(\d+)\]", name)
+        if match:
+            indices[match.group(1)].append(int(match.group(2)))
+        else:
+            single.append(name)
+    parts = []
+    for base, values in sorted(indices.items()):
+        values.sort(reverse=True)
+        runs = [[values[0], values[0]]]
+        for value in values[1:]:
+            if value == runs[-1][1] - 1:
+                runs[-1][1] = value
             else:
-                return None
-        return None
-
-    def cone(self, bits):
-        """Flop bits in the combinational fan-in of bits."""
-        found = set()
-        seen = set()
-        stack = [b for b in bits if isinstance(b, int)]
-        while stack:
-            bit = stack.pop()
-            if bit in seen:
-                continue
-            seen.add(bit)
-            if bit in self.flops:
-                found.add(bit)
-                continue
-            if bit not in self.driver:
-                continue
-            cell = self.cells[self.driver[bit][0]]
-            directions = cell.get("port_directions", {})
-            for port, port_bits in cell["connections"].items():
-                if directions.get(port) == "input":
-                    stack.extend(b for b in port_bits if isinstance(b, int))
-        return found
-
-
-def read_liberty(paths):
-    """Output pins and sequential flag of every library cell."""
-    outputs = defaultdict(set)
-    sequential = set()
-    for path in paths:
-        cell = None
-        pin = None
-        for line in Path(path).read_text().splitlines():
-            match = re.match(r"\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)", line)
-            if match:
-                cell = match.group(1)
-                continue
-            match = re.match(r"\s*(pin|bus)\s*\(\s*\"?([\w$]+)", line)
-            if match:
-                pin = match.group(2)
-                continue
-            if cell and (re.match(r"\s*(ff|latch|ff_bank|statetable|memory)\s*\(", line) or
-                         re.match(r"\s*clock\s*:\s*\"?true", line)):
-                sequential.add(cell)
-            match = re.match(r"\s*direction\s*:\s*\"?(\w+)", line)
-            if match and cell and pin and match.group(1) == "output":
-                outputs[cell].add(pin)
-    if not outputs:
-        raise Failure("no output pin in the liberty files")
-    return outputs, sequential
-
-
-class Netlist:
-    """Structural Verilog of sc_top mapped to library cells."""
-
-    TOKEN = re.compile(r"\\\S+|[A-Za-z_][\w$]*|\d+'[bhd][0-9a-fA-FxXzZ_]+|\[\s*\d+\s*\]|[{},]")
-
-    def __init__(self, path, outputs, sequential):
-        text = Path(path).read_text()
-        body = re.search(r"^module sc_top\b.*?^endmodule", text, re.MULTILINE | re.DOTALL)
-        if not body:
-            raise Failure(f"{path} holds no module sc_top")
-        self.width = {}
-        self.driver = {}
-        self.cells = {}
-        self.flops = {}
-        self.stops = set()
-        statements = re.sub(r"\(\*.*?\*\)", " ", body.group(0), flags=re.DOTALL).split(";")
-        for statement in statements[1:]:
-            statement = " ".join(statement.split())
-            if not statement or statement == "endmodule":
-                continue
-            match = re.fullmatch(r"(input|output|inout|wire|reg)\s*(\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\])?\s*(\\\S+|[\w$]+)",
-                                 statement)
-            if match:
-                name = match.group(5).lstrip("\\")
-                if match.group(2):
-                    high, low = int(match.group(3)), int(match.group(4))
-                    self.width[name] = list(range(min(high, low), max(high, low) + 1))
-                else:
-                    self.width.setdefault(name, None)
-                continue
-            match = re.fullmatch(r"assign (.+?) = (.+)", statement)
-            if match:
-                left = self.parse(match.group(1))
-                right = self.parse(match.group(2))
-                if len(left) != len(right):
-                    raise Failure(f"unparsed assignment: {statement[:120]}")
-                for target, source in zip(left, right):
-                    self.driver[target] = ("assign", source)
-                continue
-            match = re.fullmatch(r"([\w$]+)\s+(\\\S+|[\w$]+)\s*\((.*)\)", statement)
-            if not match or match.group(1) not in outputs:
-                raise Failure(f"unparsed statement: {statement[:120]}")
-            cell_type, name = match.group(1), match.group(2).lstrip("\\")
-            pins = {}
-            for pin, expression in re.findall(r"\.(\w+)\s*\(([^()]*)\)", match.group(3)):
-                pins[pin] = self.parse(expression)
-            self.cells[name] = (cell_type, pins)
-            for pin, bits in pins.items():
-                if pin in outputs[cell_type]:
-                    for bit in bits:
-                        self.driver[bit] = (name, pin)
-            if cell_type in sequential:
-                self.stops.add(name)
-                if "D" in pins and "Q" in pins:
-                    self.flops[name] = pins
-        if not self.flops:
-            raise Failure(f"{path} holds no flop")
-
-    def expand(self, name):
-        indices = self.width.get(name)
-        return [name] if indices is None else [f"{name}[{i}]" for i in indices]
-
-    def parse(self, expression):
-        """Bits of a net expression, least significant first."""
-        tokens = self.TOKEN.findall(expression)
-        if "".join("".join(tokens).split()) != "".join(expression.split()):
-            raise Failure(f"unparsed net expression: {expression[:120]}")
-        parts = []
-        i = 0
-        while i < len(tokens):
-            token = tokens[i]
-            if token in "{},":
-                i += 1
-                continue
-            if "'" in token:
-                size = int(token.split("'")[0])
-                parts.append([f"const:{token}"] * size)
-                i += 1
-                continue
-            name = token.lstrip("\\")
-            if i + 1 < len(tokens) and tokens[i + 1].startswith("["):
-                parts.append([f"{name}[{tokens[i + 1].strip('[] ')}]"])
-                i += 2
-            else:
-                parts.append(list(reversed(self.expand(name))))
-                i += 1
-        bits = [bit for part in parts for bit in part]
-        return list(reversed(bits))
-
-    def cone(self, bits):
-        """Flops in the combinational fan-in of bits."""
-        found = set()
-        seen = set()
-        stack = list(bits)
-        while stack:
-            bit = stack.pop()
-            if bit in seen:
-                continue
-            seen.add(bit)
-            source = self.driver.get(bit)
-            if source is None:
-                continue
-            if source[0] == "assign":
-                stack.append(source[1])
-                continue
-            name = source[0]
-            if name in self.stops:
-                if name in self.flops:
-                    found.add(name)
-                continue
-            cell_type, pins = self.cells[name]
-            for pin, pin_bits in pins.items():
-                if pin != source[1]:
-                    stack.extend(pin_bits)
-        return found
-
-
-def flop_key(name):
-    """Net name that a flop instance was named after."""
-    return re.sub(r"(_reg|\$_\w+_)$", "", name)
+                runs.append([value, value])
+        parts += [f"{base}[{high}]" if high == low else f"{base}[{high}:{low}]" for high, low in runs]
+    return ", ".join(sorted(single) + parts)
 
 
 class Checker:
@@ -420,6 +247,81 @@ class Checker:
             raise Failure(f"no copy listed in {path}")
         log(f"{count} copies")
 
+    def parity(self, path):
+        """No flop holding an even number of the bits of a parity group.
+
+        The check of a group compares the parity of its registers with its
+        parity flop, so the parity flop counts as a bit of the group. A flip
+        of a flop that holds an even number of these bits leaves the
+        comparison unchanged.
+        """
+        design = self.design
+        groups = read_groups(path)
+
+        # Match every flop named as a parity bit with its group
+        named = {bit for bit in design.flops
+                 if any(PARITY_FLOP.search(name) for name in design.aliases.get(bit, ()))}
+        listed = set()
+        for name, parity, _ in groups:
+            members = design.members(parity)
+            if len(members) != 1:
+                raise Failure(f"parity group {name}: parity flop {parity} has {len(members)} bits")
+            if members[0][1] not in design.flops:
+                self.error(f"parity group {name}: parity bit {parity} is not a flop")
+            listed.add(members[0][1])
+        for bit in sorted(named - listed, key=design.label):
+            self.error(f"parity flop {design.label(bit)} is in no listed group")
+
+        total = 0
+        for name, parity, registers in groups:
+
+            # Take the bits of the group, the parity flop first
+            members = design.members(parity)
+            for register in registers:
+                members += design.members(register)
+            counts = Counter(label for label, _ in members)
+            twice = sorted(label for label, count in counts.items() if count > 1)
+            if twice:
+                raise Failure(f"parity group {name}: {compact(twice)} listed twice")
+
+            # Count the bits of the group that each design flop holds
+            held = defaultdict(list)
+            constants = []
+            for label, bit in members:
+                if bit in design.flops:
+                    held[bit].append(label)
+                elif bit in ("0", "1"):
+                    constants.append(label)
+                else:
+                    self.error(f"parity group {name}: {label} is neither a flop nor a constant")
+            reported = set()
+            for bit, labels in sorted(held.items(), key=lambda item: design.label(item[0])):
+                if len(labels) % 2 == 0:
+                    self.error(f"parity group {name}: flop {design.label(bit)} holds {len(labels)} bits, "
+                               f"{compact(labels)}")
+                    reported.add(frozenset(labels))
+
+            # Count them again for each netlist flop
+            gates = defaultdict(list)
+            if self.netlist:
+                for bit, labels in sorted(held.items(), key=lambda item: design.label(item[0])):
+                    gate = self.gate_flop(bit)
+                    if gate is None:
+                        self.error(f"parity group {name}: flop {design.label(bit)} not in the netlist")
+                    else:
+                        gates[gate].extend(labels)
+                for gate, labels in sorted(gates.items()):
+                    if len(labels) % 2 == 0 and frozenset(labels) not in reported:
+                        self.error(f"parity group {name}: netlist flop {gate} holds {len(labels)} bits, "
+                                   f"{compact(labels)}")
+            total += len(members) - 1
+            read = f"{len(gates):3} netlist flops" if self.netlist else "no netlist"
+            print(f"  {name:32} {len(members) - 1:3} bits, {len(held):3} flops, {read}", flush=True)
+            if constants:
+                print(f"  note: {name}: {compact(constants)} constant in the design, "
+                      f"not counted because a constant cannot flip", flush=True)
+        log(f"{len(groups)} parity groups, {total} bits")
+
     def synchronizers(self):
         """First stage of every synchronizer fed by a flop, a constant or an input."""
         design = self.design
@@ -472,11 +374,13 @@ class Checker:
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Netlist checks of copies, partitions and synchronizers")
+    parser = argparse.ArgumentParser(
+        description="Netlist checks of copies, partitions, parity groups and synchronizers")
     parser.add_argument("--design", required=True, help="Yosys JSON of the flattened design")
     parser.add_argument("--netlist", help="mapped netlist written from that design")
     parser.add_argument("--liberty", action="append", default=[])
     parser.add_argument("--copies", default=str(ROOT / "syn" / "copies.txt"))
+    parser.add_argument("--parity", default=str(ROOT / "syn" / "parity.txt"))
     parser.add_argument("--table", default=str(ROOT / "rtl" / "sc_fdm_table_pkg.sv"))
     args = parser.parse_args()
 
@@ -494,6 +398,8 @@ def main():
         checker.copies(args.copies)
         log("checking the fault detection partitions")
         checker.partitions(args.table)
+        log("checking the parity groups")
+        checker.parity(args.parity)
         log("checking the synchronizers")
         checker.synchronizers()
     except (Failure, OSError, ValueError, KeyError, IndexError) as problem:

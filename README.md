@@ -151,7 +151,7 @@ make -j8 coverage formal mutants test lint elab
 | `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller, the nibble source, the instrument network and the memory BIST sub-analyzers against an exhaustive search, and the same properties as SVA in Verilator |
 | `make mutants` | the committed mutant table, each row a target `mutant-<id>` that runs its catching test on its own copy of rtl/ in its own build folder, side by side under `make -j`, and the eqy proofs of the waived rows |
 | `make encoder-full` | the encoder target on 500 patterns per density |
-| `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, OpenSTA timing at the slow corner, and a check of the netlist (syn/check_netlist.py) that fails when a copy check or its comparison, or a flop of a fault detection partition, has been merged or lost, or when the first stage of a synchronizer is fed by anything but a flop, a constant or a port |
+| `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, OpenSTA timing at the slow corner, and a check of the netlist (syn/check_netlist.py) that fails when a copy check or its comparison, or a flop of a fault detection partition, has been merged or lost, when one flop holds an even number of the bits of a parity group, or when the first stage of a synchronizer is fed by anything but a flop, a constant or a port |
 | `make mbist` | the memory BIST subsystem tests, one build, a list of the failures at the end |
 | `make mbist-detection` | single faults of every class under every built-in algorithm on each of the four memories, RTL against the model, in twelve targets `mbist-detection_m<memory>_<part>` (three parts of the classes per memory) to run side by side under `make -j`; `mbist-detection_m<memory>` sums the parts of one memory; part of `make test` |
 | `make top-mbist` | the memory BIST tests through `sc_top` in the short build of the top-level testbench, with collars, model memories and a fuse box on its ports, also part of `make top` and `make test` |
