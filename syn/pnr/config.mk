@@ -53,7 +53,11 @@ export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
 
 # Keep the RAM delay cells. The floorplan step sources FOOTPRINT_TCL just
 # before it removes the buffers of synthesis, and has no other hook there.
+# With FOOTPRINT_TCL set the platform also loads its pad cells, which the
+# block does not use. Synthesis then mapped buffers onto the input pad cell and
+# global placement failed on them, so the pad libraries stay out.
 export FOOTPRINT_TCL = $(PNR_DIR)/keep.tcl
+export LOAD_ADDITIONAL_FILES = 0
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 export FASTROUTE_TCL = $(PNR_DIR)/fastroute.tcl
