@@ -282,18 +282,32 @@ module sc_lbist_table
     end
   end
 
+  // Reset the index and the valid flags in the flops as well, which is what
+  // the next-state logic gives during the reset. Synthesis may otherwise fold
+  // that reset into a function of the flop's own output, which the gate-level
+  // simulation from X cannot resolve.
   always_ff @(posedge i_clk) begin
-    index_r         <= index_nxt;
-    staged_r        <= staged_nxt;
-    current_r       <= current_nxt;
-    current_valid_r <= current_valid_nxt;
-    next_r          <= next_nxt;
-    next_valid_r    <= next_valid_nxt;
-    read_current_r  <= read_current_nxt;
-    read_next_r     <= read_next_nxt;
-    post_valid_r    <= post_valid_nxt;
-    post_addr_r     <= post_addr_nxt;
-    post_data_r     <= post_data_nxt;
+    if (!i_rst_n) begin
+      index_r         <= '0;
+      current_valid_r <= 1'b0;
+      next_valid_r    <= 1'b0;
+      post_valid_r    <= 1'b0;
+    end else begin
+      index_r         <= index_nxt;
+      current_valid_r <= current_valid_nxt;
+      next_valid_r    <= next_valid_nxt;
+      post_valid_r    <= post_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    staged_r       <= staged_nxt;
+    current_r      <= current_nxt;
+    next_r         <= next_nxt;
+    read_current_r <= read_current_nxt;
+    read_next_r    <= read_next_nxt;
+    post_addr_r    <= post_addr_nxt;
+    post_data_r    <= post_data_nxt;
   end
 
   assign o_ram_en = table_op != OP_NONE;
