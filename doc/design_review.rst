@@ -8,10 +8,12 @@ fix now in the design, or the reason there is none, and the test or run that
 covers it. The protocol models of the retry exchange found further cases,
 which are listed in their own document with their tests. A code review of the
 LBIST manager, the results of the fault-injection campaign and the layouts
-found the cases from DR-17 to DR-30, and a check of the RTL and its netlist
-against the specification and IEEE 1149.1 found DR-31 to DR-35. The memory
-BIST was reviewed before its design work, and its findings are LW-1 to LW-5. The review of its revision with one
-shared analyzer found LW-7.
+found the cases from DR-17 to DR-30, a check of the RTL and its netlist
+against the specification and IEEE 1149.1 found DR-31 to DR-35, and the
+synthesized netlist and the timing of synthesis and layout gave DR-36 to
+DR-38. The memory BIST was reviewed before its design work, and its findings
+are LW-1 to LW-5. The review of its revision with one shared analyzer found
+LW-7.
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +399,42 @@ shared analyzer found LW-7.
        samples. ``make synth`` checks that the first stage of every
        synchronizer is fed from a flop, a constant or a port.
      - ``make synth``
+   * - DR-36
+     - The March sequencer held the write data of its request as the
+       background bit repeated over 64 flops. Synthesis merged them into
+       three flops standing for 24, 8 and 32 bits of the request parity
+       group, so a flip of any of them changed an even number of the group's
+       bits, and check 23 (sequencer check error) missed it in the gates.
+     - high
+     - The request stores its write data as one bit, the background value of
+       the operation, and the sequencer widens it to the memory width at its
+       output. The request range check covers the address only. The netlist
+       check of ``make synth`` and ``make pnr-check`` fails when one flop
+       holds an even number of bits of a parity group.
+     - ``make synth``, ``make pnr-check``
+   * - DR-37
+     - TRST and the power-on reset were combined in ``sc_top`` and again in
+       ``sc_tap``. Synthesis made one ``sg13g2_and2_1`` of the two, which
+       drove about 540 reset pins with 17.8 ns of slew, and the recovery
+       checks of ``make synth`` failed by 1.460 ns at the slow corner.
+     - medium
+     - ``sc_top`` builds the TAP-domain reset once, in the reset cell wrapper
+       ``sc_rst_and``, and ``sc_tap`` takes it as its only reset. The SG13G2
+       version of the wrapper is a library AND gate followed by
+       ``sg13g2_buf_16``, which keeps the reset out of the mapped logic and
+       free of glitches and drives its reset pins. Recovery at the
+       TAP-domain flops is +12.793 ns.
+     - ``make synth-check``
+   * - DR-38
+     - The checkpoint RAM macro needs about 1 ns of hold time at its inputs
+       at the slow corner, more than a path from a flop through a few gates
+       gives. Its hold was missed by 0.475 to 0.529 ns before placement, and
+       by 0.306 ns at the slow corner after the route of layout run 10.
+     - medium
+     - The SG13G2 RAM wrapper puts one delay cell (``sg13g2_dlygate4sd3_1``)
+       on each of the 75 macro inputs, and the layout keeps them through the
+       removal of the synthesis buffers (syn/pnr/keep.tcl).
+     - ``make synth-check``, ``make pnr-check``
    * - LW-1
      - The memories are clocked from ``o_cut_clk``. During an LBIST shift only
        every second pulse reaches them, so half the March operations are lost

@@ -29,17 +29,16 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - ``make synth-check``
-     - The checkpoint RAM macro needs about 0.85 ns of hold time at its
-       inputs at the slow corner. Before placement no hold buffers drive
-       them, so the hold slack of the core clock in ``make synth`` is
-       -0.50 ns, all of it at the macro's data, address and enable pins. The
-       layout flow repairs these paths, and after the route of ``make pnr``
-       the worst hold slack at the macro inputs is +0.04 ns at the fast
-       corner. The recovery checks of the TAP domain also fail before
-       placement (-1.460 ns at the slow corner), because ``i_trst_n`` and
-       ``i_por_n`` reach about 540 reset pins through one unbuffered AND
-       gate. The layout flow buffers that net.
+   * - ``make gls-synth``, and ``make test`` through its targets
+       ``gls-synth-lbist`` and ``gls-synth-power_up``
+     - On the ``make synth`` netlist, ``lbist`` and ``power_up`` read X from
+       TABLE_DATA after writing checkpoint table entry 0, and the other four
+       tests pass. The table's index register (``index_r`` of
+       ``sc_lbist_table``) has no reset and starts at X in Icarus Verilog.
+       Synthesis maps the hold and the write of its bit 0 as one function of
+       the flop's own output, which during the TABLE_INDEX write reduces to
+       ``~(Q | ~Q)``. The gates load the written 0, but four-state
+       simulation keeps the X, so the RAM address stays unknown.
    * - ``make pnr`` on the current version
      - Layout run 10 on this version's RTL reaches the end of the flow with
        every net routed, no route violation and no DRC marker, but ``make
@@ -240,22 +239,18 @@ Limits and weaknesses
        gate-level power-up test in Icarus Verilog starts every flop at X.
        The OpenOCD harness drives ``i_por_n`` from its SRST signal, so an
        SRST there resets the TAP domain as well.
-   * - Equal flops under a parity check
-     - Synthesis merges flops that always load the same value. The netlist
-       check of ``make synth`` keeps every copy check and every partition
-       flop, but not the bits of one parity group. The write data of the
-       memory BIST sequencer's request (``req_r``) repeat the background
-       pattern, so they merge into single flops in groups of 24, 8 and 32
-       bits, and ``mem_test_req_r`` of ``sc_top`` merges with the expected
-       data of the compare. One flip of such a flop in the gates changes an
-       even number of bits of the request's parity group, and the
-       sequencer's check 23 misses it, although the RTL, where every bit is
-       its own flop, detects each single flip. The check needs the
-       repeated pattern stored once. Other merges change no check:
-       ``u_cwdec.active_r`` with ``u_lpct.u_regs.snap_valid_r`` across two
-       partitions, where a flip shows in both, the two TAP reset
-       synchronizers of ``sc_top`` and the memory BIST TDR, and the top
-       bit of the stream FIFO's binary and Gray pointers.
+   * - Merged equal flops
+     - Synthesis merges flops that always load the same value. These merges
+       change no check:
+
+       - ``u_cwdec.active_r`` with ``u_lpct.u_regs.snap_valid_r``, across
+         two partitions, where a flip shows in both
+       - the two TAP reset synchronizers of ``sc_top`` and the memory BIST
+         TDR
+       - the top bit of the stream FIFO's binary and Gray pointers
+       - the write data of ``mem_test_req_r`` in ``sc_top`` with the
+         expected data of the memory BIST compare, neither of which is under
+         a parity group
    * - Partition flops that no check reads
      - The reachable values of some partitions take every value of some of
        their flops, so the partition check does not read those flops, in

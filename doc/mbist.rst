@@ -220,7 +220,7 @@ of a group is a parity mismatch until the next clock edge.
    * - Group
      - Flops
    * - request
-     - ``req_r`` (enable, write, address and write data)
+     - ``req_r`` (enable, write, address and write data bit)
    * - step
      - ``op_r``, ``element_r``, ``pause_left_r``, ``mem_first_r``,
        ``mem_start_r``, ``mem_end_r``, ``last_r``, ``expect_valid_r``
@@ -235,6 +235,12 @@ of a group is a parity mismatch until the next clock edge.
    * - expected
      - ``expect_mem_r``, ``expect_row_r``, ``expect_col_r``,
        ``expect_element_r``, ``expect_op_r``
+
+The request stores its write data as one bit, the background value of the
+operation, and the sequencer widens it to the memory width at its output.
+Synthesis merges flops that always hold the same value, and one flop
+standing for an even number of bits of a group would hide its flip from the
+group's parity.
 
 Range and consistency checks also catch values that a group's parity misses
 when two of its bits flip.
@@ -253,8 +259,7 @@ when two of its bits flip.
      - in a run, the last row or column differs from the geometry of the
        current memory
    * - ``request_range``
-     - a request addresses a word beyond its memory or sets write data bits
-       above the memory width
+     - a request addresses a word beyond its memory
    * - ``select``
      - the select is set but is not that of the request's memory, a request
        has no select, or a memory still to run lies at or below the current

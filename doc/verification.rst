@@ -945,10 +945,10 @@ code in the testbench written from the register map and the TDR format.
        checks: every bit of the 33 checked registers (the request split into
        its four fields) and of the six parity flops flipped in a run, in a
        retention pause and while idle, each reported by its own parity group
-       and raising the check error in the next cycle (664 flips with the
-       error flop itself), 14 corruptions that keep the parity and
+       and raising the check error in the next cycle (475 flips with the
+       error flop itself), 13 corruptions that keep the parity and
        raise exactly their range or consistency check, a pause held through
-       its next value without an error, and no check error in the 8,044,640
+       its next value without an error, and no check error in the 8,010,131
        cycles without a flip
    * - ``unit-mbist_cmp``
      - fail words, memory-end markers, counts, first fail and idle every
@@ -2821,8 +2821,8 @@ flipped bit of a repair word must set STATUS.PARITY, STATUS.ALARM and
        parity for the verify selection
    * - March sequencer
      - every flop of ``sc_mbist_seq``, the request split into enable, write,
-       address and write data, the parity flops of its checks and its check
-       error flop included (35 registers)
+       address and write data bit, the parity flops of its checks and its
+       check error flop included (35 registers)
      - partitions MB_SEQ_RUN, MB_SEQ_STEP and MB_SEQ_SELECT for the state,
        memory, indices and flags, and the sequencer checks (parity of every
        flop group, range and consistency checks) for every flop
@@ -2964,6 +2964,66 @@ flip counts as an outcome change, so the checks raise the count of
 outcome-changing flips as well as removing misses. Every flip of the shared
 analyzer's control and result registers set the alarm (164 flips), and so did
 27 of the 58 flips of the memory-end marker, the other 31 changing nothing.
+
+Synthesis
+---------
+
+``make synth`` maps ``sc_top`` onto the IHP SG13G2 standard cells and the
+checkpoint RAM macro with Yosys (syn/synth.tcl), and OpenSTA times the netlist
+with ideal clocks at the slow corner (1.08 V, 125 C) against syn/sc_top.sdc.
+The slack of each path group and the ten worst setup paths are written to
+``build/syn/summary.txt``. ``make synth-check`` fails when the summary is
+missing or shows a negative slack.
+
+The synthesis file list replaces three cell wrappers of the RTL by their
+SG13G2 versions, and ``make lint`` checks that it differs from the RTL list
+only there:
+
+- The clock gate ``sc_clkgate`` becomes the library's latch-based clock gate
+  (``sg13g2_lgcp_1``).
+- The RAM wrapper ``sc_ram_1p`` places the macro and one
+  ``sg13g2_dlygate4sd3_1`` on each of its 75 inputs (MEN, WEN, REN, 8
+  address and 64 data bits), because the macro needs about 1 ns of hold time
+  at the slow corner. The floorplan step of the layout removes the buffers of
+  synthesis, and a delay cell counts as one, so syn/pnr/keep.tcl, which that
+  step sources through ``FOOTPRINT_TCL``, marks the 75 cells dont_touch and
+  fails if it finds another number.
+- The reset wrapper ``sc_rst_and`` combines TRST and the power-on reset into
+  the TAP-domain reset. It is a library AND gate followed by
+  ``sg13g2_buf_16``, which keeps the reset out of the mapped logic, so it
+  stays free of glitches, and drives its reset pins, about 540 of them.
+
+The netlist has 68,956 cells, among them 9,100 flops and the RAM macro, in
+1,140,637.7 um2. ``make synth-check`` passes with these slacks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path group
+     - Setup or recovery
+     - Hold or removal
+   * - core clock
+     - +2.626 ns
+     - +0.064 ns
+   * - CUT clock
+     - +5.623 ns
+     - +0.434 ns
+   * - TCK
+     - +2.624 ns
+     - +0.273 ns
+   * - asynchronous resets
+     - +7.025 ns
+     - +0.325 ns
+   * - crossings (bounded paths)
+     - +5.129 ns
+     - +0.323 ns
+
+The worst setup path of TCK runs from a TCK flop to ``o_ijtag_sel`` and that
+of the core clock from ``i_quiesce_ack`` to a parity flop of the memory BIST
+sequencer. The worst core hold path ends at the RAM macro data inputs, behind
+their delay cells. The worst recovery path ends at the power-on reset
+synchronizer of the core, and the TAP-domain reset has +12.793 ns of
+recovery at its flops.
 
 Netlist checks
 --------------
@@ -3163,8 +3223,10 @@ the ``make synth`` netlist, the ``1_2_yosys.v`` netlist of the layout flow
 and the routed ``6_final.v`` of ``make pnr`` (``make gls-synth``, ``make
 gls`` and ``make gls-final`` with ``GLS_PNR_RESULTS`` set to the layout run's
 results folder). On the current version all six tests, ``power_up``
-included, pass on the ``make synth`` netlist and on the routed ``6_final.v``
-of layout run 10 (``make gls-final``, 6 of 6, ``power_up`` in 103 s).
+included, pass on the routed ``6_final.v`` of layout run 10 (``make
+gls-final``, 6 of 6, ``power_up`` in 103 s). On the ``make synth`` netlist
+four pass, and ``lbist`` and ``power_up`` read X from the checkpoint table
+(*Known issues*).
 The run times below were measured on the eight-core machine while other jobs
 shared it. ``make gls-synth`` takes about four minutes from a clean build
 folder, synthesis and timing included, so its tests are part of ``make
