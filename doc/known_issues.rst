@@ -29,16 +29,6 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - ``make gls-synth``, and ``make test`` through its targets
-       ``gls-synth-lbist`` and ``gls-synth-power_up``
-     - On the ``make synth`` netlist, ``lbist`` and ``power_up`` read X from
-       TABLE_DATA after writing checkpoint table entry 0, and the other four
-       tests pass. The table's index register (``index_r`` of
-       ``sc_lbist_table``) has no reset and starts at X in Icarus Verilog.
-       Synthesis maps the hold and the write of its bit 0 as one function of
-       the flop's own output, which during the TABLE_INDEX write reduces to
-       ``~(Q | ~Q)``. The gates load the written 0, but four-state
-       simulation keeps the X, so the RAM address stays unknown.
    * - ``make pnr`` on the current version
      - Layout run 10 on this version's RTL reaches the end of the flow with
        every net routed, no route violation and no DRC marker, but ``make

@@ -2993,8 +2993,8 @@ only there:
   ``sg13g2_buf_16``, which keeps the reset out of the mapped logic, so it
   stays free of glitches, and drives its reset pins, about 540 of them.
 
-The netlist has 68,956 cells, among them 9,100 flops and the RAM macro, in
-1,140,637.7 um2. ``make synth-check`` passes with these slacks:
+The netlist has 68,987 cells, among them 9,100 flops and the RAM macro, in
+1,137,965.2 um2. ``make synth-check`` passes with these slacks:
 
 .. list-table::
    :header-rows: 1
@@ -3003,22 +3003,22 @@ The netlist has 68,956 cells, among them 9,100 flops and the RAM macro, in
      - Setup or recovery
      - Hold or removal
    * - core clock
-     - +2.626 ns
-     - +0.064 ns
+     - +2.661 ns
+     - +0.062 ns
    * - CUT clock
-     - +5.623 ns
-     - +0.434 ns
+     - +5.562 ns
+     - +0.424 ns
    * - TCK
-     - +2.624 ns
+     - +2.521 ns
      - +0.273 ns
    * - asynchronous resets
      - +7.025 ns
      - +0.325 ns
    * - crossings (bounded paths)
-     - +5.129 ns
+     - +5.000 ns
      - +0.323 ns
 
-The worst setup path of TCK runs from a TCK flop to ``o_ijtag_sel`` and that
+The worst setup path of TCK runs from a TCK flop to ``o_ijtag_update`` and that
 of the core clock from ``i_quiesce_ack`` to a parity flop of the memory BIST
 sequencer. The worst core hold path ends at the RAM macro data inputs, behind
 their delay cells. The worst recovery path ends at the power-on reset
@@ -3232,9 +3232,8 @@ and the routed ``6_final.v`` of ``make pnr`` (``make gls-synth``, ``make
 gls`` and ``make gls-final`` with ``GLS_PNR_RESULTS`` set to the layout run's
 results folder). On the current version all six tests, ``power_up``
 included, pass on the routed ``6_final.v`` of layout run 10 (``make
-gls-final``, 6 of 6, ``power_up`` in 103 s). On the ``make synth`` netlist
-four pass, and ``lbist`` and ``power_up`` read X from the checkpoint table
-(*Known issues*).
+gls-final``, 6 of 6, ``power_up`` in 103 s), and so do all six on its
+``make synth`` netlist (``make gls-synth``).
 The run times below were measured on the eight-core machine while other jobs
 shared it. ``make gls-synth`` takes about four minutes from a clean build
 folder, synthesis and timing included, so its tests are part of ``make

@@ -203,16 +203,16 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Single faults of the memory model in each of the four memories (11 classes, 12 faults each per memory) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree on each memory, 12 of 12 in every class and algorithm; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue) on each memory, the checkerboard 12 of 12 retention faults | `make mbist-detection` (`make mbist-detection_m0` to `mbist-detection_m3` per memory) |
 | `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 26,911 cells (2,348 flops), 356,103 um2, worst setup slack +0.585 ns (APB4 request to response port budget), +4.029 ns between flops | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.626 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); the APB4 answer leaves flops; hold +0.064 ns at the RAM macro inputs, behind one delay cell each; CUT clock +5.623 ns setup, +0.434 ns hold | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.624 ns (to `o_ijtag_sel`), hold +0.273 ns; reset recovery +7.025 ns (+12.793 ns for the TAP-domain reset), removal +0.325 ns | `make synth` |
-| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.129 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,956 (9,100), 1,140,638 um2 with one shared redundancy analyzer, against 100,432 (9,657) and 1,434,986 um2 with one analyzer per memory before it | `make synth` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.661 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); the APB4 answer leaves flops; hold +0.062 ns at the RAM macro inputs, behind one delay cell each; CUT clock +5.562 ns setup, +0.424 ns hold | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.521 ns (to `o_ijtag_update`), hold +0.273 ns; reset recovery +7.025 ns (+12.793 ns for the TAP-domain reset), removal +0.325 ns | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.000 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,987 (9,100), 1,137,965 um2 with one shared redundancy analyzer, against 100,432 (9,657) and 1,434,986 um2 with one analyzer per memory before it | `make synth` |
 | Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core -0.331 ns, TNS -0.431 ns (`i_penable` to the APB4 error flag, minimum period 12.83 ns), missed (known issue); CUT clock +0.794 ns, TCK +0.818 ns, crossings +2.647 ns, reset recovery +4.487 ns; layout run 10, 1,860 um die | `make pnr` |
 | Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.315 ns, CUT clock +5.081 ns, TCK +2.934 ns, crossings +8.581 ns, reset recovery +6.194 ns; TNS 0 in every group (run 10) | `make pnr` |
 | Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow -0.306 ns at the RAM macro data inputs (TNS -4.18 ns), fast -0.091 ns (core clock) and -0.171 ns (`o_chain_si` against the CUT clock), missed (known issue); run 10 | `make pnr` |
 | Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 105,014 standard cells with 9,207 flops and the RAM macro, 1,547,219 um2 at 46.9% of the core, 0 route violations, 0 DRC markers, 0 unrouted nets, 1 of 1 macro placed; 102 min (run 10, commit c1ce418) | `make pnr` |
 | Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 7 in the final report of run 10, missed (known issue) | `make pnr` |
-| Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 4 of 6 (`lbist` and `power_up` read X from the checkpoint table), missed (known issue) | `make gls-synth` |
+| Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
 | Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | routed `6_final.v` of layout run 10: 6 of 6, the power-up without TRST included; `1_2_yosys.v` not simulated on this version | `make gls-final` |
 | Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
 | .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 33 min 44 s (2,024 s), with a gate-level run of the routed netlist sharing the machine for its first half, coverage 839 s (98.9% lines, 98.4% branches), 266 test targets, 27 proofs and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
