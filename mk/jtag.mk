@@ -61,7 +61,7 @@ $(JTAG_DIR)/bitbang/sc_jtag_bitbang: $(RTL_FILES) $(JTAG_OPENOCD_DIR)/sc_jtag_bi
 		{ tail -40 $(JTAG_DIR)/bitbang/build.log; exit 1; }
 
 # Serve the model on a free port, run OpenOCD against it, check both exit codes
-JTAG_BITBANG := $(CURDIR)/$(JTAG_DIR)/bitbang
+JTAG_BITBANG := $(abspath $(JTAG_DIR))/bitbang
 
 jtag-openocd: $(JTAG_DIR)/bitbang/sc_jtag_bitbang
 	@echo "== jtag: OpenOCD over remote_bitbang"
