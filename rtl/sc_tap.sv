@@ -99,8 +99,6 @@ module sc_tap
   // the exception that IEEE 1149.1 makes to the synchronous reset rule of the
   // house style.
 
-  // TAP-domain reset
-
   // Controller
   tap_state_e                             state_r;
   tap_state_e                             state_nxt;
