@@ -104,9 +104,10 @@ def compact(names):
 
 class Checker:
 
-    def __init__(self, design, netlist):
+    def __init__(self, design, netlist, names=None):
         self.design = design
         self.netlist = netlist
+        self.names = names
         self.errors = []
         self.by_name = defaultdict(set)
         if netlist:
@@ -118,6 +119,26 @@ class Checker:
     def error(self, message):
         self.errors.append(message)
         print(f"  FAIL {message}", flush=True)
+
+    def members(self, reference):
+        """Bits of a register, named in the design or through another name of its net.
+
+        The layout flow purges the names of its modules before it flattens, so
+        a register that drives an output keeps only the port's name. The
+        design of make synth keeps every name and gives the others.
+        """
+        try:
+            return self.design.members(reference)
+        except Failure:
+            if self.names is None:
+                raise
+        found = []
+        for label, bit in self.names.members(reference):
+            aliases = sorted(name for name in self.names.aliases.get(bit, ()) if name in self.design.nets)
+            if not aliases:
+                raise Failure(f"net {label} not in the design under any of its names")
+            found.append((label, self.design.nets[aliases[0]][0]))
+        return found
 
     def gate_flop(self, bit):
         """Netlist flop of a design flop bit, found through the names of its net."""
@@ -263,7 +284,7 @@ class Checker:
                  if any(PARITY_FLOP.search(name) for name in design.aliases.get(bit, ()))}
         listed = set()
         for name, parity, _ in groups:
-            members = design.members(parity)
+            members = self.members(parity)
             if len(members) != 1:
                 raise Failure(f"parity group {name}: parity flop {parity} has {len(members)} bits")
             if members[0][1] not in design.flops:
@@ -276,9 +297,9 @@ class Checker:
         for name, parity, registers in groups:
 
             # Take the bits of the group, the parity flop first
-            members = design.members(parity)
+            members = self.members(parity)
             for register in registers:
-                members += design.members(register)
+                members += self.members(register)
             counts = Counter(label for label, _ in members)
             twice = sorted(label for label, count in counts.items() if count > 1)
             if twice:
@@ -382,6 +403,7 @@ def main():
     parser.add_argument("--copies", default=str(ROOT / "syn" / "copies.txt"))
     parser.add_argument("--parity", default=str(ROOT / "syn" / "parity.txt"))
     parser.add_argument("--table", default=str(ROOT / "rtl" / "sc_fdm_table_pkg.sv"))
+    parser.add_argument("--names", help="design of make synth, for the other names of a register's net")
     args = parser.parse_args()
 
     try:
@@ -393,7 +415,11 @@ def main():
             outputs, sequential = read_liberty(args.liberty)
             netlist = Netlist(args.netlist, outputs, sequential)
             log(f"{len(netlist.cells)} cells, {len(netlist.flops)} flops")
-        checker = Checker(design, netlist)
+        names = None
+        if args.names:
+            log(f"reading {args.names} for the names of the registers")
+            names = Design(args.names)
+        checker = Checker(design, netlist, names)
         log("checking the copies")
         checker.copies(args.copies)
         log("checking the fault detection partitions")
