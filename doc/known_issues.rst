@@ -30,34 +30,30 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - ``make pnr`` on the current version
-     - Layout run 10 on this version's RTL reaches the end of the flow with
-       every net routed, no route violation and no DRC marker, but ``make
-       pnr-check`` fails on timing and fanout (section "Layout" of
-       *Verification*). After detailed routing the core clock misses setup
-       by 0.331 ns (TNS -0.431 ns) from ``i_penable`` and ``i_paddr``, which
-       arrive 5.0 ns after the edge, through the page verdict of the APB4
-       completer to its error flag, a path that the hold repair lengthened
-       with delay cells. Hold misses by 0.306 ns at the RAM macro data
-       inputs at the slow corner, where the macro needs 0.96 ns of hold
-       time, by 0.091 ns for the core clock and by 0.171 ns at
-       ``o_chain_si`` against the CUT clock at the fast corner. The final
-       report has 7 maximum fanout violations. The flow has no timing repair
-       after the detailed route, and the estimates of global routing showed
-       -0.03 ns of setup and no hold violation. Run 9, on the RTL before
-       this version's changes, gave the same picture (-0.295 ns setup, -0.268
-       ns hold at the RAM inputs). The next steps are a registered verdict
-       of the APB4 write in front of its error flag, a larger hold margin at
-       the RAM macro, and a timing repair after the detailed route. The
-       routed figures of the README are those of run 10.
+     - Layout run 11 on this version's RTL reaches the end of the flow with
+       every net routed, no route violation and no DRC marker, and meets
+       setup at both corners and hold at the slow corner, the RAM macro
+       inputs included (section "Layout" of *Verification*). ``make
+       pnr-check`` fails on two items. Hold misses by 0.170 ns (TNS -3.586
+       ns) at ``o_chain_si`` against the CUT clock at the fast corner, as
+       in runs 9 and 10. The chain outputs leave flops of the core clock,
+       while the CUT clock port has a short latency in the block, because
+       it is balanced against the CUT's own clock tree where the block is
+       placed. The final report has 10 maximum fanout violations, the worst
+       a placement buffer with 14 loads against the library's limit of 8.
+       The next steps are a hold margin of the chain outputs against the
+       CUT clock in the timing repair and a fanout repair after the
+       detailed route.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone of this version, with
-       an empty HOME, passed in 2,024 s (33 min 44 s) while a gate-level run
-       shared the machine for about half of it, against 1,938 s for the
-       version before on an idle machine. The coverage run took 839 s. The
+       an empty HOME, passed in 5,333 s (88 min 53 s) while layout run 11
+       shared the machine for all of it, against 2,024 s for the version
+       before with a gate-level run beside it for half of the time. The
+       coverage run took 2,993 s of it, against 839 s then. The
        remaining time is the sum of the work: the memory BIST testbench
        takes several minutes of C++ compilation, each mutant row rebuilds
-       its own copy (2,420 s of row runs), and make starts a target whose
+       its own copy (4,359 s of row runs in this run), and make starts a target whose
        prerequisites are done only after every other job it can start, so
        the tests of the shared builds of ``make test`` and the mutant rows
        wait for the first jobs of all six goals.

@@ -2927,14 +2927,15 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign-mbist CAMPAIGN_MBIST_JOBS=3`` measured 1 miss in 1,574
+``make fault-campaign-mbist`` measured 1 miss in 1,574
 outcome-changing flips of 2,000, which is 0.06% against the target of at most
 1%, so the target is met. The alarm decided 1,510 of the 1,571 detections.
 Counted over the 64 outcome-changing flips that did not set the alarm, the
 miss is 1.56%. Two runs ended without a verdict, each after a flip of
 ``selected_r`` that dropped a memory from the run, and every run ended. No flip
-raised a collar select without the quiesce acknowledge. The run took 626
-seconds of wall time with three processes after the build.
+raised a collar select without the quiesce acknowledge. On this version
+the run took 689 seconds of wall time with two processes after the build,
+and every figure equals that of the version before.
 
 .. list-table::
    :header-rows: 1
@@ -3226,20 +3227,17 @@ Tests
 Results
 ~~~~~~~
 
-Every test except ``power_up`` passed on all three netlists of release 1.0:
-the ``make synth`` netlist, the ``1_2_yosys.v`` netlist of the layout flow
-and the routed ``6_final.v`` of ``make pnr`` (``make gls-synth``, ``make
-gls`` and ``make gls-final`` with ``GLS_PNR_RESULTS`` set to the layout run's
-results folder). On the current version all six tests, ``power_up``
-included, pass on the routed ``6_final.v`` of layout run 10 (``make
-gls-final``, 6 of 6, ``power_up`` in 103 s), and so do all six on its
-``make synth`` netlist (``make gls-synth``).
+All six tests pass on the three netlists of the current version: the ``make
+synth`` netlist (``make gls-synth``), and the ``1_2_yosys.v`` netlist of the
+layout flow's synthesis and the routed ``6_final.v`` of layout run 11 (``make
+gls`` with ``BUILD`` set to the run's build folder, 12 of 12). The supply pin
+connection after that run changes neither netlist. On release 1.0 every test
+then written passed on all three netlists.
 The run times below were measured on the eight-core machine while other jobs
-shared it. ``make gls-synth`` takes about four minutes from a clean build
-folder, synthesis and timing included, so its tests are part of ``make
-test``, each as its own target ``gls-synth-<test>``.
-Compiling the routed netlist, which contains 321,404 filler cells, takes
-about ten seconds.
+shared it, with three tests side by side. ``make gls-synth`` takes about four
+minutes from a clean build folder, synthesis and timing included, so its
+tests are part of ``make test``, each as its own target
+``gls-synth-<test>``.
 
 .. list-table::
    :header-rows: 1
@@ -3248,23 +3246,23 @@ about ten seconds.
      - ``1_2_yosys.v``
      - ``6_final.v``
    * - ``tap``
-     - 67 s
-     - 20 s
+     - 16 s
+     - 23 s
    * - ``linear``
-     - 153 s
-     - 67 s
+     - 34 s
+     - 81 s
    * - ``codeword``
-     - 79 s
-     - 73 s
+     - 33 s
+     - 82 s
    * - ``crc_resume``
-     - 61 s
-     - 87 s
+     - 42 s
+     - 112 s
    * - ``lbist``
-     - 93 s
-     - 183 s
-
-``power_up`` is newer than that release and has been run on the ``make
-synth`` netlist only, where it takes about 15 s.
+     - 89 s
+     - 198 s
+   * - ``power_up``
+     - 43 s
+     - 96 s
 
 Layout
 ------
@@ -3324,12 +3322,12 @@ Runs of the current version
 The die was 2,030 um square for runs 6 and 7 and is 1,860 um square since
 the memory BIST shares one redundancy analyzer, sized for the core
 utilization of the release 1.0 layout (46%) from the area of ``make synth``.
-Five layout runs were made with the memory BIST (runs 6 to 10) and five on
+Six layout runs were made with the memory BIST (runs 6 to 11) and five on
 the version before it, on a 1,500 um die. Runs 6 to 8 did not reach the end
 of the flow. From run 9 on, the global route reserves half of Metal2 and 30%
 of Metal3 for pin access and local wiring (syn/pnr/fastroute.tcl), and run 9
 was the first with the memory BIST to route without a violation. Runs 6 to
-10 were started by ``make pnr`` on a copy of the repository at the commit
+11 were started by ``make pnr`` on a copy of the repository at the commit
 they name, on the eight-core machine beside other jobs.
 
 .. list-table::
@@ -3471,6 +3469,36 @@ they name, on the eight-core machine beside other jobs.
        CUT clock at the fast corner. TCK +0.818 ns, crossings +2.647 ns,
        recovery +4.487 ns, so the TAP-domain reset met its recovery after
        the flow buffered it
+   * - 11
+     - RTL with the request write data stored as one bit, the TAP-domain
+       reset in its cell wrapper, the delay cells at the RAM macro inputs
+       and the table index reset in its flops (commit 5c38ece; later
+       commits change the table's hash line, scripts, tests and documents
+       only), run 9's set-up with the delay cells kept, eight threads beside
+       the test command
+     - end of the flow and ``make pnr-check`` after 148 min. The detailed
+       route started from 49,596 violations and reached 0 after eleven
+       iterations (16,803 after the first, 495 after the third), and 0
+       again after the antenna repair. 0 DRC markers, 0 unrouted nets,
+       105,501 cells with 9,205 flops, 1,550,454 um2 at 47.0% of the core.
+       The netlist check of the flow's synthesis passed (91 parity groups,
+       29 synchronizers, every copy and partition flop kept). ``make
+       pnr-check`` failed on hold at the fast corner and on fanout. The
+       power grid step had left the supply pins of the 75 delay cells
+       unconnected in the database, because they are marked dont_touch.
+       syn/pnr/eco/connect_supply.tcl connected them in the finished
+       layout, and keep.tcl connects them before it marks the cells since
+       commit 5b681d2
+     - 0 slew and 0 capacitance violations, 10 fanout violations in the
+       final report (the worst a placement buffer with 14 loads against
+       the limit of 8)
+     - after detailed routing +0.179 ns, from ``i_penable`` to the page
+       request of the APB4 completer, core clock minimum period 12.32 ns.
+       Hold +0.157 ns at the slow corner and +0.095 ns for the core clock
+       at the fast corner, the RAM macro inputs +0.10 ns there, and -0.170
+       ns (TNS -3.586 ns) at ``o_chain_si`` against the CUT clock at the
+       fast corner. TCK +0.817 ns, CUT clock +1.033 ns, crossings +2.497
+       ns, recovery +5.227 ns
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3599,11 +3627,9 @@ Not run yet
 These measuring targets were run on the RTL of release 1.0 and not on the
 current RTL: ``make encoder-full``, ``make lbist-coverage`` and ``make
 model``. The README marks their figures (1.0). ``make pnr`` reached the end
-of the flow on this version (run 10, section "Layout") and missed its timing
-targets. ``make gls-final`` passed 6 of 6 tests on its routed netlist
-(``GLS_PNR_RESULTS`` set to the run's results), and ``make gls`` was not run
-on its synthesized netlist. ``make fault-campaign`` and
-``make fault-campaign-mbist`` were not rerun on this version, and their
-figures are those of the version before it. ``make fdm-table-check`` was not
-run, but ``make fdm-table`` rebuilt the table three times on the steps of
+of the flow on this version (run 11, section "Layout") and missed its hold
+target at the fast corner and its fanout target. ``make gls`` passed 12 of
+12 tests on its two netlists. ``make fault-campaign`` was not rerun on this
+version, and its figures are those of an earlier version. ``make
+fdm-table-check`` was not run, but ``make fdm-table`` rebuilt the table on
 this version with every value set unchanged.
