@@ -3055,7 +3055,14 @@ mapped netlist (``build/syn/sc_top.v``, or ``1_2_yosys.v``), and fails when:
   found.
 
 ``make synth`` runs it on its own netlist and ``make pnr-check`` on the
-netlist of the layout flow's synthesis.
+netlist of the layout flow's synthesis. The layout flow purges the names of
+its modules before it flattens them, so a register that drives an output of
+its module keeps only the port's name there. ``make pnr-check`` therefore
+passes the design of ``make synth`` as well (``--names``), from which the
+check takes the other names of such a register's bits. On the layout
+flow's synthesis of the version before the write data of the sequencer's
+request was stored as one bit, the check fails on the same three flops as
+on the ``make synth`` netlist.
 
 Gate-level simulation
 ---------------------
