@@ -514,12 +514,7 @@ module sc_mbist_seq
   assign o_mem_start = mem_start_r;
   assign o_mem_end = mem_end_r;
   assign o_mem = mem_out_r;
-  assign o_req = '{
-          enable: req_r.enable,
-          write: req_r.write,
-          addr: req_r.addr,
-          wdata: req_data
-      };
+  assign o_req = '{enable: req_r.enable, write: req_r.write, addr: req_r.addr, wdata: req_data};
   assign o_select = select_r;
   assign o_expect_valid = expect_valid_r;
   assign o_expect = '{
