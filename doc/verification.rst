@@ -3480,7 +3480,8 @@ they name, on the eight-core machine beside other jobs.
      - RTL with the request write data stored as one bit, the TAP-domain
        reset in its cell wrapper, the delay cells at the RAM macro inputs
        and the table index reset in its flops (commit 5c38ece; later
-       commits change the table's hash line, scripts, tests and documents
+       commits change the table's hash line, the layout of one assignment
+       in sc_mbist_seq, a comment of sc_tap, scripts, tests and documents
        only), run 9's set-up with the delay cells kept, eight threads beside
        the test command
      - end of the flow and ``make pnr-check`` after 148 min. The detailed
