@@ -9,7 +9,9 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-~cover: abc pdr
+# -l turns off the anytime schedule that sby starts pdr with. Its time limit
+# per property makes the work of a proof depend on the load of the machine.
+~cover: abc pdr -l
 cover: smtbmc yices
 
 [script]

@@ -1,22 +1,24 @@
 [tasks]
-ownership
-pulses
-progress
-cover
+ownership pulses progress: pdr
+sequence cover: smt
 
 [options]
 ~cover: mode prove
 cover: mode cover
 cover: depth 60
+sequence: depth 4
 
 [engines]
-~cover: abc pdr
-cover: smtbmc yices
+# -l turns off the anytime schedule that sby starts pdr with. Its time limit
+# per property makes the work of a proof depend on the load of the machine.
+pdr: abc pdr -l
+smt: smtbmc yices
 
 [script]
-ownership: read_slang -G CHECKS=3'b001 --top sc_occ_props sc_pkg.sv sc_lbist_pkg.sv sc_fdm_pkg.sv sc_clkgate.sv sc_occ.sv sc_occ_props.sv
-pulses: read_slang -G CHECKS=3'b010 --top sc_occ_props sc_pkg.sv sc_lbist_pkg.sv sc_fdm_pkg.sv sc_clkgate.sv sc_occ.sv sc_occ_props.sv
-progress: read_slang -G CHECKS=3'b100 --top sc_occ_props sc_pkg.sv sc_lbist_pkg.sv sc_fdm_pkg.sv sc_clkgate.sv sc_occ.sv sc_occ_props.sv
+ownership: read_slang -G CHECKS=4'b0001 --top sc_occ_props sc_pkg.sv sc_lbist_pkg.sv sc_fdm_pkg.sv sc_clkgate.sv sc_occ.sv sc_occ_props.sv
+pulses: read_slang -G CHECKS=4'b0010 --top sc_occ_props sc_pkg.sv sc_lbist_pkg.sv sc_fdm_pkg.sv sc_clkgate.sv sc_occ.sv sc_occ_props.sv
+progress: read_slang -G CHECKS=4'b0100 --top sc_occ_props sc_pkg.sv sc_lbist_pkg.sv sc_fdm_pkg.sv sc_clkgate.sv sc_occ.sv sc_occ_props.sv
+sequence: read_slang -G CHECKS=4'b1000 --top sc_occ_props sc_pkg.sv sc_lbist_pkg.sv sc_fdm_pkg.sv sc_clkgate.sv sc_occ.sv sc_occ_props.sv
 cover: read_slang --top sc_occ_props sc_pkg.sv sc_lbist_pkg.sv sc_fdm_pkg.sv sc_clkgate.sv sc_occ.sv sc_occ_props.sv
 prep -top sc_occ_props
 memory_map

@@ -6,7 +6,7 @@ module sc_occ_props
 #(
     parameter int unsigned SHIFT_BOUND = 2,
     parameter int unsigned RELEASE_BOUND = 2,
-    parameter logic [2:0] CHECKS = 3'b111
+    parameter logic [3:0] CHECKS = 4'b1111
 ) (
     input logic                                  i_step,
     input logic                                  i_clk,
@@ -33,6 +33,11 @@ module sc_occ_props
   localparam int unsigned CHECK_OWNERSHIP = 0;
   localparam int unsigned CHECK_PULSES = 1;
   localparam int unsigned CHECK_PROGRESS = 2;
+  localparam int unsigned CHECK_SEQUENCE = 3;
+
+  // Encodings of the clock controller states that the sequence invariants name
+  localparam logic [3:0] OCC_ST_IDLE = 4'b0000;
+  localparam logic [3:0] OCC_ST_RESET = 4'b1010;
 
   // Formal step state
   logic clk_r = 1'b1;
@@ -453,16 +458,13 @@ module sc_occ_props
       assert (!check_error);
 
       // The CUT reset sequence follows only an LBIST ownership in which scan
-      // enable rose, lasts exactly i_reset_cycles cycles and ends before the
-      // quiesce request drops
+      // enable rose and ends before the quiesce request drops. Its length is
+      // the task sequence.
       if (sequence_start) begin
         assert ((holder == OWNER_LBIST) && rose_r && quiesce_req);
       end
       if (sequence_now) begin
-        assert (quiesce_req && (sequence_count <= SEQUENCE_WIDTH'(i_reset_cycles)));
-      end
-      if (sequence_end) begin
-        assert (sequence_count_r == SEQUENCE_WIDTH'(i_reset_cycles));
+        assert (quiesce_req);
       end
       if (quiesce_drop) begin
         assert (cut_rst_n_r);
@@ -502,6 +504,42 @@ module sc_occ_props
       end
       if (capture_pulse_r && (window_pulses_r == 2'd1) && cfg_r.double_pulse) begin
         assert (capture_pulse);
+      end
+    end
+
+    // The CUT reset sequence lasts exactly i_reset_cycles cycles. The
+    // property-directed engine learns a comparison of two 8-bit counts only
+    // frame by frame, so this group is proved by induction, with invariants
+    // of the two CUT reset timers that tie them to the sequence seen at the
+    // output.
+    if (started_r && CHECKS[CHECK_SEQUENCE]) begin
+      if (sequence_now) begin
+        assert (sequence_count <= SEQUENCE_WIDTH'(i_reset_cycles));
+      end
+      if (i_clk && sequence_end) begin
+        assert (sequence_count_r == SEQUENCE_WIDTH'(i_reset_cycles));
+      end
+
+      // The quiesce request is high in every state but idle
+      assert (quiesce_req == (u_dut.state_r != OCC_ST_IDLE));
+
+      // The second timer runs exactly while the first one does, on the
+      // complement of its count, and with the LBIST length exactly while the
+      // first one runs in the CUT reset state
+      assert (u_dut.cut_hold_r == !u_dut.cut_rst_n_r);
+      if (!u_dut.cut_rst_n_r) begin
+        assert (u_dut.cut_hold_count_r == ~u_dut.cut_reset_count_r);
+      end
+      assert (u_dut.cut_hold_lbist_r == ((u_dut.state_r == OCC_ST_RESET) && !u_dut.cut_rst_n_r));
+
+      // In the CUT reset state the running count is 1 to i_reset_cycles, and
+      // in the sequence it is the number of its cycles so far
+      if ((u_dut.state_r == OCC_ST_RESET) && !u_dut.cut_rst_n_r) begin
+        assert ((u_dut.cut_reset_count_r != '0) && (u_dut.cut_reset_count_r <= i_reset_cycles));
+      end
+      if (sequence_now) begin
+        assert ((u_dut.state_r == OCC_ST_RESET) && !u_dut.cut_rst_n_r &&
+                (sequence_count == SEQUENCE_WIDTH'(u_dut.cut_reset_count_r)));
       end
     end
 

@@ -13,7 +13,9 @@ cover: depth 50
 rsp_cover: depth 60
 
 [engines]
-~covers: abc pdr
+# -l turns off the anytime schedule that sby starts pdr with. Its time limit
+# per property makes the work of a proof depend on the load of the machine.
+~covers: abc pdr -l
 covers: smtbmc yices
 
 [script]

@@ -7,7 +7,7 @@ FORMAL_TIMEOUT ?= 3600
 FORMAL_PROOFS := \
 	sc_afifo-entries sc_afifo-progress sc_afifo-level sc_afifo-cover \
 	sc_xhs-req_transfers sc_xhs-req_progress sc_xhs-rsp_transfers sc_xhs-rsp_progress sc_xhs-cover sc_xhs-rsp_cover \
-	sc_occ-ownership sc_occ-pulses sc_occ-progress sc_occ-cover \
+	sc_occ-ownership sc_occ-sequence sc_occ-pulses sc_occ-progress sc_occ-cover \
 	sc_lpct_src-nibbles sc_lpct_src-progress sc_lpct_src-cover \
 	sc_ijtag-enables sc_ijtag-hold sc_ijtag-path sc_ijtag-parity sc_ijtag-cover \
 	sc_mbist_bira-invariant sc_mbist_bira-decision sc_mbist_bira-cover \
