@@ -1805,9 +1805,7 @@ stream nibble source, the instrument network, the redundancy analyzers and
 the collar select rule of the memory BIST with SymbiYosys at small
 sizes, and then runs the
 same properties as concurrent SVA in Verilator. It fails on any failed,
-undecided or timed-out proof (``FORMAL_TIMEOUT``, 3,600 s per task, because
-the progress proof of the FIFO took more than 1,800 s on a heavily loaded
-machine). The
+undecided or timed-out proof (``FORMAL_TIMEOUT``, 3,600 s per task). The
 proofs run in parallel under ``make -j``.
 
 Each unit has a proof harness, ``formal/<unit>_props.sv``, which instantiates
@@ -1910,7 +1908,21 @@ The handshake proofs need no quiet period after Test-Logic-Reset.
 Proofs
 ~~~~~~
 
-All proofs are unbounded (``abc pdr``). The cover tasks are bounded
+All proofs are unbounded. Most use ``abc pdr`` with the anytime schedule
+turned off (``abc pdr -l``): sby starts pdr with that schedule, whose time
+limit per property lets the load of the machine decide which property is
+worked on, so that the same proof of the clock controller took 296 s alone
+and more than 3,600 s in a loaded CI run. Without it a proof does the same
+work on every run. The length of the CUT reset sequence (``sc_occ
+sequence``) and the memory BIST analyzers and collar select are proved by
+k-induction (``smtbmc``). pdr learns a comparison of two 8-bit counts only
+frame by frame, so the sequence task states invariants of the two CUT reset
+timers of ``sc_occ`` through hierarchical references into the unit (the
+quiesce request is high in every state but idle, the second timer runs on
+the complement of the first one's count and with the LBIST length exactly in
+the CUT reset state, the running count is 1 to RESET_CYCLES there and equals
+the number of sequence cycles so far), and proves them with the two length
+properties at depth 4. The cover tasks are bounded
 (``smtbmc``, 60 steps, 50 for the request direction of ``sc_xhs`` and 40 for
 ``sc_lpct_src``) and only show that the assumptions leave each case
 reachable: both watched entries delivered, FIRST dropped by a reset of each
@@ -1924,14 +1936,9 @@ The cover task of the instrument network (``smtbmc``, 100 steps, which are
 capture on a path longer than 9 bits, a change of the path length at
 Update-DR, and a Shift-DR of another instruction with SIBs open.
 
-All 22 tasks passed in the ``.ci/run`` of the current version, the 16 proofs
-and the six cover tasks, and so did the six SVA testbenches. The times in the
-table below were measured inside the ``.ci/run`` of release 1.0, where ``make
-formal`` shared the 8-core machine with the other five targets, and those of
-the network proofs by their own run before they joined ``make formal``. In
-that release run the cover tasks took 93 s and 19 s for the two directions of
-``sc_xhs``, 16 s for ``sc_afifo``, 21 s for ``sc_occ`` and 2 s for
-``sc_lpct_src``.
+The times in the table below are those of the ``.ci/run`` of this version,
+where ``make formal`` shares the machine with the other five targets of the
+test command.
 
 As a hand-run check, a copy of the FIFO without the read pointer realignment
 fails ``entries`` and ``formal-sva-afifo``, and a copy of the clock controller
@@ -1942,7 +1949,12 @@ after a tester release, one after an LBIST release without a rise of scan
 enable, a sequence one cycle short, the request dropped during the CUT reset,
 no FALL_SETTLE wait before it, the CUT clock stopped in it, a pair split by a
 withdrawn request and a release that waits for a tester request before it
-ends.
+ends. Three copies with a wrong sequence length fail ``sequence``, whose
+induction step fails on them: one that starts both timers at 2 (one cycle
+short), one that releases both at a count above RESET_CYCLES (one cycle long)
+and one that times the LBIST release with the core reset length. The same
+copy that raises scan enable without the acknowledge fails ``ownership``
+with ``abc pdr -l`` as well, with a counterexample of 43 steps.
 
 The five tasks of the instrument network were added after the release. They
 passed in a run of their own targets under ``make -j3`` on the shared 8-core
@@ -2012,11 +2024,15 @@ cell equals its update cell at each Capture-DR.
        the holder's request in the previous cycle, and it is high only with
        ``o_quiesce_req`` and never while ``o_cut_rst_n`` is low. The CUT reset
        sequence comes only after an LBIST ownership in which ``o_scan_en``
-       rose, holds ``o_cut_rst_n`` low for exactly RESET_CYCLES cycles and
-       ends before ``o_quiesce_req`` falls. Every such ownership ends with it.
-       The two timers of the CUT reset never disagree (``o_check_error``
-       stays low).
+       rose, holds ``o_quiesce_req`` high and ends before it falls. Every
+       such ownership ends with it. The two timers of the CUT reset never
+       disagree (``o_check_error`` stays low).
      - 425 s
+   * - ``sc_occ sequence``
+     - as above
+     - The CUT reset sequence holds ``o_cut_rst_n`` low for exactly
+       RESET_CYCLES cycles, with the invariants of the two timers given above.
+     - 1 s
    * - ``sc_occ pulses``
      - as above
      - Shift pulses are at least two cycles apart. With scan enable high in a

@@ -193,7 +193,7 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 3 of 6,008 (0.05%), none on a defective CUT, listed in *Fault-injection campaign results*; every run ended, 16 without a verdict; measured on the version before the capture count at the last pulse and the power-on reset of the TAP domain, not rerun | `make fault-campaign` |
 | Single flips in the memory BIST control flops during runs that changed the outcome and ended in a reported PASS or REPAIRED (2,000 flips, seed `mbist-flips`) | at most 1% | 1 of 1,574 (0.06%), none on a defective memory, listed in *Memory BIST fault-injection campaign results*; every run ended, 2 without a verdict; measured on this version | `make fault-campaign-mbist` |
 | Line and branch coverage of rtl/sc_top.f and rtl/mbist.f over the unit, top-level, TAP-level, LBIST and memory BIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.9% lines, 98.4% branches, every cover point hit | `make coverage` |
-| SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source, instrument network, memory BIST sub-analyzers and collar select (abc pdr or k-induction, unbounded) and their SVA in simulation | all pass | 19 of 19 proofs, 8 of 8 cover tasks, 7 of 7 SVA testbenches | `make formal` |
+| SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source, instrument network, memory BIST sub-analyzers and collar select (abc pdr without its anytime schedule, or k-induction; unbounded) and their SVA in simulation | all pass | 20 of 20 proofs, 8 of 8 cover tasks, 7 of 7 SVA testbenches | `make formal` |
 | Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 71 of 73 rows killed in `.ci/run` (M76 left the table with its line when the analyzer was shared, M14 when the mask value of a taken load became one shared expression), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
 | Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | rebuilt on the capture count at the last pulse, the power-on reset of the TAP domain and the copies held inverted, 35 partitions, every value set equal to the table before them (983 s to build with six jobs); `make fdm-table-check` not run on this version, its last run matched the table of the version before | `make fdm-table` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
