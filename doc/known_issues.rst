@@ -271,7 +271,7 @@ Limits and weaknesses
        the reported failing window, because PASS and FAIL come from the
        session's expected signature.
    * - Flips that end in a reported pass
-     - ``make fault-campaign`` meets its target with 3 misses in 6,008
+     - ``make fault-campaign`` meets its target with 3 misses in 5,995
        outcome-changing flips. They are listed with their registers in
        *Fault-injection campaign results*. All three are flips of
        ``u_apb_fe.error_r`` (flips 541, 2382 and 9445) that answer one

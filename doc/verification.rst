@@ -2656,10 +2656,10 @@ Running the campaign
 Results
 ~~~~~~~
 
-``make fault-campaign CAMPAIGN_JOBS=3`` measured 3 misses in 6,008
-outcome-changing flips of 10,000, which is 0.05% against the target of at most
-1%. The alarm decided 5,624 of the 5,989 detections. Counted over the 384
-outcome-changing flips that did not set the alarm, the 3 misses are 0.78%.
+``make fault-campaign`` measured 3 misses in 5,995 outcome-changing flips of
+10,000 on this version, which is 0.05% against the target of at most 1%. The
+alarm decided 5,624 of the 5,976 detections. Counted over the 371
+outcome-changing flips that did not set the alarm, the 3 misses are 0.81%.
 Every miss is on a fault-free CUT, so no single flip turned a detected defect
 into a reported pass. Sixteen runs ended without a verdict, all after a flip
 of the APB4 completer, and every run ended. The results page lists every miss
@@ -3653,7 +3653,7 @@ current RTL: ``make encoder-full``, ``make lbist-coverage`` and ``make
 model``. The README marks their figures (1.0). ``make pnr`` reached the end
 of the flow on this version (run 11, section "Layout") and missed its hold
 target at the fast corner and its fanout target. ``make gls`` passed 12 of
-12 tests on its two netlists. ``make fault-campaign`` was not rerun on this
-version, and its figures are those of an earlier version. ``make
+12 tests on its two netlists. ``make fault-campaign`` was rerun on this
+version (section "Fault-injection campaign"). ``make
 fdm-table-check`` was not run, but ``make fdm-table`` rebuilt the table on
 this version with every value set unchanged.
