@@ -47,13 +47,12 @@ Failing tests and missed targets
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone of this version, with
-       an empty HOME, passed in 5,333 s (88 min 53 s) while layout run 11
-       shared the machine for all of it, against 2,024 s for the version
-       before with a gate-level run beside it for half of the time. The
-       coverage run took 2,993 s of it, against 839 s then. The
-       remaining time is the sum of the work: the memory BIST testbench
+       an empty HOME, passed in 6,520 s (108 min 40 s) while a layout run shared
+       the machine for all of it and the LBIST fault-injection campaign and
+       the reachable-value check for parts of it (load average about 15). The coverage run took 3,321 s of it.
+       The remaining time is the sum of the work: the memory BIST testbench
        takes several minutes of C++ compilation, each mutant row rebuilds
-       its own copy (4,359 s of row runs in this run), and make starts a target whose
+       its own copy (5,905 s of row runs in this run), and make starts a target whose
        prerequisites are done only after every other job it can start, so
        the tests of the shared builds of ``make test`` and the mutant rows
        wait for the first jobs of all six goals.
@@ -312,12 +311,13 @@ Limits and weaknesses
        by place in the circuit, but they have not been checked for
        redundancy.
    * - Proof time of the FIFO progress property
-     - The unbounded proof of the FIFO's progress bound took 889 s in the
-       ``.ci/run`` of release 1.0 and ran past 1,800 s in a ``.ci/run`` that
-       shared the machine with a layout run and other builds (load average
-       about 22 on eight cores), where the clock controller's ownership proof
-       took 1,202 s. Each proof is now allowed 3,600 s. A machine loaded more
-       than that can still time it out, which fails ``make formal``.
+     - The unbounded proof of the FIFO's progress bound is the longest proof.
+       It took 1,019 s in the ``.ci/run`` of this version, which shared the
+       machine with a layout run and other jobs (load average about 15 on
+       eight cores). pdr runs without its anytime schedule, so the proof does
+       the same work on every run and only its wall time grows with the load.
+       Each proof is allowed 3,600 s. A machine loaded more than about three
+       times as much can still time it out, which fails ``make formal``.
    * - Memory BIST result after an overflow and a wake request
      - The run control latches FAIL as soon as every sub-analyzer of a memory
        has overflowed, and an abort never changes a FAIL, as the

@@ -1909,10 +1909,9 @@ Proofs
 ~~~~~~
 
 All proofs are unbounded. Most use ``abc pdr`` with the anytime schedule
-turned off (``abc pdr -l``): sby starts pdr with that schedule, whose time
+turned off (``abc pdr -l``). sby starts pdr with that schedule, whose time
 limit per property lets the load of the machine decide which property is
-worked on, so that the same proof of the clock controller took 296 s alone
-and more than 3,600 s in a loaded CI run. Without it a proof does the same
+worked on and so how long a proof takes. Without it a proof does the same
 work on every run. The length of the CUT reset sequence (``sc_occ
 sequence``) and the memory BIST analyzers and collar select are proved by
 k-induction (``smtbmc``). pdr learns a comparison of two 8-bit counts only
@@ -1936,9 +1935,16 @@ The cover task of the instrument network (``smtbmc``, 100 steps, which are
 capture on a path longer than 9 bits, a change of the path length at
 Update-DR, and a Shift-DR of another instruction with SIBs open.
 
-The times in the table below are those of the ``.ci/run`` of this version,
-where ``make formal`` shares the machine with the other five targets of the
-test command.
+All 28 tasks passed in the ``.ci/run`` of this version, the 20 proofs and the
+eight cover tasks, and so did the seven SVA testbenches. The times in the
+table below are those of that run, where ``make formal`` shared the 8-core
+machine with the other five targets of the test command, a layout run and
+two further jobs, so that the load average was about 15. In that run the cover tasks took
+21 s and 87 s for the two directions of ``sc_xhs``, 10 s for ``sc_afifo``,
+46 s for ``sc_occ``, 3 s for ``sc_lpct_src``, 103 s for ``sc_ijtag``, 22 s
+for ``sc_mbist_bira`` and 36 s for ``sc_mbist_select``, and the proofs of
+``sc_mbist_bira`` took 101 s (invariant) and 44 s (decision) and that of
+``sc_mbist_select`` 24 s.
 
 As a hand-run check, a copy of the FIFO without the read pointer realignment
 fails ``entries`` and ``formal-sva-afifo``, and a copy of the clock controller
@@ -1980,39 +1986,39 @@ cell equals its update cell at each Capture-DR.
      - Each request is delivered once with its data, and never after a reset
        seen by the core dropped it. Order is kept, and nothing is lost except
        across a reset.
-     - 9 s
+     - 5 s
    * - ``sc_xhs req_progress``
      - as above
      - a live request is delivered within SYNC_STAGES + 1 = 4 core cycles
-     - 9 s
+     - 5 s
    * - ``sc_xhs rsp_transfers``
      - 2-bit data, core to TAP (the response and STATUS snapshot crossings)
      - as for the requests, with a TAP reset as the TAP-side drop
-     - 37 s
+     - 19 s
    * - ``sc_xhs rsp_progress``
      - as above
      - A live transfer is delivered within SYNC_STAGES + 3 = 6 TCK cycles
        (the hold after a core reset indication and the take). The core
        sending side is ready again within SYNC_STAGES + 4 = 7 TCK cycles once
        neither side sees a reset.
-     - 30 s
+     - 14 s
    * - ``sc_afifo entries``
      - 2-bit data, depth 4, three-stage synchronizers, reset styles of
        ``sc_top``
      - No phantom or repeated entry, and nothing read after a reset seen by
        the read side dropped it. Order is kept, and nothing is lost except
        across a reset.
-     - 268 s
+     - 122 s
    * - ``sc_afifo progress``
      - as above
      - a live entry is read within SYNC_STAGES + DEPTH - 1 = 6 read cycles
        with the reader ready
-     - 889 s
+     - 1,019 s
    * - ``sc_afifo level``
      - as above
      - no read from empty and no write into full, until the first reset after
        start-up
-     - 131 s
+     - 21 s
    * - ``sc_occ ownership``
      - package sizes, CUT reset of 1 to 255 cycles
      - At most one owner and one holder. The owner is the holder, and only
@@ -2027,12 +2033,12 @@ cell equals its update cell at each Capture-DR.
        rose, holds ``o_quiesce_req`` high and ends before it falls. Every
        such ownership ends with it. The two timers of the CUT reset never
        disagree (``o_check_error`` stays low).
-     - 425 s
+     - 19 s
    * - ``sc_occ sequence``
      - as above
      - The CUT reset sequence holds ``o_cut_rst_n`` low for exactly
        RESET_CYCLES cycles, with the invariants of the two timers given above.
-     - 1 s
+     - 3 s
    * - ``sc_occ pulses``
      - as above
      - Shift pulses are at least two cycles apart. With scan enable high in a
@@ -2043,26 +2049,26 @@ cell equals its update cell at each Capture-DR.
        most one launch-capture pair comes per capture window, never split
        except by a core reset, also when the request is withdrawn between
        launch and capture.
-     - 11 s
+     - 9 s
    * - ``sc_occ progress``
      - as above
      - A slice on an owned path, with scan enable high for RISE_SETTLE cycles
        and no capture start, is shifted within SHIFT_BOUND = 2 cycles.
        ``o_quiesce_req`` falls within RELEASE_BOUND = 2 cycles of the end of
        the CUT reset sequence.
-     - 15 s
+     - 6 s
    * - ``sc_lpct_src nibbles``
      - channel FIFO depth 4
      - every channel nibble sampled every second cycle reaches the receiver
        once and in order, or is lost only with ``o_overflow`` after its sample
        or ``o_overrun`` while it waits, or is cleared by reset or loss of
        ownership and never delivered after that
-     - 84 s
+     - 69 s
    * - ``sc_lpct_src progress``
      - as above
      - a live nibble on the selected channel path reaches the receiver within
        CHAN_FIFO_DEPTH - 1 = 3 ready cycles
-     - 187 s
+     - 123 s
    * - ``sc_ijtag enables``
      - package table (9 SIBs, 8 ports), ``sc_tap`` and ``sc_ijtag`` as wired
        in ``sc_top``
@@ -2071,22 +2077,22 @@ cell equals its update cell at each Capture-DR.
        in Capture-DR, Shift-DR or Update-DR. The TAP reset flag is high
        exactly in Test-Logic-Reset. ``o_ijtag_sel[k]`` is high only with
        IJTAG and every SIB above port ``k`` and its own SIB open.
-     - 7 s
+     - 4 s
    * - ``sc_ijtag hold``
      - as above
      - A SIB off the active path sees no capture, shift or update enable, and
        both its cells keep their values except at a TAP reset.
-     - 20 s
+     - 6 s
    * - ``sc_ijtag path``
      - as above, instrument ``k`` counted as ``k + 1`` bits
      - The update cells, and so the path length summed over the SIBs and
        ports of the active path, change only at the rising edge that ends
        Update-DR under IJTAG or one in Test-Logic-Reset, or at TRST.
-     - 13 s
+     - 21 s
    * - ``sc_ijtag parity``
      - as above
      - the parity error of the update cells never rises
-     - 5 s
+     - 7 s
 
 The clock controller harness takes a CUT pulse with ``o_scan_en`` low under
 ``o_quiesce_req`` for a capture pulse only while ``o_cut_rst_n`` is high, and

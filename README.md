@@ -216,4 +216,4 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
 | Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 12 of 12 on the two netlists of layout run 11, the power-up without TRST included | `make gls` |
 | Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
-| .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 88 min 53 s (5,333 s) with layout run 11 sharing the machine for all of it, coverage 98.9% lines and 98.4% branches, 266 test targets, 27 proofs and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
+| .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 108 min 40 s (6,520 s) with a layout run sharing the machine for all of it and two further jobs for parts of it, coverage 98.9% lines and 98.4% branches, 266 test targets, 20 proofs, 8 cover tasks and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
