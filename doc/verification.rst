@@ -3661,5 +3661,5 @@ of the flow on this version (run 11, section "Layout") and missed its hold
 target at the fast corner and its fanout target. ``make gls`` passed 12 of
 12 tests on its two netlists. ``make fault-campaign`` was rerun on this
 version (section "Fault-injection campaign"). ``make
-fdm-table-check`` was not run, but ``make fdm-table`` rebuilt the table on
-this version with every value set unchanged.
+fdm-table-check`` reran the flow on this version and matched the committed
+table (3,534 s with two jobs on the loaded machine).
