@@ -30,17 +30,18 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - ``make pnr`` on the current version
-     - Layout run 11 on this version's RTL reaches the end of the flow with
+     - Layout run 12 on this version's RTL reaches the end of the flow with
        every net routed, no route violation and no DRC marker, and meets
        setup at both corners and hold at the slow corner, the RAM macro
        inputs included (section "Layout" of *Verification*). ``make
-       pnr-check`` fails on two items. Hold misses by 0.170 ns (TNS -3.586
+       pnr-check`` fails on two items. Hold misses by 0.054 ns (TNS -0.387
        ns) at ``o_chain_si`` against the CUT clock at the fast corner, as
-       in runs 9 and 10. The chain outputs leave flops of the core clock,
+       in runs 9 to 11 (best figure; run 11 missed by 0.170 ns). The chain outputs leave flops of the core clock,
        while the CUT clock port has a short latency in the block, because
        it is balanced against the CUT's own clock tree where the block is
-       placed. The final report has 10 maximum fanout violations, the worst
-       a placement buffer with 14 loads against the library's limit of 8.
+       placed. The final report has 14 maximum fanout violations, the worst
+       a placement buffer with 14 loads against the library's limit of 8
+       (run 11 had 10, its best figure).
        The next steps are a hold margin of the chain outputs against the
        CUT clock in the timing repair and a fanout repair after the
        detailed route.

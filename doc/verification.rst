@@ -3258,9 +3258,8 @@ Results
 
 All six tests pass on the three netlists of the current version: the ``make
 synth`` netlist (``make gls-synth``), and the ``1_2_yosys.v`` netlist of the
-layout flow's synthesis and the routed ``6_final.v`` of layout run 11 (``make
-gls`` with ``BUILD`` set to the run's build folder, 12 of 12). The supply pin
-connection after that run changes neither netlist. On release 1.0 every test
+layout flow's synthesis and the routed ``6_final.v`` of layout run 12 (``make
+gls`` with ``BUILD`` set to the run's build folder, 12 of 12). On release 1.0 every test
 then written passed on all three netlists.
 The run times below were measured on the eight-core machine while other jobs
 shared it, with three tests side by side. ``make gls-synth`` takes about four
@@ -3351,13 +3350,14 @@ Runs of the current version
 The die was 2,030 um square for runs 6 and 7 and is 1,860 um square since
 the memory BIST shares one redundancy analyzer, sized for the core
 utilization of the release 1.0 layout (46%) from the area of ``make synth``.
-Six layout runs were made with the memory BIST (runs 6 to 11) and five on
+Seven layout runs were made with the memory BIST (runs 6 to 12) and five on
 the version before it, on a 1,500 um die. Runs 6 to 8 did not reach the end
 of the flow. From run 9 on, the global route reserves half of Metal2 and 30%
 of Metal3 for pin access and local wiring (syn/pnr/fastroute.tcl), and run 9
 was the first with the memory BIST to route without a violation. Runs 6 to
-11 were started by ``make pnr`` on a copy of the repository at the commit
-they name, on the eight-core machine beside other jobs.
+12 were started by ``make pnr`` on a copy of the repository at the commit
+they name, on the eight-core machine beside other jobs. Run 12 is the
+layout of the current version.
 
 .. list-table::
    :header-rows: 1
@@ -3529,6 +3529,32 @@ they name, on the eight-core machine beside other jobs.
        ns (TNS -3.586 ns) at ``o_chain_si`` against the CUT clock at the
        fast corner. TCK +0.817 ns, CUT clock +1.033 ns, crossings +2.497
        ns, recovery +5.227 ns
+   * - 12
+     - commit 1173961, whose RTL differs from that of run 11 only in the
+       layout of one assignment in sc_mbist_seq, the table's hash line and a
+       comment of sc_tap (later commits change proofs, documents and
+       campaign results only), with keep.tcl
+       connecting the supply pins of the delay cells before it marks them,
+       six threads beside the test command and other jobs
+     - end of the flow and ``make pnr-check`` after 191 min. The detailed
+       route started from 50,558 violations and reached 0 after six
+       iterations (17,688 after the first, 589 after the third), and 0
+       again after the antenna repair. 0 DRC markers, 0 unrouted nets,
+       105,366 cells with 9,205 flops, 1,547,756 um2 at 46.9% of the core.
+       All 150 supply pins of the 75 delay cells are connected in the final
+       database, with no ECO. The netlist check of the flow's synthesis
+       passed (91 parity groups, 35 partitions, 29 synchronizers, every copy
+       kept). ``make pnr-check`` failed on hold at the fast corner and on
+       fanout
+     - 0 slew and 0 capacitance violations, 14 fanout violations in the
+       final report (the worst a placement buffer with 14 loads against
+       the limit of 8)
+     - after detailed routing +0.093 ns, from ``i_wake_req`` to the run
+       counter of the memory BIST run control, core clock minimum period
+       12.41 ns. Hold +0.146 ns at the slow corner and +0.063 ns for the
+       core clock at the fast corner, and -0.054 ns (TNS -0.387 ns) at
+       ``o_chain_si`` against the CUT clock at the fast corner. TCK +0.843
+       ns, CUT clock +1.042 ns, crossings +2.814 ns, recovery +5.212 ns
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3657,7 +3683,7 @@ Not run yet
 These measuring targets were run on the RTL of release 1.0 and not on the
 current RTL: ``make encoder-full``, ``make lbist-coverage`` and ``make
 model``. The README marks their figures (1.0). ``make pnr`` reached the end
-of the flow on this version (run 11, section "Layout") and missed its hold
+of the flow on this version (run 12, section "Layout") and missed its hold
 target at the fast corner and its fanout target. ``make gls`` passed 12 of
 12 tests on its two netlists. ``make fault-campaign`` was rerun on this
 version (section "Fault-injection campaign"). ``make
