@@ -113,6 +113,7 @@ module sc_occ_props
   logic [SEQUENCE_WIDTH-1:0] sequence_count;
   logic quiesce_drop;
   sc_fdm_pkg::fdm_occ_t fdm_state;
+  logic lbist_cut_reset;
 
   sc_occ u_dut (
       .i_clk           (i_clk),
@@ -187,6 +188,9 @@ module sc_occ_props
   assign holder_req_r = (holder_r == OWNER_LBIST) ? lbist_req_r :
       (holder_r == OWNER_MBIST) ? mbist_req_r : ate_req_r;
   assign quiesce_drop = quiesce_req_r && !quiesce_req && rst_n_prev_r;
+
+  // The first CUT reset timer runs in the CUT reset state of the controller
+  assign lbist_cut_reset = (u_dut.state_r == OCC_ST_RESET) && !u_dut.cut_rst_n_r;
 
   // Track the previous cycle
   always_ff @(posedge i_clk) begin
@@ -530,16 +534,15 @@ module sc_occ_props
       if (!u_dut.cut_rst_n_r) begin
         assert (u_dut.cut_hold_count_r == ~u_dut.cut_reset_count_r);
       end
-      assert (u_dut.cut_hold_lbist_r == ((u_dut.state_r == OCC_ST_RESET) && !u_dut.cut_rst_n_r));
+      assert (u_dut.cut_hold_lbist_r == lbist_cut_reset);
 
       // In the CUT reset state the running count is 1 to i_reset_cycles, and
       // in the sequence it is the number of its cycles so far
-      if ((u_dut.state_r == OCC_ST_RESET) && !u_dut.cut_rst_n_r) begin
+      if (lbist_cut_reset) begin
         assert ((u_dut.cut_reset_count_r != '0) && (u_dut.cut_reset_count_r <= i_reset_cycles));
       end
       if (sequence_now) begin
-        assert ((u_dut.state_r == OCC_ST_RESET) && !u_dut.cut_rst_n_r &&
-                (sequence_count == SEQUENCE_WIDTH'(u_dut.cut_reset_count_r)));
+        assert (lbist_cut_reset && (sequence_count == SEQUENCE_WIDTH'(u_dut.cut_reset_count_r)));
       end
     end
 
