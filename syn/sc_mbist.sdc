@@ -17,18 +17,22 @@ set_clock_uncertainty -setup 0.5 [get_clocks tck]
 set_clock_uncertainty -hold 0.05 [all_clocks]
 set_clock_transition 0.15 [all_clocks]
 
-# Core ports get 40 % of the period on the far side (5.0 ns), like the core
-# ports of sc_top. The test ports face the sc_top flops of the test bus.
+# The APB4 page and the resets are timed against their drivers and loads in
+# sc_top, because the verdict of a setup phase passes through the page without
+# a flop. Every other core port gets 40 % of the period on the far side
+# (5.0 ns), like the core ports of sc_top.
+set page_ports [concat [get_ports {i_rst_n i_por_n i_req_valid i_req_enable}] [get_ports {i_req[*]}]]
 set core_inputs {}
 foreach port [all_inputs] {
-  if {![string match {i_clk} [get_name $port]] && ![string match {i_tck} [get_name $port]] &&
-      ![string match {i_tap_reset} [get_name $port]] && ![string match {i_tdr_*} [get_name $port]]} {
+  set name [get_name $port]
+  if {$name ni {i_clk i_tck i_tap_reset} && ![string match {i_tdr_*} $name] &&
+      [lsearch -exact $page_ports $port] < 0} {
     lappend core_inputs $port
   }
 }
 set core_outputs {}
 foreach port [all_outputs] {
-  if {![string match {o_tdr_so} [get_name $port]]} {
+  if {![string match {o_tdr_so} [get_name $port]] && ![string match {o_rsp*} [get_name $port]]} {
     lappend core_outputs $port
   }
 }
@@ -36,6 +40,34 @@ set_input_delay -clock core_clk -max 5.0 $core_inputs
 set_input_delay -clock core_clk -min 0.2 $core_inputs
 set_output_delay -clock core_clk -max 5.0 $core_outputs
 set_output_delay -clock core_clk -min 0.0 $core_outputs
+
+# Split the request into the fields of the setup phase (upper half) and the
+# registered access phase with its verdict (lower half and bit 0)
+set request_bits [llength [get_ports {i_req[*]}]]
+set access_bits [expr {$request_bits - ($request_bits - 1) / 2}]
+set setup_inputs [get_ports {i_req_enable}]
+set flop_inputs [get_ports {i_rst_n i_por_n i_req_valid}]
+for {set bit 0} {$bit < $request_bits} {incr bit} {
+  if {$bit < $access_bits} {
+    lappend flop_inputs [get_ports "i_req\[$bit\]"]
+  } else {
+    lappend setup_inputs [get_ports "i_req\[$bit\]"]
+  }
+}
+
+# The setup phase and PENABLE come from the APB4 pins of sc_top (5.0 ns)
+# through one gate or the word decoder of the completer
+set_input_delay -clock core_clk -max 5.5 $setup_inputs
+
+# The resets, the page valid flag and the access phase leave a flop of a
+# reset synchronizer or of the completer, and at most one gate
+set_input_delay -clock core_clk -max 1.0 $flop_inputs
+set_input_delay -clock core_clk -min 0.2 $page_ports
+
+# The verdict and the read data pass the merge with the other page and the
+# answer multiplexer of the completer on their way to its flops
+set_output_delay -clock core_clk -max 1.5 [get_ports {o_rsp[*]}]
+set_output_delay -clock core_clk -min 0.0 [get_ports {o_rsp[*]}]
 
 # The instrument port comes from the network registers on TCK
 set tck_inputs [get_ports {i_tap_reset i_tdr_*}]
@@ -48,5 +80,5 @@ set_output_delay -clock tck -min 0.0 [get_ports o_tdr_so]
 # reset synchronizer of the TDR, so no clock relation is timed from it
 set_false_path -from [get_ports i_tap_reset] -to [get_clocks core_clk]
 
-set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_inputs $tck_inputs]
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_inputs $page_ports $tck_inputs]
 set_load 0.02 [all_outputs]
