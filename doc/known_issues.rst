@@ -15,8 +15,9 @@ power-on reset, the register page 1, the TDR behind SIB_MBIST, the third
 owner of the scan path, the fault line and the interrupt, and its control
 flops are in the partitions of the fault detection with parity over the
 repair words, the user algorithm and the configuration. One redundancy
-analyzer serves the four memories in turn. The layout with the memory BIST
-reaches the end of the flow but misses its timing targets, as listed below.
+analyzer serves the four memories in turn. The layout of ``sc_top`` reaches
+the end of the flow but misses its hold target at the fast corner and its
+fanout limit, as listed below.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -30,21 +31,19 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - ``make pnr`` on the current version
-     - Layout run 12 on this version's RTL reaches the end of the flow with
-       every net routed, no route violation and no DRC marker, and meets
+     - The layout of this version's RTL reaches the end of the flow with
+       every net routed, no route violation and no DRC marker. It meets
        setup at both corners and hold at the slow corner, the RAM macro
-       inputs included (section "Layout" of *Verification*). ``make
-       pnr-check`` fails on two items. Hold misses by 0.054 ns (TNS -0.387
-       ns) at ``o_chain_si`` against the CUT clock at the fast corner, as
-       in runs 9 to 11 (best figure; run 11 missed by 0.170 ns). The chain outputs leave flops of the core clock,
-       while the CUT clock port has a short latency in the block, because
-       it is balanced against the CUT's own clock tree where the block is
-       placed. The final report has 14 maximum fanout violations, the worst
-       a placement buffer with 14 loads against the library's limit of 8
-       (run 11 had 10, its best figure).
-       The next steps are a hold margin of the chain outputs against the
-       CUT clock in the timing repair and a fanout repair after the
-       detailed route.
+       inputs included (*Verification*, section "Layout"). ``make pnr-check``
+       fails on two items. At the fast corner, hold misses by 0.054 ns (TNS
+       -0.387 ns) at ``o_chain_si`` against the CUT clock. The chain outputs
+       leave flops of the core clock, while the CUT clock port has a short
+       latency in the block, because it is balanced against the CUT's own
+       clock tree where the block is placed. The final report has 14 maximum
+       fanout violations. The worst is a placement buffer with 14 loads
+       against the library's limit of 8. The next steps are a hold margin of
+       the chain outputs against the CUT clock in the timing repair and a
+       fanout repair after the detailed route.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone of this version, with
@@ -130,12 +129,11 @@ Limits and weaknesses
        clock edge, so at that edge an assertion that only the synchronized
        reset disables judges the simulator's random initial state. The fuse
        loader enables its assertions only after it has seen the power-on
-       reset, but the other units have no such guard. Without the hold
-       described next, ``top-short-config_access`` with Verilator seed 7
-       fails ``a_dict_limit`` of ``sc_lpct_ctl`` at the first edge, while no
-       fuse loader assertion failed with seeds 1 to 9. The top-level
-       testbench therefore still holds every assertion off for its first
-       three clock edges.
+       reset, but the other units have no such guard. The top-level
+       testbench therefore holds every assertion off for its first three
+       clock edges. Without that hold, ``make top-short-config_access`` with
+       Verilator seed 7 fails ``a_dict_limit`` of ``sc_lpct_ctl`` at the
+       first edge.
    * - Reachable values of the fault detection partitions
      - The values are proved per unit with free inputs. A value that a unit
        reaches only with inputs that ``sc_top`` never drives (for example a
@@ -158,10 +156,9 @@ Limits and weaknesses
        the wait states of one transfer. These flops are control state, and
        the fault-injection campaign flips all of them and the ``strobe`` and
        ``word_select`` fields, but not the write data or the read data. In
-       the last full campaign three flips of the answer's error flag
-       (``u_apb_fe.error_r``) each answered one STATUS poll with
-       ``PSLVERR`` on a fault-free CUT, and 16 flips of the front end made a
-       poll read BUSY as 0, so those runs ended without a verdict.
+       ``make fault-campaign``, 16 flips of the front end make a STATUS poll
+       read BUSY as 0, so those runs end without a verdict. The flips of the
+       error flag are described under "Flips that end in a reported pass".
 
        Of the memory BIST, these flops are in no partition:
 
@@ -222,8 +219,7 @@ Limits and weaknesses
        asynchronous reset that is low from time 0 never sees a falling edge.
        The power-up tests of the top-level testbench therefore drive
        ``i_rst_n`` and ``i_por_n`` high for the first 1 ns and then low. The
-       gate-level power-up test in Icarus Verilog starts every flop at X.
-       The OpenOCD harness drives ``i_por_n`` from its SRST signal, so an
+       OpenOCD harness drives ``i_por_n`` from its SRST signal, so an
        SRST there resets the TAP domain as well.
    * - Merged equal flops
      - Synthesis merges flops that always load the same value. These merges
@@ -385,33 +381,32 @@ Limits and weaknesses
        model expects. ``make top-short-mbist_ijtag_record`` therefore reads
        those words with the testbench's own scans in the TDR format, not
        through the retargeter.
-   * - Size of the memory BIST register file
-     - ``sc_mbist_regs`` has 715 lines, of which about 600 are logic, at the
-       split that the house style asks for.
    * - ICL and PDL of the instrument network
      - icl/sc_ijtag.icl and icl/sc_ijtag.pdl are compared with a fresh
        generation by ``make ijtag-tables-check``, but no ICL or PDL tool reads
        them. The network tests use the project's own retargeter in the C
        model, which reads the generated topology header, not the ICL.
-   * - Size of the top level and the LBIST sequencer
-     - ``sc_top`` has more than 700 lines of logic, nearly all of them port
-       connections of its unit instances and the scan-path owner
-       multiplexers, and ``sc_lbist_seq`` has about 610. Both are past the
-       split at about 600 lines that the house style asks for.
+   * - Size of the top level
+     - ``sc_top`` has 875 lines of logic (lines that are neither blank nor
+       comments, before its assertions), past the split at about 600 lines
+       that the house style asks for. 493 of them are port connections of its
+       unit instances, and most of the rest are the scan-path owner
+       multiplexers. Every other hand-written unit has at most 530.
    * - Reset styles of the crossing units
      - ``sc_xside``, ``sc_xhs`` and ``sc_afifo`` choose between an
        asynchronous and a synchronous reset for each of their flop groups
        with a generate branch and two ``always_ff`` blocks. One small
        register unit with the reset style as a parameter would serve all of
        them. The crossing proofs must be rerun after that change.
-   * - APB read data after global routing
-     - The APB4 completer registers a one-hot word select in the setup phase
-       beside the word, and the page read data are merged by a balanced OR
-       tree. In layout run 4 the read path to ``o_prdata`` (5.0 ns of output
-       delay) still had -0.03 ns after clock tree synthesis, because the
-       core clock's insertion delay of about 2.7 ns counts against the
-       output delay, and after global routing it was no longer among the
-       violating paths. The routed slack is not known.
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.
+   * - Port budgets of ``make mbist-syn``
+     - The verdict of an APB4 setup phase passes through the memory BIST
+       page without a flop, so syn/sc_mbist.sdc times the page and the
+       resets of ``sc_mbist`` with the budgets of their drivers and loads in
+       ``sc_top``. The setup phase and PENABLE arrive 5.5 ns into the cycle,
+       the resets, the page valid flag and the access phase 1.0 ns, and the
+       answer must leave 1.5 ns before the edge. These figures hold for the
+       APB4 front end and reset synchronizers of ``sc_top`` and must follow a
+       change there. ``make synth`` times the whole path in ``sc_top``.

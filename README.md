@@ -39,7 +39,7 @@ the network.
  o_tdo ◄┴─── STATUS ◄──── sc_misr ◄── sc_cmp (128→8) ◄── sc_xmask (16 groups, length cut-off) ◄──────┘
                                         └──► o_resp[1:0] (diagnostic mode)
 
- sc_fdm: 34 control-flop partitions in 46 checks, parity of sc_lpct, sc_cwdec, sc_xmask, sc_lbist, sc_mbist, the repair words
+ sc_fdm: 35 control-flop partitions, parity of sc_lpct, sc_cwdec, sc_xmask, sc_lbist, sc_mbist, the repair words
          and the SIB update cells, sc_occ reset timers, capture pulse count ──► o_fault, STATUS, RESULT
 ```
 
@@ -60,19 +60,15 @@ the network.
 | CODEWORD frames into the chains or into the ring injectors, runs held across a load end, the stream rate rule | built |
 | In-system LBIST manager: APB4 and TAP register file, four session descriptors, quiesce timeout, wake, watchdog and stop aborts, controlled CUT reset sequence, MISR checkpoints every 256 patterns in a 256 x 64 RAM, diagnosis re-run to the first failing window, interrupt and fault line | built |
 | APB4 completer front end that registers the request, page decode and the page's verdict in the setup phase, in front of the LBIST and memory BIST register pages, and answers from flops: one wait state for every read, none for a write | built |
-| IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built; the layout with it routes and misses its timing targets (known issues) |
-| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers in one analyzer shared by the memories, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with a per-memory soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top`; its layout routes and misses its timing targets (known issues) |
+| IEEE 1687 instrument network: private instruction IJTAG, SIB_EXT hosting eight SIBs with one external instrument port each, topology from one generated table, ICL and PDL generated from it, parity of the SIB update cells into the fault detection | built |
+| Memory BIST with repair: collar, March sequencer (MATS+, March C-, March SS, checkerboard with retention, one user algorithm; four backgrounds, both address orders), compare, redundancy analysis for 2 spare rows and 2 spare IOs with six sub-analyzers in one analyzer shared by the memories, fuse record with CRC-16, repair words kept through a core reset, register file behind APB4 and a tagged register-access TDR, run control with a per-memory soft repair and verify run (`sc_mbist`) | built, verified in unit and subsystem testbenches, connected in `sc_top` with its ports, page 1, TDR, clock controller ownership and fault detection, tested through `sc_top` |
 | Toggle-limited low-power shift, launch-on-shift transition test, deterministic top-up reseeding | not built |
-| Fault detection over 34 partitions of 314 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers, of the repair words and staged repair words, of the analyzer's initial repair, result registers and analysis control and of the verify selection, the memory BIST sequencer's own checks, a second copy of the repair stage pulse, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
+| Fault detection over 35 partitions of 313 control flops, those of the memory BIST included, with reachable values proved by SymbiYosys, parity checks of the configuration, dictionary, mask, LBIST and memory BIST registers, of the repair words and staged repair words, of the analyzer's initial repair, result registers and analysis control and of the verify selection, the memory BIST sequencer's own checks, a second copy of the repair stage pulse, a comparison of the two CUT reset timers, and a count of the CUT clock pulses of every capture window | built |
 
 ## Contents
 
-Version 1.0 of Sciacca-LBIST is tagged `v1.0` and holds every unit of the
-requirements. Since then the APB4 slave has a front end of its own, the LBIST
-register file and sequencer are split into smaller units, and the IEEE 1687
-instrument network is the first of the later features. The RTL of `sc_top` and
-its units, the verification environment and the synthesis and layout set-up
-are listed below.
+The RTL of `sc_top` and its units, the verification environment and the
+synthesis and layout set-up are listed below. Release 1.0 is tagged `v1.0`.
 
 | Unit | File | Function |
 | --- | --- | --- |
@@ -118,7 +114,7 @@ are listed below.
 | Murphi models of the retry exchange | dv/protocol |
 | memory BIST subsystem testbench, model memories over DPI, and the collars and fuse box that every memory BIST testbench places | dv/mbist |
 | synthesis, SDC and layout set-up | syn, syn/pnr |
-| ECO script for a finished layout, run by hand outside the build and CI: connects the supply pins of the RAM delay cells in layout run 11 (commit 5c38ece), which the layout flow does itself since commit 5b681d2, so layout run 12 needs it no longer | syn/pnr/eco |
+| ECO script that connects the supply pins of the RAM delay cells in a layout of commit 5c38ece, run by hand outside the build and CI. `make pnr` connects them itself | syn/pnr/eco |
 | C register header | include/sc_regs.h |
 | ICL and PDL procedures of the instrument network, generated by scripts/gen_ijtag.py | icl/sc_ijtag.icl, icl/sc_ijtag.pdl |
 
@@ -179,8 +175,9 @@ also needs Rumur, and `make pnr` the OpenROAD flow under `$FLOW_HOME`.
 
 Each figure names the make target that measured it. Figures marked (1.0) were
 measured on the RTL of release 1.0 and have not been rerun on the current
-RTL. The layout and gate-level details are in *Verification*, sections
-"Layout" and "Gate-level simulation".
+RTL. Every other figure was measured on the current RTL, the layout figures on
+layout run 12 (commit 1173961). The layout and gate-level details are in
+*Verification*, sections "Layout" and "Gate-level simulation".
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -190,30 +187,29 @@ RTL. The layout and gate-level details are in *Verification*, sections
 | Backpressure cycles of the decoder and the receiver on worst-case continuous CODEWORD streams | 0 | 0 (decoder), 0 (receiver) | `make unit-cwframe` |
 | Compression of ATPG-like sets at 2% care bits, zero and repeat fill (decoded bits over stream bits, headers and IDLE included) |  | 4.66 and 1.36 | `make compress-sample` |
 | LBIST stuck-at coverage of the range-FFT butterfly and CIC decimator (1,244 scan cells, 91,036 uncollapsed faults) in 16,384 patterns, seed `64'h5eed_0000_0000_0001` | at least 90% | 98.78% (1,107 undetected, listed in *LBIST stuck-at coverage results*) (1.0) | `make lbist-coverage` |
-| Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 3 of 5,995 (0.05%), none on a defective CUT, listed in *Fault-injection campaign results*; every run ended, 16 without a verdict; measured on this version | `make fault-campaign` |
-| Single flips in the memory BIST control flops during runs that changed the outcome and ended in a reported PASS or REPAIRED (2,000 flips, seed `mbist-flips`) | at most 1% | 1 of 1,574 (0.06%), none on a defective memory, listed in *Memory BIST fault-injection campaign results*; every run ended, 2 without a verdict; measured on this version | `make fault-campaign-mbist` |
+| Single flips in the control flops during LBIST sessions that changed the outcome and ended in a reported pass (10,000 flips, seed `flips`) | at most 1% | 3 of 5,995 (0.05%), none on a defective CUT, listed in *Fault-injection campaign results*; every run ended, 16 without a verdict | `make fault-campaign` |
+| Single flips in the memory BIST control flops during runs that changed the outcome and ended in a reported PASS or REPAIRED (2,000 flips, seed `mbist-flips`) | at most 1% | 1 of 1,574 (0.06%), none on a defective memory, listed in *Memory BIST fault-injection campaign results*; every run ended, 2 without a verdict | `make fault-campaign-mbist` |
 | Line and branch coverage of rtl/sc_top.f and rtl/mbist.f over the unit, top-level, TAP-level, LBIST and memory BIST testbenches, exclusions in dv/coverage_waivers.txt | at least 90% each, every cover point hit | 98.9% lines, 98.4% branches, every cover point hit | `make coverage` |
 | SymbiYosys proofs of the FIFO, handshakes, clock controller, nibble source, instrument network, memory BIST sub-analyzers and collar select (abc pdr without its anytime schedule, or k-induction; unbounded) and their SVA in simulation | all pass | 20 of 20 proofs, 8 of 8 cover tasks, 7 of 7 SVA testbenches | `make formal` |
-| Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 71 of 73 rows killed in `.ci/run` (M76 left the table with its line when the analyzer was shared, M14 when the mask value of a taken load became one shared expression), M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
-| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | rebuilt on the capture count at the last pulse, the power-on reset of the TAP domain and the copies held inverted, 35 partitions, every value set equal to the table before them (983 s to build with six jobs); `make fdm-table-check` on this version matched the committed table (3,534 s with two jobs on a loaded machine) | `make fdm-table`, `make fdm-table-check` |
+| Mutants of the committed table, four draws, killed by their catching tests | all, at most two waived | 71 of 73 rows killed in `.ci/run`, M10 and M46 waived as equivalent by eqy, no survivor | `make mutants` |
+| Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | 35 partitions, equal to the committed table (3,534 s with two jobs on a loaded machine) | `make fdm-table-check` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
 | Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 6 cycles after the first cycle in which `o_quiesce_req` and `i_quiesce_ack` are both high, `o_irq` 10 cycles after the cycle of the last operation, both counted from one cycle to the other, in both runs | `make top-short-mbist_rate` |
 | SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 24 s, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
 | Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, four memories to a run of the shared analyzer, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
 | Repaired memories passing the verify run, model over the same 40,000 maps, and RTL subsystem over 46 random maps | every repaired memory passes | every repaired map passes in the model; 46 of 46 subsystem maps with results and repair words equal to the model | `make model-mbist`, `make mbist` |
 | Single faults of the memory model in each of the four memories (11 classes, 12 faults each per memory) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree on each memory, 12 of 12 in every class and algorithm; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue) on each memory, the checkerboard 12 of 12 retention faults | `make mbist-detection` (`make mbist-detection_m0` to `mbist-detection_m3` per memory) |
-| `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 26,911 cells (2,348 flops), 356,103 um2, worst setup slack +0.585 ns (APB4 request to response port budget), +4.029 ns between flops | `make mbist-syn` |
+| `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 27,103 cells (2,349 flops), 356,523 um2, worst setup slack +1.614 ns (`i_occ_grant` to `o_test_select`, between two port budgets), +3.174 ns from PENABLE to the APB4 verdict, +3.786 ns between flops, hold +0.173 ns; the APB4 page and the resets have the budgets of their drivers and loads in `sc_top` | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
 | Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.661 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); the APB4 answer leaves flops; hold +0.062 ns at the RAM macro inputs, behind one delay cell each; CUT clock +5.562 ns setup, +0.424 ns hold | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.521 ns (to `o_ijtag_update`), hold +0.273 ns; reset recovery +7.025 ns (+12.793 ns for the TAP-domain reset), removal +0.325 ns | `make synth` |
 | Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.000 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,987 (9,100), 1,137,965 um2 with one shared redundancy analyzer, against 100,432 (9,657) and 1,434,986 um2 with one analyzer per memory before it | `make synth` |
-| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.093 ns (`i_wake_req` to the run counter of the memory BIST run control, minimum period 12.41 ns), CUT clock +1.042 ns, TCK +0.843 ns, crossings +2.814 ns, reset recovery +5.212 ns; TNS 0 in every group; layout run 12, 1,860 um die | `make pnr` |
-| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.472 ns, CUT clock +5.137 ns, TCK +2.949 ns, crossings +8.667 ns, reset recovery +6.475 ns; TNS 0 in every group (run 12) | `make pnr` |
-| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.146 ns (core clock, RAM macro inputs included); fast +0.063 ns for the core clock (RAM macro inputs included) and -0.054 ns (TNS -0.387 ns) at `o_chain_si` against the CUT clock, missed (known issue); run 12 | `make pnr` |
-| Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 105,366 standard cells with 9,205 flops and the RAM macro, 1,547,756 um2 at 46.9% of the core, 0 route violations, 0 DRC markers, 0 unrouted nets, 1 of 1 macro placed, all 150 supply pins of the RAM delay cells connected by the flow; 191 min beside the test command and other jobs (run 12, commit 1173961) | `make pnr` |
-| Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 14 in the final report of run 12 (10 in run 11), missed (known issue) | `make pnr` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,987 (9,100), 1,137,965 um2 | `make synth` |
+| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.093 ns (`i_wake_req` to the run counter of the memory BIST run control, minimum period 12.41 ns), CUT clock +1.042 ns, TCK +0.843 ns, crossings +2.814 ns, reset recovery +5.212 ns; TNS 0 in every group | `make pnr` |
+| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.472 ns, CUT clock +5.137 ns, TCK +2.949 ns, crossings +8.667 ns, reset recovery +6.475 ns; TNS 0 in every group | `make pnr` |
+| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.146 ns (core clock, RAM macro inputs included); fast +0.063 ns for the core clock (RAM macro inputs included) and -0.054 ns (TNS -0.387 ns) at `o_chain_si` against the CUT clock, missed (known issue) | `make pnr` |
+| Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 105,366 standard cells with 9,205 flops and the RAM macro, 1,547,756 um2 at 46.9% of the core, 0 route violations, 0 DRC markers, 0 unrouted nets, 1 of 1 macro placed, all 150 supply pins of the RAM delay cells connected by the flow; 191 min beside the test command and other jobs | `make pnr` |
+| Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 14 in the final report, missed (known issue) | `make pnr` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
-| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 12 of 12 on the two netlists of layout run 12, the power-up without TRST included | `make gls` |
-| Run time of the mutant rows side by side from an empty build folder, plain catching tests and eqy proofs included, 55 rows of the first two draws, on the eight-core machine shared with other jobs |  | 27 min 50 s with `-j4` (the rows alone 3,400 s of run time), against 49 min for the rows one at a time in the `.ci/run` of release 1.0 | `make -j4 mutants` |
+| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 12 of 12, the power-up without TRST included | `make gls` |
 | .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 108 min 40 s (6,520 s) with a layout run sharing the machine for all of it and two further jobs for parts of it, coverage 98.9% lines and 98.4% branches, 266 test targets, 20 proofs, 8 cover tasks and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
