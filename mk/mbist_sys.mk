@@ -85,6 +85,7 @@ MBIST_LINT_TOPS += sc_mbist
 
 # Synthesis of sc_mbist with its cell count, and its timing at the slow corner
 MBIST_SYN_DIR := $(BUILD)/mbist/syn
+TEST_TARGETS += mbist-syn
 
 mbist-syn:
 	@echo "== mbist-syn: yosys, $(notdir $(LIBERTY))"

@@ -28,8 +28,11 @@ synth:
 	$(PYTHON) syn/check_netlist.py --design $(SYN_DIR)/design.json --netlist $(SYN_DIR)/sc_top.v \
 		--liberty $(LIBERTY) --liberty $(SRAM_LIBERTY) | tee $(SYN_DIR)/netlist_check.txt
 
-# Fail on a missing summary or any negative slack
-synth-check:
+# Fail on a missing summary or any negative slack, after the synthesis that
+# the gate-level tests of make test run too
+TEST_TARGETS += synth-check
+
+synth-check: $(SYN_DIR)/sc_top.v
 	@test -s $(SYN_DIR)/summary.txt || { echo "synth-check: $(SYN_DIR)/summary.txt missing, run make synth"; exit 1; }
 	@grep -q "^slack setup worst " $(SYN_DIR)/summary.txt || { echo "synth-check: no setup slack in the summary"; exit 1; }
 	@grep -q "^slack hold worst " $(SYN_DIR)/summary.txt || { echo "synth-check: no hold slack in the summary"; exit 1; }

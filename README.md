@@ -143,7 +143,7 @@ make -j8 coverage formal mutants test lint elab
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, with the waivers in rtl/lint |
 | `make elab` | Yosys reads the whole design and fails on any unintended latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the instrument network model self-test and the network tests written in PDL, the memory BIST model self-tests, unit tests and subsystem tests, the gate-level tests of the `make synth` netlist, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test, a short sample of its kyupy coverage flow, an LBIST session through `sc_top` on its netlist and a 200-flip sample of the fault-injection campaign |
+| `make test` | unit tests, the reference model self-tests (scan path and LBIST), the polynomial check, the encoder and compressor samples, the table and register header checks, the top-level, TAP-level and LBIST tests, the instrument network model self-test and the network tests written in PDL, the memory BIST model self-tests, unit tests and subsystem tests, the gate-level tests of the `make synth` netlist, the slack checks of `make synth` (`make synth-check`) and of `make mbist-syn`, the OpenOCD scan, the fault-table hash, the functional test of the LBIST circuit under test, a short sample of its kyupy coverage flow, an LBIST session through `sc_top` on its netlist and a 200-flip sample of the fault-injection campaign |
 | `make coverage` | the unit, top-level, TAP-level, LBIST and memory BIST testbenches rebuilt with Verilator line and branch coverage and merged, with the exclusions of dv/coverage_waivers.txt and the cover points of the corner cases. It fails below 90% or on an unhit cover point |
 | `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller, the nibble source, the instrument network and the memory BIST sub-analyzers against an exhaustive search, and the same properties as SVA in Verilator |
 | `make mutants` | the committed mutant table, each row a target `mutant-<id>` that runs its catching test on its own copy of rtl/ in its own build folder, side by side under `make -j`, and the eqy proofs of the waived rows |
