@@ -65,10 +65,10 @@ a re-run against a checkpoint table.
      - the model's pieces against hand-worked values (CRC check value
        ``16'h29b1``, ring and MISR steps, frames, error paths, saturation),
        the RESUME CRC (``16'hcc9c`` for zero counts, every single-bit CRC
-       error and the former check nibble refused), a retry on both sides of
-       the capture count wrap, an input FIFO overflow in a LINEAR load, a
-       CONTROL and a RESUME frame and between frames, and the compactor
-       outputs of each shift
+       error and a RESUME closed by one check nibble instead of the CRC
+       refused), a retry on both sides of the capture count wrap, an input
+       FIFO overflow in a LINEAR load, a CONTROL and a RESUME frame and
+       between frames, and the compactor outputs of each shift
    * - ``model-lbist``
      - the session model's self-test, then short sessions against a plain
        Python reference written from the specification, which must give the
@@ -147,12 +147,9 @@ core cycles and never without a fault. The path from that input to
 every ``jtag-*`` test (`TAP-level testbench`_).
 
 Every TCK cycle of the network testbench runs in one process, which the scan
-tasks call through a request count. Verilator inlines a task at each call, and
-while the scan tasks called the cycle task directly, the generated C++ held
-315 copies of the pin check. That, more than ``sc_top``, made the coverage
-run of the earlier testbench the longest job of CI (2,234 s), while the
-TAP-level testbench, which also builds ``sc_top``, was built with coverage in
-132 s.
+tasks call through a request count. Verilator inlines a task at each call, so
+a direct call of the cycle task from each scan task would copy the pin check
+into every call site and make the coverage build of the testbench very slow.
 
 .. list-table::
    :header-rows: 1
@@ -469,7 +466,7 @@ sc_top`_.
    * - ``top-short-false_resume``
      - after a load error, a CODEWORD frame in flight whose payload holds two
        IDLE nibbles, a RESUME header, the current capture and commit counts
-       and the check nibble of the former RESUME format. Resume wait holds on
+       and one check nibble in place of the CRC. Resume wait holds on
        ``o_resp[0]`` and in STATUS until the real RESUME, and the final
        signature equals the model's error-free run.
    * - ``top-short-false_resume_zero``
@@ -618,7 +615,7 @@ LBIST testbench
 The LBIST manager is verified at the pins of ``sc_top`` by its own testbench
 in dv/tb_lbist, built once with Verilator (``make lbist-build``) and run once
 per test with ``+test=<name>``. Every test is a make target ``lbist-<name>``,
-and ``make lbist`` runs all 46 of them and prints the number passed and
+and ``make lbist`` runs all 48 of them and prints the number passed and
 failed. The build uses 128 unequal chains of 16 to 28 cells, and sessions load
 them with L from 28 to 32, so the per-chain cut-off of the unload is exercised
 in every session.
@@ -792,8 +789,8 @@ and ``lbist-fdm_idle_flags`` cover DR-29.
        WATCHDOG. Every session not yet run reads ABORTED, a session that has
        ended keeps PASS, and ``o_quiesce_req`` falls 255 to 319 cycles after
        the flip, after exactly one CUT reset sequence, with the alarm and
-       ``o_fault`` low. On the RTL without the limit the first case never
-       ends and the test fails.
+       ``o_fault`` low. A copy of the RTL without the drain limit never
+       ends the first case, so the test fails on it.
    * - ``lbist-fdm_quiesce_request``
      - the clock controller's quiesce request flipped high in the cycle in
        which the path is free again and the sequencer still waits in
@@ -801,8 +798,8 @@ and ``lbist-fdm_idle_flags`` cover DR-29.
        flip. ``o_quiesce_req`` is low from the first edge after the flip, the
        busy flag behind STATUS.BUSY from the third and the alarm is set at
        the second, and the run ends with every RESULT FAIL with cause ALARM.
-       On the RTL that held the request in the idle state the run never ends
-       and the test fails.
+       A copy of the RTL that holds the request in the idle state never ends
+       the run, so the test fails on it.
    * - ``lbist-fdm_idle_flags``
      - the sequencer's busy flag and path request flipped while no run is in
        progress. Busy is low again from the first edge, the request raises
@@ -991,11 +988,12 @@ code in the testbench written from the register map and the TDR format.
    * - ``mbist-<test>``
      - ``sc_mbist``, four collars, four model memories with faults and spares
        (dv/mbist/tb_mbist_collars.sv), the fuse box and a stub of the clock
-       controller; 27 tests from a fault-free run to repairs, overflows,
+       controller; 30 tests from a fault-free run to repairs, overflows,
        faulty spares, fuse records, wake requests, timeouts, refusals, the
-       alarm, 46 random fail maps and the switch between memories, and 12
-       tests of the detection of single faults, each compared with the
-       model's fail words, counts, repair words and results
+       alarm, 46 random fail maps, the switch between memories and control
+       flops flipped while idle, and 12 tests of the detection of single
+       faults, each compared with the model's fail words, counts, repair
+       words and results
 
 The subsystem testbench is built once (``make mbist-build``) and run once per
 test with ``+test=<name>``. ``make mbist`` runs all of them. The fault-free
@@ -1311,9 +1309,8 @@ SIB_MBIST executes a PDL case of dv/tests/cases retargeted by the network
 model, which steps its TAP model on the TAP pins, and compares every scanned
 bit that the retargeter cares about.
 
-``make top-mbist`` runs the 23 tests below, which are also part of ``make
-top`` and ``make test``. They took 43 s with ``-j2`` on a lightly loaded
-machine.
+``make top-mbist`` runs the 24 tests below, which are also part of ``make
+top`` and ``make test``.
 
 The memory side checks the rules below in every test of the build. The
 fault detection alarm check of dv/common is bound into ``sc_top`` as in the
@@ -1691,10 +1688,12 @@ each one.
 The run time is that of its longest path, the build of the short top-level
 testbench followed by ``top-short-capture_wrap``, which runs more than 65,536
 patterns through ``sc_top`` with the coverage counters (234 s of CPU time on
-its own). The other builds and tests fit beside it. The earlier organization
-started the shared builds only after the last unit test had started. The
+its own). The other builds and tests fit beside it. The table below records
+runs of ``make -j8 coverage`` under the present organization, which starts the
+shared builds at once, and under an earlier one, which started them after the
+last unit test had started. Each run started from an empty build folder. The
 machine is shared, and its other jobs set most of the run time, so the runs
-below compare only at similar loads. Each started from an empty build folder.
+compare only at similar loads.
 
 .. list-table::
    :header-rows: 1
@@ -1719,7 +1718,7 @@ below compare only at similar loads. Each started from an empty build folder.
      - 26
      - at the start
      - failed after 1,829 s, when ``jtag-fdm_lbist_parity`` passed its
-       wall-clock limit (*Known issues*)
+       wall-clock limit
    * - present
      - 28
      - at the start
@@ -1962,17 +1961,14 @@ and one that times the LBIST release with the core reset length. The same
 copy that raises scan enable without the acknowledge fails ``ownership``
 with ``abc pdr -l`` as well, with a counterexample of 43 steps.
 
-The five tasks of the instrument network were added after the release. They
-passed in a run of their own targets under ``make -j3`` on the shared 8-core
-machine, where the cover task took 55 s. A copy of the network whose SIBs
-shift or update off the active path fails ``hold`` and
-``formal-sva-ijtag``, a copy of ``sc_tap`` that raises ``o_ijtag_capture``
-under any instruction and a copy that selects a port from its own SIB alone
-fail ``enables`` and the simulation, a copy that loads the update cells in
-Shift-DR fails ``path`` and the simulation, and one that writes the parity of
-the old update cells fails ``parity`` and the simulation. A copy that loads
-the update cells at Capture-DR as well passes every task, because every shift
-cell equals its update cell at each Capture-DR.
+A copy of the network whose SIBs shift or update off the active path fails
+``hold`` and ``formal-sva-ijtag``, a copy of ``sc_tap`` that raises
+``o_ijtag_capture`` under any instruction and a copy that selects a port from
+its own SIB alone fail ``enables`` and the simulation, a copy that loads the
+update cells in Shift-DR fails ``path`` and the simulation, and one that
+writes the parity of the old update cells fails ``parity`` and the simulation.
+A copy that loads the update cells at Capture-DR as well passes every task,
+because every shift cell equals its update cell at each Capture-DR.
 
 .. list-table::
    :header-rows: 1
@@ -2115,7 +2111,8 @@ for 200,000 core cycles and the others for about 40,000. The FIFO and
 handshake assertions compare every delivery with the accepted stream by
 sequence number, as the ghost state of the proofs does. Each testbench fails
 if any property was never exercised. The counts below come from the
-``.ci/run`` of this release.
+``.ci/run`` of release 1.0, and those of ``formal-sva-ijtag`` from a run of
+that target on commit 30aa08a.
 
 .. list-table::
    :header-rows: 1
@@ -2139,8 +2136,8 @@ if any property was never exercised. The counts below come from the
      - pass: 16,889 channel nibbles delivered, 23 overflows, 679 waiting
        cycles
    * - ``formal-sva-ijtag``
-     - pass (``SEED=1``, 6,000 random TAP operations, run after the
-       release): 260 Update-DR with a port selected, 895 path changes,
+     - pass (``SEED=1``, 6,000 random TAP operations): 260 Update-DR with
+       a port selected, 895 path changes,
        18,155 enables with SIBs off the path, 1,774 Shift-DR of other
        instructions with SIBs open, 38 TRST in Shift-DR, all 8 ports selected
 
@@ -2152,7 +2149,8 @@ and checked by the flow in the section "Reachable values" of the interface
 specification. ``make fdm-table`` regenerates the table, and ``make
 fdm-table-check`` reruns the flow and fails if the result differs from the
 committed table. You must regenerate the table after any change to the RTL
-files it was made from.
+files it was made from. On this version ``make fdm-table-check`` matched the
+committed table in 3,534 s with two jobs on the loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -2162,10 +2160,9 @@ files it was made from.
    * - ``unit-fdm``, ``jtag-fdm_*``
      - every partition with a value outside its table, every parity input,
        the capture check input, alarm latency, latching and release by reset
-       only, at unit level and through the pins. The memory BIST partitions,
-       each memory's copy of the analyzer partitions and the 24 memory BIST
-       check inputs are checked at unit level only, with three unlisted
-       values per check and every listed value
+       only, at unit level and through the pins. The memory BIST partitions
+       and the 26 memory BIST check inputs are checked at unit level only,
+       with three unlisted values per check and every listed value
    * - ``unit-fdm_capture``
      - the capture pulse check against the rules of the interface
        specification for every pulse count, holder, pulse setting, way of
@@ -2229,13 +2226,13 @@ slowest catching tests (``unit-lbist_seq``, ``unit-mbist_bira``,
 ``mutants-lbist``, ``mutants-top-short``, ``mutants-mbist``) are started
 first, so that they do not form the tail of the run.
 
-``make -j4 mutants`` from an empty build folder passed in 27 min 50 s on the
-eight-core machine, which other jobs kept at a load average of 14 to 29. That
-time includes the plain runs of the catching tests and the two eqy proofs. It
-killed 52 of the 55 rows, proved M10 and M46 equivalent and reported M35 as
-the listed survivor. The run times of the rows add up to 57 minutes (3,400 s)
-and are given per catching test below. In the ``.ci/run`` of release 1.0 the
-same 55 rows ran one at a time and took 49 minutes.
+The table below records a run of ``make -j4 mutants`` on the version with
+the 55 rows of the first two draws, from an empty build folder on the
+eight-core machine, which other jobs kept at a load average of 14 to 29. It
+passed in 27 min 50 s, the plain runs of the catching tests and the two eqy
+proofs included. It killed 52 of the 55 rows and proved M10 and M46
+equivalent. M35 survived and was listed as a known survivor on that version.
+The run times of the rows add up to 57 minutes (3,400 s).
 
 .. list-table::
    :header-rows: 1
@@ -2286,13 +2283,17 @@ The fourth draw (M69 to M80, ``make mutants-draw-mbist``) covers the memory
 BIST units of rtl/mbist.f without their packages. Those are 3,939 lines, so
 one row per 330 lines gives 12 rows, at least one for every unit that has a
 line an operator applies to (``sc_mbist`` has none), and half of them are
-control logic. Because the units are not yet part of ``sc_top``, a drawn line
-must build with ``sc_mbist`` as the top. Rows of a unit with its own
-testbench run against it, rows of ``sc_mbist_bira_sub`` against
-``unit-mbist_bira``, and rows of ``sc_mbist_ctl`` and ``sc_mbist_core``
-against every memory BIST subsystem test (``make mutants-mbist``), the
-detection test included. Drawing again from the seed file on the RTL of the
-draw gives the same 12 rows.
+control logic. A drawn line must build with ``sc_mbist`` as the top. Rows of a
+unit with its own testbench run against it, rows of ``sc_mbist_bira_sub``
+against ``unit-mbist_bira``, and rows of ``sc_mbist_ctl`` and
+``sc_mbist_core`` against every memory BIST subsystem test (``make
+mutants-mbist``), the detection test included. Drawing again from the seed
+file on the RTL of the draw gives the same 12 rows.
+
+In the ``.ci/run`` of this version, ``make mutants`` killed every row but the
+two waived ones (71 of 73), with 5,905 s of row runs. The table gives the
+result per draw. No row survives, and dv/mutants/known_survivors.tsv lists
+none.
 
 .. list-table::
    :header-rows: 1
@@ -2303,8 +2304,8 @@ draw gives the same 12 rows.
      - Waived as equivalent
      - Surviving
    * - first, M01 to M33
-     - 31
      - 30
+     - 29
      - M10
      - none
    * - second, M34 to M57
@@ -2322,6 +2323,9 @@ draw gives the same 12 rows.
      - 11
      - none
      - none
+
+The mutant table has no rows M04, M14, M15, M44, M45, M60 and M76, because
+the statements they changed are not in the current RTL.
 
 A waived row must be proved equivalent. ``make mutants-eqy-<id>`` copies
 rtl/ as gold, applies the row to a second copy as gate and runs eqy with the
@@ -2347,7 +2351,7 @@ fails after 84 s).
        changed is zero and gives 0 with XOR and with OR
      - 175 s
 
-Six survivors of the second draw were killed by stronger tests. The clock
+Six rows of the second draw are killed by the following checks. The clock
 controller's holder is flipped in the CUT reset sequence of ``unit-lbist_seq``
 (M36), ``cut_hold_r`` is flipped outside a reset sequence in ``unit-occ``
 (M38), the afifo and xhs testbenches check the flag of a crossing side that
@@ -2359,13 +2363,11 @@ cycle is refused and flagged also when the run is aborted in that cycle.
 ``unit-lbist_seq`` places a wake and a stop in that cycle and fails on the
 mutant because the clock controller never refuses the request.
 
-The rows of the third draw ran against the network testbench without
-``sc_top`` under ``make -j2 mutants MUTANT_IDS="M58 M59 M61 M62 M63 M64 M65
-M66 M67 M68"`` on the shared machine at a load average of about 12. All ten
-were killed, each in 50 s to 66 s with the build, 595 s of row runs in all.
-In the ``.ci/run`` before, when the testbench built ``sc_top``, they took
-568 s to 662 s each, 6,242 s of the 8,961 s of row runs. Each row fails at the
-same check as before. Five rows fail a check of the testbench: the
+The rows of the third draw ran against the network testbench
+``unit-ijtag`` under ``make -j2 mutants MUTANT_IDS="M58 M59 M61 M62 M63 M64
+M65 M66 M67 M68"`` on the shared machine at a load average of about 12. All
+ten were killed, each in 50 s to 66 s with the build, 595 s of row runs in
+all. Five rows fail a check of the testbench: the
 comparison of the SIB cells after the first scan that follows TRST (M58, M59,
 M63) and the check of the network pins in Update-IR (M65, M67). The others
 stop first at a concurrent assertion of the design: ``a_parity_holds`` of
@@ -2378,8 +2380,6 @@ the shared machine at a load average of 10 to 18. All twelve were killed, in
 26 min 25 s with the plain catching tests and their builds, 1,436 s of row
 runs. Every kill is a failing check of a testbench or the cycle limit of one,
 and M69 also trips the assertion ``a_fail_mask`` of ``sc_mbist_cmp``.
-Row M70 moved to line 228 when the TDR gained its check field, and ``make
-mutant-M70`` killed it again in 41 s at the same first failing check.
 
 .. list-table::
    :header-rows: 1
@@ -2440,43 +2440,6 @@ come from the hand cases in the first seconds, but the testbench reports its
 errors only after all 40,000 random fail maps. In a full ``make -j8 mutants``
 the eleven rows add about 1,000 s of row runs to the job slots, and the plain
 catching tests are shared with ``make test``.
-
-M60 has left the table because its line is gone. It changed the start value
-of a constant function of sc_ijtag that searched the topology table for the
-SIB of each instrument port. The port outputs are now driven inside the loop
-over the SIBs, from the port index of each row, so the function is gone. The
-rows M44 and M45 of the second draw left the table for the same reason, when
-the setup-phase decode of the LBIST register file moved into the APB4
-completer.
-
-M76 has left the table because its line is gone. It changed the new-spares
-output of the analyzer of one memory, ``o_new_spares = |{row_new[a],
-io_new[a]};``. The shared analyzer keeps that flag in the result register of
-each memory and forms it under another name, so the statement no longer
-exists.
-
-M14 has left the table because its line is gone. It changed the mask value
-of a LINEAR load with mask mode new in ``sc_lpct_seq``, which is now one
-expression shared by the ordinary capture decision and the hand-over of an
-owed one. The 31 rows whose lines the capture count at the last pulse, the
-power-on reset of the TAP domain and the copies held inverted moved, each to
-the same statement, ran again with every other row in the ``.ci/run`` of this
-version, and every row but the two waived ones was killed (71 of 73, 2,697 s
-of row runs).
-
-On the version before, the rows of every file that the shared analyzer, the
-registered APB4 answer and the idle fixes of the clock controller, the LBIST
-sequencer and the memory BIST changed ran again. Rows M42, M69, M72, M77 and M80 had
-moved with their statements, each of which occurs exactly once in its file.
-``make -j2 mutants MUTANT_IDS="M77 M36 M52 M53 M55 M56 M12 M17 M18 M38 M49
-M50 M69 M73 M74 M75"`` killed all 16 rows, 671 s of row runs at a load
-average of 14 to 36. M69 still trips ``a_fail_mask``, M77 fails the hand case
-of a fail at a fuse-repaired row in 89 s, and M75 now stops first at the
-assertion ``a_check_elements`` of ``sc_mbist_seq``. ``make -j2 mutants
-MUTANT_IDS="M42 M54 M71 M72 M80"``, whose catching tests read the
-reachable-value table, ran after the table was rebuilt and killed M42 (19 s)
-and M54 (140 s). The rows M71, M72 and M80 of ``mutants-mbist`` have not yet
-run on this version.
 
 Protocol models
 ---------------
@@ -2722,35 +2685,24 @@ else, which is a miss on a fault-free CUT (three flips). No flip of the
 ``word`` field, the ``strobe`` field or the word select changed the outcome.
 
 Every one of the 45 flips of ``u_occ.quiesce_req_r`` was detected and its run
-ended, the latest 25 cycles before the end of the golden run. In the campaign
-before, a flip of that register four cycles before the end of the run left
-``o_quiesce_req`` high and STATUS.BUSY set (flip 507 of that target list). The
-request is now loaded from the clock controller's state, so a flip is undone
-at the next edge. The target list has grown since, so flip 507 now draws
-another register (``u_lpct.u_ctl.dict_write_r``), and ``make
-fault-campaign-replay CAMPAIGN_FLIP=507`` replays that flip. Its run ends in
-as many cycles as the golden run, with the alarm set and every RESULT reading
-FAIL (a detection). ``make lbist-fdm_quiesce_request`` flips the request in
+ended, the latest 25 cycles before the end of the golden run. The request is
+loaded from the clock controller's state at every edge, so a flip is undone
+at the next edge. ``make lbist-fdm_quiesce_request`` flips the request in
 fixed places.
 
-A run of the campaign before the drain limit of the sequencer had three runs
-that never ended, all flips of ``capture_pending_r`` while no capture was
-requested: in the quiesce state (flips 71 and 8113) and after the last
-session had reported (flip 1417). The sequencer waited in state NEXT for a
-capture that never completed. With the limit, flips 71 and 8113 end at the
-limit with every session ABORTED and cause WATCHDOG, and flip 1417 ends with
-the FAIL results of its golden run 252 cycles later, which the campaign counts
-as no effect. ``lbist-fdm_capture_pending`` forces the flag in the quiesce
-state and in NEXT, and it fails on the RTL without the limit.
+A flip of the sequencer's ``capture_pending_r`` while no capture is
+requested holds the run in state NEXT until the drain limit of 255 cycles
+aborts it with cause WATCHDOG, so every run ends. A session that has already
+ended keeps its result. ``lbist-fdm_capture_pending`` forces the flag in the
+quiesce state and in NEXT.
 
-A run of the same campaign before the final compare of the sequencer was
-cleared at every seed load had 8 further misses, all on a defective CUT: a
-flip of ``final_equal_valid_r`` decided the session from the compare of the
-previous session. The sequencer now reads "not equal" until the session's own
-compare, so such a flip reports FAIL. ``lbist-stale_final_compare`` forces
-the flag in three fixed places of such runs. On a copy of the RTL without the
-clearing at the seed load, its second case reads PASS and the test fails. When
-the reset value also reads "equal", as it did before, its first case fails.
+The sequencer's final compare reads "not equal" after a core reset and at
+every seed load until the session's own compare, so a flip of
+``final_equal_valid_r`` cannot decide a session from the compare of the
+previous session. ``lbist-stale_final_compare`` forces the flag in three
+fixed places. A copy of the RTL without the clearing at the seed load fails
+its second case, and a copy whose reset value also reads "equal" fails its
+first case.
 
 The CUT captures once per capture window whatever the number of pulses, as the
 LBIST session model does, so the pulse count is the only trace of a split or an
@@ -2955,9 +2907,8 @@ outcome-changing flips of 2,000, which is 0.06% against the target of at most
 Counted over the 64 outcome-changing flips that did not set the alarm, the
 miss is 1.56%. Two runs ended without a verdict, each after a flip of
 ``selected_r`` that dropped a memory from the run, and every run ended. No flip
-raised a collar select without the quiesce acknowledge. On this version
-the run took 689 seconds of wall time with two processes after the build,
-and every figure equals that of the version before.
+raised a collar select without the quiesce acknowledge. The run took 689
+seconds of wall time with two processes after the build.
 
 .. list-table::
    :header-rows: 1
@@ -3081,10 +3032,7 @@ netlist of the layout flow's synthesis. The layout flow purges the names of
 its modules before it flattens them, so a register that drives an output of
 its module keeps only the port's name there. ``make pnr-check`` therefore
 passes the design of ``make synth`` as well (``--names``), from which the
-check takes the other names of such a register's bits. On the layout
-flow's synthesis of the version before the write data of the sequencer's
-request was stored as one bit, the check fails on the same three flops as
-on the ``make synth`` netlist.
+check takes the other names of such a register's bits.
 
 Gate-level simulation
 ---------------------
@@ -3259,8 +3207,7 @@ Results
 All six tests pass on the three netlists of the current version: the ``make
 synth`` netlist (``make gls-synth``), and the ``1_2_yosys.v`` netlist of the
 layout flow's synthesis and the routed ``6_final.v`` of layout run 12 (``make
-gls`` with ``BUILD`` set to the run's build folder, 12 of 12). On release 1.0 every test
-then written passed on all three netlists.
+gls`` with ``BUILD`` set to the run's build folder, 12 of 12).
 The run times below were measured on the eight-core machine while other jobs
 shared it, with three tests side by side. ``make gls-synth`` takes about four
 minutes from a clean build folder, synthesis and timing included, so its
@@ -3306,10 +3253,8 @@ buffers before placement and times the slow (1.08 V, 125 C) and fast
 a hold margin of 0.2 ns. The RAM macro ``RM_IHPSG13_1P_256x64_c2_bm_bist``
 sits at the bottom of the die, mirrored so that its pins face the core, and Metal5 stripes join its VDD!, VDDARRAY! and VSS! pins on Metal4
 to the TopMetal1 grid. Placement keeps one empty site on each side of every
-cell, which leaves room for the Metal2 pin access. Without it, at 59%
-utilization on a 1,320 um die, the detailed router started from about 45,000
-Metal2 shorts and spacing violations and still had about 25,000 after two
-iterations and an hour.
+cell, which leaves room for the Metal2 pin access. Without it the detailed
+route does not converge on Metal2 shorts and spacing violations.
 
 The SDC bounds every path between the core and TAP clocks by 12.5 ns, one
 period of the faster clock, without clock latency, and gives their hold check
@@ -3331,18 +3276,17 @@ and slew limits (``CAP_MARGIN`` and ``SLEW_MARGIN`` of 20), because a routed
 wire is longer than its estimate. The clock tree synthesis clusters at most 6
 sinks per leaf buffer and places a buffer at every branching point of its
 H-tree that is 10 um or more from the next (``CTS_ARGS``), because the TCK
-sinks fill a small region where the tree had no buffer at its upper branching
-points and its root drove 16 buffers. The tree chooses its own buffer distance
-and inserts no delay buffers to balance latencies (``-delay_buffer_derate 0``).
-A buffer every 100 um gave the core clock 18 to 19 levels and up to 3.4 ns of
-latency on the 2,030 um die, which the core ports pay against their 5.0 ns of
-external delay, and the balancing put about 19 delay buffers in front of the
-CUT clock port, against which the hold repair then buffered the chain outputs
-until their setup failed (run 4). The CUT clock port is balanced against the
-CUT's own tree where the block is placed. The timing repair after global routing
-keeps the buffers of the placement repair (``SKIP_BUFFER_REMOVAL``), because
-removing one merged its loads into the driver's net and left nets of up to 15
-loads. The library's limits are used as they are.
+sinks fill a small region that the tree would otherwise drive from its root
+alone. The tree chooses its own buffer distance and inserts no delay buffers
+to balance latencies (``-delay_buffer_derate 0``). A fixed buffer distance
+adds core clock latency, which the core ports pay against their 5.0 ns of
+external delay. Delay buffers in front of the CUT clock port would make the hold
+repair buffer the chain outputs until their setup fails. The CUT clock port is
+balanced against the CUT's own tree where the block is placed. The timing
+repair after global routing keeps the buffers of the placement repair
+(``SKIP_BUFFER_REMOVAL``), because removing one merges its loads into the
+driver's net beyond the fanout limit. The library's limits are used as they
+are.
 
 Runs of the current version
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3671,21 +3615,9 @@ The final report of that run also lists electrical rule violations, which
 fanout violations, mostly leaf buffers of the clock trees with up to 21 loads
 against the library's limit of 8. There was no maximum slew violation.
 
-Earlier runs, on versions before this release, missed the core clock on
-``o_prdata``: by 1.6 ns with the RAM output feeding it in the cycle of the
-read, which the wait state of TABLE_DATA reads removed, and by 0.135 ns after
-global routing on the path from the TAP request state of the register file,
-which the separate APB read port removed.
-
-Not run yet
------------
+Targets not run on this version
+-------------------------------
 
 These measuring targets were run on the RTL of release 1.0 and not on the
 current RTL: ``make encoder-full``, ``make lbist-coverage`` and ``make
-model``. The README marks their figures (1.0). ``make pnr`` reached the end
-of the flow on this version (run 12, section "Layout") and missed its hold
-target at the fast corner and its fanout target. ``make gls`` passed 12 of
-12 tests on its two netlists. ``make fault-campaign`` was rerun on this
-version (section "Fault-injection campaign"). ``make
-fdm-table-check`` reran the flow on this version and matched the committed
-table (3,534 s with two jobs on the loaded machine).
+model``. The README marks their figures (1.0).
