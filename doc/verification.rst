@@ -2999,6 +2999,20 @@ their delay cells. The worst recovery path ends at the power-on reset
 synchronizer of the core, and the TAP-domain reset has +12.793 ns of
 recovery at its flops.
 
+``make mbist-syn`` synthesizes ``sc_mbist`` alone and times it against
+syn/sc_mbist.sdc. Its core ports get 5.0 ns on the far side, except the APB4
+page and the resets, which carry the verdict of a setup phase through the page
+without a flop. They get the budgets of their drivers and loads in
+``sc_top``. The setup phase and PENABLE arrive at 5.5 ns, the resets, the
+page valid flag and the access phase at 1.0 ns, and the answer must leave
+1.5 ns before the edge. ``make synth`` times the whole path in ``sc_top``.
+``make mbist-syn`` gives
+27,103 cells with 2,349 flops in 356,523 um2, a worst setup slack of
++1.614 ns (``i_occ_grant`` to ``o_test_select``), +3.174 ns from PENABLE to the
+verdict, +3.786 ns between flops and +0.173 ns of hold. ``make test`` runs
+``make synth-check`` and ``make mbist-syn``, and each fails on a negative
+slack.
+
 Netlist checks
 --------------
 
