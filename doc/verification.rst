@@ -3302,8 +3302,8 @@ repair after global routing keeps the buffers of the placement repair
 driver's net beyond the fanout limit. The library's limits are used as they
 are.
 
-Runs of the current version
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Layout runs
+~~~~~~~~~~~
 
 The die was 2,030 um square for runs 6 and 7 and is 1,860 um square since
 the memory BIST shares one redundancy analyzer, sized for the core
