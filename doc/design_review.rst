@@ -1,19 +1,13 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who saw only the
-requirements and the plan, and a second time when the plan had been fixed.
-Each finding below was shown with a concrete failing case. The table gives the
-fix now in the design, or the reason there is none, and the test or run that
-covers it. The protocol models of the retry exchange found further cases,
-which are listed in their own document with their tests. A code review of the
-LBIST manager, the results of the fault-injection campaign and the layouts
-found the cases from DR-17 to DR-30, a check of the RTL and its netlist
-against the specification and IEEE 1149.1 found DR-31 to DR-35, and the
-synthesized netlist and the timing of synthesis and layout gave DR-36 to
-DR-38. The memory BIST was reviewed before its design work, and its findings
-are LW-1 to LW-5. The review of its revision with one shared analyzer found
-LW-7.
+Each row below gives a failing case of the design, its severity, the fix in
+the design, or the reason there is none, and the tests that cover it. The DR
+rows concern the stream receiver, the TAP and APB4 access, the clock-domain
+crossings and resets, the scan-path ownership, the LBIST manager, the fault
+detection and the timing of synthesis and layout. The LW rows concern the
+memory BIST. The cases of the retry exchange that the protocol models give are
+listed with their tests in *Protocol models*, section "Test cases".
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +235,7 @@ LW-7.
        partition, because the proof of LB_LOAD with them does not finish, so
        their flips are never checked.
      - low
-     - A new partition LB_CAPTURE holds them with the capture request flags,
+     - The partition LB_CAPTURE holds them with the capture request flags,
        and its proof takes seconds.
      - ``make fdm-table``, ``make jtag-fdm_lb_capture``
    * - DR-24
@@ -249,8 +243,7 @@ LW-7.
        in ``sc_xhs`` and ``sc_afifo``, so a change to one copy can make the
        FIFO and the handshakes realign at different times after one reset.
      - low
-     - One unit, ``sc_xside``, serves every crossing side, and the register
-       that was always 0 in one direction is gone.
+     - One unit, ``sc_xside``, serves every crossing side.
      - ``make formal`` (FIFO and handshakes), ``make unit-afifo``,
        ``make unit-xhs``
    * - DR-25
@@ -263,8 +256,8 @@ LW-7.
    * - DR-26
      - A TAP write of TABLE_INDEX in the setup phase of an APB read of
        TABLE_DATA makes ``o_prdata`` come from the RAM output in the same
-       cycle. Clock latency, the RAM's 5.1 ns access and the read mux miss
-       the output budget by 1.6 ns at the slow corner after routing.
+       cycle. Clock latency, the RAM's 5.1 ns access and the read mux then
+       exceed the output budget at the slow corner after routing.
      - high
      - A read of TABLE_DATA takes one wait state. Its first access cycle
        captures the entry into a register, which drives ``o_prdata`` in the
@@ -275,13 +268,12 @@ LW-7.
      - On a CUT with a defect, a flip of the sequencer's
        ``final_equal_valid_r`` before the final compare lets the session be
        decided from the compare of the previous session, or from the reset
-       value, so the detected defect reads PASS. The split of LB_CAPTURE
-       from LB_SESSION had removed the partition value that caught it.
+       value, so the detected defect reads PASS.
      - high
      - The final compare reads "not equal" after a core reset and at every
        seed load, so a compare flag raised too early gives FAIL.
-     - ``make lbist-stale_final_compare``, ``make fault-campaign``
-       (replay of the flips with ``make fault-campaign-replay``)
+     - ``make lbist-stale_final_compare``, ``make fault-campaign`` (no flip
+       of ``final_equal_valid_r`` ends in a reported pass)
    * - DR-28
      - A flip of the sequencer's ``capture_pending_r`` while no capture is
        requested, in the quiesce state or after a session, leaves the run in
@@ -295,16 +287,15 @@ LW-7.
        because a re-run stopped at a checkpoint mismatch enters NEXT with its
        capture still in flight. The flag is legal there, so the partition
        would catch only the quiesce case.
-     - ``make lbist-fdm_capture_pending``, ``make fault-campaign``
-       (replay of flips 71, 8113 and 1417)
+     - ``make lbist-fdm_capture_pending``, ``make fault-campaign`` (every
+       run ends)
    * - DR-29
      - A flip of the clock controller's ``quiesce_req_r`` after the end of a
        run's release, in the cycle in which the path is free and the LBIST
-       sequencer still waits for it in RELEASE (flip 507 of ``make
-       fault-campaign``), leaves ``o_quiesce_req`` high for good, because no
-       state without a holder drove it low again. The sequencer never sees
-       the path idle, so the alarm is set but STATUS.BUSY and the path are
-       held until the next core reset.
+       sequencer still waits for it in RELEASE, leaves ``o_quiesce_req`` high
+       for good when no state without a holder drives it low. The sequencer
+       never sees the path idle, so the alarm is set but STATUS.BUSY and the
+       path are held until the next core reset.
      - high
      - The quiesce request and scan enable are loaded from the next state at
        every edge, and the holder and release flag are cleared while the path
@@ -321,10 +312,10 @@ LW-7.
        ``make formal`` (clock controller), ``make fault-campaign`` (every
        flip of ``u_occ.quiesce_req_r`` detected and its run ended)
    * - DR-30
-     - In the layout with the memory BIST the routed core clock misses its
-       setup target at ``o_prdata`` (-0.569 ns after global routing at the
-       slow corner). The APB4 read data leave the block in the cycle of the
-       access, through the read multiplexer of a page and the page merge.
+     - The APB4 read data leave the block in the cycle of the access, through
+       the read multiplexer of a page and the page merge, so the routed core
+       clock of the layout with the memory BIST misses its setup target at
+       ``o_prdata`` at the slow corner.
      - high
      - The completer answers every read with exactly one wait state and
        drives ``o_prdata``, ``o_pready`` and ``o_pslverr`` from flops. Writes
@@ -428,16 +419,14 @@ LW-7.
    * - DR-38
      - The checkpoint RAM macro needs about 1 ns of hold time at its inputs
        at the slow corner, more than a path from a flop through a few gates
-       gives. Its hold was missed by 0.475 to 0.529 ns before placement, and
-       by 0.306 ns at the slow corner after the route of layout run 10.
+       gives, so hold at the macro inputs fails without added delay.
      - medium
      - The SG13G2 RAM wrapper puts one delay cell (``sg13g2_dlygate4sd3_1``)
        on each of the 75 macro inputs, and the layout keeps them through the
        removal of the synthesis buffers (syn/pnr/keep.tcl).
      - ``make synth-check`` (+0.062 ns at the macro inputs), ``make pnr``
-       with ``make pnr-check`` (layout run 12: +0.146 ns at the slow corner,
-       +0.063 ns for the core clock at the fast corner, the macro inputs
-       included)
+       with ``make pnr-check`` (+0.146 ns at the slow corner and +0.063 ns
+       for the core clock at the fast corner, the macro inputs included)
    * - LW-1
      - The memories are clocked from ``o_cut_clk``. During an LBIST shift only
        every second pulse reaches them, so half the March operations are lost
@@ -453,9 +442,7 @@ LW-7.
        memory BIST holds the path, and releases it without a CUT reset.
        Requests in one cycle are taken in the order tester, memory BIST,
        LBIST. LBIST and the tester are refused while the memory BIST holds
-       the path, and the memory BIST while either of them does. The
-       connection of ``sc_mbist`` to the clock controller in ``sc_top`` is
-       not built yet (*Known issues*).
+       the path, and the memory BIST while either of them does.
      - ``make unit-occ``, ``make formal-sc_occ-ownership``,
        ``make formal-sc_occ-pulses``, ``make formal-sva-occ`` and
        ``make unit-fdm_capture`` (clock controller and capture pulse check);
@@ -522,7 +509,7 @@ LW-7.
        ``make unit-mbist_bira``, ``make model-mbist``,
        ``make top-short-mbist_fuse_row``, ``make top-short-mbist_fuse_status``,
        ``make top-short-mbist_faulty_spare``
-   * - LW-7
+   * - LW-6
      - One analyzer serves the memories in turn. A retention fail in the last
        read element of memory 0 reaches the analyzer about six cycles after
        its read, when memory 1 has already started and the analyzer has been

@@ -527,8 +527,8 @@ reaches up to eight instrument test data registers (TDRs) outside the block,
 each through its own port, and the register-access TDR of the memory BIST
 inside the block. The network is built from one table, which also gives the
 package ``sc_ijtag_pkg``, the reference model's topology and the ICL that
-ships with the block (``icl/sc_ijtag.icl``). Every other instruction behaves
-as before, and TDO still changes on the falling edge of TCK.
+ships with the block (``icl/sc_ijtag.icl``). The other instructions and the
+timing of TDO are as the section "TAP controller" gives.
 
 Topology
 ~~~~~~~~
@@ -2570,7 +2570,7 @@ them, which is empty in the cycle after a memory-end marker, while the flops
 still hold the finished memory for its result register. The analyzer's own
 control flops (the memory under analysis, its valid flag, the restart flag
 and the pending result write) and its result registers carry parity checks
-instead of partitions. The 34 partitions hold 314 flops. A RESULT
+instead of partitions. The 35 partitions hold 313 flops. A RESULT
 partition holds the codes of two sessions, the higher session first. The
 register file stores a report whose RESULT code is not one of the five codes
 as FAIL, so the stored codes keep their distance whatever the sequencer sends.
@@ -2635,16 +2635,15 @@ repeated until it holds. Every listed value was seen in the simulation or in a
 counterexample trace, so it is reachable, and the final proof shows that no
 other value is. A proof round that runs past 900 s times out. A proof that
 fails to converge within 40 rounds, times out or returns an undecided result
-fails the flow. The flow took 1,569 s with two jobs (``make fdm-table``), most
-of it on the CWDEC partition and the two sub-analyzer pairs MB_BIRA_SUB43 and
-MB_BIRA_SUB21.
+fails the flow.
 
 ``make fdm-table`` regenerates ``rtl/sc_fdm_table_pkg.sv``, which records the
 SHA-256 of the RTL files it was made from. ``make fdm-table-check`` reruns the
 flow and fails if the result differs from the committed table, so you must
-regenerate the table after any change to these files. ``make test`` runs the
-quick ``make fdm-table-hash``, which only compares the recorded SHA-256 with
-the current files.
+regenerate the table after any change to these files. ``make
+fdm-table-check`` matched the committed table in 3,534 s with two jobs on a
+loaded machine. ``make test`` runs the quick ``make fdm-table-hash``, which
+only compares the recorded SHA-256 with the current files.
 
 Capture pulse check
 ~~~~~~~~~~~~~~~~~~~

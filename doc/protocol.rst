@@ -2,15 +2,14 @@ Protocol models
 ===============
 
 The frame, CRC and RESUME exchange between the tester and the stream receiver
-is checked with two Murphi models before the retry logic of CODEWORD frames is
-written. The first model (``dv/protocol/frame_retry.m``) follows whole frames
-between the tester and the receiver, with frames in flight on the link and
-errors injected by the link and by TAP resets. The second model
-(``dv/protocol/resume_hunt.m``) follows single nibbles while the receiver is in
-resume wait, which the first model cannot resolve. Both are written from the
-Interface specification (sections "Stream format", the frame sections, "MISR
-and compare", "Error behavior" and "Reset of one domain alone"), not from the
-RTL.
+is checked with two Murphi models. The first model
+(``dv/protocol/frame_retry.m``) follows whole frames between the tester and
+the receiver, with frames in flight on the link and errors injected by the
+link and by TAP resets. The second model (``dv/protocol/resume_hunt.m``)
+follows single nibbles while the receiver is in resume wait, which the first
+model cannot resolve. Both are written from the *Interface specification*
+(sections "Stream format", the frame sections, "MISR and compare", "Error
+behavior" and "Reset of one domain alone"), not from the RTL.
 
 Running the models
 ------------------
@@ -301,17 +300,17 @@ What the models leave out
 Test cases
 ----------
 
-Every counterexample above becomes a top-level test, and all five pass. A
-stream that meets the rate rule never overflows the input FIFO inside a
-CONTROL payload, so ``top-short-overflow_in_control`` forces the overflow in
+Every counterexample above is a top-level test, and all five pass in ``make
+top``. A stream that meets the rate rule never overflows the input FIFO inside
+a CONTROL payload, so ``top-short-overflow_in_control`` forces the overflow in
 the testbench: it holds the link from the channel FIFO to the receiver after
 the tenth nibble of C0 until the FIFO is full, and releases it in the cycle of
 the sample that overflows, so exactly one nibble is lost. The model takes the
 nibbles the receiver took, then the overflow, then the rest of the frame
 without the lost nibble. In ``top-short-resume_hunt`` the resent P1 also
-starts a false RESUME, so the frame error count rises by two, on which the
-RTL and the model agree. Each test streams the frames from the tester's side
-and checks STATUS, the MISR and every compare against the reference model.
+starts a false RESUME, so the frame error count rises by two, on which the RTL
+and the model agree. Each test streams the frames from the tester's side and
+checks STATUS, the MISR and every compare against the reference model.
 
 .. list-table::
    :header-rows: 1
