@@ -124,8 +124,7 @@ module tb_mbist_campaign
     align();
     tb_if.penable = 1'b1;
 
-    // Sample 1 ns after the falling edge, where a flip of the same edge is
-    // already visible, as it is to a requester at the next rising edge
+    // Sample 1 ns after the falling edge, as the LBIST campaign does
     @(negedge clk);
     #1ns;
     expected_waits = write ? 0 : 1;

@@ -16,8 +16,8 @@ package sc_tb_apb_pkg;
   } apb_phase_e;
 
   // Queued transfers for a testbench that drives the completer's inputs once
-  // a cycle, right after the edge. The testbench draws its own random gaps and
-  // idle values, so its stream of draws stays as it was.
+  // a cycle, right after the edge. The class draws no random values, so the
+  // testbench sets the gaps and the idle bus values from its own stream.
   class apb_schedule;
     apb_transfer_t queue        [$];
     apb_transfer_t current;

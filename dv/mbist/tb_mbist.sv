@@ -2059,8 +2059,8 @@ module tb_mbist;
       "verify_split": test_verify_split();
       "analysis_check": test_analysis_check();
       // Call the detection test from one place, because Verilator inlines
-      // each call of a task into the test process and twelve copies of it
-      // made the testbench's C++ too large to compile in reasonable time
+      // each call of a task into the test process, and twelve copies would
+      // make the C++ of the testbench too large to compile quickly
       default: begin
         detect_found = 1'b0;
         for (int m = 0; m < NUM_MEMS; m++) begin

@@ -73,8 +73,9 @@ uint64_t sc_ijtag_tdr_mask(int port);
 uint64_t sc_ijtag_capture_value(const struct sc_ijtag_net *net, int port);
 
 /* Internal segments. An unattached segment stands for a scan input tied to 0,
-   as sc_top has it until the memory BIST TDR is connected; segments start
-   unattached. A register word from refused_from up is refused. */
+   as the TAP testbench makes it by detaching the memory BIST TDR, and segments
+   start unattached. A register word at or above the one given to
+   sc_ijtag_model_refuse_from is refused. */
 void sc_ijtag_model_attach(int segment, int attached);
 int sc_ijtag_model_attached(int segment);
 void sc_ijtag_model_refuse_from(int segment, int word);

@@ -212,11 +212,11 @@ static void test_errors(void) {
   CHECK_EQ(sc_model_resume_crc(0, 0), 0xcc9c);
   CHECK_EQ(sc_model_resume_crc(0x10000, 0x100), 0xcc9c);
 
-  /* Old 7-field RESUME with its check nibble, and all-zero fields with a zero CRC */
-  int old_format[13] = {0, 0, 0xc, 0, 0, 0, 0, 0, 0, 0x5, 0, 0, 0};
+  /* RESUME with a 4-bit check nibble in place of the CRC, and all-zero fields with a zero CRC */
+  int nibble_check_resume[13] = {0, 0, 0xc, 0, 0, 0, 0, 0, 0, 0x5, 0, 0, 0};
   int zero_crc[13] = {0, 0, 0xc, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
-  events = push_nibbles(old_format, 13);
-  CHECK(events & SC_EV_FRAME_ERROR, "RESUME with the old check accepted");
+  events = push_nibbles(nibble_check_resume, 13);
+  CHECK(events & SC_EV_FRAME_ERROR, "RESUME with a check nibble accepted");
   CHECK_EQ(sc_model_status(SC_ST_RESUME_WAIT), 1);
   events = push_nibbles(zero_crc, 13);
   CHECK(events & SC_EV_FRAME_ERROR, "RESUME with a zero CRC accepted");

@@ -1656,9 +1656,8 @@ package sc_tb_mbist_tests_pkg;
       check_run();
     endtask
 
-    // Bounds of a flipped quiesce request from the specification, in edges
-    // after the flip: the request falls at the first, STATUS.BUSY of a run
-    // waiting for its release by the third, and the alarm is set at the second
+    // Bounds of a flipped quiesce request in edges after the flip, as in the
+    // LBIST testbench (tb_lbist_tests_pkg)
     localparam int FLIP_REQ_EDGE = 1;
     localparam int FLIP_BUSY_BOUND = 3;
     localparam int FLIP_ALARM_EDGE = 2;

@@ -260,8 +260,8 @@ package sc_tb_rx_tests_pkg;
     endtask
 
     // After a load error, a CODEWORD frame in flight whose payload holds IDLE
-    // nibbles, a RESUME header and the current counts, ended by the check nibble
-    // of the former RESUME format (or by a zero CRC with all counts zero)
+    // nibbles, a RESUME header and the current counts, followed by a 4-bit XOR
+    // check nibble in place of the CRC (or by a zero CRC with all counts zero)
     task test_false_resume(input bit zero_counts);
       int seeds[$];
       logic [63:0] reference;
@@ -272,7 +272,7 @@ package sc_tb_rx_tests_pkg;
       int commits;
       int crc;
       int tail;
-      int old_check;
+      int nibble_check;
       int crafted[$];
       int crafted_at;
       int header_at;
@@ -293,14 +293,14 @@ package sc_tb_rx_tests_pkg;
       crafted  = '{0, 0, 'hc};
       for (int i = 3; i >= 0; i--) crafted.push_back((captures >> (4 * i)) & 'hf);
       for (int i = 1; i >= 0; i--) crafted.push_back((commits >> (4 * i)) & 'hf);
-      old_check = 'h5;
-      for (int i = 3; i < 9; i++) old_check ^= crafted[i];
-      tail = zero_counts ? 0 : (old_check << 12) | 'h111;
+      nibble_check = 'h5;
+      for (int i = 3; i < 9; i++) nibble_check ^= crafted[i];
+      tail = zero_counts ? 0 : (nibble_check << 12) | 'h111;
       if (tail == crc) tail ^= 'h002;
       if (tail == crc) $fatal(1, "%s: crafted CRC field equals the CRC", test_name);
       for (int i = 3; i >= 0; i--) crafted.push_back((tail >> (4 * i)) & 'hf);
-      $display("%s: crafted RESUME fields %04h %02h, CRC field %04h (old check %0h), real CRC %04h",
-               test_name, captures, commits, tail, old_check, crc);
+      $display("%s: crafted RESUME fields %04h %02h, CRC field %04h (check %0h), real CRC %04h",
+               test_name, captures, commits, tail, nibble_check, crc);
 
       // Failing pattern, the crafted frame and a pattern in flight
       chan.resp0_rises = 0;

@@ -110,7 +110,7 @@ package sc_tb_tests_pkg;
       apb_access(1'b0, addr, '0);
     endtask
 
-    // Random APB4 traffic from its own generator, so the stream draws stay as they are
+    // Random APB4 traffic from its own xorshift generator, leaving the test's stream untouched
     task apb_random(input int unsigned seed, input int unsigned count);
       int unsigned draw;
       logic [11:0] addr;

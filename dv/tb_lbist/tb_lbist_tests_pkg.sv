@@ -2039,9 +2039,8 @@ package tb_lbist_tests_pkg;
     // The quiesce request flipped high in the one cycle of a run in which
     // the clock controller has handed the path back and the sequencer still
     // waits in RELEASE for it to be idle, a few cycles before the interrupt.
-    // This is the flip that held the path and BUSY in the fault-injection
-    // campaign. It must be undone at the next edge, the run must end, and the
-    // alarm must report the flip.
+    // It must be undone at the next edge, the run must end, and the alarm
+    // must report the flip.
     task test_fdm_quiesce_request();
       longint start_cycle;
       longint irq_cycle;

@@ -646,8 +646,7 @@ module tb_ijtag;
   endtask
 
   // Run every TCK cycle in one process. The simulator inlines a task at each
-  // call, so calling the cycle task from every scan task put 315 copies of its
-  // checks into the build.
+  // call, so every scan task would otherwise carry its own copy of the checks.
   bit step_tms;
   bit step_tdi;
   bit step_tdo;
@@ -1218,7 +1217,6 @@ module tb_ijtag;
     $display("ijtag: %s raised the parity error after %0d core cycles", what, cycles);
   endtask
 
-  // Run TCK for four cycles with one update cell forced to its inverse
   // Run TCK for four cycles with one update cell forced to its inverse. The
   // whole vector is forced, because a force takes no variable bit select.
   logic [SIBS-1:0] forced_update;

@@ -11,7 +11,7 @@ package tb_lbist_seq_ref_pkg;
   localparam int RING_TAP_SRC[RING_TAPS] = '{43, 27, 53, 57, 25, 35, 43, 13};
   localparam int RING_TAP_DST[RING_TAPS] = '{10, 17, 25, 29, 36, 48, 60, 62};
 
-  // Circuit under test: chain c is CHAIN_CELLS[c] cells long, some chains short
+  // Circuit under test: chain c is chain_cells(c) cells long, some chains short
   localparam int MAX_CELLS = 16;
 
   function automatic int chain_cells(int c);

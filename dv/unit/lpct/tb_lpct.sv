@@ -473,8 +473,9 @@ module tb_lpct;
     for (int k = 3; k >= 0; k--) q.push_back(crc[4*k+:4]);
   endtask
 
-  // Build a RESUME frame in the format with a 4-bit check, which is no longer valid
-  task automatic old_resume_frame(input int index, input int control, ref nibble_t q[$]);
+  // Build a RESUME frame with a 4-bit XOR check in place of the CRC, which the
+  // receiver must refuse
+  task automatic nibble_check_resume_frame(input int index, input int control, ref nibble_t q[$]);
     nibble_t check;
     logic [23:0] fields;
     fields = {16'(index), 8'(control)};
@@ -920,9 +921,9 @@ module tb_lpct;
       expect_resume_wait(1'b1);
     end
 
-    // A RESUME with the former 4-bit check takes the IDLE nibbles after it as
-    // its CRC and fails
-    old_resume_frame(ref_capture_count, ref_commit_count, chan_queue);
+    // A RESUME with a 4-bit check in place of the CRC takes the IDLE nibbles
+    // after it as its CRC and fails
+    nibble_check_resume_frame(ref_capture_count, ref_commit_count, chan_queue);
     repeat (3) chan_queue.push_back(NIB_IDLE);
     wait_drained(2000);
     frame_errors++;
