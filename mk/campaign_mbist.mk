@@ -21,8 +21,7 @@ TEST_TARGETS += fault-campaign-mbist-sample
 
 fault-campaign-mbist-build: $(CAMPAIGN_MBIST_DIR)/sim
 
-# The flips write control registers from the testbench, which Verilator reports
-# as a second driver of every target
+# Allow the second drivers of the flips, as for the LBIST campaign
 $(CAMPAIGN_MBIST_DIR)/sim: $(RTL_FILES) $(CAMPAIGN_MBIST_TB_SRC) $(MBIST_MODEL_DEPS)
 	@echo "== campaign-mbist: build testbench"
 	@mkdir -p $(CAMPAIGN_MBIST_DIR)

@@ -14,8 +14,8 @@ JTAG_TESTS := idcode tlr_walk random_walk bsr config status cwdata \
 	ijtag_reset ijtag_ir_change ijtag_parity ijtag_random ijtag_walk
 JTAG_OPENOCD_DIR := dv/tb_jtag/openocd
 JTAG_OPENOCD_TIMEOUT ?= 60
-# A wall-clock limit of 600 s per test, because a test with coverage
-# counters took 99 s at a load average of 28 and over 120 s at about 30
+# Limit each test to 600 s of wall-clock time, which leaves room for a
+# run with coverage counters on a loaded machine
 JTAG_TEST_TIMEOUT ?= 600
 JTAG_RUN_FLAGS ?= $(SIM_RUN_FLAGS)
 

@@ -43,7 +43,8 @@ MUTANT_MBIST_FILES := $(filter-out %_pkg.sv,$(shell cat $(MBIST_RTL_F)))
 MUTANT_MBIST_LINES_PER_ROW := 330
 MUTANT_MBIST_TEST := mutants-mbist
 
-# Units whose rows run, each added in the landing where its own tests first pass
+# Units whose rows run. A unit is listed only while the tests named beside it
+# pass on the design, so that a failing test means a killed mutant.
 MUTANT_UNITS :=
 MUTANT_UNITS += tap  # unit-tap passes
 MUTANT_UNITS += cwdec  # unit-cwdec passes

@@ -35,15 +35,10 @@ export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.1
 export TNS_END_PERCENT = 100
 
-# Floorplan with the macro at the bottom edge, pins facing the core. One
-# empty site on each side of every cell leaves room for the Metal2 pin
-# access: without it the detailed router starts from about 45,000 Metal2
-# shorts and spacing violations at 59% utilization. The die is sized so that
-# the cells take about 46% of the core, as in the release 1.0 layout: the
-# standard-cell area of make synth with the shared memory BIST analyzer
-# (about 1,150,000 um2) is scaled by 1.34, the ratio of that layout's
-# standard-cell area to the make synth figure before the memory BIST, and
-# the RAM macro is added.
+# Floorplan with the macro at the bottom edge, pins facing the core. Keep one
+# empty site on each side of every cell, so that the detailed router finds
+# room for the Metal2 pin access. Size the die so that the standard cells take
+# about 46% of the core, and add the area of the RAM macro.
 export DIE_AREA = 0 0 1860 1860
 export CORE_AREA = 20 20 1840 1840
 export PLACE_DENSITY = 0.60
@@ -54,8 +49,8 @@ export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
 # Keep the RAM delay cells. The floorplan step sources FOOTPRINT_TCL just
 # before it removes the buffers of synthesis, and has no other hook there.
 # With FOOTPRINT_TCL set the platform also loads its pad cells, which the
-# block does not use. Synthesis then mapped buffers onto the input pad cell and
-# global placement failed on them, so the pad libraries stay out.
+# block does not use. Keep the pad libraries out, because synthesis would map
+# buffers onto the input pad cell, which global placement cannot place.
 export FOOTPRINT_TCL = $(PNR_DIR)/keep.tcl
 export LOAD_ADDITIONAL_FILES = 0
 export MACRO_PLACE_HALO = 20 20
@@ -70,28 +65,25 @@ export CAP_MARGIN = 20
 export SLEW_MARGIN = 20
 
 # Clock tree leaf buffers take at most 6 sinks against the library's fanout
-# limit of 8. The TCK sinks fill a small region, where the H-tree places no
-# buffer at its upper branching points and its root drove 16 buffers, so
-# branching points 10 um or more apart get a buffer of their own.
+# limit of 8. The TCK sinks fill a small region, where the H-tree would place
+# no buffer at its upper branching points and leave its root driving many
+# buffers, so branching points 10 um or more apart get a buffer of their own.
 #
-# The tree sets no buffer distance of its own. A buffer every 100 um gave the
-# core clock 18 to 19 buffers from the port to the flops on the 2,030 um die
-# and a latency of up to 3.4 ns at the slow corner; without it the tree has 6
-# to 7 levels and at most 2.5 ns.
+# Set no buffer distance, because buffers at a fixed distance across a die of
+# this size deepen the core clock tree and add to its latency.
 #
 # The clock tree inserts no delay buffers for latency balancing
 # (-delay_buffer_derate 0). The gated CUT clock has one sink in the block, the
-# port o_cut_clk, and the balancing put about 19 delay buffers in front of it
-# to match the latency of the core flops. The hold repair then buffered the
-# chain outputs against that late CUT clock until their setup failed. The CUT
-# clock port is balanced against the CUT's own clock tree where the block is
-# placed, so the block keeps its CUT clock latency short.
+# port o_cut_clk, which balancing would delay to the latency of the core flops.
+# The hold repair would then buffer the chain outputs against that late clock
+# until their setup fails. The CUT clock port is balanced against the CUT's
+# own clock tree where the block is placed, so the block keeps its CUT clock
+# latency short.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -sink_clustering_size 6 \
 	-branching_point_buffers_distance 10 -delay_buffer_derate 0
 
 # Timing repair after global routing keeps the buffers that repair placed,
-# because removing one merges its loads into the driver's net and left nets
-# of up to 15 loads.
+# because removing one merges its loads into the driver's net.
 export SKIP_BUFFER_REMOVAL = 1
 
 # Figures per corner and clock for the summary

@@ -1,8 +1,9 @@
 # Supply pins of the RAM delay cells in a finished layout
 
-# Connect the supply pins of the 75 delay cells in front of the RAM macro,
-# which the power grid step skipped because the cells are marked dont_touch.
-# The cells sit on the rails, so no shape changes. Run in OpenROAD on the
+# Connect the supply pins of the 75 delay cells in front of the RAM macro in a
+# finished layout that left them open. The flow connects them in keep.tcl, so
+# on a layout of make pnr this only confirms them. The cells sit on the rails,
+# so no shape changes. Run in OpenROAD on the
 # results folder of make pnr:
 #   openroad -exit -no_init connect_supply.tcl
 # with RESULTS_DIR set to that folder.
