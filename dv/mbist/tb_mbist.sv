@@ -2066,7 +2066,7 @@ module tb_mbist;
         for (int m = 0; m < NUM_MEMS; m++) begin
           for (int p = 1; p <= 3; p++) begin
             if (test_name == $sformatf("detection_m%0d_%0d", m, p)) begin
-              detect_found   = 1'b1;
+              detect_found = 1'b1;
               detect_mem_arg = m;
               detect_part_arg = p;
             end

@@ -1985,8 +1985,13 @@ package tb_lbist_tests_pkg;
       inject_upset(UPSET_PENDING_QUIESCE);
       wait_run_end();
       if (cut.shifts != 0 || cut.captures != 0)
-        $fatal(1, "%s: %0d shifts and %0d captures after an upset before the first session",
-               test_name, cut.shifts, cut.captures);
+        $fatal(
+            1,
+            "%s: %0d shifts and %0d captures after an upset before the first session",
+            test_name,
+            cut.shifts,
+            cut.captures
+        );
       check_drain_limit_end();
       expected_session = 0;
       check_end();
