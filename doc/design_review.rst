@@ -6,7 +6,9 @@ the design, or the reason there is none, and the tests that cover it. The DR
 rows concern the stream receiver, the TAP and APB4 access, the clock-domain
 crossings and resets, the scan-path ownership, the LBIST manager, the fault
 detection and the timing of synthesis and layout. The LW rows concern the
-memory BIST. The cases of the retry exchange that the protocol models give are
+memory BIST. The findings LW-6 and LW-8 to LW-10 concern launch-on-shift,
+toggle-limited shift and top-up reseeding, which are not built, so they have
+no row yet. The cases of the retry exchange that the protocol models give are
 listed with their tests in *Protocol models*, section "Test cases".
 
 .. list-table::
@@ -509,7 +511,7 @@ listed with their tests in *Protocol models*, section "Test cases".
        ``make unit-mbist_bira``, ``make model-mbist``,
        ``make top-short-mbist_fuse_row``, ``make top-short-mbist_fuse_status``,
        ``make top-short-mbist_faulty_spare``
-   * - LW-6
+   * - LW-7
      - One analyzer serves the memories in turn. A retention fail in the last
        read element of memory 0 reaches the analyzer about six cycles after
        its read, when memory 1 has already started and the analyzer has been
