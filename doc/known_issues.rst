@@ -47,12 +47,11 @@ Failing tests and missed targets
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone of this version, with
-       an empty HOME, passed in 6,520 s (108 min 40 s) while a layout run shared
-       the machine for all of it and the LBIST fault-injection campaign and
-       the reachable-value check for parts of it (load average about 15). The coverage run took 3,321 s of it.
-       The remaining time is the sum of the work: the memory BIST testbench
-       takes several minutes of C++ compilation, each mutant row rebuilds
-       its own copy (5,905 s of row runs in this run), and make starts a target whose
+       an empty HOME, passed in 4,467 s (74 min 27 s) with no other job on
+       the machine (load average about 8), and its coverage run took 2,091 s.
+       The time is the sum of the work. The memory BIST testbench takes
+       several minutes of C++ compilation, each mutant row rebuilds its own
+       copy (6,841 s of row runs), and make starts a target whose
        prerequisites are done only after every other job it can start, so
        the tests of the shared builds of ``make test`` and the mutant rows
        wait for the first jobs of all six goals.
@@ -309,12 +308,12 @@ Limits and weaknesses
        redundancy.
    * - Proof time of the FIFO progress property
      - The unbounded proof of the FIFO's progress bound is the longest proof.
-       It took 1,019 s in the ``.ci/run`` of this version, which shared the
-       machine with a layout run and other jobs (load average about 15 on
-       eight cores). pdr runs without its anytime schedule, so the proof does
-       the same work on every run and only its wall time grows with the load.
-       Each proof is allowed 3,600 s. A machine loaded more than about three
-       times as much can still time it out, which fails ``make formal``.
+       It took 546 s in the ``.ci/run`` of this version (load average about 8
+       on eight cores). pdr runs without its anytime
+       schedule, so the proof does the same work on every run and only its
+       wall time grows with the load. Each proof is allowed 3,600 s. A machine
+       loaded several times more can still time it out, which fails ``make
+       formal``.
    * - Memory BIST result after an overflow and a wake request
      - The run control latches FAIL as soon as every sub-analyzer of a memory
        has overflowed, and an abort never changes a FAIL, as the

@@ -1937,13 +1937,12 @@ Update-DR, and a Shift-DR of another instruction with SIBs open.
 All 28 tasks passed in the ``.ci/run`` of this version, the 20 proofs and the
 eight cover tasks, and so did the seven SVA testbenches. The times in the
 table below are those of that run, where ``make formal`` shared the 8-core
-machine with the other five targets of the test command, a layout run and
-two further jobs, so that the load average was about 15. In that run the cover tasks took
-21 s and 87 s for the two directions of ``sc_xhs``, 10 s for ``sc_afifo``,
-46 s for ``sc_occ``, 3 s for ``sc_lpct_src``, 103 s for ``sc_ijtag``, 22 s
-for ``sc_mbist_bira`` and 36 s for ``sc_mbist_select``, and the proofs of
-``sc_mbist_bira`` took 101 s (invariant) and 44 s (decision) and that of
-``sc_mbist_select`` 24 s.
+machine with the other five targets of the test command (load average about
+8). In that run the cover tasks took 16 s and 45 s for the two directions of
+``sc_xhs``, 9 s for ``sc_afifo``, 33 s for ``sc_occ``, 2 s for
+``sc_lpct_src``, 64 s for ``sc_ijtag``, 11 s for ``sc_mbist_bira`` and 21 s
+for ``sc_mbist_select``, and the proofs of ``sc_mbist_bira`` took 52 s
+(invariant) and 20 s (decision) and that of ``sc_mbist_select`` 15 s.
 
 As a hand-run check, a copy of the FIFO without the read pointer realignment
 fails ``entries`` and ``formal-sva-afifo``, and a copy of the clock controller
@@ -1986,11 +1985,11 @@ because every shift cell equals its update cell at each Capture-DR.
    * - ``sc_xhs req_progress``
      - as above
      - a live request is delivered within SYNC_STAGES + 1 = 4 core cycles
-     - 5 s
+     - 6 s
    * - ``sc_xhs rsp_transfers``
      - 2-bit data, core to TAP (the response and STATUS snapshot crossings)
      - as for the requests, with a TAP reset as the TAP-side drop
-     - 19 s
+     - 17 s
    * - ``sc_xhs rsp_progress``
      - as above
      - A live transfer is delivered within SYNC_STAGES + 3 = 6 TCK cycles
@@ -2004,17 +2003,17 @@ because every shift cell equals its update cell at each Capture-DR.
      - No phantom or repeated entry, and nothing read after a reset seen by
        the read side dropped it. Order is kept, and nothing is lost except
        across a reset.
-     - 122 s
+     - 88 s
    * - ``sc_afifo progress``
      - as above
      - a live entry is read within SYNC_STAGES + DEPTH - 1 = 6 read cycles
        with the reader ready
-     - 1,019 s
+     - 546 s
    * - ``sc_afifo level``
      - as above
      - no read from empty and no write into full, until the first reset after
        start-up
-     - 21 s
+     - 15 s
    * - ``sc_occ ownership``
      - package sizes, CUT reset of 1 to 255 cycles
      - At most one owner and one holder. The owner is the holder, and only
@@ -2029,12 +2028,12 @@ because every shift cell equals its update cell at each Capture-DR.
        rose, holds ``o_quiesce_req`` high and ends before it falls. Every
        such ownership ends with it. The two timers of the CUT reset never
        disagree (``o_check_error`` stays low).
-     - 19 s
+     - 10 s
    * - ``sc_occ sequence``
      - as above
      - The CUT reset sequence holds ``o_cut_rst_n`` low for exactly
        RESET_CYCLES cycles, with the invariants of the two timers given above.
-     - 3 s
+     - 2 s
    * - ``sc_occ pulses``
      - as above
      - Shift pulses are at least two cycles apart. With scan enable high in a
@@ -2045,26 +2044,26 @@ because every shift cell equals its update cell at each Capture-DR.
        most one launch-capture pair comes per capture window, never split
        except by a core reset, also when the request is withdrawn between
        launch and capture.
-     - 9 s
+     - 6 s
    * - ``sc_occ progress``
      - as above
      - A slice on an owned path, with scan enable high for RISE_SETTLE cycles
        and no capture start, is shifted within SHIFT_BOUND = 2 cycles.
        ``o_quiesce_req`` falls within RELEASE_BOUND = 2 cycles of the end of
        the CUT reset sequence.
-     - 6 s
+     - 3 s
    * - ``sc_lpct_src nibbles``
      - channel FIFO depth 4
      - every channel nibble sampled every second cycle reaches the receiver
        once and in order, or is lost only with ``o_overflow`` after its sample
        or ``o_overrun`` while it waits, or is cleared by reset or loss of
        ownership and never delivered after that
-     - 69 s
+     - 32 s
    * - ``sc_lpct_src progress``
      - as above
      - a live nibble on the selected channel path reaches the receiver within
        CHAN_FIFO_DEPTH - 1 = 3 ready cycles
-     - 123 s
+     - 53 s
    * - ``sc_ijtag enables``
      - package table (9 SIBs, 8 ports), ``sc_tap`` and ``sc_ijtag`` as wired
        in ``sc_top``
@@ -2073,22 +2072,22 @@ because every shift cell equals its update cell at each Capture-DR.
        in Capture-DR, Shift-DR or Update-DR. The TAP reset flag is high
        exactly in Test-Logic-Reset. ``o_ijtag_sel[k]`` is high only with
        IJTAG and every SIB above port ``k`` and its own SIB open.
-     - 4 s
+     - 2 s
    * - ``sc_ijtag hold``
      - as above
      - A SIB off the active path sees no capture, shift or update enable, and
        both its cells keep their values except at a TAP reset.
-     - 6 s
+     - 3 s
    * - ``sc_ijtag path``
      - as above, instrument ``k`` counted as ``k + 1`` bits
      - The update cells, and so the path length summed over the SIBs and
        ports of the active path, change only at the rising edge that ends
        Update-DR under IJTAG or one in Test-Logic-Reset, or at TRST.
-     - 21 s
+     - 8 s
    * - ``sc_ijtag parity``
      - as above
      - the parity error of the update cells never rises
-     - 7 s
+     - 3 s
 
 The clock controller harness takes a CUT pulse with ``o_scan_en`` low under
 ``o_quiesce_req`` for a capture pulse only while ``o_cut_rst_n`` is high, and
@@ -2291,7 +2290,7 @@ mutants-mbist``), the detection test included. Drawing again from the seed
 file on the RTL of the draw gives the same 12 rows.
 
 In the ``.ci/run`` of this version, ``make mutants`` killed every row but the
-two waived ones (71 of 73), with 5,905 s of row runs. The table gives the
+two waived ones (71 of 73), with 6,841 s of row runs. The table gives the
 result per draw. No row survives, and dv/mutants/known_survivors.tsv lists
 none.
 

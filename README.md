@@ -195,7 +195,7 @@ layout run 12 (commit 1173961). The layout and gate-level details are in
 | Reachable-value table of the fault detection partitions rebuilt by the SymbiYosys flow | equal to the committed table | 35 partitions, equal to the committed table (3,534 s with two jobs on a loaded machine) | `make fdm-table-check` |
 | Memory BIST operations of a fault-free March C- run over the four memories (10,496 words) | one operation per cycle, 10 per word, no gap | 104,960 operations, 10 per word, no gap between operations, elements or memories | `make mbist` |
 | Memory BIST operations at the `sc_top` pins, fault-free March C- and March SS runs over the four memories | one operation per cycle, 10 and 22 per word, plus a fixed latency | 104,960 and 230,912 operations in as many consecutive cycles, 10 and 22 per word; the first operation 6 cycles after the first cycle in which `o_quiesce_req` and `i_quiesce_ack` are both high, `o_irq` 10 cycles after the cycle of the last operation, both counted from one cycle to the other, in both runs | `make top-short-mbist_rate` |
-| SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 24 s, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
+| SymbiYosys proof that `sc_mbist` raises no collar test select and no test request without the grant and the quiesce acknowledge (the clock controller's grant implies the acknowledge in `make formal-sc_occ-ownership`) | proved, and the same property as SVA in simulation | proved by k-induction at depth 2 (unbounded) in 15 s in `.ci/run`, a test request covered in 8 steps; the SVA is bound into `sc_mbist` in every top-level and subsystem test | `make formal-sc_mbist_select-select`, `make formal-sc_mbist_select-cover`, `make top-mbist` |
 | Redundancy analysis of the RTL against the model's exhaustive search, 10,000 random fail maps per memory geometry (cells, rows, IOs, mixed, a third from a fuse repair, a third with faulty spares) | equal decision in every map | 40,000 of 40,000 equal, four memories to a run of the shared analyzer, repair word and every sub-analyzer's overflow equal after every fail word | `make unit-mbist_bira` |
 | Repaired memories passing the verify run, model over the same 40,000 maps, and RTL subsystem over 46 random maps | every repaired memory passes | every repaired map passes in the model; 46 of 46 subsystem maps with results and repair words equal to the model | `make model-mbist`, `make mbist` |
 | Single faults of the memory model in each of the four memories (11 classes, 12 faults each per memory) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree on each memory, 12 of 12 in every class and algorithm; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue) on each memory, the checkerboard 12 of 12 retention faults | `make mbist-detection` (`make mbist-detection_m0` to `mbist-detection_m3` per memory) |
@@ -212,4 +212,4 @@ layout run 12 (commit 1173961). The layout and gate-level details are in
 | Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 14 in the final report, missed (known issue) | `make pnr` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
 | Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 12 of 12, the power-up without TRST included | `make gls` |
-| .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 108 min 40 s (6,520 s) with a layout run sharing the machine for all of it and two further jobs for parts of it, coverage 98.9% lines and 98.4% branches, 266 test targets, 20 proofs, 8 cover tasks and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
+| .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 74 min 27 s (4,467 s), coverage 98.9% lines and 98.4% branches, 268 test targets, 20 proofs, 8 cover tasks and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
