@@ -21,7 +21,22 @@ set_clock_transition 0.15 [all_clocks]
 # sc_top, because the verdict of a setup phase passes through the page without
 # a flop. Every other core port gets 40 % of the period on the far side
 # (5.0 ns), like the core ports of sc_top.
-set page_ports [concat [get_ports {i_rst_n i_por_n i_req_valid i_req_enable}] [get_ports {i_req[*]}]]
+
+# Split the request into the fields of the setup phase (upper half) and the
+# registered access phase with its verdict (lower half and bit 0)
+set request_bits [llength [get_ports {i_req[*]}]]
+set access_bits [expr {$request_bits - ($request_bits - 1) / 2}]
+set setup_inputs [get_ports {i_req_enable}]
+set flop_inputs [get_ports {i_rst_n i_por_n i_req_valid}]
+for {set bit 0} {$bit < $request_bits} {incr bit} {
+  if {$bit < $access_bits} {
+    lappend flop_inputs [get_ports "i_req\[$bit\]"]
+  } else {
+    lappend setup_inputs [get_ports "i_req\[$bit\]"]
+  }
+}
+set page_ports [concat $setup_inputs $flop_inputs]
+
 set core_inputs {}
 foreach port [all_inputs] {
   set name [get_name $port]
@@ -40,20 +55,6 @@ set_input_delay -clock core_clk -max 5.0 $core_inputs
 set_input_delay -clock core_clk -min 0.2 $core_inputs
 set_output_delay -clock core_clk -max 5.0 $core_outputs
 set_output_delay -clock core_clk -min 0.0 $core_outputs
-
-# Split the request into the fields of the setup phase (upper half) and the
-# registered access phase with its verdict (lower half and bit 0)
-set request_bits [llength [get_ports {i_req[*]}]]
-set access_bits [expr {$request_bits - ($request_bits - 1) / 2}]
-set setup_inputs [get_ports {i_req_enable}]
-set flop_inputs [get_ports {i_rst_n i_por_n i_req_valid}]
-for {set bit 0} {$bit < $request_bits} {incr bit} {
-  if {$bit < $access_bits} {
-    lappend flop_inputs [get_ports "i_req\[$bit\]"]
-  } else {
-    lappend setup_inputs [get_ports "i_req\[$bit\]"]
-  }
-}
 
 # The setup phase and PENABLE come from the APB4 pins of sc_top (5.0 ns)
 # through one gate or the word decoder of the completer
