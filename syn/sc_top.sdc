@@ -6,9 +6,8 @@ create_clock -name core_clk -period 12.5 [get_ports i_clk]
 # TAP clock, 20 MHz
 create_clock -name tck -period 50.0 [get_ports i_tck]
 
-# CUT clock, the core clock through the clock gate in sc_occ. The clock ports
-# i_clk, i_tck and o_cut_clk carry clocks and get no port delay.
-create_generated_clock -name cut_clk -source [get_ports i_clk] -divide_by 1 [get_ports o_cut_clk]
+# The CUT clock is the core clock through the clock gate in sc_occ, and leaves
+# at o_cut_clk. The clock ports i_clk, i_tck and o_cut_clk get no port delay.
 
 # The core and TAP clocks are asynchronous. Every path between them starts or
 # ends in a crossing structure: the Gray pointers and the memory of the CWDATA
@@ -21,13 +20,13 @@ create_generated_clock -name cut_clk -source [get_ports i_clk] -divide_by 1 [get
 # pointer value coherent at the receiving flops. The hold check between the two
 # clocks has no meaning, so its bound is zero.
 set crossing_bound 12.5
-foreach {launch capture} {tck {core_clk cut_clk} {core_clk cut_clk} tck} {
+foreach {launch capture} {tck core_clk core_clk tck} {
   set_max_delay $crossing_bound -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture]
   set_min_delay 0.0 -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture]
 }
 
 # Setup margin for jitter, hold margin for skew before the clock tree exists
-set_clock_uncertainty -setup 0.25 [get_clocks {core_clk cut_clk}]
+set_clock_uncertainty -setup 0.25 [get_clocks core_clk]
 set_clock_uncertainty -setup 0.5 [get_clocks tck]
 set_clock_uncertainty -hold 0.05 [all_clocks]
 set_clock_transition 0.15 [all_clocks]
@@ -45,13 +44,18 @@ set_input_delay -clock core_clk -min 0.2 $core_inputs
 set_output_delay -clock core_clk -max 5.0 $core_outputs
 set_output_delay -clock core_clk -min 0.0 $core_outputs
 
-# The chain, scan enable and CUT reset ports face CUT flops clocked by o_cut_clk
+# The chain, scan enable and CUT reset ports face CUT flops clocked by
+# o_cut_clk, so their delays refer to the core clock as it leaves at that port.
+# A generated clock on o_cut_clk would not do, because OpenSTA takes its source
+# latency over all corners, and the hold check at the fast corner would then
+# see the CUT clock of the slow corner.
+set cut_clock_port [get_ports o_cut_clk]
 set cut_inputs [get_ports {i_chain_so[*]}]
 set cut_outputs [get_ports {o_chain_si[*] o_scan_en o_cut_rst_n}]
-set_input_delay -clock cut_clk -max 5.0 $cut_inputs
-set_input_delay -clock cut_clk -min 0.2 $cut_inputs
-set_output_delay -clock cut_clk -max 5.0 $cut_outputs
-set_output_delay -clock cut_clk -min 0.0 $cut_outputs
+set_input_delay -clock core_clk -reference_pin $cut_clock_port -max 5.0 $cut_inputs
+set_input_delay -clock core_clk -reference_pin $cut_clock_port -min 0.2 $cut_inputs
+set_output_delay -clock core_clk -reference_pin $cut_clock_port -max 5.0 $cut_outputs
+set_output_delay -clock core_clk -reference_pin $cut_clock_port -min 0.0 $cut_outputs
 
 # The tester changes TMS, TDI and the TRST release on the falling edge of TCK
 # and takes TDO on the rising edge, as IEEE 1149.1 has it. The input delay

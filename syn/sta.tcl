@@ -28,7 +28,7 @@ proc slack_text {value} {
 }
 
 set summary [open $out_dir/slack.rpt w]
-foreach group {core_clk cut_clk tck asynchronous {path delay}} {
+foreach group {core_clk tck asynchronous {path delay}} {
   set name [string map {{ } _} $group]
   foreach {kind delay} {setup max hold min} {
     set paths [find_timing_paths -path_delay $delay -path_group [list $group] -group_path_count 1]

@@ -43,7 +43,7 @@ def main():
             paths.append(fields[1:])
         else:
             fail(f"unparsed line in slack.rpt: {line}")
-    if len(slacks) != 12:
+    if len(slacks) != 10:
         fail("slack.rpt lacks a path group or the worst slack")
 
     # Allow only the CUT clock port to lack an output delay

@@ -24,7 +24,7 @@ proc group_figures {corner group delay} {
 }
 
 foreach corner $::env(CORNERS) {
-  foreach group {core_clk cut_clk tck asynchronous {path delay}} {
+  foreach group {core_clk tck asynchronous {path delay}} {
     set name [string map {{ } _} $group]
     puts $out "TIMING $corner $name setup [group_figures $corner $group max]"
     puts $out "TIMING $corner $name hold [group_figures $corner $group min]"

@@ -7,7 +7,7 @@ from pathlib import Path
 
 PLATFORM_PATH = Path("ihp-sg13g2") / "sc_top" / "base"
 CORNERS = ("slow", "fast")
-GROUPS = ("core_clk", "cut_clk", "tck", "asynchronous", "path_delay")
+GROUPS = ("core_clk", "tck", "asynchronous", "path_delay")
 TCK_PERIOD = 50.0
 
 
