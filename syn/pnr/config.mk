@@ -56,6 +56,7 @@ export LOAD_ADDITIONAL_FILES = 0
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 export FASTROUTE_TCL = $(PNR_DIR)/fastroute.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/grt_fanout.tcl
 
 # Keep the electrical rules of the library after routing. Repair buffers
 # nets to 80% of their capacitance and slew limits, because the routed wire of
@@ -71,16 +72,8 @@ export SLEW_MARGIN = 20
 #
 # Set no buffer distance, because buffers at a fixed distance across a die of
 # this size deepen the core clock tree and add to its latency.
-#
-# The clock tree inserts no delay buffers for latency balancing
-# (-delay_buffer_derate 0). The gated CUT clock has one sink in the block, the
-# port o_cut_clk, which balancing would delay to the latency of the core flops.
-# The hold repair would then buffer the chain outputs against that late clock
-# until their setup fails. The CUT clock port is balanced against the CUT's
-# own clock tree where the block is placed, so the block keeps its CUT clock
-# latency short.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -sink_clustering_size 6 \
-	-branching_point_buffers_distance 10 -delay_buffer_derate 0
+	-branching_point_buffers_distance 10
 
 # Timing repair after global routing keeps the buffers that repair placed,
 # because removing one merges its loads into the driver's net.
