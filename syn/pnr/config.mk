@@ -57,6 +57,7 @@ export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 export FASTROUTE_TCL = $(PNR_DIR)/fastroute.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/grt_fanout.tcl
+export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/drt_fanout.tcl
 
 # Keep the electrical rules of the library after routing. Repair buffers
 # nets to 80% of their capacitance and slew limits, because the routed wire of

@@ -1,5 +1,8 @@
 # Fanout repair after the antenna repair of global routing
 
+# Check the fanout limits once in full, which also prepares the count below
+report_check_types -max_fanout -violators
+
 # Buffer the nets that their antenna diodes took past the fanout limit, reroute
 # them and repair the antennas of the new routes. An antenna diode is a load of
 # its net, and the antenna repair runs after the last repair of the design.
