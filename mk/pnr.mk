@@ -8,6 +8,8 @@ PNR_LIBERTY ?= $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25
 
 .PHONY: pnr pnr-check
 
+# Run the flow, then check its reports and run the gate-level tests on its
+# synthesized and routed netlists. Both steps run, so both leave their reports.
 pnr:
 	@echo "== pnr: OpenROAD flow, ihp-sg13g2, $(PNR_CORES) cores"
 	@test -d $(FLOW_HOME) || { echo "pnr: flow not found in $(FLOW_HOME)"; exit 1; }
@@ -16,7 +18,10 @@ pnr:
 	TMPDIR=/tmp TERM=xterm $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 		WORK_HOME=$(PNR_DIR) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(PNR_CORES) finish
 	@date +%s > $(PNR_DIR)/end_time
-	$(MAKE) pnr-check
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-check || status=1; \
+	$(MAKE) --no-print-directory gls || status=1; \
+	exit $$status
 
 # Fail on a missing report, an unparsed line, negative slack or a DRC count,
 # and check the netlist of the flow's synthesis against the design that the
