@@ -10,12 +10,14 @@ set_dont_use $::env(DONT_USE_CELLS)
 report_check_types -max_fanout -violators
 
 # Buffer the nets that the antenna diodes of the detailed route took past the
-# fanout limit, route them again and repair their antennas
+# fanout limit, route them again and repair their antennas. Estimate the wires
+# from the placement, because the global route of a net no longer reaches the
+# diodes that the antenna repair added to it.
 set pass 0
 while {[sta::max_fanout_violation_count] > 0 && $pass < 3} {
   incr pass
   puts "drt_fanout: pass $pass, [sta::max_fanout_violation_count] nets above the fanout limit"
-  estimate_parasitics -global_routing
+  estimate_parasitics -placement
   repair_design_helper
   global_route -start_incremental
   detailed_placement
