@@ -3276,12 +3276,33 @@ data stay stable for at least two cycles of the receiving clock, as the
 comments of the SDC give. It has no false path.
 
 ``make pnr-check`` (run by ``make pnr``) reads the flow's reports with
-syn/pnr/summary.py and fails on a missing report or section, an unparsed line,
-negative setup or hold slack in any path group at either corner, a DRC marker
-or detailed-route violation, an unrouted net, an unplaced macro, a TDO path
-that does not start at the falling edge of TCK, or a maximum slew,
-capacitance or fanout violation in the flow's final report. A final report
-without one of the three violation counts fails as well.
+syn/pnr/summary.py. One of them is written by syn/pnr/report.tcl, which the
+flow runs on the routed database after its final report. A missing report or
+section and an unparsed line fail, and so does each of the following:
+
+- negative setup or hold slack at either corner, in one of the path groups
+  ``core_clk``, ``cut_clk``, ``tck``, ``asynchronous`` and ``path delay`` or
+  over all paths. The worst slack over all paths must not lie more than 1 ps
+  (the rounding of the report) below the worst of those groups, because a
+  path of any other group would otherwise go unseen. Both corners must time
+  the same number of endpoints.
+- a clock of the routed database whose period, edges or source port differ
+  from the ``create_clock`` and ``create_generated_clock`` lines of
+  syn/sc_top.sdc, and a clock that is missing or not in the SDC.
+- a port other than the clock ports ``i_clk``, ``i_tck`` and ``o_cut_clk``
+  without a minimum and a maximum input or output delay against a clock, on
+  both edges. The report step reads the delays back from the loaded
+  constraints with ``write_sdc``. The number of ports it examines must equal
+  the port count of the routed netlist less the clock ports, so an empty
+  examination fails.
+- an endpoint that ``check_setup -unconstrained_endpoints`` reports, unless it
+  is a clock port. The check runs once, because both corners share the
+  constraints. It reports ``o_cut_clk``, which carries the CUT clock and has no
+  output delay.
+- a DRC marker or detailed-route violation, an unrouted net, an unplaced
+  macro, a TDO path that does not start at the falling edge of TCK, or a
+  maximum slew, capacitance or fanout violation in the flow's final report. A
+  final report without one of the three violation counts fails as well.
 
 The flow keeps the library's electrical rules with four settings. Repair after
 placement and after global routing buffers each net to 80% of its capacitance

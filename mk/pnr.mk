@@ -18,16 +18,18 @@ pnr:
 	@date +%s > $(PNR_DIR)/end_time
 	$(MAKE) pnr-check
 
-# Fail on a missing report, an unparsed line, negative slack or a DRC count,
-# and check the netlist of the flow's synthesis against the design that the
-# flow wrote before mapping (mem.json). Both run, so both reports are written.
+# Fail on a missing report, an unparsed line, negative slack in any path
+# group, a DRC count, a clock that differs from the SDC, a port without both
+# delay limits or an unconstrained endpoint, and check the netlist of the
+# flow's synthesis against the design that the flow wrote before mapping
+# (mem.json). Both run, so both reports are written.
 # The flow keeps only the port name of a register that drives an output, so
 # the check takes the other names of the registers from the design of make
 # synth, which runs first if its design is missing.
 pnr-check:
 	@test -f $(SYN_DIR)/design.json || $(MAKE) synth
 	@status=0; \
-	$(PYTHON) syn/pnr/summary.py $(PNR_DIR) | tee $(PNR_DIR)/summary.txt || status=1; \
+	$(PYTHON) syn/pnr/summary.py $(PNR_DIR) syn/sc_top.sdc | tee $(PNR_DIR)/summary.txt || status=1; \
 	$(PYTHON) syn/check_netlist.py --design $(PNR_RESULTS)/mem.json --netlist $(PNR_RESULTS)/1_2_yosys.v \
 		--liberty $(PNR_LIBERTY) --liberty $(SRAM_LIBERTY) --names $(SYN_DIR)/design.json \
 		| tee $(PNR_DIR)/netlist_check.txt || status=1; \

@@ -157,7 +157,7 @@ make -j8 coverage formal mutants test lint elab
 | `make gls` | the same tests on the synthesized netlist of `make pnr`, and on its routed netlist if the route has written it (`GLS_PNR_RESULTS` names another layout run) |
 | `make gls-final` | the same tests on the routed netlist of `make pnr` alone, failing when it does not exist |
 | `make pnr` | the OpenROAD flow for IHP SG13G2 on the whole `sc_top` at full size with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` |
-| `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, a DRC marker, an unrouted net, an unplaced macro, or a maximum slew, capacitance or fanout violation in the final report (a missing count fails too), then runs the netlist check of `make synth` on the flow's synthesized netlist, with the names of the registers taken from the design of `make synth`, which it runs first if that design is missing |
+| `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, in a listed path group or over all paths, a worst path outside the listed groups, a clock whose period, edges or port differ from syn/sc_top.sdc, a port other than a clock port without a minimum and a maximum delay against a clock, an unconstrained endpoint other than a clock port, a DRC marker, an unrouted net, an unplaced macro, or a maximum slew, capacitance or fanout violation in the final report (a missing count fails too), then runs the netlist check of `make synth` on the flow's synthesized netlist, with the names of the registers taken from the design of `make synth`, which it runs first if that design is missing |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
 | `make lbist-coverage` | kyupy stuck-at fault simulation of the range-FFT butterfly and decimation filter under 16,384 LBIST loads, writing dv/coverage/results.rst |
