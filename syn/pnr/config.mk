@@ -44,6 +44,10 @@ export CORE_AREA = 20 20 1840 1840
 export PLACE_DENSITY = 0.60
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+
+# The route step clears the flow's placement variables, so the fanout repair
+# after detailed routing reads the padding under a name of its own
+export FANOUT_REPAIR_PAD_SITES = $(CELL_PAD_IN_SITES_DETAIL_PLACEMENT)
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro.tcl
 
 # Keep the RAM delay cells. The floorplan step sources FOOTPRINT_TCL just
