@@ -3273,7 +3273,18 @@ The SDC bounds every path between the core and TAP clocks by 12.5 ns, one
 period of the faster clock, without clock latency, and gives their hold check
 a bound of zero. Each such path starts or ends in a crossing structure whose
 data stay stable for at least two cycles of the receiving clock, as the
-comments of the SDC give. It has no false path.
+comments of the SDC give. Its one false path, from ``i_por_n`` to the TCK
+flops, has its reason there too.
+
+The chain, scan enable and CUT reset ports face CUT flops that ``o_cut_clk``
+clocks, so their delays refer to the core clock as it arrives at that port
+(``-reference_pin``), at each corner's own cell delays. The SDC defines no
+generated clock there, because OpenSTA gives a generated clock one source
+latency for all corners. The fast-corner hold check of ``o_chain_si`` then saw
+the CUT clock of the slow corner, 1.18 ns later than its own at the clock
+tree of the layout, and the slow-corner setup check the CUT clock of the fast
+corner. The port delays themselves are those of every core port (5.0 ns
+maximum, 0.2 ns minimum input and 0.0 ns minimum output delay).
 
 ``make pnr-check`` (run by ``make pnr``) reads the flow's reports with
 syn/pnr/summary.py. One of them is written by syn/pnr/report.tcl, which the
@@ -3304,23 +3315,29 @@ section and an unparsed line fail, and so does each of the following:
   maximum slew, capacitance or fanout violation in the flow's final report. A
   final report without one of the three violation counts fails as well.
 
-The flow keeps the library's electrical rules with four settings. Repair after
+The flow keeps the library's electrical rules with five settings. Repair after
 placement and after global routing buffers each net to 80% of its capacitance
 and slew limits (``CAP_MARGIN`` and ``SLEW_MARGIN`` of 20), because a routed
 wire is longer than its estimate. The clock tree synthesis clusters at most 6
 sinks per leaf buffer and places a buffer at every branching point of its
 H-tree that is 10 um or more from the next (``CTS_ARGS``), because the TCK
 sinks fill a small region that the tree would otherwise drive from its root
-alone. The tree chooses its own buffer distance and inserts no delay buffers
-to balance latencies (``-delay_buffer_derate 0``). A fixed buffer distance
-adds core clock latency, which the core ports pay against their 5.0 ns of
-external delay. Delay buffers in front of the CUT clock port would make the hold
-repair buffer the chain outputs until their setup fails. The CUT clock port is
-balanced against the CUT's own tree where the block is placed. The timing
-repair after global routing keeps the buffers of the placement repair
-(``SKIP_BUFFER_REMOVAL``), because removing one merges its loads into the
-driver's net beyond the fanout limit. The library's limits are used as they
-are.
+alone. The tree chooses its own buffer distance, because a fixed buffer
+distance adds core clock latency, which the core ports pay against their 5.0
+ns of external delay. The timing repair after global routing keeps the
+buffers of the placement repair (``SKIP_BUFFER_REMOVAL``), because removing
+one merges its loads into the driver's net beyond the fanout limit.
+
+The antenna repairs after global and after detailed routing insert diodes
+after the last repair of the design, and each diode is a load of its net, so
+a net at the fanout limit of 8 can pass it. A step after each antenna repair
+(syn/pnr/grt_fanout.tcl and syn/pnr/drt_fanout.tcl) buffers the nets above
+the limit, routes them again and repairs their antennas, up to four and three
+times. The library's limits are used as they are.
+
+``make pnr`` then runs ``make pnr-check`` and ``make gls`` on the flow's
+synthesized and routed netlists (section "Gate-level simulation"), and fails
+if either fails.
 
 Layout runs
 ~~~~~~~~~~~
