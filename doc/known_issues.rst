@@ -400,6 +400,18 @@ Limits and weaknesses
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.
+   * - Reference of the memory collar ports
+     - The collar ports (``i_mem_test_rdata``, ``o_mem_test_req``,
+       ``o_mem_test_select`` and ``o_mem_repair``) face memories clocked
+       from ``o_cut_clk``, but they are timed against the core clock at
+       ``i_clk`` like every core port. Against the clock at ``o_cut_clk``
+       the output hold and input setup checks would be tighter and the
+       output setup and input hold checks looser, by the latency of
+       ``o_cut_clk``. On the clock tree of the layout before routing, that
+       reference left output hold at +0.082 ns (slow corner) and +0.248 ns
+       (fast corner) and read data setup at +1.43 ns, in a one-off OpenSTA
+       run that no make target repeats. OpenSTA keeps one delay per clock
+       edge at a port, so the SDC cannot check both references.
    * - Port budgets of ``make mbist-syn``
      - The verdict of an APB4 setup phase passes through the memory BIST
        page without a flop, so syn/sc_mbist.sdc times the page and the

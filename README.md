@@ -156,7 +156,7 @@ make -j8 coverage formal mutants test lint elab
 | `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME, an LBIST session and a power-up without TRST, against the reference model |
 | `make gls` | the same tests on the synthesized netlist of `make pnr`, and on its routed netlist if the route has written it (`GLS_PNR_RESULTS` names another layout run) |
 | `make gls-final` | the same tests on the routed netlist of `make pnr` alone, failing when it does not exist |
-| `make pnr` | the OpenROAD flow for IHP SG13G2 on the whole `sc_top` at full size with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` |
+| `make pnr` | the OpenROAD flow for IHP SG13G2 on the whole `sc_top` at full size with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` and `make gls`; fails if either fails |
 | `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, in a listed path group or over all paths, a worst path outside the listed groups, a clock whose period, edges or port differ from syn/sc_top.sdc, a port other than a clock port without a minimum and a maximum delay against a clock, an unconstrained endpoint other than a clock port, a DRC marker, an unrouted net, an unplaced macro, or a maximum slew, capacitance or fanout violation in the final report (a missing count fails too), then runs the netlist check of `make synth` on the flow's synthesized netlist, with the names of the registers taken from the design of `make synth`, which it runs first if that design is missing |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
@@ -201,7 +201,7 @@ layout run 12 (commit 1173961). The layout and gate-level details are in
 | Single faults of the memory model in each of the four memories (11 classes, 12 faults each per memory) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree on each memory, 12 of 12 in every class and algorithm; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue) on each memory, the checkerboard 12 of 12 retention faults | `make mbist-detection` (`make mbist-detection_m0` to `mbist-detection_m3` per memory) |
 | `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 27,103 cells (2,349 flops), 356,523 um2, worst setup slack +1.614 ns (`i_occ_grant` to `o_test_select`, between two port budgets), +3.174 ns from PENABLE to the APB4 verdict, +3.786 ns between flops, hold +0.173 ns; the APB4 page and the resets have the budgets of their drivers and loads in `sc_top` | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.661 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); the APB4 answer leaves flops; hold +0.062 ns at the RAM macro inputs, behind one delay cell each; CUT clock +5.562 ns setup, +0.424 ns hold | `make synth` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.661 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); the APB4 answer leaves flops; hold +0.062 ns at the RAM macro inputs, behind one delay cell each; the CUT ports are timed in the core clock | `make synth` |
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.521 ns (to `o_ijtag_update`), hold +0.273 ns; reset recovery +7.025 ns (+12.793 ns for the TAP-domain reset), removal +0.325 ns | `make synth` |
 | Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.000 ns | `make synth` |
 | Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,987 (9,100), 1,137,965 um2 | `make synth` |
