@@ -24,8 +24,13 @@ while {[sta::max_fanout_violation_count] > 0 && $pass < 3} {
   detailed_placement
   global_route -end_incremental
   detailed_route {*}$::all_args
-  if {[repair_antennas]} {
+
+  # Repair the antennas of the new routes as the route step does
+  set iteration 0
+  while {[check_antennas] && $iteration < $::env(MAX_REPAIR_ANTENNAS_ITER_DRT)} {
+    repair_antennas
     detailed_route {*}$::all_args
+    incr iteration
   }
 }
 puts "drt_fanout: [sta::max_fanout_violation_count] nets above the fanout limit after $pass passes"
