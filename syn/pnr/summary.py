@@ -168,6 +168,13 @@ def route_violations(log_text):
     return int(counts[-1])
 
 
+def antenna_violations(log_text):
+    counts = re.findall(r"\[INFO ANT-0002\] Found (\d+) net violations", log_text)
+    if not counts:
+        fail("no antenna check in the detailed route log")
+    return int(counts[-1])
+
+
 def electrical_counts(text):
     counts = {}
     for name, label in (("slew", "max slew"), ("fanout", "max fanout"), ("cap", "max cap")):
@@ -203,7 +210,9 @@ def main():
 
     # Read the flow's own reports and the summary of the report step
     timing, all_paths, clocks, fields = parse_summary(read(reports / "6_sc_top_summary.rpt"))
-    violations = route_violations(read(logs / "5_2_route.log"))
+    route_log = read(logs / "5_2_route.log")
+    violations = route_violations(route_log)
+    antennas = antenna_violations(route_log)
     markers = drc_report_count(reports / "5_route_drc.rpt")
     electrical = electrical_counts(read(reports / "6_finish.rpt"))
     ports = netlist_ports(read(results / "6_final.v"))
@@ -302,7 +311,7 @@ def main():
     print(f"area {cell_area:.0f} um2 of {core_area:.0f} um2 core, utilization {100.0 * utilization:.1f}%")
     print(f"macros placed {macros_placed} of {macros}")
     print(f"unrouted nets {fields['UNROUTED_NETS']}")
-    print(f"detailed route violations {violations}, DRC report markers {markers}")
+    print(f"detailed route violations {violations}, DRC report markers {markers}, antenna violations {antennas}")
     print(f"electrical rule violations: max slew {electrical['slew']}, max capacitance {electrical['cap']}, "
           f"max fanout {electrical['fanout']}")
     print(f"TDO launched by {clock} at {launch:.3f} ns")
@@ -316,6 +325,8 @@ def main():
         problems.append(f"{fields['UNROUTED_NETS']} nets not routed")
     if violations != 0 or markers != 0:
         problems.append(f"{violations} route violations, {markers} DRC markers")
+    if antennas != 0:
+        problems.append(f"{antennas} nets with antenna violations after the detailed route")
     for name, label in (("slew", "maximum slew"), ("cap", "maximum capacitance"), ("fanout", "maximum fanout")):
         if electrical[name] != 0:
             problems.append(f"{electrical[name]} {label} violations")
