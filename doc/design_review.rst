@@ -427,8 +427,9 @@ listed with their tests in *Protocol models*, section "Test cases".
        on each of the 75 macro inputs, and the layout keeps them through the
        removal of the synthesis buffers (syn/pnr/keep.tcl).
      - ``make synth-check`` (+0.062 ns at the macro inputs), ``make pnr``
-       with ``make pnr-check`` (+0.146 ns at the slow corner and +0.063 ns
-       for the core clock at the fast corner, the macro inputs included)
+       with ``make pnr-check`` (layout run 13: +0.146 ns at the slow corner
+       and +0.063 ns for the core clock at the fast corner, the macro inputs
+       included)
    * - LW-1
      - The memories are clocked from ``o_cut_clk``. During an LBIST shift only
        every second pulse reaches them, so half the March operations are lost

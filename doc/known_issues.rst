@@ -16,8 +16,8 @@ owner of the scan path, the fault line and the interrupt, and its control
 flops are in the partitions of the fault detection with parity over the
 repair words, the user algorithm and the configuration. One redundancy
 analyzer serves the four memories in turn. The layout of ``sc_top`` reaches
-the end of the flow but misses its hold target at the fast corner and its
-fanout limit, as listed below.
+the end of the flow but misses its hold target at ``o_chain_si`` and the
+fanout limit on one net, as listed below.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -31,27 +31,27 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - ``make pnr`` on the current version
-     - The layout of this version's RTL reaches the end of the flow with
-       every net routed, no route violation and no DRC marker. It meets
-       setup at both corners and hold at the slow corner, the RAM macro
-       inputs included (*Verification*, section "Layout"). ``make pnr-check``
-       fails on two items. At the fast corner, hold misses by 0.054 ns (TNS
-       -0.387 ns) at ``o_chain_si`` against the CUT clock. The chain outputs
-       leave flops of the core clock, while the CUT clock port has a short
-       latency in the block, because it is balanced against the CUT's own
-       clock tree where the block is placed. The final report has 14 maximum
-       fanout violations. The worst is a placement buffer with 14 loads
-       against the library's limit of 8. The next steps are a hold margin of
-       the chain outputs against the CUT clock in the timing repair and a
-       fanout repair after the detailed route.
+     - Layout run 15 reaches the end of the flow with every net routed, no
+       route violation, DRC marker or antenna violation, and meets setup at
+       both corners (*Verification*, section "Layout"). ``make pnr`` fails
+       on two items. Hold at ``o_chain_si`` misses by 0.053 ns (TNS -0.107
+       ns) at the slow corner and by 0.007 ns (TNS -0.016 ns) at the fast
+       corner. These ports are timed against the core clock at
+       ``o_cut_clk``, and the route adds more to the latency of that port
+       than to the chain outputs, so the margin of 0.2 ns that the hold
+       repair keeps before routing is not enough there. One net has 12
+       loads against the fanout limit of 8, because 11 of them are antenna
+       diodes, which the split after the antenna repair leaves on their
+       net. The next steps are a larger hold margin at the CUT ports before
+       routing and removing the diodes of a net before it is split, so that
+       the antenna repair places them again on the shorter nets.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone of this version, with
-       an empty HOME, passed in 4,467 s (74 min 27 s) with no other job on
-       the machine (load average about 8), and its coverage run took 2,091 s.
+       an empty HOME, passed in 3,683 s (61 min 23 s) beside a layout run.
        The time is the sum of the work. The memory BIST testbench takes
        several minutes of C++ compilation, each mutant row rebuilds its own
-       copy (6,841 s of row runs), and make starts a target whose
+       copy (4,169 s of row runs), and make starts a target whose
        prerequisites are done only after every other job it can start, so
        the tests of the shared builds of ``make test`` and the mutant rows
        wait for the first jobs of all six goals.

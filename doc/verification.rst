@@ -3331,9 +3331,13 @@ one merges its loads into the driver's net beyond the fanout limit.
 The antenna repairs after global and after detailed routing insert diodes
 after the last repair of the design, and each diode is a load of its net, so
 a net at the fanout limit of 8 can pass it. A step after each antenna repair
-(syn/pnr/grt_fanout.tcl and syn/pnr/drt_fanout.tcl) buffers the nets above
-the limit, routes them again and repairs their antennas, up to four and three
-times. The library's limits are used as they are.
+(syn/pnr/grt_fanout.tcl and syn/pnr/drt_fanout.tcl, with syn/pnr/fanout.tcl)
+splits every net above the limit. It moves the loads farthest from the
+driver to a new buffer, so that the net and the buffer each keep one load of
+room for a later diode, and leaves the diodes on their net. It then routes the
+nets again and repairs their antennas, up to four and three times. A net
+whose diodes alone fill it cannot be split this way. The library's limits are
+used as they are.
 
 ``make pnr`` then runs ``make pnr-check`` and ``make gls`` on the flow's
 synthesized and routed netlists (section "Gate-level simulation"), and fails
@@ -3345,13 +3349,13 @@ Layout runs
 The die was 2,030 um square for runs 6 and 7 and is 1,860 um square since
 the memory BIST shares one redundancy analyzer, sized for the core
 utilization of the release 1.0 layout (46%) from the area of ``make synth``.
-Seven layout runs were made with the memory BIST (runs 6 to 12) and five on
+Ten layout runs were made with the memory BIST (runs 6 to 15) and five on
 the version before it, on a 1,500 um die. Runs 6 to 8 did not reach the end
 of the flow. From run 9 on, the global route reserves half of Metal2 and 30%
 of Metal3 for pin access and local wiring (syn/pnr/fastroute.tcl), and run 9
 was the first with the memory BIST to route without a violation. Runs 6 to
-12 were started by ``make pnr`` on a copy of the repository at the commit
-they name, on the eight-core machine beside other jobs. Run 12 is the
+15 were started by ``make pnr`` on a copy of the repository at the commit
+they name, on the eight-core machine beside other jobs. Run 15 is the
 layout of the current version.
 
 .. list-table::
@@ -3550,6 +3554,51 @@ layout of the current version.
        core clock at the fast corner, and -0.054 ns (TNS -0.387 ns) at
        ``o_chain_si`` against the CUT clock at the fast corner. TCK +0.843
        ns, CUT clock +1.042 ns, crossings +2.814 ns, recovery +5.212 ns
+   * - 13
+     - commit 7355ed5, the RTL of run 12 with the generated CUT clock, eight
+       threads with no other job for most of the run
+     - end of the flow and ``make pnr-check`` after 94 min, with every figure
+       of run 12 again. With the port delays of the CUT ports referred to the
+       clock at ``o_cut_clk`` (the SDC of the current version), a one-off
+       OpenSTA run on its routed database and parasitics gave hold +0.063 ns
+       at the fast corner and +0.146 ns at the slow corner over all paths,
+       and +1.059 ns at the CUT outputs at the fast corner. The antenna
+       repair added 375 diodes after global routing and 51 after detailed
+       routing, and 7 nets passed the fanout limit at each step
+     - 0 slew and 0 capacitance violations, 14 fanout violations in the
+       final report, each on a net with antenna diodes among its loads
+     - after detailed routing +0.093 ns, as in run 12
+   * - 14
+     - commit a037553, the SDC with the CUT ports referred to ``o_cut_clk``
+       and the repair of the design after each antenna repair, eight
+       threads beside a trial of that repair on run 13
+     - stopped after the detailed route (0 violations) in the repair step
+       after it, which read a placement variable that the route step clears.
+       The repair after global routing left 1 of 5 nets above the fanout
+       limit after four passes, because each repair filled a net to the limit
+       and the next antenna repair added a diode to it
+     - 1 fanout violation after global routing
+     - not reached
+   * - 15
+     - commit 9e7b645, the split of nets above the fanout limit after both
+       antenna repairs; its route step read the repair script of commit
+       0a52a21, which repairs the antennas of the new routes as often as the
+       route step does. Eight threads, beside ``.ci/run`` for the first hour
+     - end of the flow after 143 min. The detailed route reached 0
+       violations, and the split after it ran three passes with a detailed
+       route each. 0 DRC markers, 0 antenna violations, 0 unrouted nets,
+       104,651 cells with 9,205 flops, 1,535,984 um2 at 46.5% of the core.
+       The netlist check passed. ``make pnr-check`` failed on hold at both
+       corners and on fanout
+     - 0 slew and 0 capacitance violations, 1 fanout violation: a net with
+       12 loads, 11 of them antenna diodes. The split after global routing
+       left no net above the limit, and the one after detailed routing left
+       this one
+     - after detailed routing +0.192 ns. Hold -0.053 ns (TNS -0.107 ns) at
+       the slow corner and -0.007 ns (TNS -0.016 ns) at the fast corner,
+       both at ``o_chain_si``. TCK +0.828 ns, crossings +2.743 ns, recovery
+       +5.209 ns. The hold repair inserted 6,967 buffers after the clock
+       tree, 613 fewer than in run 13
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -176,7 +176,8 @@ also needs Rumur, and `make pnr` the OpenROAD flow under `$FLOW_HOME`.
 Each figure names the make target that measured it. Figures marked (1.0) were
 measured on the RTL of release 1.0 and have not been rerun on the current
 RTL. Every other figure was measured on the current RTL, the layout figures on
-layout run 12 (commit 1173961). The layout and gate-level details are in
+layout run 15 (commit 9e7b645 with the fanout repair after detailed routing of
+commit 0a52a21). The layout and gate-level details are in
 *Verification*, sections "Layout" and "Gate-level simulation".
 
 | Figure | Target | Measured | Make target |
@@ -205,11 +206,11 @@ layout run 12 (commit 1173961). The layout and gate-level details are in
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.521 ns (to `o_ijtag_update`), hold +0.273 ns; reset recovery +7.025 ns (+12.793 ns for the TAP-domain reset), removal +0.325 ns | `make synth` |
 | Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.000 ns | `make synth` |
 | Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,987 (9,100), 1,137,965 um2 | `make synth` |
-| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.093 ns (`i_wake_req` to the run counter of the memory BIST run control, minimum period 12.41 ns), CUT clock +1.042 ns, TCK +0.843 ns, crossings +2.814 ns, reset recovery +5.212 ns; TNS 0 in every group | `make pnr` |
-| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.472 ns, CUT clock +5.137 ns, TCK +2.949 ns, crossings +8.667 ns, reset recovery +6.475 ns; TNS 0 in every group | `make pnr` |
-| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.146 ns (core clock, RAM macro inputs included); fast +0.063 ns for the core clock (RAM macro inputs included) and -0.054 ns (TNS -0.387 ns) at `o_chain_si` against the CUT clock, missed (known issue) | `make pnr` |
-| Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 105,366 standard cells with 9,205 flops and the RAM macro, 1,547,756 um2 at 46.9% of the core, 0 route violations, 0 DRC markers, 0 unrouted nets, 1 of 1 macro placed, all 150 supply pins of the RAM delay cells connected by the flow; 191 min beside the test command and other jobs | `make pnr` |
-| Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 14 in the final report, missed (known issue) | `make pnr` |
+| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.192 ns, TCK +0.828 ns, crossings +2.743 ns, reset recovery +5.209 ns; TNS 0 in every group | `make pnr` |
+| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.488 ns, TCK +2.937 ns, crossings +8.637 ns, reset recovery +6.474 ns; TNS 0 in every group | `make pnr` |
+| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow -0.053 ns (TNS -0.107 ns), fast -0.007 ns (TNS -0.016 ns), both at `o_chain_si` against the core clock at `o_cut_clk`, missed (known issue); TCK, crossings and recovery met at both corners | `make pnr` |
+| Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 104,651 standard cells with 9,205 flops and the RAM macro, 1,535,984 um2 at 46.5% of the core, 0 route violations, 0 DRC markers, 0 antenna violations, 0 unrouted nets, 1 of 1 macro placed; 143 min beside `.ci/run` for its first hour | `make pnr` |
+| Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 1 in the final report, a net whose 12 loads include 11 antenna diodes, missed (known issue) | `make pnr` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
 | Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 12 of 12, the power-up without TRST included | `make gls` |
-| .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 74 min 27 s (4,467 s), coverage 98.9% lines and 98.4% branches, 268 test targets, 20 proofs, 8 cover tasks and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
+| .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 61 min 23 s (3,683 s) beside a layout run, coverage 98.9% lines and 98.4% branches, 268 test targets, 20 proofs, 8 cover tasks and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
