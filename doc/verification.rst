@@ -3219,8 +3219,8 @@ Results
 
 All six tests pass on the three netlists of the current version: the ``make
 synth`` netlist (``make gls-synth``), and the ``1_2_yosys.v`` netlist of the
-layout flow's synthesis and the routed ``6_final.v`` of layout run 12 (``make
-gls`` with ``BUILD`` set to the run's build folder, 12 of 12).
+layout flow's synthesis and the routed ``6_final.v`` of layout run 15 (``make
+gls``, run by ``make pnr``, 12 of 12).
 The run times below were measured on the eight-core machine while other jobs
 shared it, with three tests side by side. ``make gls-synth`` takes about four
 minutes from a clean build folder, synthesis and timing included, so its
@@ -3589,7 +3589,8 @@ layout of the current version.
        route each. 0 DRC markers, 0 antenna violations, 0 unrouted nets,
        104,651 cells with 9,205 flops, 1,535,984 um2 at 46.5% of the core.
        The netlist check passed. ``make pnr-check`` failed on hold at both
-       corners and on fanout
+       corners and on fanout, and ``make gls`` passed 12 of 12. ``make
+       pnr`` took 162 min in all
      - 0 slew and 0 capacitance violations, 1 fanout violation: a net with
        12 loads, 11 of them antenna diodes. The split after global routing
        left no net above the limit, and the one after detailed routing left

@@ -212,5 +212,5 @@ commit 0a52a21). The layout and gate-level details are in
 | Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 104,651 standard cells with 9,205 flops and the RAM macro, 1,535,984 um2 at 46.5% of the core, 0 route violations, 0 DRC markers, 0 antenna violations, 0 unrouted nets, 1 of 1 macro placed; 143 min beside `.ci/run` for its first hour | `make pnr` |
 | Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 1 in the final report, a net whose 12 loads include 11 antenna diodes, missed (known issue) | `make pnr` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
-| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`) | all pass, every control output known after reset | 12 of 12, the power-up without TRST included | `make gls` |
+| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`), run by `make pnr` | all pass, every control output known after reset | 12 of 12 on layout run 15, the power-up without TRST included | `make gls` |
 | .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 61 min 23 s (3,683 s) beside a layout run, coverage 98.9% lines and 98.4% branches, 268 test targets, 20 proofs, 8 cover tasks and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
