@@ -3599,7 +3599,10 @@ layout of the current version.
        the slow corner and -0.007 ns (TNS -0.016 ns) at the fast corner,
        both at ``o_chain_si``. TCK +0.828 ns, crossings +2.743 ns, recovery
        +5.209 ns. The hold repair inserted 6,967 buffers after the clock
-       tree, 613 fewer than in run 13
+       tree, 613 fewer than in run 13. The split and its reroute were later
+       moved into one procedure of syn/pnr/fanout.tcl, which both repair
+       steps call. That version gave the same result on the global route of
+       run 14, and no layout has been run with it
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -11,18 +11,13 @@ set_placement_padding -global \
 report_check_types -max_fanout -violators
 
 # Split the nets that the antenna diodes of the detailed route took past the
-# fanout limit, route them again and repair their antennas. The split runs
-# inside the incremental global route, which routes the new nets.
+# fanout limit, route them again and repair their antennas
 set pass 0
 while {[sta::max_fanout_violation_count] > 0 && $pass < 3} {
   incr pass
   puts "drt_fanout: pass $pass, [sta::max_fanout_violation_count] nets above the fanout limit"
   set limit [expr {int([sta::max_fanout_check_limit])}]
-  estimate_parasitics -placement
-  global_route -start_incremental
-  puts "drt_fanout: [split_fanout_nets $limit sg13g2_buf_2] nets split"
-  detailed_placement
-  global_route -end_incremental
+  puts "drt_fanout: [split_and_reroute $limit sg13g2_buf_2] nets split"
   detailed_route {*}$::all_args
 
   # Repair the antennas of the new routes as the route step does

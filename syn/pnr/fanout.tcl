@@ -63,3 +63,16 @@ proc split_fanout_nets {limit buffer_cell} {
   }
   return $split
 }
+
+# Split the nets above the limit inside an incremental global route, which
+# routes the new nets, and place the new buffers. Estimate the wires from the
+# placement, because insert_buffer stops with a floating point exception under
+# the parasitics of the global route.
+proc split_and_reroute {limit buffer_cell} {
+  estimate_parasitics -placement
+  global_route -start_incremental
+  set split [split_fanout_nets $limit $buffer_cell]
+  detailed_placement
+  global_route -end_incremental
+  return $split
+}

@@ -13,11 +13,7 @@ while {[sta::max_fanout_violation_count] > 0 && $pass < 4} {
   incr pass
   puts "grt_fanout: pass $pass, [sta::max_fanout_violation_count] nets above the fanout limit"
   set limit [expr {int([sta::max_fanout_check_limit])}]
-  estimate_parasitics -placement
-  global_route -start_incremental
-  puts "grt_fanout: [split_fanout_nets $limit sg13g2_buf_2] nets split"
-  detailed_placement
-  global_route -end_incremental
+  puts "grt_fanout: [split_and_reroute $limit sg13g2_buf_2] nets split"
   repair_antennas -iterations $::env(MAX_REPAIR_ANTENNAS_ITER_GRT)
   check_placement -verbose
   estimate_parasitics -global_routing
