@@ -34,24 +34,25 @@ set_clock_transition 0.15 [all_clocks]
 # Core ports get 40 % of the period on the far side (5.0 ns), which leaves
 # 7.5 ns for the logic here. The minimum input delay is a flop clock-to-output
 # of the library, the minimum output delay assumes no hold time on the far side.
-# The memory BIST collars and the fuse box are core ports too: every collar
-# port has a flop on both sides, and the collars run on o_cut_clk, which
-# passes every i_clk pulse while the memory BIST holds the path.
-set core_inputs [get_ports {i_chan[*] i_quiesce_ack i_wake_req i_lbist_start i_psel i_penable i_pwrite i_paddr[*] i_pwdata[*] i_pstrb[*] i_pprot[*] i_mbist_start i_mem_test_rdata[*] i_fuse_valid i_fuse_rdata[*]}]
-set core_outputs [get_ports {o_resp[*] o_quiesce_req o_pready o_prdata[*] o_pslverr o_fault o_irq o_mem_test_req[*] o_mem_test_select[*] o_mem_repair[*] o_fuse_req o_fuse_addr[*]}]
+# The fuse box runs on i_clk, so its read port is a core port too.
+set core_inputs [get_ports {i_chan[*] i_quiesce_ack i_wake_req i_lbist_start i_psel i_penable i_pwrite i_paddr[*] i_pwdata[*] i_pstrb[*] i_pprot[*] i_mbist_start i_fuse_valid i_fuse_rdata[*]}]
+set core_outputs [get_ports {o_resp[*] o_quiesce_req o_pready o_prdata[*] o_pslverr o_fault o_irq o_fuse_req o_fuse_addr[*]}]
 set_input_delay -clock core_clk -max 5.0 $core_inputs
 set_input_delay -clock core_clk -min 0.2 $core_inputs
 set_output_delay -clock core_clk -max 5.0 $core_outputs
 set_output_delay -clock core_clk -min 0.0 $core_outputs
 
 # The chain, scan enable and CUT reset ports face CUT flops clocked by
-# o_cut_clk, so their delays refer to the core clock as it leaves at that port.
-# A generated clock on o_cut_clk would not do, because OpenSTA takes its source
-# latency over all corners, and the hold check at the fast corner would then
-# see the CUT clock of the slow corner.
+# o_cut_clk, and so do the memory BIST collar ports: every collar port has a
+# flop on both sides, and the collars run on o_cut_clk, which passes every
+# i_clk pulse while the memory BIST holds the path. The delays of these ports
+# get the budget of the core ports and refer to the core clock as it leaves at
+# o_cut_clk. A generated clock on o_cut_clk would not do, because OpenSTA takes
+# its source latency over all corners, and the hold check at the fast corner
+# would then see the CUT clock of the slow corner.
 set cut_clock_port [get_ports o_cut_clk]
-set cut_inputs [get_ports {i_chain_so[*]}]
-set cut_outputs [get_ports {o_chain_si[*] o_scan_en o_cut_rst_n}]
+set cut_inputs [get_ports {i_chain_so[*] i_mem_test_rdata[*]}]
+set cut_outputs [get_ports {o_chain_si[*] o_scan_en o_cut_rst_n o_mem_test_req[*] o_mem_test_select[*] o_mem_repair[*]}]
 set_input_delay -clock core_clk -reference_pin $cut_clock_port -max 5.0 $cut_inputs
 set_input_delay -clock core_clk -reference_pin $cut_clock_port -min 0.2 $cut_inputs
 set_output_delay -clock core_clk -reference_pin $cut_clock_port -max 5.0 $cut_outputs
