@@ -35,6 +35,13 @@ export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.1
 export TNS_END_PERCENT = 100
 
+# The ports whose delays refer to o_cut_clk get more hold margin before
+# routing, because routing adds more to the clock path to that port than the
+# estimates foresee. The clock tree step repairs hold once more with their
+# minimum delays lowered by this much, and then sets them back.
+export CUT_PORT_HOLD_EXTRA = 0.3
+export POST_CTS_TCL = $(PNR_DIR)/cut_hold.tcl
+
 # Floorplan with the macro at the bottom edge, pins facing the core. Keep one
 # empty site on each side of every cell, so that the detailed router finds
 # room for the Metal2 pin access. Size the die so that the standard cells take
