@@ -3292,8 +3292,8 @@ flow runs on the routed database after its final report. A missing report or
 section and an unparsed line fail, and so does each of the following:
 
 - negative setup or hold slack at either corner, in one of the path groups
-  ``core_clk``, ``cut_clk``, ``tck``, ``asynchronous`` and ``path delay`` or
-  over all paths. The worst slack over all paths must not lie more than 1 ps
+  ``core_clk``, ``tck``, ``asynchronous`` and ``path delay`` or over all
+  paths. The worst slack over all paths must not lie more than 1 ps
   (the rounding of the report) below the worst of those groups, because a
   path of any other group would otherwise go unseen. Both corners must time
   the same number of endpoints.
