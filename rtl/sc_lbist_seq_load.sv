@@ -135,6 +135,7 @@ module sc_lbist_seq_load
   len_t                         last_index;
   window_t                      last_window;
   logic                         in_session;
+  logic                         unloads_open;
   logic                         shifted;
   logic                         shifted_last;
   logic                         prime_now;
@@ -151,6 +152,11 @@ module sc_lbist_seq_load
   assign last_window = i_patterns_m1[PATTERN_WIDTH-1-:TABLE_ADDR_WIDTH];
   assign in_session = (i_state == LB_ST_SEED) | (i_state == LB_ST_SHIFT) |
       (i_state == LB_ST_CAPTURE) | (i_state == LB_ST_FLUSH) | (i_state == LB_ST_COMPARE);
+
+  // Unloads of shifts made before an abort still reach the MISR after the run
+  // has left the session and given up the path, so their checkpoints are
+  // taken and counted until the last one is in
+  assign unloads_open = unload_pending_r != '0;
 
   // Decode the load and shift handshake
   assign shifted = chain_valid_r & i_shift_pulse;
@@ -262,7 +268,7 @@ module sc_lbist_seq_load
     ram_addr_nxt = ram_addr_r;
     if (i_seed_enter) begin
       window_nxt = '0;
-    end else if (i_checkpoint_valid && in_session && window_r != last_window) begin
+    end else if (i_checkpoint_valid && (in_session || unloads_open) && window_r != last_window) begin
       window_nxt = window_r + 1'b1;
     end
     if (checkpoint_compare) begin
@@ -369,7 +375,7 @@ module sc_lbist_seq_load
   assign o_unload_last = chain_last_r;
 
   // The last window ends at the final signature, so no checkpoint is taken there
-  assign o_checkpoint_en = i_owned & (window_r != last_window);
+  assign o_checkpoint_en = (i_owned | unloads_open) & (window_r != last_window);
 
   assign o_ram_en = ram_en_r;
   assign o_ram_addr = ram_addr_r;
@@ -436,6 +442,22 @@ module sc_lbist_seq_load
   a_pulse_of_capture :
   assert property (i_capture_pulsed |-> capture_pending_r)
   else $error("capture pulse without a requested capture");
+
+  // Check that every checkpoint of the session is taken and counted, also
+  // one whose response enters the MISR after an abort
+  a_checkpoint_taken :
+  assert property (i_misr_unload_done && i_state != LB_ST_IDLE |-> $past(
+      o_checkpoint_en
+  ) || $past(
+      window_r == last_window
+  ))
+  else $error("session response entered the MISR with the checkpoint disabled");
+
+  a_checkpoint_counted :
+  assert property (i_checkpoint_valid && !i_seed_enter && window_r != last_window |=> window_r == $past(
+      window_r
+  ) + 1'b1)
+  else $error("checkpoint of the session not counted");
 `endif
 
 endmodule
