@@ -154,8 +154,8 @@ module sc_lbist_seq_load
       (i_state == LB_ST_CAPTURE) | (i_state == LB_ST_FLUSH) | (i_state == LB_ST_COMPARE);
 
   // Unloads of shifts made before an abort still reach the MISR after the run
-  // has left the session and given up the path, so their checkpoints are
-  // taken and counted until the last one is in
+  // has left the session and given up the path, so the checkpoint stays
+  // enabled until the last one is in, and every checkpoint taken is counted
   assign unloads_open = unload_pending_r != '0;
 
   // Decode the load and shift handshake
@@ -268,7 +268,7 @@ module sc_lbist_seq_load
     ram_addr_nxt = ram_addr_r;
     if (i_seed_enter) begin
       window_nxt = '0;
-    end else if (i_checkpoint_valid && (in_session || unloads_open) && window_r != last_window) begin
+    end else if (i_checkpoint_valid && window_r != last_window) begin
       window_nxt = window_r + 1'b1;
     end
     if (checkpoint_compare) begin
