@@ -15,7 +15,7 @@ LBIST_TESTS := session_pass four_sessions first_unload_flush status_irq signatur
 	dr5_quiesce_timeout alarm_mid_session alarm_at_start fdm_second_pulse fdm_capture_start fdm_capture_pending fdm_quiesce_request fdm_idle_flags stale_final_compare refused ate_en_during_run tester_blocked \
 	ack_drop regs_reset regs_pslverr regs_range regs_busy regs_table regs_apb_tap_meet regs_start_write \
 	regs_same_cycle abort_before_ack timeout_one_meets_tester tester_clear_during_run \
-	core_reset_mid trst_mid abort_progress
+	core_reset_mid trst_mid abort_progress abort_window_end
 
 LBIST_TARGETS := $(addprefix lbist-,$(LBIST_TESTS))
 TEST_TARGETS += $(LBIST_TARGETS)

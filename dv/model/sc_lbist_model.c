@@ -49,8 +49,11 @@ struct cut_state {
 
 struct run_result {
   int valid;
+  long long seed;
   int patterns;
   int chain_len;
+  int mask;
+  int run;
   int windows;
   int len[SC_NUM_CHAINS];
   uint64_t signature;
@@ -313,22 +316,15 @@ static void capture(int pattern, int run) {
   }
 }
 
-int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, int double_pulse,
-                       int run) {
-  if (patterns < 1 || patterns > SC_LBIST_MAX_PATTERNS || chain_len < 1 ||
-      chain_len > SC_MAX_CHAIN_LEN || (mask & ~ALL_GROUPS) || (double_pulse & ~1) || (run & ~1)) {
-    return -1;
-  }
-  (void)double_pulse; /* the launch pulse of a double pulse is not modelled */
+/* Run a session from its seed. With a shift limit of 0 or more the run stops
+   before shift `limit` and only the MISR is returned; otherwise it fills `last`. */
+static uint64_t run_session(long long seed, int patterns, int chain_len, int mask, int run,
+                            long long limit) {
+  int record = limit < 0;
+  long long shifts = 0;
 
   build_columns();
   setup_cut();
-  memset(&last, 0, sizeof(last));
-  last.patterns = patterns;
-  last.chain_len = chain_len;
-  last.windows = (patterns + SC_LBIST_WINDOW_PATTERNS - 1) / SC_LBIST_WINDOW_PATTERNS;
-  last.cached_pattern = -1;
-  memcpy(last.len, cut.len, sizeof(last.len));
 
   uint64_t ring = (uint64_t)seed;
   uint64_t misr = 0;
@@ -338,12 +334,16 @@ int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, in
   /* Loads 0 to N - 1, then the flush as load N */
   for (int p = 0; p <= patterns; p++) {
     int response = p > 0;
-    if (p < patterns) {
+    if (record && p < patterns) {
       last.ring_at_pattern[p] = ring;
     }
     for (int j = 0; j < chain_len; j++) {
       cells_t value;
       cells_t unknown;
+      if (shifts == limit) {
+        return misr;
+      }
+      shifts++;
       unload_bit(j, keep, &value, &unknown);
       if (response) {
         misr = sc_misr_step(misr, compact(value));
@@ -354,7 +354,7 @@ int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, in
     }
 
     /* Response p - 1 has entered the MISR */
-    if (response && (p - 1) % SC_LBIST_WINDOW_PATTERNS == SC_LBIST_WINDOW_PATTERNS - 1) {
+    if (record && response && (p - 1) % SC_LBIST_WINDOW_PATTERNS == SC_LBIST_WINDOW_PATTERNS - 1) {
       last.checkpoint[(p - 1) / SC_LBIST_WINDOW_PATTERNS] = misr;
     }
     if (p < patterns) {
@@ -362,11 +362,47 @@ int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, in
     }
   }
 
-  last.signature = misr;
-  last.checkpoint[last.windows - 1] = misr;
-  last.x_leak = leak > LEAK_MAX ? LEAK_MAX : (int)leak;
+  if (record) {
+    last.x_leak = leak > LEAK_MAX ? LEAK_MAX : (int)leak;
+  }
+  return misr;
+}
+
+int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, int double_pulse,
+                       int run) {
+  if (patterns < 1 || patterns > SC_LBIST_MAX_PATTERNS || chain_len < 1 ||
+      chain_len > SC_MAX_CHAIN_LEN || (mask & ~ALL_GROUPS) || (double_pulse & ~1) || (run & ~1)) {
+    return -1;
+  }
+  (void)double_pulse; /* the launch pulse of a double pulse is not modelled */
+
+  memset(&last, 0, sizeof(last));
+  last.seed = seed;
+  last.patterns = patterns;
+  last.chain_len = chain_len;
+  last.mask = mask;
+  last.run = run;
+  last.windows = (patterns + SC_LBIST_WINDOW_PATTERNS - 1) / SC_LBIST_WINDOW_PATTERNS;
+  last.cached_pattern = -1;
+
+  last.signature = run_session(seed, patterns, chain_len, mask, run, -1);
+  memcpy(last.len, cut.len, sizeof(last.len));
+  last.checkpoint[last.windows - 1] = last.signature;
   last.valid = 1;
   return last.windows;
+}
+
+long long sc_lbist_model_signature_after(long long shifts) {
+  long long total;
+  if (!last.valid || shifts < 0) {
+    return 0;
+  }
+  total = (long long)(last.patterns + 1) * last.chain_len;
+  if (shifts >= total) {
+    return (long long)last.signature;
+  }
+  return (long long)run_session(last.seed, last.patterns, last.chain_len, last.mask, last.run,
+                                shifts);
 }
 
 /* Results of the last run */
@@ -469,6 +505,15 @@ int sc_lbist_model_selftest(void) {
   selftest_check(sc_lbist_model_checkpoint(2) == sc_lbist_model_signature(),
                  "checkpoint 2 of N = 600");
   selftest_check(final_256 != final_512, "checkpoints differ");
+
+  /* A run cut short after the flush of pattern 255 ends at checkpoint 0 */
+  selftest_check(sc_lbist_model_signature_after(257LL * chain_len) == final_256,
+                 "signature after 257 loads");
+  selftest_check(sc_lbist_model_signature_after(257LL * chain_len - 1) != final_256,
+                 "signature one shift short of checkpoint 0");
+  selftest_check(sc_lbist_model_signature_after(chain_len) == 0, "first unload masked");
+  selftest_check(sc_lbist_model_signature_after(601LL * chain_len) == sc_lbist_model_signature(),
+                 "signature after the flush");
 
   /* Load bits against the ring stepped from the seed */
   for (int p = 0; p < 3; p++) {

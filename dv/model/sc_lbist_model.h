@@ -32,6 +32,10 @@ int sc_lbist_model_run(long long seed, int patterns, int chain_len, int mask, in
    is -1 without a mismatch, and -2 for a table of fewer than W - 1 entries. */
 long long sc_lbist_model_signature(void);
 long long sc_lbist_model_checkpoint(int window);
+
+/* MISR of the last run after its first `shifts` shifts, counted from 0 over every load, as
+   an aborted run leaves it (the final signature for shifts past the flush) */
+long long sc_lbist_model_signature_after(long long shifts);
 int sc_lbist_model_windows(void);
 int sc_lbist_model_load_bit(int pattern, int chain, int cell);
 int sc_lbist_model_x_leak(void);

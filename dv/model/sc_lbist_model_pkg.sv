@@ -45,6 +45,7 @@ package sc_lbist_model_pkg;
   // Results of the last run
   import "DPI-C" function longint sc_lbist_model_signature();
   import "DPI-C" function longint sc_lbist_model_checkpoint(input int window);
+  import "DPI-C" function longint sc_lbist_model_signature_after(input longint shifts);
   import "DPI-C" function int sc_lbist_model_windows();
   import "DPI-C" function int sc_lbist_model_load_bit(
     input int pattern,

@@ -3352,6 +3352,396 @@ package tb_lbist_tests_pkg;
     endtask
 
     // ------------------------------------------------------------------
+    // Aborts at the end of a checkpoint window
+    // ------------------------------------------------------------------
+
+    localparam int WINDOW_END_PATTERNS = 729;
+    localparam int WINDOW_END_FIRST = -4;
+    localparam int WINDOW_END_LAST = 5;
+    localparam int ABORT_WATCHDOG = 2;
+    localparam int WATCHDOG_FIRST = -8;
+    localparam int WATCHDOG_LAST = 16;
+
+    // Edges from a CUT shift to the MISR step of its unload. The specification
+    // gives this delay for o_resp only, so it is used to name the cases and
+    // never to predict a value.
+    localparam int MISR_STEP_DELAY = 2;
+
+    // How the MISR step of the unload that ends the window met the abort edge
+    localparam int STEP_NO_SHIFT = 0;
+    localparam int STEP_LATE_SHIFT = 1;
+    localparam int STEP_AFTER = 2;
+    localparam int STEP_AT = 3;
+    localparam int STEP_BEFORE = 4;
+    localparam int STEP_KINDS = 5;
+
+    // CUT edge of the shift that ends a window, and the run it belongs to
+    longint window_end_cycle;
+    int     window_end_watch;
+
+    function string step_name(int kind, int step);
+      if (kind == ABORT_WATCHDOG && step == STEP_AT) return "window-ending unload compacted last";
+      if (kind == ABORT_WATCHDOG && step == STEP_BEFORE)
+        return "window-ending unload compacted, more after it";
+      if (kind == ABORT_WATCHDOG && step == STEP_LATE_SHIFT)
+        return "window-ending shift reached the CUT, not compacted";
+      case (step)
+        STEP_NO_SHIFT: return "shift never issued";
+        STEP_LATE_SHIFT: return "shift after the abort edge, not compacted";
+        STEP_AFTER: return "checkpoint step after the abort edge";
+        STEP_AT: return "checkpoint step at the abort edge";
+        STEP_BEFORE: return "checkpoint step before the abort edge";
+        default: return "?";
+      endcase
+    endfunction
+
+    function string abort_kind_name(int kind);
+      case (kind)
+        ABORT_WAKE: return "wake";
+        ABORT_STOP: return "STOP";
+        default: return "watchdog";
+      endcase
+    endfunction
+
+    // Record the CUT edge of shift number target - 1 of the current run
+    task watch_shift_count(input longint target, input int watch);
+      window_end_cycle = -1;
+      while (window_end_watch == watch) begin
+        @(posedge vif.clk);
+        #4ns;
+        if (window_end_watch == watch && window_end_cycle < 0 && cut.shifts >= target)
+          window_end_cycle = cut.last_shift_cycle;
+      end
+    endtask
+
+    // Start a watch of the window-ending shift of checkpoint w in a new run
+    function longint window_end_shifts(int w);
+      return longint'(WINDOW_PATTERNS * (w + 1) + 1) * sessions[0].chain_len;
+    endfunction
+
+    // Checkpoints taken once the first shifts of the session have entered the MISR
+    function int checkpoints_taken(longint shifts);
+      int taken;
+      taken = 0;
+      for (int w = 0; w + 1 < sessions[0].windows; w++)
+      if (shifts >= window_end_shifts(w)) taken = w + 1;
+      return taken;
+    endfunction
+
+    // Full run: the CUT edges of the window-ending shifts, counted from the
+    // first shift of the load two patterns earlier
+    task measure_window_ends(output longint offsets[2], output longint first_to_end[2]);
+      foreach (offsets[w]) begin
+        window_end_watch++;
+        predict_run();
+        fork
+          watch_shift_count(window_end_shifts(w), window_end_watch);
+        join_none
+        run_over = 1'b0;
+        start_by_ctrl();
+        wait_run_end();
+        window_end_watch++;
+        check_end();
+        if (window_end_cycle < 0) $fatal(1, "%s: window %0d never ended", test_name, w);
+        offsets[w] = window_end_cycle - cut.records[WINDOW_PATTERNS*(w+1)-2].load_start;
+        first_to_end[w] = window_end_cycle - cut.entry_first_shift[0];
+        $display(
+            "%s: L = %0d: the unload that ends window %0d reaches the CUT %0d cycles after the first shift of pattern %0d, %0d after the first shift of the session",
+            test_name, sessions[0].chain_len, w, offsets[w], WINDOW_PATTERNS * (w + 1) - 2,
+            first_to_end[w]);
+      end
+    endtask
+
+    // One run aborted near the window-ending shift of checkpoint w. STOP and
+    // wake are taken at edge s + offset, where s is the CUT edge of that
+    // shift. The watchdog is programmed to first_to_end + offset, and its abort
+    // edge is not known from the pins.
+    task window_end_case(input int kind, input int w, input longint planned_offset,
+                         input longint first_to_end, input longint offset, output int step,
+                         output string notes);
+      string what;
+      string seen;
+      int cause;
+      int taken;
+      longint planned_end;
+      longint limit_edge;
+      longint taken_edge;
+      longint shifts;
+      longint signature;
+      longint checkpoint;
+      longint model_signature;
+      logic [31:0] progress;
+      logic [31:0] value;
+      session_desc d;
+      d = sessions[0];
+      cause = kind == ABORT_WAKE ? CAUSE_WAKE : kind == ABORT_STOP ? CAUSE_STOP : CAUSE_WATCHDOG;
+      what = $sformatf(
+          "L = %0d, window %0d, %s %s %0d",
+          d.chain_len,
+          w,
+          abort_kind_name(
+              kind
+          ),
+          kind == ABORT_WATCHDOG ? "at the window end" : "taken at edge s",
+          offset
+      );
+      if (kind == ABORT_WATCHDOG) begin
+        watchdog = first_to_end + offset;
+        program_timing();
+      end
+      predict_run();
+      expect_abort(0, cause);
+      expected_session = 0;
+      begin_sampling();
+      window_end_watch++;
+      fork
+        watch_shift_count(window_end_shifts(w), window_end_watch);
+      join_none
+      run_over = 1'b0;
+      start_by_ctrl();
+      taken_edge  = -1;
+      planned_end = -1;
+
+      // Place STOP and wake from the first shift of the load two patterns earlier
+      if (kind != ABORT_WATCHDOG) begin
+        wait_load(0, WINDOW_PATTERNS * (w + 1) - 2, 1);
+        planned_end = cut.load_start + planned_offset;
+        taken_edge  = planned_end + offset;
+        if (kind == ABORT_WAKE) begin
+          wait_cycle(taken_edge - 1);
+          vif.wake_req = 1'b1;
+        end else begin
+          apb_at(taken_edge - 1, 1'b1, LB_CTRL, ctrl_bits | CTRL_STOP, value);
+        end
+      end
+      wait_run_end();
+      lower_wake();
+      window_end_watch++;
+
+      // The case must be the one planned
+      if (kind == ABORT_WAKE && wake_edge != taken_edge)
+        $fatal(
+            1,
+            "%s: %s: i_wake_req first sampled at %0d, planned %0d",
+            test_name,
+            what,
+            wake_edge,
+            taken_edge
+        );
+      if (kind != ABORT_WATCHDOG && window_end_cycle >= 0 && window_end_cycle != planned_end)
+        $fatal(
+            1,
+            "%s: %s: the window-ending shift reached the CUT at %0d, planned %0d",
+            test_name,
+            what,
+            window_end_cycle,
+            planned_end
+        );
+
+      // Unload shifts compacted. A shift that reaches the CUT at the edge after
+      // the abort edge is the only one left out.
+      case_notes = "";
+      shifts = cut.shifts;
+      limit_edge = kind == ABORT_WATCHDOG ? cut.entry_first_shift[0] + watchdog : taken_edge;
+      check_case(
+          cut.last_shift_cycle <= limit_edge + longint'(ABORT_LATENCY) &&
+                     cut.last_capture_cycle <= limit_edge + longint'(ABORT_LATENCY),
+          $sformatf(
+          "last shift at %0d, last capture at %0d, abort at %0d",
+          cut.last_shift_cycle,
+          cut.last_capture_cycle,
+          limit_edge
+          ));
+      void'(model_run(d, 0));
+      apb_read_signature(LB_SIGNATURE_LO, signature);
+      apb_read_signature(LB_CHECKPOINT_LO, checkpoint);
+      apb_read(LB_PROGRESS, progress);
+      if (kind != ABORT_WATCHDOG) begin
+        check_case(cut.last_shift_cycle <= taken_edge + 1, $sformatf(
+                   "shift pulse at edge %0d, abort taken at %0d", cut.last_shift_cycle, taken_edge
+                   ));
+        if (shifts > 0 && cut.last_shift_cycle == taken_edge + 1) shifts--;
+        model_signature = sc_lbist_model_signature_after(shifts);
+      end else begin
+        // The abort edge is not known: SIGNATURE must hold every shift, or all
+        // but the last, and the other fields follow the one it holds
+        model_signature = sc_lbist_model_signature_after(shifts);
+        if (shifts > 0 && signature != model_signature &&
+            signature == sc_lbist_model_signature_after(
+                shifts - 1
+            )) begin
+          shifts--;
+          model_signature = signature;
+        end
+      end
+
+      // Name the case from the window-ending shift at the pins
+      if (window_end_cycle < 0) step = STEP_NO_SHIFT;
+      else if (shifts < window_end_shifts(w)) step = STEP_LATE_SHIFT;
+      else if (kind == ABORT_WATCHDOG)
+        step = shifts == window_end_shifts(w) ? STEP_AT : STEP_BEFORE;
+      else if (taken_edge < window_end_cycle + MISR_STEP_DELAY) step = STEP_AFTER;
+      else if (taken_edge == window_end_cycle + MISR_STEP_DELAY) step = STEP_AT;
+      else step = STEP_BEFORE;
+
+      // SIGNATURE, WINDOW and CHECKPOINT from the model, PATTERNS from the pins
+      taken = checkpoints_taken(shifts);
+      check_case(signature == model_signature, $sformatf(
+                 "SIGNATURE %h, model %h after %0d shifts", signature, model_signature, shifts));
+      check_case(progress[23:16] == 8'(taken), $sformatf(
+                 "PROGRESS.WINDOW %0d, expected %0d (PROGRESS %h)", progress[23:16], taken, progress
+                 ));
+      if (taken > 0)
+        check_case(checkpoint == sc_lbist_model_checkpoint(taken - 1), $sformatf(
+                   "CHECKPOINT %h, model checkpoint %0d is %h",
+                   checkpoint,
+                   taken - 1,
+                   sc_lbist_model_checkpoint(
+                       taken - 1
+                   )
+                   ));
+      check_case(progress[15:0] == 16'(cut.entry_captures[0]) && progress[31:24] == 0, $sformatf(
+                 "PROGRESS %h after %0d captures at the pins", progress, cut.entry_captures[0]));
+      check_case_results();
+      apb_read(LB_STATUS, value);
+      check_case(
+          !value[STATUS_BUSY] && value[STATUS_DONE] && value[STATUS_ABORTED] &&
+                     !value[STATUS_FAIL] && !value[STATUS_ALARM] && value[7:6] == 2'd0 &&
+                     value[12:8] == LB_ST_IDLE && value[31:13] == 0,
+          $sformatf("STATUS %h, expected done and aborted in session 0", value));
+      check_case(pins.cut_resets == 1 && cut.reset_pulses == reset_cycles, $sformatf(
+                 "%0d CUT resets of %0d CUT edges, expected one of %0d",
+                 pins.cut_resets,
+                 cut.reset_pulses,
+                 reset_cycles
+                 ));
+      notes = case_notes;
+      seen = window_end_cycle < 0 ? "never reached the CUT" :
+          $sformatf("reached the CUT at edge %0d", window_end_cycle);
+      if (kind != ABORT_WATCHDOG) seen = {seen, $sformatf(", abort taken at edge %0d", taken_edge)};
+      $display(
+          "%s: %s: window-ending shift %s, %0d shifts compacted (%s): WINDOW %0d, CHECKPOINT %h, SIGNATURE %h: %s",
+          test_name, what, seen, shifts, step_name(kind, step), progress[23:16], checkpoint,
+          signature, notes == "" ? "as specified" : {"FAILED: ", notes});
+    endtask
+
+    // With L = 1 or 2 most cells of the 16- to 28-cell chains are never
+    // loaded, so their unknown reset contents spread through the captures.
+    // Group 0 alone is unmasked, and the cells it unloads are stuck in every
+    // capture, which gives the MISR known data for every unload.
+    task setup_window_end(input int chain_len);
+      session_desc d;
+      cut.defects.delete();
+      set_session(0, WINDOW_END_PATTERNS, chain_len, 1'b0, 16'hfffe);
+      for (int c = 0; c < GROUP_SIZE; c++)
+        for (int k = 1; k <= 2; k++) begin
+          scheduled_defect defect;
+          defect = new(
+              c,
+              lengths[c] - k,
+              c == 0 ? 1 : int'(next_random() & 1),
+              0,
+              WINDOW_END_PATTERNS - 1,
+              LBIST_RUN_BOTH
+          );
+          cut.defects.push_back(defect);
+        end
+      apply_model_defects();
+      d = sessions[0];
+      d.windows = model_run(d, 0);
+      d.expected = sc_lbist_model_signature();
+      d.good_signature = d.expected;
+      $display("%s: seed %h N = %0d L = %0d, only group 0 unmasked, W = %0d, signature %h",
+               test_name, d.seed, d.patterns, d.chain_len, d.windows, d.expected);
+      program_all();
+    endtask
+
+    // STOP and wake taken at each edge from four before to five after the CUT
+    // edge of the shift that unloads pattern 256w + 255, for w = 0 and 1 and
+    // L = 1 and 2, then with L = 2 the watchdog swept across the same shift
+    task test_abort_window_end();
+      int chain_lengths[2] = '{1, 2};
+      string failed[$];
+      string missing[$];
+      int count;
+      fork
+        sample_request();
+      join_none
+      place_x_cells();
+      fall_settle = 3;
+      rise_settle = 1;
+      count = 0;
+      foreach (chain_lengths[i]) begin
+        longint offsets[2];
+        longint first_to_end[2];
+        setup_window_end(chain_lengths[i]);
+        measure_window_ends(offsets, first_to_end);
+        for (int kind = ABORT_WAKE; kind <= ABORT_WATCHDOG; kind++) begin
+          // Skip the watchdog with L = 1, where SIGNATURE stays 0 and cannot
+          // tell whether the last shift was compacted
+          if (kind == ABORT_WATCHDOG && chain_lengths[i] == 1) continue;
+          for (int w = 0; w < 2; w++) begin
+            int seen  [STEP_KINDS];
+            int first;
+            int last;
+            foreach (seen[k]) seen[k] = 0;
+            first = kind == ABORT_WATCHDOG ? WATCHDOG_FIRST : WINDOW_END_FIRST;
+            last  = kind == ABORT_WATCHDOG ? WATCHDOG_LAST : WINDOW_END_LAST;
+            for (int offset = first; offset <= last; offset++) begin
+              int step;
+              string notes;
+              window_end_case(kind, w, offsets[w], first_to_end[w], offset, step, notes);
+              seen[step]++;
+              count++;
+              if (notes != "")
+                failed.push_back($sformatf(
+                                 "L = %0d, window %0d, %s offset %0d (%s): %s",
+                                 chain_lengths[i],
+                                 w,
+                                 abort_kind_name(
+                                     kind
+                                 ),
+                                 offset,
+                                 step_name(
+                                     kind, step
+                                 ),
+                                 notes
+                                 ));
+            end
+            $display(
+                "%s: L = %0d, window %0d, %s: %0d never issued, %0d not compacted, %0d after, %0d at, %0d before the abort edge",
+                test_name, chain_lengths[i], w, abort_kind_name(kind), seen[STEP_NO_SHIFT],
+                seen[STEP_LATE_SHIFT], seen[STEP_AFTER], seen[STEP_AT], seen[STEP_BEFORE]);
+
+            // The watchdog sweep needs a run that ends with the window-ending
+            // shift compacted, the others every named case
+            if (kind == ABORT_WATCHDOG) begin
+              if (seen[STEP_AT] == 0 || seen[STEP_BEFORE] == 0 ||
+                  seen[STEP_NO_SHIFT] + seen[STEP_LATE_SHIFT] == 0)
+                missing.push_back($sformatf("L = %0d, window %0d, watchdog", chain_lengths[i], w));
+            end else if (seen[STEP_AFTER] == 0 || seen[STEP_AT] == 0 || seen[STEP_BEFORE] == 0 ||
+                         seen[STEP_NO_SHIFT] + seen[STEP_LATE_SHIFT] == 0) begin
+              missing.push_back(
+                  $sformatf("L = %0d, window %0d, %s", chain_lengths[i], w, abort_kind_name(kind)));
+            end
+          end
+        end
+        watchdog = 64'hffff_ffff;
+        program_timing();
+      end
+      sampling = 1'b0;
+      if (pins.functional_errors != 0)
+        failed.push_back($sformatf("%0d functional-mode pin errors", pins.functional_errors));
+      $display("%s: %0d aborts, %0d failed", test_name, count, failed.size());
+      foreach (failed[i]) $display("%s: failed: %s", test_name, failed[i]);
+      foreach (missing[i]) $display("%s: sweep missed a case: %s", test_name, missing[i]);
+      if (missing.size() != 0)
+        $fatal(1, "%s: %0d sweeps did not reach every case", test_name, missing.size());
+      if (failed.size() != 0)
+        $fatal(1, "%s: %0d of %0d aborts failed", test_name, failed.size(), count);
+    endtask
+
+    // ------------------------------------------------------------------
     // Register file
     // ------------------------------------------------------------------
 
@@ -4209,6 +4599,7 @@ package tb_lbist_tests_pkg;
         "timeout_one_meets_tester": test_timeout_one_meets_tester();
         "tester_clear_during_run": test_tester_clear_during_run();
         "abort_progress": test_abort_progress();
+        "abort_window_end": test_abort_window_end();
         "regs_reset": test_regs_reset();
         "regs_pslverr": test_regs_pslverr();
         "regs_range": test_regs_range();
