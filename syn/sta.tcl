@@ -1,14 +1,15 @@
-# Static timing of the synthesized sc_top at the slow corner
+# Static timing of a synthesized netlist at the slow corner
 
 set liberty $::env(LIBERTY)
 set sram_liberty $::env(SRAM_LIBERTY)
 set out_dir $::env(SYN_DIR)
+set top $::env(SYN_TOP)
 
 read_liberty $liberty
 read_liberty $sram_liberty
-read_verilog $out_dir/sc_top.v
-link_design sc_top
-read_sdc syn/sc_top.sdc
+read_verilog $out_dir/$top.v
+link_design $top
+read_sdc $::env(SYN_SDC)
 
 # Check that the constraints cover the design
 check_setup -verbose > $out_dir/check_setup.rpt
@@ -28,7 +29,7 @@ proc slack_text {value} {
 }
 
 set summary [open $out_dir/slack.rpt w]
-foreach group {core_clk tck asynchronous {path delay}} {
+foreach group $::env(SYN_GROUPS) {
   set name [string map {{ } _} $group]
   foreach {kind delay} {setup max hold min} {
     set paths [find_timing_paths -path_delay $delay -path_group [list $group] -group_path_count 1]

@@ -19,11 +19,13 @@ def read(path):
 
 def main():
     syn_dir = Path(sys.argv[1])
+    top = sys.argv[2] if len(sys.argv) > 2 else "sc_top"
+    groups = int(sys.argv[3]) if len(sys.argv) > 3 else 4
 
     # Take cell count and area from the Yosys statistics
     stat = read(syn_dir / "stat.rpt")
     cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", stat, re.MULTILINE)
-    area = re.search(r"Chip area for module '\\sc_top': ([0-9.]+)", stat)
+    area = re.search(rf"Chip area for module '\\{top}': ([0-9.]+)", stat)
     sequential = re.search(r"of which used for sequential elements: ([0-9.]+)", stat)
     if not (cells and area and sequential):
         fail("cell count or area not found in stat.rpt")
@@ -43,7 +45,7 @@ def main():
             paths.append(fields[1:])
         else:
             fail(f"unparsed line in slack.rpt: {line}")
-    if len(slacks) != 10:
+    if len(slacks) != 2 * groups + 2:
         fail("slack.rpt lacks a path group or the worst slack")
 
     # Allow only the CUT clock port to lack an output delay

@@ -1,19 +1,20 @@
-# Synthesis of sc_top for IHP SG13G2
+# Synthesis for IHP SG13G2
 
 set liberty $::env(LIBERTY)
 set sram_liberty $::env(SRAM_LIBERTY)
 set out_dir $::env(SYN_DIR)
 set clock_ps $::env(CLOCK_PS)
+set top $::env(SYN_TOP)
 
 # Read the library cells, the RAM macro as a black box, and the design
 yosys read_liberty -lib $liberty
 yosys read_liberty -lib $sram_liberty
-yosys read_slang -f $::env(SYN_F) --top sc_top --ignore-assertions
-yosys hierarchy -check -top sc_top
+yosys read_slang -f $::env(SYN_F) --top $top --ignore-assertions
+yosys hierarchy -check -top $top
 
 # Map to generic logic, flattened. FSM recoding is off, so the state codes
 # that the fault detection tables list stay the codes in the gates.
-yosys synth -top sc_top -flatten -noabc -nofsm
+yosys synth -top $top -flatten -noabc -nofsm
 
 # Write the design with every name of each net for the netlist checks
 yosys write_json $out_dir/design.json
@@ -35,4 +36,4 @@ yosys check -mapped -assert
 
 # Report and write the netlist
 yosys tee -o $out_dir/stat.rpt stat -liberty $liberty -liberty $sram_liberty
-yosys write_verilog -noattr -noexpr -nohex -nodec $out_dir/sc_top.v
+yosys write_verilog -noattr -noexpr -nohex -nodec $out_dir/$top.v

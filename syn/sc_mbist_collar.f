@@ -1,0 +1,2 @@
+rtl/sc_mbist_pkg.sv
+rtl/sc_mbist_collar.sv
