@@ -1919,6 +1919,10 @@ An abort taken in mid-load issues no further shift pulse. A shift pulse that
 the clock controller issued before the abort was taken still reaches the CUT
 at the next edge, but its unload is not compacted, so SIGNATURE holds every
 unload shift of the run but that one.
+The unloads of earlier shifts still enter the MISR after the abort. When one
+of them ends a window, its checkpoint is taken as in a run without an abort, so
+CHECKPOINT holds it and PROGRESS.WINDOW counts it. This also holds in the
+re-run.
 Every enabled session that has not ended gets the same result and cause. A
 session whose RESULT is already FAIL keeps FAIL and CAUSE MISMATCH and gets
 DIAG = UNKNOWN. Then the path is released as above, with the controlled reset
