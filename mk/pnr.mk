@@ -6,7 +6,10 @@ PNR_CORES ?= $(shell nproc)
 PNR_RESULTS := $(PNR_DIR)/results/ihp-sg13g2/sc_top/base
 PNR_LIBERTY ?= $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 
-.PHONY: pnr pnr-check
+COLLAR_PNR_DIR := $(abspath $(BUILD))/pnr_collar
+COLLAR_PNR_CORES ?= 2
+
+.PHONY: pnr pnr-check pnr-collar pnr-collar-check
 
 # Run the flow, then check its reports and run the gate-level tests on its
 # synthesized and routed netlists. Both steps run, so both leave their reports.
@@ -21,7 +24,24 @@ pnr:
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-check || status=1; \
 	$(MAKE) --no-print-directory gls || status=1; \
+	$(MAKE) --no-print-directory pnr-collar || status=1; \
 	exit $$status
+
+# Lay out the memory BIST collar at its default widths from its own config and
+# the SDC of make synth, then check it as sc_top
+pnr-collar:
+	@echo "== pnr: sc_mbist_collar, OpenROAD flow, ihp-sg13g2, $(COLLAR_PNR_CORES) cores"
+	@test -d $(FLOW_HOME) || { echo "pnr: flow not found in $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(COLLAR_PNR_DIR)
+	@date +%s > $(COLLAR_PNR_DIR)/start_time
+	TMPDIR=/tmp TERM=xterm $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/collar/config.mk) \
+		WORK_HOME=$(COLLAR_PNR_DIR) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(COLLAR_PNR_CORES) finish
+	@date +%s > $(COLLAR_PNR_DIR)/end_time
+	@$(MAKE) --no-print-directory pnr-collar-check
+
+pnr-collar-check:
+	$(PYTHON) syn/pnr/summary.py $(COLLAR_PNR_DIR) syn/sc_mbist_collar.sdc sc_mbist_collar \
+		| tee $(COLLAR_PNR_DIR)/summary.txt
 
 # Fail on a missing report, an unparsed line, negative slack in any path
 # group, a DRC count, a clock that differs from the SDC, a port without both

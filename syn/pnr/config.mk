@@ -93,6 +93,7 @@ export SKIP_BUFFER_REMOVAL = 1
 
 # Figures per corner and clock for the summary
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/report.tcl
+export REPORT_PATH_GROUPS = core_clk tck asynchronous {path delay}
 
 # Decap cells break rule M1.b, so fill with filler cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2

@@ -1,6 +1,6 @@
-# Timing and layout figures of the routed sc_top
+# Timing and layout figures of a routed block
 
-set out [open $::env(REPORTS_DIR)/6_sc_top_summary.rpt w]
+set out [open $::env(REPORTS_DIR)/6_$::env(DESIGN_NAME)_summary.rpt w]
 
 # Report worst slack and total negative slack per corner and path group
 proc group_figures {corner group delay} {
@@ -45,7 +45,7 @@ proc all_path_figures {corner delay} {
 }
 
 foreach corner $::env(CORNERS) {
-  foreach group {core_clk tck asynchronous {path delay}} {
+  foreach group $::env(REPORT_PATH_GROUPS) {
     set name [string map {{ } _} $group]
     puts $out "TIMING $corner $name setup [group_figures $corner $group max]"
     puts $out "TIMING $corner $name hold [group_figures $corner $group min]"
@@ -179,9 +179,11 @@ foreach pin $unconstrained {
 }
 
 # Give the launch time of the TDO path, half a TCK period for the falling edge
-set tdo_path [lindex [find_timing_paths -path_delay max -to [get_ports o_tdo]] 0]
-set tdo_launch [get_property [lindex [get_property $tdo_path points] 0] arrival]
-puts $out [format "TDO_LAUNCH %s %.3f" [get_name [get_property $tdo_path startpoint_clock]] $tdo_launch]
+if {[llength [get_ports -quiet o_tdo]] != 0} {
+  set tdo_path [lindex [find_timing_paths -path_delay max -to [get_ports o_tdo]] 0]
+  set tdo_launch [get_property [lindex [get_property $tdo_path points] 0] arrival]
+  puts $out [format "TDO_LAUNCH %s %.3f" [get_name [get_property $tdo_path startpoint_clock]] $tdo_launch]
+}
 
 # Count cells, flops, macros and area
 set block [ord::get_db_block]

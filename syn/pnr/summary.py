@@ -1,13 +1,18 @@
 #!/usr/bin/env python3
-"""Layout summary of sc_top from the reports of the OpenROAD flow."""
+"""Layout summary of a block from the reports of the OpenROAD flow."""
 
 import re
 import sys
 from pathlib import Path
 
-PLATFORM_PATH = Path("ihp-sg13g2") / "sc_top" / "base"
 CORNERS = ("slow", "fast")
-GROUPS = ("core_clk", "tck", "asynchronous", "path_delay")
+
+# Path groups, macro count and TDO check of each block that the flow lays out
+DESIGNS = {
+    "sc_top": (("core_clk", "tck", "asynchronous", "path_delay"), 1, True),
+    "sc_mbist_collar": (("core_clk",), 0, False),
+}
+GROUPS = DESIGNS["sc_top"][0]
 CHECKS = ("setup", "hold")
 ROUNDING = 0.001
 DEFAULT_SDC = Path(__file__).resolve().parent.parent / "sc_top.sdc"
@@ -81,7 +86,7 @@ def parse_summary(text):
                     fail(f"no {check} figure for {group} at the {corner} corner")
             if (corner, check) not in all_paths:
                 fail(f"no {check} figure over all paths at the {corner} corner")
-    for key in ("CELLS", "PHYSICAL_CELLS", "FLOPS", "UNROUTED_NETS", "MACROS", "AREA", "TDO_LAUNCH", "PORTS",
+    for key in ("CELLS", "PHYSICAL_CELLS", "FLOPS", "UNROUTED_NETS", "MACROS", "AREA", "PORTS",
                 "UNCONSTRAINED"):
         if key not in fields:
             fail(f"no {key} line in the summary report")
@@ -200,16 +205,22 @@ def run_time(work):
 
 
 def main():
-    if len(sys.argv) not in (2, 3):
-        fail("usage: summary.py WORK_HOME [SDC]")
+    global GROUPS
+    if len(sys.argv) not in (2, 3, 4):
+        fail("usage: summary.py WORK_HOME [SDC [DESIGN]]")
     work = Path(sys.argv[1])
-    sdc = Path(sys.argv[2]) if len(sys.argv) == 3 else DEFAULT_SDC
-    reports = work / "reports" / PLATFORM_PATH
-    logs = work / "logs" / PLATFORM_PATH
-    results = work / "results" / PLATFORM_PATH
+    sdc = Path(sys.argv[2]) if len(sys.argv) >= 3 else DEFAULT_SDC
+    design = sys.argv[3] if len(sys.argv) == 4 else "sc_top"
+    if design not in DESIGNS:
+        fail(f"unknown design {design}")
+    GROUPS, expected_macros, tdo_check = DESIGNS[design]
+    platform_path = Path("ihp-sg13g2") / design / "base"
+    reports = work / "reports" / platform_path
+    logs = work / "logs" / platform_path
+    results = work / "results" / platform_path
 
     # Read the flow's own reports and the summary of the report step
-    timing, all_paths, clocks, fields = parse_summary(read(reports / "6_sc_top_summary.rpt"))
+    timing, all_paths, clocks, fields = parse_summary(read(reports / f"6_{design}_summary.rpt"))
     route_log = read(logs / "5_2_route.log")
     violations = route_violations(route_log)
     antennas = antenna_violations(route_log)
@@ -306,7 +317,6 @@ def main():
     # Print the layout figures
     cell_area, core_area, utilization = fields["AREA"]
     macros, macros_placed = fields["MACROS"]
-    clock, launch = fields["TDO_LAUNCH"]
     print(f"cells {fields['CELLS']} (flops {fields['FLOPS']}), physical-only cells {fields['PHYSICAL_CELLS']}")
     print(f"area {cell_area:.0f} um2 of {core_area:.0f} um2 core, utilization {100.0 * utilization:.1f}%")
     print(f"macros placed {macros_placed} of {macros}")
@@ -314,13 +324,17 @@ def main():
     print(f"detailed route violations {violations}, DRC report markers {markers}, antenna violations {antennas}")
     print(f"electrical rule violations: max slew {electrical['slew']}, max capacitance {electrical['cap']}, "
           f"max fanout {electrical['fanout']}")
-    print(f"TDO launched by {clock} at {launch:.3f} ns")
+    if tdo_check:
+        if "TDO_LAUNCH" not in fields:
+            fail("no TDO_LAUNCH line in the summary report")
+        clock, launch = fields["TDO_LAUNCH"]
+        print(f"TDO launched by {clock} at {launch:.3f} ns")
     seconds = run_time(work)
     print(f"run time {'not recorded' if seconds is None else f'{seconds // 60} min {seconds % 60} s'}")
 
     # Check the layout targets
-    if macros == 0 or macros_placed != macros:
-        problems.append(f"{macros - macros_placed} of {macros} macros not placed")
+    if macros != expected_macros or macros_placed != macros:
+        problems.append(f"{macros_placed} of {macros} macros placed, {expected_macros} expected")
     if fields["UNROUTED_NETS"] != 0:
         problems.append(f"{fields['UNROUTED_NETS']} nets not routed")
     if violations != 0 or markers != 0:
@@ -330,10 +344,11 @@ def main():
     for name, label in (("slew", "maximum slew"), ("cap", "maximum capacitance"), ("fanout", "maximum fanout")):
         if electrical[name] != 0:
             problems.append(f"{electrical[name]} {label} violations")
-    if "tck" not in expected_clocks:
-        fail("no clock tck in the SDC")
-    if clock != "tck" or launch < expected_clocks["tck"][1] / 2:
-        problems.append(f"TDO path launched by {clock} at {launch:.3f} ns, not the falling edge of TCK")
+    if tdo_check:
+        if "tck" not in expected_clocks:
+            fail("no clock tck in the SDC")
+        if clock != "tck" or launch < expected_clocks["tck"][1] / 2:
+            problems.append(f"TDO path launched by {clock} at {launch:.3f} ns, not the falling edge of TCK")
 
     for problem in problems:
         print(f"pnr-check: {problem}")
