@@ -15,9 +15,9 @@ power-on reset, the register page 1, the TDR behind SIB_MBIST, the third
 owner of the scan path, the fault line and the interrupt, and its control
 flops are in the partitions of the fault detection with parity over the
 repair words, the user algorithm and the configuration. One redundancy
-analyzer serves the four memories in turn. The layout of ``sc_top`` reaches
-the end of the flow but misses its hold target at ``o_chain_si`` and the
-fanout limit on one net, as listed below.
+analyzer serves the four memories in turn. The latest layout of ``sc_top``
+meets every layout target, but it was made before the last change of the
+LBIST sequencer, as listed below.
 
 Toggle-limited low-power shift, launch-on-shift transition test and
 deterministic top-up reseeding are not built.
@@ -31,20 +31,24 @@ Failing tests and missed targets
    * - Test or target
      - Reason
    * - ``make pnr`` on the current version
-     - Layout run 15 reaches the end of the flow with every net routed, no
-       route violation, DRC marker or antenna violation, and meets setup at
-       both corners (*Verification*, section "Layout"). ``make pnr`` fails
-       on two items. Hold at ``o_chain_si`` misses by 0.053 ns (TNS -0.107
-       ns) at the slow corner and by 0.007 ns (TNS -0.016 ns) at the fast
-       corner. These ports are timed against the core clock at
-       ``o_cut_clk``, and the route adds more to the latency of that port
-       than to the chain outputs, so the margin of 0.2 ns that the hold
-       repair keeps before routing is not enough there. One net has 12
-       loads against the fanout limit of 8, because 11 of them are antenna
-       diodes, which the split after the antenna repair leaves on their
-       net. The next steps are a larger hold margin at the CUT ports before
-       routing and removing the diodes of a net before it is split, so that
-       the antenna repair places them again on the shorter nets.
+     - Not run. Layout run 16 (*Verification*, section "Layout"), made by
+       ``make pnr`` on the version before the last change of the LBIST
+       sequencer, met every target of ``make pnr-check`` and passed ``make
+       gls``. The change makes the window count of PROGRESS follow the
+       checkpoint of the MISR alone, in rtl/sc_lbist_seq_load.sv. Its
+       synthesis passes ``make synth``, but it has not been laid out, so the
+       layout figures and the gate-level run of the layout netlists are
+       those of run 16.
+   * - ``make pnr-collar``, fanout of the clock root
+     - The collar's layout routes every net with no route, DRC or antenna
+       violation and meets setup and hold at both corners, but the root
+       buffer of its clock tree drives 16 buffers against the fanout limit
+       of 8, so ``make pnr-collar`` and with it ``make pnr`` fail. Two runs
+       were made, the second with the clock tree settings of ``sc_top``
+       (at most 6 sinks per leaf buffer and a buffer at every branching
+       point 10 um apart), and both left the same root. The next step is a
+       smaller sink cluster or a buffer list without the largest buffer,
+       so that the tree gets a second level.
    * - ``.ci/run``, run time
      - The six targets of the test command aim at half an hour on an
        eight-core machine. ``.ci/run`` on a clean clone of this version, with
@@ -64,6 +68,13 @@ Limits and weaknesses
 
    * - Item
      - Detail
+   * - ``abort_window_end`` checks at L = 1
+     - With L = 1 only chain group 0 is unmasked and its cells are stuck in
+       every capture, so SIGNATURE and CHECKPOINT stay 0 and their checks
+       at L = 1 cannot see a wrong signature. The WINDOW checks at L = 1 and
+       every check at L = 2 can. The watchdog sweep runs with L = 2 alone,
+       because the test infers from SIGNATURE whether the last shift was
+       compacted.
    * - Memory BIST TDR and a misaligned word
      - The register-access TDR rejects every word with a new tag that has
        shifted fewer than 48 times since Capture-DR, but a word of 48 shifts
@@ -400,18 +411,6 @@ Limits and weaknesses
    * - Timing of ``make synth``
      - The synthesis figures are taken before placement with ideal clocks.
        ``make pnr`` gives the figures after routing, with the clock tree.
-   * - Reference of the memory collar ports
-     - The collar ports (``i_mem_test_rdata``, ``o_mem_test_req``,
-       ``o_mem_test_select`` and ``o_mem_repair``) face memories clocked
-       from ``o_cut_clk``, but they are timed against the core clock at
-       ``i_clk`` like every core port. Against the clock at ``o_cut_clk``
-       the output hold and input setup checks would be tighter and the
-       output setup and input hold checks looser, by the latency of
-       ``o_cut_clk``. On the clock tree of the layout before routing, that
-       reference left output hold at +0.082 ns (slow corner) and +0.248 ns
-       (fast corner) and read data setup at +1.43 ns, in a one-off OpenSTA
-       run that no make target repeats. OpenSTA keeps one delay per clock
-       edge at a port, so the SDC cannot check both references.
    * - Port budgets of ``make mbist-syn``
      - The verdict of an APB4 setup phase passes through the memory BIST
        page without a flop, so syn/sc_mbist.sdc times the page and the

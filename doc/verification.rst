@@ -3219,8 +3219,9 @@ Results
 
 All six tests pass on the three netlists of the current version: the ``make
 synth`` netlist (``make gls-synth``), and the ``1_2_yosys.v`` netlist of the
-layout flow's synthesis and the routed ``6_final.v`` of layout run 15 (``make
-gls``, run by ``make pnr``, 12 of 12).
+layout flow's synthesis and the routed ``6_final.v`` of layout run 16 (``make
+gls``, run by ``make pnr``, 12 of 12). Run 16 was made before the last change
+of the LBIST sequencer, so its two netlists lack that change.
 The run times below were measured on the eight-core machine while other jobs
 shared it, with three tests side by side. ``make gls-synth`` takes about four
 minutes from a clean build folder, synthesis and timing included, so its
@@ -3277,8 +3278,11 @@ comments of the SDC give. Its one false path, from ``i_por_n`` to the TCK
 flops, has its reason there too.
 
 The chain, scan enable and CUT reset ports face CUT flops that ``o_cut_clk``
-clocks, so their delays refer to the core clock as it arrives at that port
-(``-reference_pin``), at each corner's own cell delays. The SDC defines no
+clocks, and so do the memory BIST collar ports (``i_mem_test_rdata``,
+``o_mem_test_req``, ``o_mem_test_select`` and ``o_mem_repair``), because the
+collars and memories run on ``o_cut_clk``. Their delays refer to the core
+clock as it arrives at that port (``-reference_pin``), at each corner's own
+cell delays. The SDC defines no
 generated clock there, because OpenSTA gives a generated clock one source
 latency for all corners. The fast-corner hold check of ``o_chain_si`` then saw
 the CUT clock of the slow corner, 1.18 ns later than its own at the clock
@@ -3328,6 +3332,15 @@ ns of external delay. The timing repair after global routing keeps the
 buffers of the placement repair (``SKIP_BUFFER_REMOVAL``), because removing
 one merges its loads into the driver's net beyond the fanout limit.
 
+Routing adds more to the latency of ``o_cut_clk`` than the estimates of the
+repairs before routing foresee (0.25 ns at the slow corner in run 15), so the
+ports timed against it get 0.3 ns more hold margin than the others
+(``CUT_PORT_HOLD_EXTRA``). After the clock tree and its own repair, the step
+syn/pnr/cut_hold.tcl lowers every minimum port delay that refers to a pin by
+that much, repairs hold once more with the margin of 0.2 ns, and sets the
+delays back. It then writes the constraints again and fails unless they equal
+those it read, so the later steps and the reports see the delays of the SDC.
+
 The antenna repairs after global and after detailed routing insert diodes
 after the last repair of the design, and each diode is a load of its net, so
 a net at the fanout limit of 8 can pass it. A step after each antenna repair
@@ -3339,6 +3352,22 @@ nets again and repairs their antennas, up to four and three times. A net
 whose diodes alone fill it cannot be split this way. The library's limits are
 used as they are.
 
+``make pnr-collar``, which ``make pnr`` also runs, lays out
+``sc_mbist_collar`` at its default widths (12 address and 64 data bits, the
+widest of the four memories in both) from syn/pnr/collar/config.mk and the
+SDC syn/sc_mbist_collar.sdc of ``make synth``, on a 220 um die, and checks its
+reports with the same script as ``sc_top``, without the TDO and macro items.
+Nearly every collar input needs a hold buffer, which is more than the fifth of
+the cells that the flow's repair after the clock tree allows, so a step of its
+own (syn/pnr/collar/cts_repair.tcl) repairs timing there with a buffer for
+every port. On commit 486be3f with the collar settings of the current version
+it took 10 min 47 s on two threads: 1,296 cells with 144 flops, 20,702 um2 at
+66.3% of the core, every net routed with 0 route violations, DRC markers and
+antenna violations. Setup +1.135 ns and hold +0.440 ns at the slow corner,
+setup +1.787 ns and hold +0.189 ns at the fast corner. The check fails on one
+fanout violation, the clock root buffer with 16 loads (known issue). No
+gate-level test of the collar's layout netlist is run.
+
 ``make pnr`` then runs ``make pnr-check`` and ``make gls`` on the flow's
 synthesized and routed netlists (section "Gate-level simulation"), and fails
 if either fails.
@@ -3349,14 +3378,16 @@ Layout runs
 The die was 2,030 um square for runs 6 and 7 and is 1,860 um square since
 the memory BIST shares one redundancy analyzer, sized for the core
 utilization of the release 1.0 layout (46%) from the area of ``make synth``.
-Ten layout runs were made with the memory BIST (runs 6 to 15) and five on
+Eleven layout runs were made with the memory BIST (runs 6 to 16) and five on
 the version before it, on a 1,500 um die. Runs 6 to 8 did not reach the end
 of the flow. From run 9 on, the global route reserves half of Metal2 and 30%
 of Metal3 for pin access and local wiring (syn/pnr/fastroute.tcl), and run 9
 was the first with the memory BIST to route without a violation. Runs 6 to
-15 were started by ``make pnr`` on a copy of the repository at the commit
-they name, on the eight-core machine beside other jobs. Run 15 is the
-layout of the current version.
+16 were started by ``make pnr`` on a copy of the repository at the commit
+they name, on the eight-core machine beside other jobs. Run 16 is the latest
+layout. The RTL changed after it in one file, rtl/sc_lbist_seq_load.sv,
+where the window count of LBIST now follows the checkpoint alone, and no
+layout has been run with that change.
 
 .. list-table::
    :header-rows: 1
@@ -3603,6 +3634,23 @@ layout of the current version.
        moved into one procedure of syn/pnr/fanout.tcl, which both repair
        steps call. That version gave the same result on the global route of
        run 14, and no layout has been run with it
+   * - 16
+     - commit 43b52d0, the collar ports timed against ``o_cut_clk`` and the
+       hold repair with 0.3 ns more margin at the ports timed against that
+       clock, with the split and reroute in one procedure. Eight threads,
+       alone on the machine for most of the run
+     - end of the flow after 106 min. The extra hold repair inserted 665
+       buffers after the 6,456 of the flow's own. The split after global
+       routing took 5 nets and the one after detailed routing 3, each in one
+       pass, and left none above the limit. 0 route violations, 0 DRC
+       markers, 0 antenna violations, 0 unrouted nets, 104,285 cells with
+       9,205 flops, 1,530,044 um2 at 46.3% of the core. The netlist check
+       passed, ``make pnr-check`` passed and ``make gls`` passed 12 of 12
+     - none: 0 slew, 0 capacitance and 0 fanout violations
+     - after detailed routing +0.115 ns. Hold +0.118 ns at the slow corner
+       and +0.062 ns at the fast corner over all paths, the CUT and collar
+       ports included. TCK +0.800 ns, crossings +2.813 ns, recovery +5.201
+       ns
 
 Results of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~

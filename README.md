@@ -148,7 +148,7 @@ make -j8 coverage formal mutants test lint elab
 | `make formal` | SymbiYosys proofs of the FIFO, the handshakes, the clock controller, the nibble source, the instrument network and the memory BIST sub-analyzers against an exhaustive search, and the same properties as SVA in Verilator |
 | `make mutants` | the committed mutant table, each row a target `mutant-<id>` that runs its catching test on its own copy of rtl/ in its own build folder, side by side under `make -j`, and the eqy proofs of the waived rows |
 | `make encoder-full` | the encoder target on 500 patterns per density |
-| `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, OpenSTA timing at the slow corner, and a check of the netlist (syn/check_netlist.py) that fails when a copy check or its comparison, or a flop of a fault detection partition, has been merged or lost, when one flop holds an even number of the bits of a parity group, or when the first stage of a synchronizer is fed by anything but a flop, a constant or a port |
+| `make synth` | Yosys synthesis for IHP SG13G2 with the checkpoint RAM macro, OpenSTA timing at the slow corner, then the same synthesis and timing of `sc_mbist_collar` at its default widths (12 address and 64 data bits, the widest of the four memories in both, so every memory's collar is a part of it) from syn/sc_mbist_collar.sdc, and a check of the netlist (syn/check_netlist.py) that fails when a copy check or its comparison, or a flop of a fault detection partition, has been merged or lost, when one flop holds an even number of the bits of a parity group, or when the first stage of a synchronizer is fed by anything but a flop, a constant or a port |
 | `make mbist` | the memory BIST subsystem tests, one build, a list of the failures at the end |
 | `make mbist-detection` | single faults of every class under every built-in algorithm on each of the four memories, RTL against the model, in twelve targets `mbist-detection_m<memory>_<part>` (three parts of the classes per memory) to run side by side under `make -j`; `mbist-detection_m<memory>` sums the parts of one memory; part of `make test` |
 | `make top-mbist` | the memory BIST tests through `sc_top` in the short build of the top-level testbench, with collars, model memories and a fuse box on its ports, also part of `make top` and `make test` |
@@ -156,7 +156,8 @@ make -j8 coverage formal mutants test lint elab
 | `make gls-synth` | gate-level simulation of the `make synth` netlist in Icarus Verilog: TAP, LINEAR and CODEWORD patterns, a CRC error with RESUME, an LBIST session and a power-up without TRST, against the reference model |
 | `make gls` | the same tests on the synthesized netlist of `make pnr`, and on its routed netlist if the route has written it (`GLS_PNR_RESULTS` names another layout run) |
 | `make gls-final` | the same tests on the routed netlist of `make pnr` alone, failing when it does not exist |
-| `make pnr` | the OpenROAD flow for IHP SG13G2 on the whole `sc_top` at full size with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check` and `make gls`; fails if either fails |
+| `make pnr` | the OpenROAD flow for IHP SG13G2 on the whole `sc_top` at full size with the RAM macro, from syn/pnr/config.mk and syn/sc_top.sdc, then `make pnr-check`, `make gls` and `make pnr-collar`; fails if any fails |
+| `make pnr-collar` | the OpenROAD flow on `sc_mbist_collar` at its default widths, from syn/pnr/collar/config.mk and the SDC of `make synth`, then the checks of `make pnr-check` on its reports (`make pnr-collar-check`); the collar has no gate-level test of its layout netlist |
 | `make pnr-check` | reads the reports of `make pnr` and fails on negative setup or hold slack at either corner, in a listed path group or over all paths, a worst path outside the listed groups, a clock whose period, edges or port differ from syn/sc_top.sdc, a port other than a clock port without a minimum and a maximum delay against a clock, an unconstrained endpoint other than a clock port, a DRC marker, an unrouted net, an unplaced macro, or a maximum slew, capacitance or fanout violation in the final report (a missing count fails too), then runs the netlist check of `make synth` on the flow's synthesized netlist, with the names of the registers taken from the design of `make synth`, which it runs first if that design is missing |
 | `make fdm-table-check` | reruns the SymbiYosys reachability flow and compares it with the committed table |
 | `make model` | the Murphi models of the frame, CRC and RESUME exchange, with Rumur |
@@ -175,9 +176,9 @@ also needs Rumur, and `make pnr` the OpenROAD flow under `$FLOW_HOME`.
 
 Each figure names the make target that measured it. Figures marked (1.0) were
 measured on the RTL of release 1.0 and have not been rerun on the current
-RTL. Every other figure was measured on the current RTL, the layout figures on
-layout run 15 (commit 9e7b645 with the fanout repair after detailed routing of
-commit 0a52a21). The layout and gate-level details are in
+RTL. Every other figure was measured on the current RTL, except the layout
+figures of `sc_top`, which come from layout run 16 on commit 43b52d0, before
+the last change of the LBIST sequencer (known issue). The layout and gate-level details are in
 *Verification*, sections "Layout" and "Gate-level simulation".
 
 | Figure | Target | Measured | Make target |
@@ -206,11 +207,13 @@ commit 0a52a21). The layout and gate-level details are in
 | TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.521 ns (to `o_ijtag_update`), hold +0.273 ns; reset recovery +7.025 ns (+12.793 ns for the TAP-domain reset), removal +0.325 ns | `make synth` |
 | Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.000 ns | `make synth` |
 | Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,987 (9,100), 1,137,965 um2 | `make synth` |
-| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.192 ns, TCK +0.828 ns, crossings +2.743 ns, reset recovery +5.209 ns; TNS 0 in every group | `make pnr` |
-| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.488 ns, TCK +2.937 ns, crossings +8.637 ns, reset recovery +6.474 ns; TNS 0 in every group | `make pnr` |
-| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow -0.053 ns (TNS -0.107 ns), fast -0.007 ns (TNS -0.016 ns), both at `o_chain_si` against the core clock at `o_cut_clk`, missed (known issue); TCK, crossings and recovery met at both corners | `make pnr` |
-| Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 104,651 standard cells with 9,205 flops and the RAM macro, 1,535,984 um2 at 46.5% of the core, 0 route violations, 0 DRC markers, 0 antenna violations, 0 unrouted nets, 1 of 1 macro placed; 143 min beside `.ci/run` for its first hour | `make pnr` |
-| Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 1 in the final report, a net whose 12 loads include 11 antenna diodes, missed (known issue) | `make pnr` |
+| Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.115 ns, TCK +0.800 ns, crossings +2.813 ns, reset recovery +5.201 ns; TNS 0 in every group | `make pnr` |
+| Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.480 ns, TCK +2.929 ns, crossings +8.663 ns, reset recovery +6.468 ns; TNS 0 in every group | `make pnr` |
+| Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.118 ns, fast +0.062 ns over all paths, the chain and collar ports timed against the core clock at `o_cut_clk` included; TCK, crossings and recovery met at both corners | `make pnr` |
+| Layout of the whole `sc_top` at full size, 1,860 um die | every net routed, no DRC violation, macro placed | 104,285 standard cells with 9,205 flops and the RAM macro, 1,530,044 um2 at 46.3% of the core, 0 route violations, 0 DRC markers, 0 antenna violations, 0 unrouted nets, 1 of 1 macro placed; 106 min | `make pnr` |
+| Maximum slew, capacitance and fanout violations of the layout | none | 0, 0 and 0 in the final report | `make pnr` |
+| Layout of `sc_mbist_collar` at its default widths, 220 um die, slow and fast corners | every net routed, no DRC violation, no negative slack, no electrical rule violation | 1,296 cells with 144 flops, 20,702 um2 at 66.3%, 0 route violations, 0 DRC markers, 0 antenna violations; setup +1.135 ns slow and +1.787 ns fast, hold +0.440 ns slow and +0.189 ns fast; 1 fanout violation, the clock root buffer with 16 loads, missed (known issue) | `make pnr-collar` |
+| `sc_mbist_collar` at the slow corner, before placement | 80 MHz (12.5 ns) | 493 cells (144 flops), 11,659 um2, setup +1.988 ns (`i_func_addr` to `o_mem_addr`), hold +0.265 ns | `make synth` |
 | Gate-level tests from X in Icarus Verilog, `make synth` netlist | all pass, every control output known after reset | 6 of 6 | `make gls-synth` |
-| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`), run by `make pnr` | all pass, every control output known after reset | 12 of 12 on layout run 15, the power-up without TRST included | `make gls` |
+| Gate-level tests of the layout netlists (`1_2_yosys.v` and the routed `6_final.v`), run by `make pnr` | all pass, every control output known after reset | 12 of 12 on layout run 16, the power-up without TRST included | `make gls` |
 | .ci/run on a clean clone with an empty HOME, `make -j8 coverage formal mutants test lint elab` on an eight-core machine | half an hour for the six targets | passed in 61 min 23 s (3,683 s) beside a layout run, coverage 98.9% lines and 98.4% branches, 268 test targets, 20 proofs, 8 cover tasks and 7 SVA runs, 71 of 73 mutant rows killed with 2 waived; over the aim (known issue) | `.ci/run` |
