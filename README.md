@@ -203,10 +203,10 @@ the last change of the LBIST sequencer (known issue). The layout and gate-level 
 | Single faults of the memory model in each of the four memories (11 classes, 12 faults each per memory) under every built-in algorithm, RTL against the model's own run | the RTL detects exactly the model's faults, March SS every static single fault | 528 of 528 runs agree on each memory, 12 of 12 in every class and algorithm; March SS 120 of 120 static faults and 0 of 12 retention faults (known issue) on each memory, the checkerboard 12 of 12 retention faults | `make mbist-detection` (`make mbist-detection_m0` to `mbist-detection_m3` per memory) |
 | `sc_mbist` alone at the slow corner, before placement | 80 MHz (12.5 ns) | 27,103 cells (2,349 flops), 356,523 um2, worst setup slack +1.614 ns (`i_occ_grant` to `o_test_select`, between two port budgets), +3.174 ns from PENABLE to the APB4 verdict, +3.786 ns between flops, hold +0.173 ns; the APB4 page and the resets have the budgets of their drivers and loads in `sc_top` | `make mbist-syn` |
 | Murphi models of the frame, CRC and RESUME exchange | every model as expected | 9 of 9 as expected (3 pass, 6 with one rule changed fail with the expected counterexample) (1.0) | `make model` |
-| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.661 ns (`i_quiesce_ack` to a parity flop of the memory BIST sequencer); the APB4 answer leaves flops; hold +0.062 ns at the RAM macro inputs, behind one delay cell each; the CUT ports are timed in the core clock | `make synth` |
-| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.521 ns (to `o_ijtag_update`), hold +0.273 ns; reset recovery +7.025 ns (+12.793 ns for the TAP-domain reset), removal +0.325 ns | `make synth` |
-| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +5.000 ns | `make synth` |
-| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 68,987 (9,100), 1,137,965 um2 | `make synth` |
+| Core clock at the slow SG13G2 corner (1.08 V, 125 C), before placement, with the memory BIST | 80 MHz (12.5 ns) | worst setup slack +2.477 ns (`i_quiesce_ack` to the pattern count of the LBIST sequencer); the APB4 answer leaves flops; hold +0.024 ns at the RAM macro inputs, behind one delay cell each; the CUT and collar ports are timed in the core clock | `make synth` |
+| TCK at the slow corner, before placement | 20 MHz (50 ns) | worst setup slack +2.486 ns (to `o_ijtag_sel[0]`), hold +0.273 ns; reset recovery +7.025 ns (+12.793 ns for the TAP-domain reset), removal +0.325 ns | `make synth` |
+| Crossings between the core and TAP clocks, bounded by 12.5 ns, before placement | no negative slack | +4.863 ns | `make synth` |
+| Cells after synthesis (flops), with the 256 x 64 RAM macro and the memory BIST |  | 69,073 (9,100), 1,138,356 um2 | `make synth` |
 | Setup after detailed routing, slow corner, WNS and TNS per clock | no negative slack at 80 MHz core and 20 MHz TCK | core +0.115 ns, TCK +0.800 ns, crossings +2.813 ns, reset recovery +5.201 ns; TNS 0 in every group | `make pnr` |
 | Setup after detailed routing, fast corner, WNS and TNS per clock | no negative slack | core +4.480 ns, TCK +2.929 ns, crossings +8.663 ns, reset recovery +6.468 ns; TNS 0 in every group | `make pnr` |
 | Hold after detailed routing, WNS per corner | no negative slack, RAM inputs included | slow +0.118 ns, fast +0.062 ns over all paths, the chain and collar ports timed against the core clock at `o_cut_clk` included; TCK, crossings and recovery met at both corners | `make pnr` |
